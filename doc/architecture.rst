@@ -1,0 +1,198 @@
+Pilcomayo-VPU microarchitecture
+===============================
+
+Pilcomayo-VPU issues vector instructions in order and chains them. Each
+instruction waits in a four-entry queue until the core commits it, then takes
+a slot in an eight-entry in-flight window and goes to one of six functional
+units: ALU, MUL/DIV, FPU, PERM, LOAD and STORE. A unit works on one element
+group per cycle and writes each group back as soon as it is done, so a
+consumer starts on its producer's first group. Only memory instructions,
+scalar-returning instructions and illegal instructions can trap. Traps stay
+precise without register renaming because the unit has its own commit point
+and an undo log of register writes made in the shadow of an uncommitted
+instruction.
+
+Units
+-----
+
+==============  =================================================================
+module          job
+==============  =================================================================
+pv_issue        speculative queue of 4, pre-decode, vtype-dependent legality at
+                dispatch, vsetvl family, vector and custom CSRs
+pv_seq          window ring of 8, per-unit queues, pending-read and pending-write
+                masks per element group, operand and write-back arbitration
+pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clear
+                walk, ECC write-back, scrubber
+pv_errlog       error record FIFO, overflow count, error interrupt
+pv_alu          integer and fixed-point lanes with spread and compact networks
+pv_lsu          address pipeline, load reassembly and write-back, store packing
+pv_xlate        16-entry micro-TLB, MMU requests, shootdown
+pv_axi          read and write trackers, store address queue and data buffer
+pv_commit       commit, responses, traps and interrupts, undo log, fence
+==============  =================================================================
+
+Units are connected through SystemVerilog interfaces (``rtl/if``). The
+package ``pv_pkg`` selects the build: PV-A by default, PV-E with
+``PV_BUILD_E`` and the VLEN 128 formal build with ``PV_BUILD_F``.
+
+Element groups, lanes and banks
+-------------------------------
+
+An element group is DLEN bits: 256 in PV-A (four 64-bit lanes) and 64 in PV-E
+(two 32-bit lanes). Group ``g`` of a register group holds its bytes ``g *
+DLEN/8`` upward, and lane ``l`` holds the lane-width slice at byte ``l *
+LANE_W/8`` of the group. Unit-stride data therefore maps straight onto groups.
+A PV-A register holds two groups and PV-E four. We number groups across the
+register file, ``grp = 32 * reg + group``, 64 in PV-A and 128 in PV-E.
+
+Each lane slice has two banks. Bank ``grp[0]`` holds the group, so
+consecutive groups alternate banks and every group read uses the same bank in
+all lanes. A bank has three read ports and one write port. A word is stored
+as a codeword of data, a poison bit and SECDED check bits (73 bits for 64-bit
+words, 40 for 32-bit words). Each read port reads its own copy of the array,
+built from 1R1W register-file macros for layout, and writes go to every copy.
+A further copy serves the write pipeline, which reads the old word to merge
+byte-enabled writes and to capture undo entries.
+
+The register file also keeps a copy of v0 as codewords with one mask read
+port per functional unit, so mask reads never take a bank port.
+
+Dispatch and the window
+-----------------------
+
+The issue queue releases its head once the core has committed it. At that
+point the instruction binds vtype, vl, vstart and vxrm from the dispatch-time
+copies, and the vtype-dependent checks run. A vsetvl-family instruction
+updates the dispatch-time vtype and vl and sends its new vl to the core as an
+early result. It takes no window slot, and neither does a CSR access, which
+waits for an empty window. Dispatch holds behind a fault-only-first load until
+its final vl is known.
+
+Slots are allocated from a ring in program order, so an instruction's age is
+its distance from the ring head. An illegal instruction takes a slot and goes
+to no unit. It traps when it reaches the commit point.
+
+Scoreboard and chaining
+-----------------------
+
+Every slot has a pending-write and a pending-read mask over all element
+groups. Both are set at dispatch from the instruction's register ranges.
+Before a unit reads group ``g`` the sequencer checks that no older slot has
+``g`` pending for write, and before it writes ``g`` that no older slot has
+``g`` pending for read or write. v0 is treated like any other register.
+
+A bit clears at the instruction's last read or last write of that group, or at
+completion. A compare that fills one mask group from many element groups
+therefore keeps the bit until the final write. The pending-write bit clears
+at the write grant, one cycle before the VRF sees the write, so a consumer
+checks and is granted in the next cycle and reads the array in the cycle
+after the write. There is no bypass network.
+
+Operand requests name up to three groups and a run of mask bits. They are
+granted whole or not at all, oldest slot first, and a request that is not
+granted holds no port. Data returns exactly two cycles after the grant.
+Fixed-latency units reserve write-back queue space before they request
+operands, so no stall has to cross a pipeline.
+
+Commit and responses
+--------------------
+
+An instruction commits once the core has committed it, every older
+instruction has committed and it can no longer trap:
+
+- arithmetic, permute and vsetvl-family instructions at once,
+- scalar-returning instructions once their sources have been read and decoded,
+- loads once every element is translated and every beat has returned without
+  error,
+- stores element by element once they are the oldest uncommitted instruction.
+  Each element commits when it is translated without fault, and the store
+  buffer sends only committed elements.
+
+Several instructions commit in one cycle. Retirement responses leave in
+program order. FP instructions respond at commit and send their flags later,
+in order.
+
+Traps, interrupts and the undo log
+----------------------------------
+
+A write by an instruction that is not the oldest uncommitted one first saves
+the old group, check bits included, in the undo log. The log holds eight
+groups. A writer that needs an entry when none is free waits. An entry is
+freed when its writer becomes the oldest uncommitted instruction or commits.
+
+When the oldest uncommitted instruction traps, commit holds dispatch, flushes
+the issue queue and squashes that slot and every younger one in every unit.
+Three cycles later, once writes already granted have landed, it restores the
+undo entries of squashed writers youngest first, reloads the dispatch-time
+vtype, vl and vstart from the architectural copies and sends the trap
+response.
+
+An interrupt request stops the oldest uncommitted load or store at its next
+element-group boundary. A load stops issuing requests and waits for those
+already issued. It then completes as if it had trapped at the first element
+not completed, with status interrupted. Scalar-returning instructions finish
+first and are never stopped.
+
+Memory path
+-----------
+
+``pv_lsu`` takes loads and stores in program order into one address pipeline.
+It generates element addresses and cuts them into beat-aligned requests of one
+to four 32-byte beats that never cross a 4 KiB page. Each request is
+translated once. Unit-stride and whole-register accesses issue full bursts,
+and strided accesses coalesce consecutive elements of one beat. Load data is
+reassembled across misaligned beats in a two-beat window and written back
+group by group.
+
+``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
+2 MiB and 1 GiB entries. Read and write permission are learned separately
+from successful MMU responses. Faulting responses are never cached.
+
+``pv_axi`` uses one read ID and one write ID, so its trackers are FIFOs of 16
+bursts. Store addresses go into a 16-burst address queue that also feeds the
+overlap check, and store data goes into a 16-beat buffer that is allocated
+when the data is read from the register file and freed at the W handshake.
+This keeps a long write latency from limiting reads, and keeps the data
+buffer from stalling the address pipeline. A load whose bytes overlap a store
+burst waiting for its B response waits for that response.
+
+Budgets
+-------
+
+These are the targets of the requirements, with the cycle plan that meets
+them.
+
+Chained vle32, vfmacc.vv and vse32 at LMUL 8, vl 128, fixed 60-cycle latency,
+no backpressure. Load beat g arrives at cycle Rg.
+
+===============================================  ===============
+step                                             cycle
+===============================================  ===============
+beat aligned and granted, written to the bank     Rg+1, Rg+2
+vfmacc granted, array read, ECC decode           Rg+2 to Rg+4
+FMA stages, write-back                           Rg+5 to Rg+9
+vse reads group g, packs into the store buffer   Rg+10 to Rg+12
+load, vfmacc and vse commit together             R15+2
+first AW and W                                   R15+3
+last W beat                                      R15+18
+===============================================  ===============
+
+The target is 20 cycles from the last read beat to the last write beat.
+
+FP32 AXPY over 64 KiB with 40 to 60 cycles of read latency must keep the read
+channel carrying data in at least 85 percent of cycles. Two iterations of the
+LMUL 8 loop fit in the window because vsetvli takes no slot, and the early vl
+result lets the core's pointer arithmetic run ahead of older loads.
+
+From a faulting translation response to the trap response takes at most 40
+cycles: fault recorded at +2, trap selected at +3, squash and up to eight
+restores by about +12, response by about +15. When earlier elements of the
+same load still wait for read data, the trap cannot be reported before the
+last of those beats, and the 40 cycles count from the later of the two.
+
+Clock
+-----
+
+The clock is 400 MHz on ASAP7 at the slow corner (2.5 ns). A pipeline stage
+holds at most one 64-bit add with its muxes.

@@ -1,0 +1,178 @@
+Design review
+=============
+
+The plan was reviewed by engineers who had no part in it, working only from
+the requirements and the plan. They worked concrete cases through it and
+recomputed its budgets. Each row below is a fault they could show, with the
+change made and the test or run that covers it. Rows 14 to 19 come from a
+second reading of the plan. Tests that do not run yet are listed in
+``known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - Stores committed only once every element was translated. A vsse32 at
+       LMUL 8 with a 64-byte stride needs 128 single-beat bursts, fills the
+       16-beat store buffer at element 16 and never commits. A page fault at
+       element 64 of a unit-stride store left elements 0 to 63 unsent.
+     - high
+     - Stores commit element by element once they are the oldest uncommitted
+       instruction. A straddling element needs both halves translated.
+     - lsu unit test ``strided_store_128``, ``fault_elem64_store``;
+       ``dv/murphi`` pipeline model
+   * - 2
+     - A compare chained on a load writes one v0 group sixteen times at e32
+       m8. Clearing the pending bit at the first write lets a masked vfadd
+       read mask bits of groups 1 to 15 before they exist.
+     - high
+     - Pending bits clear only at the last read or write of a group. Mask
+       producers write each word once it is complete.
+     - seq unit test ``compare_into_v0``; seq checker chaining assertion
+   * - 3
+     - vsetvli returned its vl in program order behind the previous
+       iteration's loads, so strip-mined AXPY could not overlap iterations
+       and used the read channel 60 to 79 percent of cycles.
+     - high
+     - The vsetvl family sends an early result at dispatch and takes no
+       window slot.
+     - commit unit test ``early_vl``; AXPY target test (not yet run)
+   * - 4
+     - A corrected word queued for write-back after a read of v1 overwrote
+       the result of a later vle32 to v1.
+     - high
+     - Every ECC write-back is cancelled by any write or restore to that word
+       in between.
+     - vrf unit test ``writeback_cancel``; bit-flip soak (not yet run)
+   * - 5
+     - vfmv.f.s after a vfsqrt with a poisoned source committed at the head,
+       so its hardware-error trap came after a younger store had left.
+     - high
+     - Scalar-returning instructions commit only after their sources are read
+       and decoded.
+     - commit unit test ``scalar_poison_trap``; top-level case with FP (not
+       yet built)
+   * - 6
+     - The store buffer kept beat data until B. With 40 to 60 cycles of write
+       latency, 16 beats carry 0.3 to 0.4 beats per cycle, below the 0.43
+       AXPY needs.
+     - high
+     - Data is freed at the W handshake. The write tracker keeps address
+       ranges and tags until B.
+     - lsu unit test ``store_free_at_w``; AXPY target test (not yet run)
+   * - 7
+     - Three flop read ports on eight banks cost over 70,000 cells, too many
+       to lay out the register file as one unit.
+     - high
+     - Each read port is its own copy of 1R1W macros behind the RAM wrapper,
+       with writes broadcast.
+     - make synth cell counts; make pnr of the register file (not yet run)
+   * - 8
+     - Running a segment load field by field across all segments wrote fields
+       0 and 1 of later segments before a fault on field 2 of segment 5.
+     - medium
+     - Segment accesses run segment by segment, field by field, through
+       per-field group accumulators.
+     - vluxseg3ei32 with a fault on field 2 of segment 5 (segment accesses
+       not yet built)
+   * - 9
+     - FP instructions responded at completion, so a fault behind an LMUL 8
+       FP64 vfdiv waited hundreds of cycles for its trap report, and so did
+       interrupts.
+     - medium
+     - FP instructions respond at commit. Flags follow in order, with a
+       flags-pending output.
+     - commit unit test ``flags_order``; trap latency with an older vfdiv
+       (FPU not yet built)
+   * - 10
+     - The fence ack waited for every instruction issued before the request,
+       including a speculative vle32 the core could not commit before the
+       fence completed. Deadlock.
+     - medium
+     - The fence request names the youngest older vector instruction, and
+       younger ones are not waited for.
+     - commit unit test ``fence_speculative_load``
+   * - 11
+     - A masked vfmacc.vv at SEW 32 needs vd, vs1, vs2 and v0 from one bank
+       in one cycle, four reads on a three-port bank.
+     - medium
+     - The register file keeps a copy of v0 with its own mask read ports.
+     - seq unit test ``masked_three_source``
+   * - 12
+     - The scoreboard check, the oldest-first port grant and the array read
+       fell in one 2.5 ns stage, about 31 gate levels.
+     - medium
+     - Pending bits clear at the write grant. Check and grant share one
+       stage and the array read takes the next.
+     - make synth timing of the sequencer and register file (not yet run)
+   * - 13
+     - A load whose earlier elements still wait for read data cannot report a
+       fault on a later page within 40 cycles of the faulting response,
+       because a precise trap needs those elements complete.
+     - medium
+     - None is possible without giving up precise traps. Both cases are
+       measured, the second from the later of the response and the last
+       earlier beat.
+     - trap latency tests, first element and page crossing (not yet run)
+   * - 14
+     - The micro-TLB keeps no privilege or address-space context. An entry
+       filled by a kernel vle32 on a supervisor page is hit by user code
+       after a return to user mode, and a satp switch without a flush leaves
+       the new process on the old process's pages.
+     - high
+     - The core flushes every entry, with no vector memory instruction in
+       flight, after a change of satp, privilege, SUM or MXR and before the
+       next vector instruction. A flush by ASID flushes everything.
+     - lsu unit test ``sfence_asid_flushes_all``; rule in ``interface.rst``
+   * - 15
+     - A younger store translated its page and held the physical address in
+       the store buffer behind an older load. A shootdown of that page was
+       acknowledged, and the store's beats later went to a page the OS had
+       given away.
+     - high
+     - The shootdown ack waits until every access translated before it has
+       its last R beat or B response, or has been squashed. New misses are
+       served meanwhile.
+     - lsu unit test ``sfence_waits_translated_store``; ``dv/murphi``
+       message model
+   * - 16
+     - An interrupt inside vcpop.m or vfirst.m at SEW 8, LMUL 8 stopped it at
+       vstart 256, and the re-issued instruction was illegal because these
+       instructions require vstart zero. A poison trap on the second mask
+       group had the same effect.
+     - high
+     - Scalar-returning instructions are never stopped by an interrupt, and
+       their poison traps report vstart zero.
+     - commit unit test ``irq_skips_scalar_return``
+   * - 17
+     - A fault-only-first load restarted at vstart 32 trapped when element 32
+       faulted, although only element 0 may trap. The same happened with
+       elements 0 to 31 masked off.
+     - high
+     - Only a fault at element 0 traps. A fault at any element k > 0 trims vl
+       to k, whatever vstart and the mask are.
+     - fault-only-first directed tests (fault-only-first not yet built);
+       ``dv/murphi`` message model
+   * - 18
+     - At LMUL 8 each AXPY store fills all 16 store-buffer beats, and the
+       address pipeline cannot take the next iteration's x load until the
+       store is fully in the buffer. Read use falls to about 71 percent.
+     - high
+     - Store addresses go into a separate 16-burst queue that serves the
+       overlap check. Data entries are allocated when store data is read and
+       freed at W, so the data buffer never blocks the address pipeline.
+     - AXPY target test (not yet run)
+   * - 19
+     - The scrubber read a fixed copy of each word. A flip in the copy behind
+       read port 2 was never scrubbed and later met a second flip, and the v0
+       copy was never scrubbed at all.
+     - medium
+     - The scrubber visits every physical copy of every word, the v0 copy
+       included. The simulation model keeps each copy separately.
+     - vrf unit test ``scrub_every_copy``

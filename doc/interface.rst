@@ -1,0 +1,453 @@
+Pilcomayo-VPU interface specification
+=====================================
+
+Pilcomayo-VPU executes RISC-V Vector 1.0 instructions on behalf of an RV64
+core. The core sends it every vector instruction together with its scalar
+operands, tells it when an instruction is no longer speculative, and receives
+results and traps on a response port. The unit translates addresses through
+the host MMU and moves data over an AXI4 master (PV-A), or checks physical
+addresses against regions and uses a tightly coupled memory (PV-E).
+
+This note specifies everything that is seen at the ports and in the CSRs of
+``pv_vpu_a`` and ``pv_vpu_e``. It is written so that a testbench can be built
+from it without reading the RTL.
+
+Builds
+------
+
+=========  =====  =============  =====  ==========  ==========================
+build      VLEN   lanes          ELEN   FP          memory side
+=========  =====  =============  =====  ==========  ==========================
+PV-A       512    4 x 64 bit     64     FP32, FP64  MMU port, AXI4 256-bit
+PV-E       256    2 x 32 bit     32     FP32        range checks, 64-bit TCM
+=========  =====  =============  =====  ==========  ==========================
+
+vlenb reads 64 in PV-A and 32 in PV-E. Tags are five bits wide. The unit holds
+at most 12 instructions of the core: 4 in its issue queue and 8 in flight.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i``, and one synchronous active-high reset,
+``rst_i``, shared with the core. A reset ends every transaction on every port,
+including AXI, MMU and TCM transactions, so the models behind those ports must
+be reset together with the unit. While ``rst_i`` is high every valid, ready,
+ack and request output is low.
+
+After reset the register file writes zero with valid check bits into every
+word. ``issue_ready_o`` stays low until this walk ends, at most 256 cycles
+after ``rst_i`` falls, and no port accepts a transfer before it. After the walk
+every vector register is zero, vtype has vill set, vl is zero, vstart is zero,
+vxrm is zero and vxsat is zero.
+
+Port summary (PV-A)
+-------------------
+
+Handshakes follow the valid/ready rule: a transfer happens at a rising clock
+edge where both are high, valid never waits for ready, and the payload is
+stable while valid is high and ready is low. Single-cycle outputs named ack
+are high for exactly one cycle per request.
+
+Issue
+~~~~~
+
+=================  ===  =====  =================================================
+signal             dir  width  meaning
+=================  ===  =====  =================================================
+issue_valid_i      in   1      an instruction is offered
+issue_ready_o      out  1      the queue has room and the unit is out of reset
+issue_insn_i       in   32     instruction word
+issue_rs1_i        in   64     x[rs1], or f[rs1] for .vf forms (NaN-boxed)
+issue_rs2_i        in   64     x[rs2] (stride of strided accesses, vsetvl)
+issue_frm_i        in   3      dynamic rounding mode at issue
+issue_tag_i        in   5      tag, unique among the core's outstanding tags
+=================  ===  =====  =================================================
+
+The core sends every instruction with major opcode OP-V, every LOAD-FP and
+STORE-FP with a vector width (mew = 0 and width 000, 101, 110 or 111), and
+every Zicsr instruction whose CSR is one of the unit's (see CSRs). An
+instruction the unit cannot execute still gets a retirement response, a trap
+with cause 2.
+
+Commit and kill
+~~~~~~~~~~~~~~~
+
+==============  ===  =====  ====================================================
+signal          dir  width  meaning
+==============  ===  =====  ====================================================
+commit_valid_i  in   1      the core will not squash ``commit_tag_i`` or older
+commit_tag_i    in   5
+kill_valid_i    in   1      squash ``kill_tag_i`` and every younger instruction
+kill_tag_i      in   5
+==============  ===  =====  ====================================================
+
+Nothing leaves the issue queue before it is committed, so a kill only removes
+queued instructions and never produces a response. Rules:
+
+- Commits arrive in program order. A commit names an instruction the unit has
+  accepted. A commit of an instruction that is already committed has no
+  effect.
+- A kill must name an uncommitted instruction. Killing a committed tag is a
+  protocol error and is asserted against in simulation.
+- Commit and kill in the same cycle: the commit is applied first, and the
+  kill must name a younger instruction than the commit.
+- An instruction accepted on the issue port in the same cycle as a kill is
+  younger than every held instruction. It is removed by that kill, because
+  every kill removes the named tag and all younger ones.
+- A commit or kill that names a tag the unit does not hold is ignored. This
+  happens for instructions made dead by a trap.
+
+Response
+~~~~~~~~
+
+===============  ===  =====  ==================================================
+signal           dir  width  meaning
+===============  ===  =====  ==================================================
+rsp_valid_o      out  1
+rsp_ready_i      in   1      the core may hold responses back
+rsp_kind_o       out  2      0 early result, 1 retirement, 2 flags update
+rsp_tag_o        out  5
+rsp_status_o     out  2      retirement: 0 done, 1 trap, 2 interrupted
+rsp_scalar_o     out  64     retirement: scalar result (see below)
+rsp_vl_o         out  16     early result: new vl; retirement: vl after it
+rsp_cause_o      out  6      retirement with trap: exception code
+rsp_tval_o       out  64     retirement with trap: trap value
+rsp_vstart_o     out  16     retirement with trap or interrupt: vstart
+rsp_fflags_o     out  5      flags update: accrued exception flags
+flags_pending_o  out  1      a committed FP instruction owes a flags update
+===============  ===  =====  ==================================================
+
+Every instruction accepted and not killed or made dead gets exactly one
+retirement response, and retirement responses leave in program order. The
+unit sends it when the instruction commits. For an instruction that returns a
+scalar (vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m) the response waits until the
+value is known. ``rsp_scalar_o`` carries:
+
+- the scalar result of vmv.x.s (sign-extended from SEW), vfmv.f.s (NaN-boxed
+  for SEW 32), vcpop.m and vfirst.m (-1 when no bit is set),
+- the new vl for the vsetvl family,
+- the old CSR value for a CSR instruction,
+- zero otherwise.
+
+A vsetvl-family instruction also sends an early result with the new vl when
+it leaves the issue queue. It may overtake retirement responses of older
+instructions. It is speculative: if an older instruction traps, the early
+result is void, and the vsetvl gets no retirement response.
+
+An FP instruction responds at commit. Its accrued flags follow in a flags
+update, and flags updates leave in program order among themselves, each after
+the retirement response of its own instruction. ``flags_pending_o`` is high
+from the commit of an FP instruction until its flags update has been
+transferred, so the core holds any access to fflags or fcsr while it is high.
+An FP instruction that raises no flag still sends a flags update with zero.
+
+Traps and dead instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A retirement response with status trap or interrupted ends the instructions
+after it: every instruction accepted before that response is transferred and
+younger than the trapping one is dead. Dead instructions get no response, and
+commits and kills that name them are ignored. The core re-issues them after
+its handler. The unit accepts new instructions only after the trap response
+has been transferred; instructions it accepts before then are dead.
+
+Interrupt request
+~~~~~~~~~~~~~~~~~
+
+``irq_req_i`` (level) asks the unit to stop early so that the core can take an
+interrupt. While it is high, the oldest uncommitted load or store stops at its
+next element-group boundary (segment boundary for segment accesses) and
+retires with status interrupted and vstart set to the first element not
+completed. Younger instructions are dead as after a trap. If no instruction is
+uncommitted, the next instruction to leave the issue queue retires as
+interrupted at its own vstart without executing. Committed instructions keep
+running. vcpop.m, vfirst.m and the other scalar-returning instructions are
+never stopped, because RVV requires vstart zero for some of them. The core
+drops ``irq_req_i`` once it has an interrupted response, or earlier if it no
+longer wants the interrupt. A load or store that has been asked to stop
+retires as interrupted even if the request falls before it stops. An
+instruction stopped before it starts can be of any kind, a vsetvl included,
+and then sends no early result.
+
+Fence
+~~~~~
+
+===============  ===  =====  ==================================================
+signal           dir  width  meaning
+===============  ===  =====  ==================================================
+fence_req_i      in   1      held high until the ack
+fence_has_tag_i  in   1      the fence names an instruction
+fence_tag_i      in   5      youngest vector instruction older than the fence
+fence_ack_o      out  1      one cycle
+===============  ===  =====  ==================================================
+
+The ack comes when the named instruction and every older one have retired
+and completed, every read they issued has returned, and every write burst
+they issued has its B response. Younger instructions, which the core may have
+issued speculatively, are not waited for. Without a tag, the ack waits for
+every instruction held that is not in the issue queue. A fence that arrives
+while a trap is being taken is acknowledged after the trap response and once
+memory is idle. The core uses the fence before a scalar access that may touch
+memory written by vector stores, and before it changes the translation
+context. A fence that names a tag made dead by a trap is acknowledged once the
+instructions older than the trap are done. Neither the fence nor the
+shootdown ack waits for read data of squashed loads.
+
+Error interrupt
+~~~~~~~~~~~~~~~
+
+``err_irq_o`` is high while the error log holds a record that needs service
+(uncorrectable register-file error, dropped poisoned store element, write
+response error). It falls when those records have been popped.
+
+MMU
+~~~
+
+===============  ===  =====  ==================================================
+signal           dir  width  meaning
+===============  ===  =====  ==================================================
+mmu_req_valid_o  out  1
+mmu_req_ready_i  in   1
+mmu_req_vpn_o    out  52     virtual page number (address bits 63 to 12)
+mmu_req_store_o  out  1      0 load, 1 store
+mmu_rsp_valid_i  in   1      one response per request, in request order
+mmu_rsp_ppn_i    in   44     physical page number (address bits 55 to 12)
+mmu_rsp_size_i   in   2      0 4 KiB, 1 2 MiB, 2 1 GiB
+mmu_rsp_fault_i  in   2      0 none, 1 page fault, 2 access fault
+===============  ===  =====  ==================================================
+
+Responses carry no ready; the unit always accepts them. The unit keeps at most
+two requests outstanding. For a 2 MiB or 1 GiB page the low bits of
+``mmu_rsp_ppn_i`` below the page size are ignored. The MMU checks permissions
+for the access type and the core's current privilege, SUM and MXR, and faults
+any access that is not allowed, including vector access to memory that is not
+idempotent. A fault is reported as a page fault (cause 13 or 15) or an access
+fault (cause 5 or 7) in the trap.
+
+Shootdown
+~~~~~~~~~
+
+=============  ===  =====  ====================================================
+signal         dir  width  meaning
+=============  ===  =====  ====================================================
+sfence_req_i   in   1      held high until the ack
+sfence_kind_i  in   2      0 all, 1 by ASID, 2 by virtual page
+sfence_asid_i  in   16
+sfence_vpn_i   in   52
+sfence_ack_o   out  1      one cycle
+=============  ===  =====  ====================================================
+
+The micro-TLB holds no address-space or privilege context, so a flush by ASID
+flushes every entry. The ack means that no later access uses the old mapping:
+matching entries are invalid, every MMU request sent before the shootdown has
+been answered, and every access translated before the shootdown has received
+its last read beat or its write response, or has been squashed. A response
+to a request sent before the shootdown is used for that access only and is
+not kept. The core must flush all entries, with no vector memory instruction
+in flight (use the fence), after a change of satp, privilege, SUM or MXR and
+before it issues the next vector instruction.
+
+AXI4 master
+~~~~~~~~~~~
+
+The unit is an AXI4 master with 256-bit data and 56-bit addresses.
+
+- Every read uses ARID 0 and every write AWID 0, so read data and write
+  responses return in request order.
+- Bursts are INCR with 1 to 4 beats of 32 bytes (size 5), start on a beat
+  boundary and never cross a 4 KiB boundary.
+- At most 16 read bursts and 16 write bursts are outstanding.
+- The unit may hold ``m_axi_rready_o`` and ``m_axi_bready_o`` low. W beats of a
+  burst never precede its AW.
+- A write beat carries only bytes of committed store elements. A store's
+  bytes are written in element order, and repeated addresses are written in
+  element order.
+- A read may be issued for a load that is later squashed, and its data is
+  then discarded. Memory that vector loads can reach must therefore be
+  idempotent.
+- A read whose bytes overlap a write burst still waiting for its B response
+  is issued only after that response.
+- SLVERR or DECERR on a read beat is a precise load access fault (cause 5) at
+  the first element with a byte in that beat. Data of every later beat of
+  that load is discarded. SLVERR or DECERR on a write
+  response is logged with the virtual address of the burst's first element
+  and the instruction's tag, and raises the error interrupt. No element is
+  replayed, and the store has already retired as done.
+
+Port summary (PV-E)
+-------------------
+
+PV-E has the issue, commit and kill, response, interrupt, fence and error
+interrupt ports of PV-A, with the same widths. It has no MMU or shootdown
+port. The AXI4 master is replaced by a tightly coupled memory port.
+
+================  ===  =====  ================================================
+signal            dir  width  meaning
+================  ===  =====  ================================================
+tcm_req_valid_o   out  1
+tcm_req_ready_i   in   1
+tcm_req_addr_o    out  32     byte address, 8-byte aligned
+tcm_req_we_o      out  1
+tcm_req_wdata_o   out  64
+tcm_req_strb_o    out  8
+tcm_rsp_valid_i   in   1      one response per read, in request order
+tcm_rsp_rdata_i   in   64
+tcm_rsp_err_i     in   1
+================  ===  =====  ================================================
+
+Addresses are physical. Each element is checked against the TCM window and
+the range regions (see CSRs). A miss is a precise access fault (cause 5 or 7)
+at that element. A read error is a precise load access fault. A write with
+an error is logged as for an AXI write response error. Writes get no
+response.
+
+Instruction behaviour
+---------------------
+
+The unit implements RVV 1.0 with these choices:
+
+- Tail-agnostic and mask-agnostic elements keep their old values.
+- vstart is honoured by every instruction. The instructions that RVV allows
+  to raise an illegal-instruction exception for a nonzero vstart (vcpop.m,
+  vfirst.m, viota.m, vcompress.vm, vmsbf.m, vmsif.m, vmsof.m and the
+  reductions) do so.
+- After every instruction that does not trap, vstart is zero.
+- Unordered indexed accesses are performed in element order.
+- Segment accesses are performed segment by segment, field by field. vstart
+  counts segments.
+
+Until the units that execute them are built, multiply and divide,
+floating-point and permute instructions raise an illegal-instruction trap
+(see the known issues).
+
+Traps
+-----
+
+Only memory instructions, instructions that return a scalar and illegal
+instructions trap. A trap is precise: elements below vstart have been written
+to registers and memory, later elements are untouched, and younger
+instructions have no effect.
+
+==================================================  =====  =======================
+event                                               cause  tval
+==================================================  =====  =======================
+illegal encoding, vill, illegal vtype-dependent op  2      instruction word
+read access fault (MMU, R-channel error, range)      5      element's virtual addr
+write access fault (MMU, range)                      7      element's virtual addr
+load page fault                                     13     element's virtual addr
+store page fault                                    15     element's virtual addr
+poisoned value feeds an address or a scalar result  19     0
+==================================================  =====  =======================
+
+For an element that straddles a page, tval is the element's own address
+whichever half faults, and the element is not written if either half faults.
+
+Fault-only-first loads trap only when the faulting element is element 0. A
+fault at any later element k, a read access fault from the bus included,
+trims vl to k, the load retires as done with vl
+equal to k, and no element from k on is written. This holds whatever vstart
+and the mask are.
+
+For segment accesses, the fields of the faulting segment before the faulting
+field are written and the rest of that segment is not. vstart is the segment
+index.
+
+A poisoned store element (data or mask) is not written: its byte strobes are
+dropped and the drop is logged. Poison never leaves the unit.
+
+CSRs
+----
+
+The core forwards Zicsr instructions on these addresses. A CSR instruction
+waits until every earlier vector instruction has retired and completed.
+
+=======  ========  ===  =========================================================
+address  name      acc  content
+=======  ========  ===  =========================================================
+0x008    vstart    rw   first element to execute
+0x009    vxsat     rw   bit 0, fixed-point saturation flag
+0x00A    vxrm      rw   bits 1 to 0, fixed-point rounding mode
+0x00F    vcsr      rw   bit 0 vxsat, bits 2 to 1 vxrm
+0xC20    vl        ro
+0xC21    vtype     ro   vill in bit 63
+0xC22    vlenb     ro   VLEN / 8
+0x8C0    pverrinf  ro   error log head record (see below)
+0x8C1    pverradr  ro   address of the head record, zero when none
+0x8C2    pverrpop  wo   any write pops the head record, reads as zero
+0x8C3    pverrovf  rw   records lost to a full log, a write clears it
+0x8C4    pvscrub   rw   scrubber control
+0x8D0+2i pvrgnb_i  rw   PV-E region i base address (i = 0 to 3)
+0x8D1+2i pvrgnc_i  rw   PV-E region i limit and permissions
+=======  ========  ===  =========================================================
+
+A write to a read-only CSR, or any access to an address not in this table for
+the build, is an illegal instruction.
+
+pverrinf fields:
+
+=======  ============================================================
+bits     field
+=======  ============================================================
+63       valid, a record is present
+62       irq, the record needs service
+2 to 0   kind: 0 corrected, 1 uncorrectable, 2 poisoned store element
+         dropped, 3 write response error, 4 scrub corrected,
+         5 scrub uncorrectable
+7 to 3   vector register
+11 to 8  word of the register within its lane
+13 to 12 lane
+15 to 14 physical copy (read port), 3 for the mask copy
+23 to 16 syndrome
+28 to 24 tag of the instruction (memory events)
+=======  ============================================================
+
+The log holds eight records. A record that arrives when it is full is lost and
+counted in pverrovf.
+
+pvscrub fields: bit 0 enables the scrubber, bits 31 to 16 hold the interval in
+cycles between scrub reads. The reset value enables it with an interval of 64.
+
+pvrgnc_i fields: bit 0 read allowed, bit 1 write allowed, bit 2 region
+enabled, bits 63 to 12 the limit (first address past the region, 4 KiB
+granules). pvrgnb_i holds the base in bits 63 to 12. An element is allowed
+if every byte lies in the TCM window with the right permission or in an
+enabled region that allows the access.
+
+Ordering where requests meet
+----------------------------
+
+================================================  ==============================
+case                                              outcome
+================================================  ==============================
+commit and kill in one cycle                      commit first, kill names a
+                                                  younger instruction
+kill of the tag being issued in the same cycle    the new instruction is
+                                                  removed too
+fence while a trap is being taken                 ack after the trap response
+                                                  and memory idle
+shootdown while a miss is outstanding             the response is used once,
+                                                  not kept; ack after it
+load overlapping a pending store                  the read waits for the B
+                                                  response, sees the new data
+repeated indices in an ordered indexed store      written in element order
+scrub or ECC write-back against a write           the write-back is cancelled,
+or an undo restore to the same word               the newer data stays
+interrupt and trap on one instruction             whichever reaches the commit
+                                                  point first is reported
+two early results and retirements in one cycle    early results first, then
+                                                  retirements in program order
+================================================  ==============================
+
+Verification monitor
+--------------------
+
+Register writes are observed at the instance ``vrf_wr`` of
+``pv_vrf_wr_if`` inside ``pv_vpu_a``, one cycle after their grant. Each bank
+``b`` presents at most one write per cycle: ``row`` selects the group
+``2 * row + b``. A normal write replaces the bytes of the group whose bit in
+``be`` is set and marks lane word ``l`` poisoned when ``poison[l]`` is set. A
+raw write (undo restore) replaces whole lane words with the codewords in
+``raw_cw``, where bits LANE_W-1 to 0 of a codeword hold the data, bit LANE_W
+the poison bit and the bits above the check bits. The architectural register
+file at any moment when the unit is idle equals the result of applying every
+observed write in order to the state after reset.
