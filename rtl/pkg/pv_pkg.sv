@@ -85,6 +85,13 @@ package pv_pkg;
   // Units present in this build; instructions for an absent unit decode as illegal.
   localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b110001;
 
+  // Memory access forms the address pipeline handles; the others decode as illegal.
+  localparam int MEM_FORM_INDEXED = 0;
+  localparam int MEM_FORM_SEGMENT = 1;
+  localparam int MEM_FORM_FF = 2;
+  localparam int MEM_FORM_MASK = 3;
+  localparam logic [3:0] MEM_FORMS_PRESENT = 4'b0000;
+
   // MAJOR OPCODES
   localparam logic [6:0] OPC_LOAD_FP  = 7'b0000111;
   localparam logic [6:0] OPC_STORE_FP = 7'b0100111;

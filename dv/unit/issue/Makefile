@@ -1,0 +1,66 @@
+REPO      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+# A BUILD_DIR exported by the top-level Makefile is shared, so we take a folder in it.
+OUT       ?= $(if $(BUILD_DIR),$(BUILD_DIR)/issue,$(abspath $(REPO)/../build/issue))
+SEEDS     ?= 1 2 3
+RANDOM    ?= 6000
+
+RTL := $(REPO)/rtl/pkg/pv_pkg.sv \
+       $(REPO)/rtl/issue/pv_issue_pkg.sv \
+       $(REPO)/rtl/if/pv_dispatch_if.sv \
+       $(REPO)/rtl/if/pv_issue_ctl_if.sv \
+       $(REPO)/rtl/if/pv_csr_if.sv \
+       $(REPO)/rtl/issue/pv_issue_decode.sv \
+       $(REPO)/rtl/issue/pv_issue_legal.sv \
+       $(REPO)/rtl/issue/pv_issue_csr.sv \
+       $(REPO)/rtl/issue/pv_issue.sv
+TB  := $(REPO)/dv/checkers/pv_issue_chk.sv \
+       pv_issue_ref_pkg.sv \
+       tb_pv_issue.sv
+
+# The testbench is compiled without lint; the RTL is linted with the design.
+VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+          --top-module tb_pv_issue -CFLAGS -O1
+
+.PHONY: all test test-e build clean
+
+all: test
+
+# One model with the units of this build and one with every unit present.
+$(OUT)/present/Vtb_pv_issue: $(RTL) $(TB)
+	verilator $(VFLAGS) -GALL_UNITS=0 -GRANDOM_COUNT=$(RANDOM) --Mdir $(OUT)/present $(RTL) $(TB) > $(OUT)/build_present.log 2>&1 || (cat $(OUT)/build_present.log; exit 1)
+
+$(OUT)/all/Vtb_pv_issue: $(RTL) $(TB)
+	verilator $(VFLAGS) -GALL_UNITS=1 -GRANDOM_COUNT=$(RANDOM) --Mdir $(OUT)/all $(RTL) $(TB) > $(OUT)/build_all.log 2>&1 || (cat $(OUT)/build_all.log; exit 1)
+
+# PV-E decode (ELEN 32, FP32 only) with every unit present.
+$(OUT)/e_all/Vtb_pv_issue: $(RTL) $(TB)
+	verilator $(VFLAGS) +define+PV_BUILD_E -GALL_UNITS=1 -GRANDOM_COUNT=$(RANDOM) --Mdir $(OUT)/e_all $(RTL) $(TB) > $(OUT)/build_e_all.log 2>&1 || (cat $(OUT)/build_e_all.log; exit 1)
+
+build: | $(OUT)
+	$(MAKE) $(OUT)/present/Vtb_pv_issue $(OUT)/all/Vtb_pv_issue
+
+$(OUT):
+	mkdir -p $@
+
+test: build
+	@status=0; \
+	for variant in present all; do \
+	  for seed in $(SEEDS); do \
+	    log=$(OUT)/run_$${variant}_$${seed}.log; \
+	    $(OUT)/$${variant}/Vtb_pv_issue +seed=$${seed} > $$log 2>&1; \
+	    grep -E '^(PASS|FAIL)' $$log || echo "FAIL $$variant seed $$seed: no verdict"; \
+	    grep -q '^PASS' $$log && ! grep -q -E 'ERROR|Assertion failed|%Error' $$log || status=1; \
+	  done; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS issue unit tests"; else echo "FAIL issue unit tests"; fi; \
+	exit $$status
+
+test-e: | $(OUT)
+	$(MAKE) $(OUT)/e_all/Vtb_pv_issue
+	@log=$(OUT)/run_e_all.log; \
+	$(OUT)/e_all/Vtb_pv_issue +seed=1 > $$log 2>&1; \
+	grep -E '^(PASS|FAIL)' $$log || echo "FAIL e_all: no verdict"; \
+	grep -q '^PASS' $$log && ! grep -q -E 'ERROR|Assertion failed|%Error' $$log
+
+clean:
+	rm -rf $(OUT)
