@@ -1,0 +1,224 @@
+// Protocol and invariant checks bound into pv_commit.
+module pv_commit_chk
+  import pv_pkg::*;
+#(
+    parameter int RQ_DEPTH = IQ_DEPTH + SLOTS
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    // RESPONSE
+    input logic             rsp_valid_o,
+    input logic             rsp_ready_i,
+    input logic [      1:0] rsp_kind_o,
+    input logic [TAG_W-1:0] rsp_tag_o,
+    input logic [      1:0] rsp_status_o,
+    input logic [ XLEN-1:0] rsp_scalar_o,
+    input logic [     15:0] rsp_vl_o,
+    input logic [      5:0] rsp_cause_o,
+    input logic [ XLEN-1:0] rsp_tval_o,
+    input logic [     15:0] rsp_vstart_o,
+    input logic [      4:0] rsp_fflags_o,
+
+    // DISPATCH
+    input logic              disp_fire,
+    input logic              disp_vset,
+    input logic              disp_no_slot,
+    input logic [ TAG_W-1:0] disp_tag,
+    input logic [SLOT_W-1:0] disp_slot,
+
+    // WINDOW AND STORE RELEASE
+    input logic [ SLOTS-1:0] committed,
+    input logic              squash_valid,
+    input logic              st_prog_valid,
+    input logic [SLOT_W-1:0] st_prog_slot,
+    input logic [  VL_W-1:0] st_prog_count,
+    input logic              rel_valid,
+    input logic [SLOT_W-1:0] rel_slot,
+    input logic [  VL_W-1:0] rel_count,
+
+    // UNDO LOG
+    input logic [     BANKS-1:0]             undo_alloc,
+    input logic [     BANKS-1:0]             undo_cap_valid,
+    input logic [     BANKS-1:0][SLOT_W-1:0] undo_cap_slot,
+    input logic [     SLOTS-1:0]             restore_mask,
+    input logic [           3:0]             undo_free_count,
+    input logic [           3:0]             undo_reserved,
+    input logic [UNDO_DEPTH-1:0]             undo_entry_valid,
+    input logic                              restoring,
+
+    // QUEUE AND FENCE
+    input logic [$clog2(RQ_DEPTH+1)-1:0] rq_count,
+    input logic                          fence_req_i,
+    input logic                          fence_ack_o
+);
+
+  // RESPONSE HANDSHAKE
+  property p_rsp_stable;
+    @(posedge clk_i) disable iff (rst_i) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+        {rsp_kind_o, rsp_tag_o, rsp_status_o, rsp_scalar_o, rsp_vl_o, rsp_cause_o,
+                 rsp_tval_o, rsp_vstart_o, rsp_fflags_o}
+    );
+  endproperty
+  a_rsp_stable :
+  assert property (p_rsp_stable)
+  else $error("response changed while stalled");
+
+  // SQUASH AND FENCE PULSES
+  a_squash_pulse :
+  assert property (@(posedge clk_i) disable iff (rst_i) squash_valid |=> !squash_valid)
+  else $error("squash longer than one cycle");
+  a_fence_ack :
+  assert property (@(posedge clk_i) disable iff (rst_i) fence_ack_o |-> fence_req_i)
+  else $error("fence ack without request");
+
+  // RESPONSE QUEUE
+  a_rq_room :
+  assert property (@(posedge clk_i) disable iff (rst_i) disp_fire |-> rq_count < ($clog2(
+      RQ_DEPTH + 1
+  ))'(RQ_DEPTH))
+  else $error("response queue overflow");
+
+  // UNDO ACCOUNTING
+  logic [3:0] used;
+  logic [1:0] alloc_count;
+
+  always_comb begin
+    used = '0;
+    for (int i = 0; i < UNDO_DEPTH; i++) used = used + 4'(undo_entry_valid[i]);
+    alloc_count = 2'(undo_alloc[0]) + 2'(undo_alloc[1]);
+  end
+
+  // The free count may lag a release by a cycle but never runs ahead
+  a_undo_sum :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      5'(undo_free_count) + 5'(undo_reserved) + 5'(used) <= 5'(UNDO_DEPTH))
+  else
+    $error("undo free count %0d + reserved %0d + used %0d", undo_free_count, undo_reserved, used);
+  a_undo_alloc :
+  assert property (@(posedge clk_i) disable iff (rst_i) 4'(alloc_count) <= undo_free_count)
+  else $error("undo reservation beyond free count");
+  a_undo_cap :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      4'(undo_cap_valid[0]) + 4'(undo_cap_valid[1]) <= undo_reserved)
+  else $error("undo capture without reservation");
+  // Committed writers may still log during a restore, squashed ones never
+  a_undo_quiet :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      restoring |-> !(undo_cap_valid[0] && restore_mask[undo_cap_slot[0]]) &&
+                    !(undo_cap_valid[1] && restore_mask[undo_cap_slot[1]]))
+  else $error("undo capture of a squashed writer during restore");
+
+  // STORE RELEASE
+  // The release count of an uncommitted store never passes the translation
+  // count reported for that slot.
+  logic [SLOTS-1:0][VL_W-1:0] prog_max;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      prog_max <= '0;
+    end else begin
+      if (st_prog_valid && st_prog_count > prog_max[st_prog_slot])
+        prog_max[st_prog_slot] <= st_prog_count;
+      if (disp_fire && !disp_no_slot) prog_max[disp_slot] <= '0;
+    end
+  end
+
+  logic [VL_W-1:0] prog_now;
+
+  assign prog_now = (st_prog_valid && st_prog_slot == rel_slot && st_prog_count > prog_max[rel_slot]) ?
+                    st_prog_count : prog_max[rel_slot];
+
+  a_release :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      rel_valid && !committed[rel_slot] |-> rel_count <= prog_now)
+  else $error("store release %0d past translated count %0d", rel_count, prog_now);
+
+  // PROGRAM ORDER AND ONE RESPONSE PER TAG
+  // Retirement responses follow dispatch order. A trap or interrupt removes
+  // every younger tag, which must not answer afterwards.
+  logic [TAG_W-1:0] order_q    [$];
+  logic [     31:0] early_owed;
+  logic [     31:0] early_sent;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      order_q.delete();
+      early_owed <= '0;
+      early_sent <= '0;
+    end else begin
+      if (rsp_valid_o && rsp_ready_i) begin
+        if (rsp_kind_o == RSP_RETIRE) begin
+          if (order_q.size() == 0 || order_q[0] != rsp_tag_o) begin
+            $error("retirement of tag %0d out of program order", rsp_tag_o);
+          end else begin
+            void'(order_q.pop_front());
+            if (early_owed[rsp_tag_o] && !early_sent[rsp_tag_o])
+              $error("tag %0d retired before its early result", rsp_tag_o);
+            early_owed[rsp_tag_o] <= 1'b0;
+            early_sent[rsp_tag_o] <= 1'b0;
+            if (rsp_status_o != RET_DONE) begin
+              foreach (order_q[i]) begin
+                early_owed[order_q[i]] <= 1'b0;
+                early_sent[order_q[i]] <= 1'b0;
+              end
+              order_q.delete();
+            end
+          end
+        end else if (rsp_kind_o == RSP_EARLY) begin
+          if (!early_owed[rsp_tag_o] || early_sent[rsp_tag_o])
+            $error("early result for tag %0d not owed", rsp_tag_o);
+          early_sent[rsp_tag_o] <= 1'b1;
+        end
+      end
+      if (disp_fire) begin
+        foreach (order_q[i]) begin
+          if (order_q[i] == disp_tag) $error("tag %0d dispatched while outstanding", disp_tag);
+        end
+        order_q.push_back(disp_tag);
+        if (disp_vset) early_owed[disp_tag] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
+
+bind pv_commit pv_commit_chk u_commit_chk (
+    .clk_i           (clk_i),
+    .rst_i           (rst_i),
+    .rsp_valid_o     (rsp_valid_o),
+    .rsp_ready_i     (rsp_ready_i),
+    .rsp_kind_o      (rsp_kind_o),
+    .rsp_tag_o       (rsp_tag_o),
+    .rsp_status_o    (rsp_status_o),
+    .rsp_scalar_o    (rsp_scalar_o),
+    .rsp_vl_o        (rsp_vl_o),
+    .rsp_cause_o     (rsp_cause_o),
+    .rsp_tval_o      (rsp_tval_o),
+    .rsp_vstart_o    (rsp_vstart_o),
+    .rsp_fflags_o    (rsp_fflags_o),
+    .disp_fire       (disp_fire),
+    .disp_vset       (disp_vset),
+    .disp_no_slot    (disp.uop.no_slot),
+    .disp_tag        (disp.uop.tag),
+    .disp_slot       (disp.uop.slot),
+    .committed       (ctl.committed),
+    .squash_valid    (ctl.squash_valid),
+    .st_prog_valid   (mctl.st_prog_valid),
+    .st_prog_slot    (mctl.st_prog_slot),
+    .st_prog_count   (mctl.st_prog_count),
+    .rel_valid       (mctl.rel_valid),
+    .rel_slot        (mctl.rel_slot),
+    .rel_count       (mctl.rel_count),
+    .undo_alloc      (undo.alloc),
+    .undo_cap_valid  (undo.cap_valid),
+    .undo_cap_slot   (undo.cap_slot),
+    .restore_mask    (restore_mask),
+    .undo_free_count (undo.free_count),
+    .undo_reserved   (u_undo.reserved),
+    .undo_entry_valid(u_undo.entry_valid),
+    .restoring       (state == ST_RESTORE),
+    .rq_count        (rq_count),
+    .fence_req_i     (fence_req_i),
+    .fence_ack_o     (fence_ack_o)
+);

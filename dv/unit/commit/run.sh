@@ -1,0 +1,52 @@
+#!/bin/bash
+set -u
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${BUILD_DIR:-$root/build}/commit"
+mkdir -p "$build"
+
+sources=(
+  "$root/rtl/pkg/pv_pkg.sv"
+  "$root"/rtl/if/*.sv
+  "$root/rtl/common/pv_common_fifo.sv"
+  "$root/rtl/commit/pv_commit_undo.sv"
+  "$root/rtl/commit/pv_commit_fence.sv"
+  "$root/rtl/commit/pv_commit.sv"
+  "$root/dv/checkers/pv_commit_chk.sv"
+  "$here/commit_tb_pkg.sv"
+  "$here/commit_ref.sv"
+  "$here/tb_commit.sv"
+)
+
+verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_commit -Mdir "$build/obj" -o tb_commit "${sources[@]}" \
+  > "$build/build.log" 2>&1
+if [ $? -ne 0 ]; then
+  tail -30 "$build/build.log"
+  echo "FAIL build"
+  exit 1
+fi
+
+tests=(trap_restore irq_load irq_store early_vset fence_young multi_commit irq_idle fof_sret_illegal reset_mid)
+runs=()
+for t in "${tests[@]}"; do runs+=("+test=$t +seed=1"); done
+for s in 1 2 3 4 5 6 7 8; do runs+=("+test=random +seed=$s +cycles=50000"); done
+for s in 11 12 13; do runs+=("+test=random_stress +seed=$s +cycles=50000"); done
+
+pass=0
+fail=0
+for r in "${runs[@]}"; do
+  log="$build/$(echo "$r" | tr -d '+' | tr ' =' '__').log"
+  "$build/obj/tb_commit" $r > "$log" 2>&1
+  if grep -q '^PASS' "$log" && ! grep -qE '%Error|Assertion failed|ERROR' "$log"; then
+    pass=$((pass + 1))
+    grep '^PASS' "$log"
+  else
+    fail=$((fail + 1))
+    echo "FAIL $r (log $log)"
+    grep -m 5 -E 'ERROR|%Error|Assertion|FAIL' "$log"
+  fi
+done
+
+echo "commit unit: $pass passed, $fail failed"
+[ "$fail" -eq 0 ]

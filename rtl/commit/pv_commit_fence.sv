@@ -1,0 +1,121 @@
+// Fence handshake that waits for the named instruction, everything older and the memory side.
+module pv_commit_fence
+  import pv_pkg::*;
+#(
+    parameter int RQ_DEPTH = IQ_DEPTH + SLOTS,
+    localparam int RQ_W = $clog2(RQ_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    input logic fence_req_i,
+    input logic fence_has_tag_i,
+    input logic [TAG_W-1:0] fence_tag_i,
+    output logic fence_ack_o,
+
+    // WINDOW SLOTS
+    input logic [SLOTS-1:0]             slot_valid_i,
+    input logic [SLOTS-1:0]             slot_settled_i,  // committed and completed, or trapped
+    input logic [SLOTS-1:0]             slot_in_rq_i,    // retirement response not yet sent
+    input logic [SLOTS-1:0][ TAG_W-1:0] slot_tag_i,
+    input logic [SLOTS-1:0][SLOT_W-1:0] slot_age_i,
+    input logic [SLOTS-1:0][  RQ_W-1:0] slot_rq_index_i,
+
+    // RESPONSE QUEUE
+    input logic [RQ_DEPTH-1:0]            rq_live_i,
+    input logic [RQ_DEPTH-1:0]            rq_committed_i,
+    input logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag_i,
+    input logic [RQ_DEPTH-1:0][ RQ_W-1:0] rq_age_i,
+
+    // TRAP FLOW AND MEMORY SIDE
+    input logic trap_busy_i,
+    input logic queued_i,  // a committed instruction still waits in the issue queue
+    input logic wr_idle_i
+);
+
+  // A fence that meets a trap is acknowledged after the trap response and
+  // once the writes have drained. Read data of squashed loads is not waited
+  // for, and completed loads have all their data.
+  logic                armed;
+  logic [   SLOTS-1:0] slot_wait;
+  logic [RQ_DEPTH-1:0] rq_wait;
+
+  // LOCATE THE NAMED INSTRUCTION
+  // A tag can sit in a slot whose response has gone and, reused, in a younger
+  // queue entry. The queue entry is the younger one and wins.
+  logic                found_rq;
+  logic                found_slot;
+  logic [    RQ_W-1:0] tag_rq_age;
+  logic [  SLOT_W-1:0] tag_slot_age;
+
+  always_comb begin
+    found_rq     = 1'b0;
+    found_slot   = 1'b0;
+    tag_rq_age   = '0;
+    tag_slot_age = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (fence_has_tag_i && rq_live_i[e] && rq_tag_i[e] == fence_tag_i) begin
+        found_rq   = 1'b1;
+        tag_rq_age = rq_age_i[e];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (fence_has_tag_i && slot_valid_i[s] && !slot_in_rq_i[s] && slot_tag_i[s] == fence_tag_i) begin
+        found_slot   = 1'b1;
+        tag_slot_age = slot_age_i[s];
+      end
+    end
+  end
+
+  // SNAPSHOT OF WHAT THE FENCE WAITS FOR
+  // Without a tag, or with a tag that is no longer in the window, everything
+  // in the window is older than the fence.
+  logic [SLOTS-1:0]    slot_older;
+  logic [RQ_DEPTH-1:0] rq_older;
+
+  always_comb begin
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (found_rq) rq_older[e] = rq_live_i[e] && rq_age_i[e] <= tag_rq_age;
+      else if (found_slot) rq_older[e] = 1'b0;
+      else rq_older[e] = rq_live_i[e];
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (found_rq) begin
+        slot_older[s] = slot_valid_i[s] &&
+            (!slot_in_rq_i[s] || rq_age_i[slot_rq_index_i[s]] <= tag_rq_age);
+      end else if (found_slot) begin
+        slot_older[s] = slot_valid_i[s] && slot_age_i[s] <= tag_slot_age;
+      end else begin
+        slot_older[s] = slot_valid_i[s];
+      end
+    end
+  end
+
+  // WAIT MASKS
+  // Bits only ever clear while armed, so a slot or queue entry that is freed
+  // and reused by a younger instruction is not waited for.
+  logic ready_to_ack;
+
+  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && !trap_busy_i &&
+      !queued_i && wr_idle_i;
+  assign fence_ack_o  = ready_to_ack;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      armed     <= 1'b0;
+      slot_wait <= '0;
+      rq_wait   <= '0;
+    end else if (!armed) begin
+      if (fence_req_i) begin
+        armed     <= 1'b1;
+        slot_wait <= slot_older & ~slot_settled_i;
+        rq_wait   <= rq_older & ~rq_committed_i;
+      end
+    end else begin
+      if (ready_to_ack) armed <= 1'b0;
+      slot_wait <= slot_wait & slot_valid_i & ~slot_settled_i;
+      rq_wait   <= rq_wait & rq_live_i & ~rq_committed_i;
+    end
+  end
+
+endmodule
