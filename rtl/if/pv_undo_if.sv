@@ -1,5 +1,4 @@
-// Undo log traffic: reservation by the sequencer, capture by the register
-// file and restore writes from commit.
+// Undo log reservation, capture and restore traffic.
 interface pv_undo_if;
   import pv_pkg::*;
 
