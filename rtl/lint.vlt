@@ -1,3 +1,7 @@
 `verilator_config
 // Package constants serve every build, so each build leaves some unused.
 lint_off -rule UNUSEDPARAM -file "*/pkg/pv_pkg.sv"
+// CSR write data carries reserved fields that each responder ignores.
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_csr_if.sv" -match "*'wdata'*"
+// The fence needs only the write status; the read status serves testbenches of the memory path.
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"

@@ -1,0 +1,15 @@
+set top $::env(TOP)
+set flist $::env(FLIST)
+set defines $::env(DEFINES)
+
+yosys read_slang {*}$defines -f $flist --top $top
+yosys hierarchy -check -top $top
+yosys proc
+yosys flatten
+yosys opt_clean
+
+# No latch may be inferred anywhere
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
+
+# Loops, undriven and multiply driven nets
+yosys tee -o $::env(REPORT) check -assert
