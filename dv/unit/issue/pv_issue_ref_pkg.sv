@@ -811,7 +811,6 @@ package pv_issue_ref_pkg;
       op.d = K_WHOLE;
       op.s2 = K_WHOLE;
       op.s1 = K_NONE;
-      op.depends_vtype = 0;
     end
     if (form != "V") op.s1 = K_NONE;
     // mask destinations and reduction results may be v0 under a mask, except vmsbf/sif/of
