@@ -12,7 +12,7 @@ build=${BUILD_DIR:-$root/build}/mutants
 mkdir -p "$build"
 
 status=0
-summary=$build/summary.tsv
+summary=$build/summary${1:+_$1}.tsv
 printf 'id\tunit\tresult\n' >"$summary"
 
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
@@ -41,8 +41,13 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
   elif ((rc == 124)); then
     result="wall-clock time-out"
     status=1
-  elif ((rc != 0)); then
+  elif ((rc != 0)) && grep -q -e "FAIL" -e "Assertion failed" -e "ERROR" "$log"; then
     result="killed"
+  elif ((rc != 0)); then
+    result="cannot run"
+    status=1
+  elif grep -q "^$id"$'\t' "$root/dv/mutants/waivers.tsv"; then
+    result="survived, waived"
   else
     result="survived"
     status=1

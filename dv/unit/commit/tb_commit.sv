@@ -230,6 +230,7 @@ module tb_commit;
   int                                     fence_ack_cycle;
   int                                     max_release;
   int                                     irq_vstart_seen;
+  int                                     csr_checks;
 
   // DISPATCH PRESENTATION
   logic                                   slots_free;
@@ -345,8 +346,9 @@ module tb_commit;
         it.nwrites = 0;
         if (rnd(0, 7) == 0) it.fate = F_TRAP;
       end
-      K_ILLEGAL, K_VSET, K_CSR: it.nwrites = 0;
+      K_ILLEGAL, K_VSET: it.nwrites = 0;
       K_CSR: begin
+        it.nwrites = 0;
         case (rnd(
             0, 2
         ))
@@ -1150,6 +1152,156 @@ module tb_commit;
     if (u_ref.trap_count != 2) tb_fail($sformatf("expected two traps, saw %0d", u_ref.trap_count));
   endtask
 
+  // Dispatch one instruction and return its tag
+  task automatic issue_one(item_t it, output int tag);
+    int count_before;
+    count_before = seq_count;
+    push(it);
+    while (seq_count == count_before) @(posedge clk);
+    tag = last_tag;
+  endtask
+
+  // One CSR access on the commit port, checking the old value it returns
+  task automatic csr_access(logic [11:0] addr, logic wen, logic [63:0] wdata, logic [63:0] want);
+    item_t it;
+    it           = default_item(K_CSR);
+    it.csr_addr  = int'(addr);
+    it.csr_wen   = wen;
+    it.csr_wdata = wdata;
+    push(it);
+    wait_idle(500);
+    csr_checks++;
+    if (csr_result != want)
+      tb_fail($sformatf("CSR %h read %0d, expected %0d", addr, csr_result, want));
+  endtask
+
+  function automatic item_t saturating(logic vxsat);
+    item_t it;
+    it       = writer(K_ALU, rnd(1, 6), rnd(0, NUM_GRPS - 1), -1);
+    it.vxsat = vxsat;
+    return it;
+  endfunction
+
+  task automatic test_csr_vxsat();
+    item_t it;
+
+    // every class without saturation
+    for (int i = 0; i < 2 * SLOTS; i++) begin
+      case (i % 7)
+        0: it = writer(K_ALU, rnd(1, 8), i % NUM_GRPS, -1);
+        1: it = writer(K_MUL, rnd(1, 8), i % NUM_GRPS, -1);
+        2: it = writer(K_FP, rnd(1, 8), i % NUM_GRPS, -1);
+        3: it = writer(K_PERM, rnd(1, 8), i % NUM_GRPS, -1);
+        4: it = writer(K_LOAD, rnd(2, 20), i % NUM_GRPS, -1);
+        5: it = default_item(K_STORE);
+        default: it = default_item(K_SRET);
+      endcase
+      push(it);
+    end
+    wait_idle(2000);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h0);
+    csr_access(CSR_VCSR, 1'b0, 64'h0, 64'h0);
+
+    // saturation, then clear through vxsat
+    push(saturating(1'b0));
+    push(saturating(1'b1));
+    push(saturating(1'b0));
+    wait_idle(500);
+    csr_access(CSR_VXSAT, 1'b1, 64'h0, 64'h1);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h0);
+
+    // every slot reused after the saturating one
+    for (int i = 0; i < 3 * SLOTS; i++) push(saturating(1'b0));
+    wait_idle(2000);
+    csr_access(CSR_VCSR, 1'b0, 64'h0, 64'h0);
+
+    // vcsr writes, with the vxrm field belonging to issue
+    csr_access(CSR_VCSR, 1'b1, 64'h1, 64'h0);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h1);
+    csr_access(CSR_VCSR, 1'b1, 64'h6, 64'h1);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h0);
+    csr_access(CSR_VCSR, 1'b1, 64'h7, 64'h0);
+    csr_access(CSR_VCSR, 1'b0, 64'h0, 64'h1);
+
+    // saturation, then clear through vcsr
+    csr_access(CSR_VXSAT, 1'b1, 64'h2, 64'h1);
+    push(saturating(1'b1));
+    wait_idle(500);
+    csr_access(CSR_VCSR, 1'b1, 64'h4, 64'h1);
+    for (int i = 0; i < SLOTS + 3; i++) push(saturating(1'b0));
+    wait_idle(2000);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h0);
+
+    // set by a write, kept by clean instructions
+    csr_access(CSR_VXSAT, 1'b1, 64'h1, 64'h0);
+    for (int i = 0; i < SLOTS; i++) push(saturating(1'b0));
+    wait_idle(2000);
+    csr_access(CSR_VCSR, 1'b1, 64'h0, 64'h1);
+    csr_access(CSR_VXSAT, 1'b0, 64'h0, 64'h0);
+    if (csr_checks != 17) tb_fail($sformatf("%0d CSR checks ran, expected 17", csr_checks));
+  endtask
+
+  // The named instruction has sent its retirement response but not completed
+  task automatic fence_on(item_t older, item_t named, item_t younger);
+    int older_tag;
+    int named_tag;
+    int younger_tag;
+    int start;
+    issue_one(older, older_tag);
+    issue_one(named, named_tag);
+    issue_one(younger, younger_tag);
+    start = cycle;
+    while (retire_cycle[named_tag] == 0 && cycle - start < 500) @(posedge clk);
+    if (retire_cycle[named_tag] == 0 || cpl_cycle_of_tag[named_tag] != 0) begin
+      tb_fail($sformatf("tag %0d did not retire ahead of its completion", named_tag));
+    end
+    fence_has_tag <= 1'b1;
+    fence_tag     <= TAG_W'(named_tag);
+    fence_req     <= 1'b1;
+    @(posedge clk);
+    while (fence_req && cycle - start < 3000) @(posedge clk);
+    if (fence_req) tb_fail("fence not acknowledged");
+    if (fence_ack_cycle <= cpl_cycle_of_tag[named_tag] || cpl_cycle_of_tag[named_tag] == 0)
+      tb_fail($sformatf(
+              "fence ack in cycle %0d before tag %0d completed", fence_ack_cycle, named_tag));
+    if (fence_ack_cycle <= cpl_cycle_of_tag[older_tag] || cpl_cycle_of_tag[older_tag] == 0)
+      tb_fail($sformatf(
+              "fence ack in cycle %0d before tag %0d completed", fence_ack_cycle, older_tag));
+    if (cpl_cycle_of_tag[younger_tag] != 0 && fence_ack_cycle > cpl_cycle_of_tag[younger_tag])
+      tb_fail($sformatf("fence waited for younger tag %0d", younger_tag));
+    wait_idle(3000);
+  endtask
+
+  task automatic test_fence_settle();
+    item_t older;
+    item_t named;
+    item_t younger;
+    allow_younger = 1'b1;
+
+    // multiply still running
+    older = writer(K_PERM, 120, 1, -1);
+    named = writer(K_MUL, 60, 2, -1);
+    younger = writer(K_LOAD, 500, 3, -1);
+    fence_on(older, named, younger);
+
+    // FP instruction with its flags pending
+    older        = writer(K_ALU, 90, 4, -1);
+    named        = writer(K_FP, 150, 5, -1);
+    named.fflags = 5'h3;
+    younger      = writer(K_LOAD, 600, 6, -1);
+    fence_on(older, named, younger);
+
+    // store translated and answered, data still draining
+    older         = writer(K_MUL, 40, 7, -1);
+    named         = default_item(K_STORE);
+    named.vl      = 12;
+    named.latency = 200;
+    younger       = writer(K_LOAD, 700, 8, -1);
+    fence_on(older, named, younger);
+    if (u_ref.fence_count != 3)
+      tb_fail($sformatf("expected three fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -1209,6 +1361,7 @@ module tb_commit;
     max_new_commits = 0;
     max_release     = 0;
     irq_vstart_seen = -1;
+    csr_checks      = 0;
     trap_cpl_cycle  = 0;
     trap_rsp_cycle  = 0;
     fence_ack_cycle = 0;
@@ -1244,6 +1397,8 @@ module tb_commit;
       "irq_idle":                test_irq_idle();
       "fof_sret_illegal":        test_fof_sret_illegal();
       "reset_mid":               test_reset_mid();
+      "csr_vxsat":               test_csr_vxsat();
+      "fence_settle":            test_fence_settle();
       "random", "random_stress": test_random();
       default:                   tb_fail({"unknown test ", test_name});
     endcase
