@@ -1,0 +1,121 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+REPO="$(cd "$(dirname "$0")/.." && pwd)"
+DV_DIR="$REPO/dv"
+BUILD_DIR="${BUILD_DIR:-$REPO/build}"
+WORK="$BUILD_DIR/top"
+OBJ="$WORK/obj"
+RTL_F="${RTL_F:-$REPO/rtl/pv_vpu_a.f}"
+TIMEOUT="${TOP_TIMEOUT:-600}"
+JOBS="${JOBS:-2}"
+
+[ $# -ge 1 ] || { echo "usage: $0 short|long|LIST|case:NAME|gen:KIND:SEED [+plusargs]" >&2; exit 2; }
+target="$1"
+shift
+extra=("$@")
+
+# TOOLS
+for tool in verilator riscv64-unknown-elf-as riscv64-unknown-elf-ld python3 timeout; do
+  command -v "$tool" >/dev/null || { echo "run_top.sh: $tool not found (run dv/spike/setup.sh)" >&2; exit 2; }
+done
+[ -f "$RTL_F" ] || { echo "run_top.sh: RTL file list $RTL_F not found" >&2; exit 2; }
+mkdir -p "$WORK"
+
+# HARNESS BUILD
+# The file list is read relative to the repository root.
+harness_sources=("$DV_DIR"/tb/*.cpp "$DV_DIR"/tb/*.h "$DV_DIR"/tb/*.sv "$DV_DIR"/refmodel/*.cpp "$DV_DIR"/refmodel/*.h)
+rtl_sources=($(cd "$REPO" && sed -e 's/#.*//' -e '/^[[:space:]]*-/d' "$RTL_F" | tr -s ' \t' '\n' | sed '/^$/d'))
+if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
+  echo "run_top.sh: building harness in $OBJ"
+  (cd "$REPO" && verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
+      -Wno-fatal -Wno-lint -Wno-style --top-module pv_vpu_a -Mdir "$OBJ" -o pv_tb \
+      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" \
+      -CFLAGS "-std=c++17 -O2 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
+      "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
+      "$DV_DIR/refmodel/pv_hart.cpp") \
+    > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
+fi
+
+RESULTS="$WORK/results.$$"
+: > "$RESULTS"
+
+# Each run writes one result line, so runs can go in parallel.
+run_one() {
+  local name="$1" source="$2"
+  shift 2
+  local base="$WORK/$name"
+  if ! riscv64-unknown-elf-as -march=rv64gv -I "$DV_DIR/tests/env" -o "$base.o" "$source" > "$base.as.log" 2>&1 ||
+     ! riscv64-unknown-elf-ld -T "$DV_DIR/tests/env/link.ld" -o "$base.elf" "$base.o" >> "$base.as.log" 2>&1; then
+    echo "FAIL $name" >> "$RESULTS"
+    echo "FAIL $name: $(grep -m1 -i error "$base.as.log")"
+    return
+  fi
+  timeout "$TIMEOUT" "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 "$@" "${extra[@]}" \
+    > "$base.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$base.log"; then
+    echo "PASS $name" >> "$RESULTS"
+    echo "PASS $name $*"
+  else
+    echo "FAIL $name" >> "$RESULTS"
+    {
+      [ $rc -eq 124 ] && echo "FAIL $name: time-out after ${TIMEOUT}s" || echo "FAIL $name $* (exit $rc)"
+      grep -E '^(ERROR|INFO|%Error|%Warning)' "$base.log" | head -12 | sed 's/^/    /'
+    } > "$base.report"
+    cat "$base.report"
+  fi
+}
+
+launch() {
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+  run_one "$@" &
+}
+
+run_line() {
+  local kind="$1" first="${2:-}" second="${3:-}"
+  case "$kind" in
+    case)
+      shift 2
+      # Runs of one program with other plusargs get their own files.
+      local name="$first"
+      [ $# -gt 0 ] && name="${first}_$(printf '%s' "$*" | cksum | cut -d' ' -f1)"
+      launch "$name" "$DV_DIR/tests/cases/$first.S" "$@" ;;
+    gen)
+      shift 3
+      local name="gen_${first}_${second}"
+      if ! python3 "$DV_DIR/gen/pv_gen.py" --kind "$first" --seed "$second" --arith-restart -o "$WORK/$name.S"; then
+        echo "FAIL $name" >> "$RESULTS"
+        echo "FAIL $name: generator"
+        return
+      fi
+      launch "$name" "$WORK/$name.S" +seed="$second" "$@" ;;
+    *)
+      echo "run_top.sh: unparsed list line '$*'" >&2
+      exit 2 ;;
+  esac
+}
+
+case "$target" in
+  short) lists=("$DV_DIR/tests/cases/top_short.list") ;;
+  long) lists=("$DV_DIR/tests/cases/top_long.list") ;;
+  case:*) run_line case "${target#case:}"; lists=() ;;
+  gen:*) IFS=: read -r _ kind seed <<< "$target"; run_line gen "$kind" "$seed"; lists=() ;;
+  *) lists=("$target") ;;
+esac
+
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || { echo "run_top.sh: list $list not found" >&2; exit 2; }
+  while read -r -a words; do
+    [ ${#words[@]} -eq 0 ] && continue
+    [[ "${words[0]}" == \#* ]] && continue
+    run_line "${words[@]}"
+  done < "$list"
+done
+
+wait
+passed=$(grep -c '^PASS' "$RESULTS")
+failed=$(grep -c '^FAIL' "$RESULTS")
+rm -f "$RESULTS"
+echo "top: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -1,0 +1,611 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "pv_hart.h"
+#include "pv_refmodel.h"
+#include "pv_tb_util.h"
+
+namespace pv {
+
+constexpr uint32_t PROBE_INSN = 0xC2002073;        // csrrs x0, vl, x0
+constexpr uint32_t RESET_PROBE_INSN = 0xC21022F3;  // csrrs t0, vtype, x0
+constexpr unsigned NUM_TAGS = 32;
+constexpr unsigned RUN_AHEAD = 16;
+
+// Byte-by-byte comparison of AXI write data with the stores of the model.
+class WriteTracker {
+ public:
+  void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
+    Track &track = bytes_[pa];
+    track.expected.push_back(value);
+    match(pa, track, report, cycle);
+  }
+  void observe(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
+    Track &track = bytes_[pa];
+    track.observed.push_back(value);
+    match(pa, track, report, cycle);
+  }
+  void finish(Report &report, uint64_t cycle) {
+    unsigned shown = 0;
+    for (const auto &entry : bytes_) {
+      if (entry.second.expected.empty() && entry.second.observed.empty()) continue;
+      if (shown++ < 4)
+        report.error(cycle, "byte " + hex(entry.first) +
+                                (entry.second.expected.empty() ? " written on AXI but never stored by the model"
+                                                               : " stored by the model but never written on AXI"));
+    }
+  }
+  void reset() { bytes_.clear(); }
+
+ private:
+  struct Track {
+    std::deque<uint8_t> expected;
+    std::deque<uint8_t> observed;
+  };
+  std::map<uint64_t, Track> bytes_;
+
+  void match(uint64_t pa, Track &track, Report &report, uint64_t cycle) {
+    while (!track.expected.empty() && !track.observed.empty()) {
+      if (track.expected.front() != track.observed.front())
+        report.error(cycle, "AXI write of byte " + hex(pa) + " carries " + hex(track.observed.front()) +
+                                ", model stored " + hex(track.expected.front()));
+      track.expected.pop_front();
+      track.observed.pop_front();
+    }
+  }
+};
+
+// Core side of the issue, commit, kill, response, interrupt and fence ports.
+// The hart runs ahead of the unit on the correct path. A vector instruction
+// becomes an entry; the model executes it when its retirement arrives, and a
+// trap or interrupt rolls the hart back to the entry's snapshot.
+template <class Top>
+class CoreModel {
+ public:
+  CoreModel(Top &top, Hart &hart, RefModel &model, Knobs &knobs, Random &random, Report &report,
+            WriteTracker &writes, const uint64_t &cycle)
+      : top_(top), hart_(hart), model_(model), knobs_(knobs), random_(random), report_(report),
+        writes_(writes), cycle_(cycle) {
+    hart_.vector = [this](uint32_t insn, const Operands &ops) { return on_vector(insn, ops); };
+    hart_.scalar_access = [this](uint64_t, bool) { return quiet(true); };
+    hart_.system = [this](uint32_t insn) { return on_system(insn); };
+    hart_.sfence = [this]() { return on_sfence(); };
+  }
+
+  // Counters
+  uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
+           shootdowns = 0, early = 0;
+  uint64_t last_progress = 0;
+  bool compare_pending = false;  // a probe retired: the register file is ready to compare
+
+  void reset() {
+    window_.clear();
+    offering_ = false;
+    kill_pending_ = false;
+    wait_active_ = false;
+    irq_ = false;
+    fence_ = false;
+    fence_done_ = false;
+    sfence_state_ = 0;
+    next_tag_ = 0;
+    probe_after_reset_ = true;
+    probe_wanted_ = false;
+    flags_expected_.clear();
+    accrued_ = 0;
+    last_progress = cycle_;
+  }
+
+  bool window_empty() const { return window_.empty(); }
+  bool flags_outstanding() const { return !flags_expected_.empty(); }
+
+  void describe() const {
+    std::printf("INFO core window:%s\n", window_.empty() ? " empty" : "");
+    for (const auto &entry : window_)
+      std::printf("INFO   tag %2u pc %s insn %08x%s%s%s%s%s\n", entry.tag, hex(entry.pc).c_str(), entry.insn,
+                  entry.accepted ? " accepted" : "", entry.commit_sent ? " committed" : "",
+                  entry.wrong_path ? " wrong-path" : "", entry.zombie ? " zombie" : "", entry.probe ? " probe" : "");
+    std::printf("INFO   offering %d kill %d (tag %u) irq %d fence %d shootdown %d\n", offering_, kill_pending_,
+                kill_tag_, irq_, fence_, sfence_state_);
+  }
+
+  void request_probe() { probe_wanted_ = true; }
+
+  // DRIVE
+  void drive() {
+    // Up to scalar_per_cycle instructions run each cycle, until the hart stalls.
+    if (!hart_.exited) {
+      for (unsigned i = 0; i < knobs_.scalar_per_cycle; ++i) {
+        const Hart::Step step = hart_.step();
+        if (step == Hart::Step::STALLED || step == Hart::Step::EXITED) break;
+      }
+    }
+    // The first probe after reset is offered in the first cycle out of reset.
+    offer_now_ = probe_after_reset_;
+    if (probe_after_reset_ || (probe_wanted_ && window_.empty())) {
+      push_probe(probe_after_reset_);
+      probe_after_reset_ = false;
+      probe_wanted_ = false;
+    }
+
+    drive_issue();
+    drive_commit_kill();
+    top_.rsp_ready_i = random_.chance(knobs_.rsp_ready);
+
+    // Interrupt request
+    if (!irq_ && knobs_.irq > 0 && random_.chance(knobs_.irq)) {
+      irq_ = true;
+      irq_since_ = cycle_;
+    }
+    if (irq_ && cycle_ - irq_since_ > 400) irq_ = false;
+    top_.irq_req_i = irq_;
+
+    // Fence and shootdown
+    top_.fence_req_i = fence_;
+    top_.fence_has_tag_i = 0;
+    top_.fence_tag_i = 0;
+    top_.sfence_req_i = sfence_state_ == 2;
+    top_.sfence_kind_i = 0;
+    top_.sfence_asid_i = 0;
+    top_.sfence_vpn_i = 0;
+  }
+
+  // SAMPLE
+  void sample() {
+    if (offering_ && top_.issue_valid_i && top_.issue_ready_o) accept_issue();
+    if (top_.commit_valid_i) on_commit_sent();
+    if (top_.kill_valid_i) on_kill_sent();
+    if (fence_ && top_.fence_ack_o) {
+      fence_ = false;
+      fence_done_ = true;
+      ++fences;
+    } else if (top_.fence_ack_o) {
+      report_.error(cycle_, "fence ack without a request");
+    }
+    if (sfence_state_ == 2 && top_.sfence_ack_o) {
+      sfence_state_ = 3;
+      ++shootdowns;
+    } else if (top_.sfence_ack_o) {
+      report_.error(cycle_, "shootdown ack without a request");
+    }
+    if (top_.rsp_valid_o && top_.rsp_ready_i) on_response();
+    if (!flags_expected_.empty() && !top_.flags_pending_o)
+      report_.error(cycle_, "flags_pending_o low while tag " + std::to_string(flags_expected_.front().first) +
+                                " owes its flags update");
+  }
+
+ private:
+  struct Entry {
+    uint32_t insn = 0;
+    Operands ops;
+    unsigned tag = 0;
+    uint64_t pc = 0;
+    bool wrong_path = false;
+    bool probe = false;
+    bool zombie = false;  // younger than a trap, killed once accepted
+    bool accepted = false;
+    bool committed = false;
+    bool commit_sent = false;
+    uint64_t commit_at = 0;
+    bool early_seen = false;
+    uint64_t early_vl = 0;
+    bool waited = false;  // the hart waits for its scalar
+    Hart::Snapshot snapshot;
+  };
+
+  Top &top_;
+  Hart &hart_;
+  RefModel &model_;
+  Knobs &knobs_;
+  Random &random_;
+  Report &report_;
+  WriteTracker &writes_;
+  const uint64_t &cycle_;
+
+  std::deque<Entry> window_;
+  bool offering_ = false;
+  size_t offer_index_ = 0;
+  bool kill_pending_ = false;
+  unsigned kill_tag_ = 0;
+  uint64_t kill_at_ = 0;
+  bool wait_active_ = false;
+  bool wait_ready_ = false;
+  unsigned wait_tag_ = 0;  // the instruction whose scalar result the program waits for
+  uint64_t wait_value_ = 0;
+  uint64_t wait_pc_ = 0;
+  bool irq_ = false;
+  uint64_t irq_since_ = 0;
+  bool fence_ = false;
+  bool fence_done_ = false;
+  int sfence_state_ = 0;  // 0 idle, 1 fencing, 2 shootdown requested, 3 done
+  unsigned next_tag_ = 0;
+  bool probe_after_reset_ = true;
+  bool probe_wanted_ = false;
+  bool offer_now_ = false;
+  std::deque<std::pair<unsigned, unsigned>> flags_expected_;  // tag and fflags, in program order
+  unsigned accrued_ = 0;  // flags received since the hart last wrote fflags
+  std::vector<uint32_t> recent_;
+
+  unsigned allocate_tag() {
+    for (unsigned attempt = 0; attempt < NUM_TAGS; ++attempt) {
+      const unsigned tag = (next_tag_ + attempt) % NUM_TAGS;
+      bool used = false;
+      for (const auto &entry : window_) used |= entry.tag == tag;
+      if (!used) {
+        next_tag_ = (tag + 1) % NUM_TAGS;
+        return tag;
+      }
+    }
+    return NUM_TAGS;
+  }
+
+  // The hart touches memory or system state only with nothing in flight, and
+  // after a fence once vector instructions have run.
+  bool quiet(bool memory) {
+    if (!window_.empty()) return false;
+    if (!memory || fence_done_) return true;
+    fence_ = true;
+    return false;
+  }
+
+  // fflags and fcsr are touched only once every flags update has arrived.
+  bool on_system(uint32_t insn) {
+    const unsigned csr = insn >> 20;
+    const unsigned f3 = (insn >> 12) & 7;
+    const bool fp_csr = f3 != 0 && (csr == 0x001 || csr == 0x003);
+    if (fp_csr && (!flags_expected_.empty() || top_.flags_pending_o)) return false;
+    if (!quiet(false)) return false;
+    const bool writes = (f3 & 3) == 1 || ((insn >> 15) & 31) != 0;
+    if (fp_csr && writes) accrued_ = 0;
+    return true;
+  }
+
+  void restore_hart(const Hart::Snapshot &snapshot) {
+    hart_.restore(snapshot);
+    hart_.fcsr |= accrued_;
+  }
+
+  bool on_sfence() {
+    if (!quiet(true)) return false;
+    if (sfence_state_ == 3) {
+      sfence_state_ = 0;
+      return true;
+    }
+    sfence_state_ = 2;
+    return false;
+  }
+
+  void push_probe(bool check_reset_state) {
+    Entry entry;
+    entry.insn = check_reset_state ? RESET_PROBE_INSN : PROBE_INSN;
+    entry.probe = true;
+    entry.tag = allocate_tag();
+    if (entry.tag == NUM_TAGS) return;
+    entry.snapshot = hart_.save();
+    // The probe goes ahead of instructions the hart has not yet issued.
+    size_t position = 0;
+    while (position < window_.size() && window_[position].accepted) ++position;
+    if (offering_ && offer_index_ >= position) position = offer_index_ + 1;
+    window_.insert(window_.begin() + position, entry);
+    ++probes;
+  }
+
+  VectorReply on_vector(uint32_t insn, const Operands &ops) {
+    VectorReply reply;
+    if (wait_active_) {
+      if (wait_pc_ != hart_.pc) report_.error(cycle_, "hart left a vector instruction awaiting its result");
+      if (!wait_ready_) {
+        reply.stall = true;
+        return reply;
+      }
+      wait_active_ = false;
+      reply.has_scalar = true;
+      reply.scalar = wait_value_;
+      return reply;
+    }
+    if (window_.size() >= RUN_AHEAD) {
+      reply.stall = true;
+      return reply;
+    }
+    Entry entry;
+    entry.insn = insn;
+    entry.ops = ops;
+    entry.pc = hart_.pc;
+    entry.tag = allocate_tag();
+    if (entry.tag == NUM_TAGS) {
+      reply.stall = true;
+      return reply;
+    }
+    entry.snapshot = hart_.save();
+    fence_done_ = false;
+    entry.waited = RefModel::writes_scalar(insn);
+    window_.push_back(entry);
+    recent_.push_back(insn);
+    if (recent_.size() > 64) recent_.erase(recent_.begin());
+
+    if (knobs_.wrong_path > 0 && random_.chance(knobs_.wrong_path)) add_wrong_path();
+
+    if (entry.waited) {
+      wait_active_ = true;
+      wait_ready_ = false;
+      wait_tag_ = entry.tag;
+      wait_pc_ = hart_.pc;
+      reply.stall = true;
+    }
+    return reply;
+  }
+
+  // Wrong-path instructions follow the current one and are killed before commit.
+  void add_wrong_path() {
+    const unsigned count = random_.range(1, 3);
+    for (unsigned i = 0; i < count; ++i) {
+      Entry entry;
+      entry.wrong_path = true;
+      entry.insn = recent_.empty() || random_.chance(0.3) ? uint32_t(0x57 | (random_.next() & ~0x7full))
+                                                          : recent_[random_.range(0, unsigned(recent_.size() - 1))];
+      entry.ops.rs1 = random_.next();
+      entry.ops.rs2 = random_.next();
+      entry.tag = allocate_tag();
+      if (entry.tag == NUM_TAGS) return;
+      window_.push_back(entry);
+      ++wrong_path;
+    }
+  }
+
+  void drive_issue() {
+    if (!offering_) {
+      // Next entry to offer, blocked behind wrong-path entries awaiting their kill.
+      for (size_t i = 0; i < window_.size(); ++i) {
+        const Entry &entry = window_[i];
+        if (entry.accepted) continue;
+        bool blocked = false;
+        for (size_t j = 0; j < i; ++j) blocked |= window_[j].wrong_path || window_[j].zombie;
+        if (blocked && !entry.wrong_path) break;
+        if (offer_now_ || random_.chance(knobs_.issue_offer)) {
+          offering_ = true;
+          offer_index_ = i;
+        }
+        break;
+      }
+    }
+    top_.issue_valid_i = offering_;
+    if (offering_) {
+      const Entry &entry = window_[offer_index_];
+      top_.issue_insn_i = entry.insn;
+      top_.issue_rs1_i = entry.ops.rs1;
+      top_.issue_rs2_i = entry.ops.rs2;
+      top_.issue_frm_i = entry.ops.frm;
+      top_.issue_tag_i = entry.tag;
+    }
+  }
+
+  void accept_issue() {
+    Entry &entry = window_[offer_index_];
+    entry.accepted = true;
+    entry.commit_at = cycle_ + random_.range(0, knobs_.commit_delay_max);
+    offering_ = false;
+    // Once the last entry of a wrong-path group is taken, the group is killed
+    // from its first entry.
+    const size_t next = offer_index_ + 1;
+    const bool group_done = next >= window_.size() || !(window_[next].wrong_path || window_[next].zombie);
+    if ((entry.zombie || entry.wrong_path) && group_done && !kill_pending_) {
+      size_t first = offer_index_;
+      while (first > 0 && (window_[first - 1].wrong_path || window_[first - 1].zombie)) --first;
+      kill_pending_ = true;
+      kill_at_ = cycle_ + random_.range(0, 6);
+      kill_tag_ = window_[first].tag;
+    }
+  }
+
+  void drive_commit_kill() {
+    top_.commit_valid_i = 0;
+    top_.commit_tag_i = 0;
+    for (auto &entry : window_) {
+      if (entry.wrong_path || entry.zombie) break;
+      if (!entry.accepted) break;
+      if (entry.commit_sent) continue;
+      if (entry.commit_at <= cycle_) {
+        top_.commit_valid_i = 1;
+        top_.commit_tag_i = entry.tag;
+      }
+      break;
+    }
+    top_.kill_valid_i = kill_pending_ && kill_at_ <= cycle_;
+    top_.kill_tag_i = kill_tag_;
+  }
+
+  void on_commit_sent() {
+    for (auto &entry : window_)
+      if (entry.tag == top_.commit_tag_i && entry.accepted && !entry.commit_sent) {
+        entry.commit_sent = true;
+        return;
+      }
+  }
+
+  void on_kill_sent() {
+    kill_pending_ = false;
+    ++kills;
+    for (size_t i = 0; i < window_.size(); ++i) {
+      if (window_[i].tag != top_.kill_tag_i || !(window_[i].wrong_path || window_[i].zombie)) continue;
+      window_.erase(window_.begin() + i, window_.begin() + i + 1);
+      while (i < window_.size() && (window_[i].wrong_path || window_[i].zombie)) window_.erase(window_.begin() + i);
+      if (offering_ && offer_index_ > i) --offer_index_;
+      return;
+    }
+  }
+
+  void on_response() {
+    const unsigned kind = top_.rsp_kind_o;
+    const unsigned tag = top_.rsp_tag_o;
+    last_progress = cycle_;
+
+    if (kind == 0) {
+      ++early;
+      for (auto &entry : window_) {
+        if (entry.tag != tag || !entry.accepted || entry.wrong_path || entry.zombie) continue;
+        if ((entry.insn & 0x707f) != 0x7057) report_.error(cycle_, "early result for a non-vsetvl instruction");
+        if (entry.early_seen) report_.error(cycle_, "second early result for tag " + std::to_string(tag));
+        entry.early_seen = true;
+        entry.early_vl = top_.rsp_vl_o;
+        if (entry.waited && wait_active_ && entry.tag == wait_tag_) {
+          wait_ready_ = true;
+          wait_value_ = top_.rsp_vl_o;
+        }
+        return;
+      }
+      report_.error(cycle_, "early result for tag " + std::to_string(tag) + " that is not live");
+      return;
+    }
+    if (kind == 2) {
+      const unsigned fflags = top_.rsp_fflags_o;
+      if (flags_expected_.empty()) {
+        report_.error(cycle_, "flags update for tag " + std::to_string(tag) + " with none owed");
+        return;
+      }
+      const auto expected = flags_expected_.front();
+      flags_expected_.pop_front();
+      if (expected.first != tag || expected.second != fflags)
+        report_.error(cycle_, "flags update tag " + std::to_string(tag) + " fflags " + std::to_string(fflags) +
+                                  ", expected tag " + std::to_string(expected.first) + " fflags " +
+                                  std::to_string(expected.second));
+      hart_.fcsr |= fflags & 0x1f;
+      accrued_ |= fflags & 0x1f;
+      return;
+    }
+    if (kind != 1) {
+      report_.error(cycle_, "response kind " + std::to_string(kind));
+      return;
+    }
+
+    // RETIREMENT
+    size_t index = 0;
+    while (index < window_.size() && !window_[index].accepted) ++index;
+    if (index >= window_.size() || window_[index].tag != tag || window_[index].wrong_path ||
+        window_[index].zombie) {
+      report_.error(cycle_, "retirement for tag " + std::to_string(tag) + " out of program order");
+      return;
+    }
+    for (size_t j = 0; j < index; ++j)
+      if (window_[j].accepted) report_.error(cycle_, "retirement skipped an older instruction");
+    Entry entry = window_[index];
+    window_.erase(window_.begin() + index);
+    if (offering_ && offer_index_ > index) --offer_index_;
+    ++retired;
+    if (!entry.commit_sent) report_.error(cycle_, "retirement of tag " + std::to_string(tag) + " before its commit");
+    retire(entry);
+  }
+
+  void retire(Entry &entry) {
+    const unsigned status = top_.rsp_status_o;
+    const uint64_t rsp_vl = top_.rsp_vl_o;
+    const uint64_t rsp_vstart = top_.rsp_vstart_o;
+    const uint64_t rsp_scalar = top_.rsp_scalar_o;
+    const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
+
+    if (status == 2) {
+      ++interrupts;
+      irq_ = false;
+      // Stopped before its first element: nothing ran, not even the legality
+      // checks, because an interrupt and a trap race to the commit point.
+      const bool memory = RefModel::is_memory(entry.insn) && rsp_vstart != model_.vstart;
+      if (!memory) {
+        if (rsp_vstart != model_.vstart)
+          report_.error(cycle_, "interrupted before start with vstart " + std::to_string(rsp_vstart) + ", expected " +
+                                    std::to_string(model_.vstart) + " at " + where);
+      } else {
+        if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
+        const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        if (out.trap)
+          report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
+                                    " past a fault the model takes at " + std::to_string(model_.vstart) + " in " + where);
+        expect_writes(out);
+        model_.vstart = rsp_vstart;
+      }
+      check_csr_state(rsp_vl, where);
+      squash_after(entry);
+      if (!entry.probe) restore_hart(entry.snapshot);
+      return;
+    }
+
+    const Outcome out = model_.execute(entry.insn, entry.ops);
+    expect_writes(out);
+
+    if (status == 1) {
+      ++traps;
+      if (!out.trap)
+        report_.error(cycle_, "unit trapped (cause " + std::to_string(top_.rsp_cause_o) + ") where the model did not at " +
+                                  where);
+      else if (top_.rsp_cause_o != out.cause || top_.rsp_tval_o != out.tval || rsp_vstart != model_.vstart)
+        report_.error(cycle_, "trap cause " + std::to_string(top_.rsp_cause_o) + " tval " + hex(top_.rsp_tval_o) +
+                                  " vstart " + std::to_string(rsp_vstart) + ", model " + std::to_string(out.cause) + " " +
+                                  hex(out.tval) + " " + std::to_string(model_.vstart) + " at " + where);
+      check_csr_state(rsp_vl, where);
+      squash_after(entry);
+      if (!entry.probe) {
+        restore_hart(entry.snapshot);
+        hart_.take_trap(out.trap ? out.cause : top_.rsp_cause_o, out.trap ? out.tval : top_.rsp_tval_o);
+      }
+      return;
+    }
+
+    if (status != 0) report_.error(cycle_, "retirement status " + std::to_string(status) + " at " + where);
+    if (out.trap)
+      report_.error(cycle_, "model traps with cause " + std::to_string(out.cause) + " tval " + hex(out.tval) +
+                                " where the unit retired at " + where);
+    const uint64_t expected_scalar = out.has_scalar ? out.scalar : 0;
+    if (rsp_scalar != expected_scalar)
+      report_.error(cycle_, "scalar " + hex(rsp_scalar) + ", model " + hex(expected_scalar) + " at " + where);
+    if (entry.early_seen && entry.early_vl != model_.vl)
+      report_.error(cycle_, "early vl " + std::to_string(entry.early_vl) + ", model " + std::to_string(model_.vl) +
+                                " at " + where);
+    if ((entry.insn & 0x707f) == 0x7057 && !entry.early_seen)
+      report_.error(cycle_, "vsetvl retired without an early result at " + where);
+    check_csr_state(rsp_vl, where);
+
+    if (out.is_fp) flags_expected_.push_back({entry.tag, out.fflags});
+    if (entry.waited && wait_active_ && entry.tag == wait_tag_ && !wait_ready_) {
+      wait_ready_ = true;
+      wait_value_ = rsp_scalar;
+    }
+    if (entry.probe) compare_pending = true;
+  }
+
+  void check_csr_state(uint64_t rsp_vl, const std::string &where) {
+    if (rsp_vl != model_.vl)
+      report_.error(cycle_, "vl " + std::to_string(rsp_vl) + " after retirement, model " + std::to_string(model_.vl) +
+                                " at " + where);
+  }
+
+  void expect_writes(const Outcome &out) {
+    for (const auto &write : out.writes) writes_.expect(write.pa, write.value, report_, cycle_);
+  }
+
+  // Everything younger than a trapping or interrupted entry is dead. An
+  // instruction still on offer cannot be withdrawn, so it is killed once taken.
+  // A probe is not the hart's, so after a probe the hart rolls back to the
+  // oldest of its own squashed instructions.
+  void squash_after(const Entry &entry) {
+    if (entry.probe) {
+      for (const auto &other : window_) {
+        if (other.probe || other.wrong_path || other.zombie) continue;
+        restore_hart(other.snapshot);
+        break;
+      }
+    }
+    std::deque<Entry> kept;
+    if (offering_) {
+      kept.push_back(window_[offer_index_]);
+      kept.back().zombie = true;
+      offer_index_ = 0;
+    }
+    window_.swap(kept);
+    kill_pending_ = false;
+    wait_active_ = false;
+    probe_wanted_ = true;
+  }
+};
+
+}  // namespace pv

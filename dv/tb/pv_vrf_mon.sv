@@ -1,0 +1,67 @@
+// Shadow of the vector register file, rebuilt from the register write interface.
+module pv_vrf_mon
+  import pv_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_i,
+          pv_vrf_wr_if.mon wr
+);
+
+  import "DPI-C" function void pv_vrf_mon_group(
+    input int grp,
+    input bit [DLEN-1:0] data,
+    input bit [LANES-1:0] poison
+  );
+  import "DPI-C" function void pv_vrf_mon_clear();
+
+  logic [ DLEN-1:0] shadow     [NUM_GROUPS];
+  logic [LANES-1:0] poisoned   [NUM_GROUPS];
+
+  // The undo-log controls do not change the architectural state.
+  logic             unused_log;
+  assign unused_log = ^{wr.log, wr.slot};
+
+  // SHADOW UPDATE
+  // A raw write restores whole lane words, with data in the low LANE_W bits
+  // of each codeword and the poison bit just above.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        shadow[g]   <= '0;
+        poisoned[g] <= '0;
+      end
+      pv_vrf_mon_clear();
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (wr.valid[b]) begin
+          automatic int grp = BANKS * int'(wr.row[b]) + b;
+          automatic logic [DLEN-1:0] data = shadow[grp];
+          automatic logic [LANES-1:0] poison = poisoned[grp];
+          if (wr.raw[b]) begin
+            for (int l = 0; l < LANES; l++) begin
+              data[l*LANE_W+:LANE_W] = wr.raw_cw[b][l][LANE_W-1:0];
+              poison[l] = wr.raw_cw[b][l][LANE_W];
+            end
+          end else begin
+            for (int i = 0; i < DLEN_B; i++) begin
+              if (wr.be[b][i]) data[8*i+:8] = wr.data[b][8*i+:8];
+            end
+            for (int l = 0; l < LANES; l++) begin
+              if (|wr.be[b][l*(LANE_W/8)+:(LANE_W/8)]) poison[l] = wr.poison[b][l];
+            end
+          end
+          shadow[grp]   <= data;
+          poisoned[grp] <= poison;
+          pv_vrf_mon_group(grp, data, poison);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind pv_vpu_a pv_vrf_mon u_pv_vrf_mon (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .wr   (vrf_wr)
+);
