@@ -12,7 +12,7 @@ YOSYS ?= yosys
 UNIT_TESTS := issue seq commit vrf alu lsu
 
 .PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-top test-directed \
-	test-long spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
+	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
 
@@ -36,7 +36,7 @@ elab-a:
 		$(YOSYS) -q -c syn/elab.tcl
 
 # TESTS
-test: test-unit test-spike test-top
+test: test-unit test-spike test-top test-directed
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
@@ -54,6 +54,11 @@ test-directed:
 
 test-long:
 	dv/run_top.sh long
+
+# Random integer programs: the model against Spike, then the RTL against the model
+proof-int:
+	dv/spike/run.sh dv/spike/int.list
+	dv/run_top.sh dv/tests/cases/top_int.list
 
 spike-long:
 	dv/spike/run.sh dv/spike/long.list

@@ -25,8 +25,9 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - Stores commit element by element once they are the oldest uncommitted
        instruction. A straddling element needs both halves translated.
-     - lsu unit test ``strided_store_128``, ``fault_elem64_store``;
-       ``dv/murphi`` pipeline model
+     - lsu unit tests ``stride_store_128`` and ``fault_elem64``; top-level
+       ``strided_store_128`` and ``fault_elem64_store``; ``dv/murphi``
+       pipeline model
    * - 2
      - A compare chained on a load writes one v0 group sixteen times at e32
        m8. Clearing the pending bit at the first write lets a masked vfadd
@@ -34,7 +35,7 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - Pending bits clear only at the last read or write of a group. Mask
        producers write each word once it is complete.
-     - seq unit test ``compare_into_v0``; seq checker chaining assertion
+     - seq unit test ``chain_v0``; seq checker read-order assertions
    * - 3
      - vsetvli returned its vl in program order behind the previous
        iteration's loads, so strip-mined AXPY could not overlap iterations
@@ -42,22 +43,24 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - The vsetvl family sends an early result at dispatch and takes no
        window slot.
-     - commit unit test ``early_vl``; AXPY target test (not yet run)
+     - commit unit test ``early_vset``; top-level ``early_vl``; AXPY
+       target test ``axpy_int``
    * - 4
      - A corrected word queued for write-back after a read of v1 overwrote
        the result of a later vle32 to v1.
      - high
      - Every ECC write-back is cancelled by any write or restore to that word
        in between.
-     - vrf unit test ``writeback_cancel``; bit-flip soak (not yet run)
+     - vrf unit test ``tb_vrf`` (cancel race at delays 0 to 5); bit-flip
+       soak of the random suite (not yet run)
    * - 5
      - vfmv.f.s after a vfsqrt with a poisoned source committed at the head,
        so its hardware-error trap came after a younger store had left.
      - high
      - Scalar-returning instructions commit only after their sources are read
        and decoded.
-     - commit unit test ``scalar_poison_trap``; top-level case with FP (not
-       yet built)
+     - commit unit test ``fof_sret_illegal``; the top-level case needs the
+       FPU (not yet built)
    * - 6
      - The store buffer kept beat data until B. With 40 to 60 cycles of write
        latency, 16 beats carry 0.3 to 0.4 beats per cycle, below the 0.43
@@ -65,7 +68,7 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - Data is freed at the W handshake. The write tracker keeps address
        ranges and tags until B.
-     - lsu unit test ``store_free_at_w``; AXPY target test (not yet run)
+     - lsu unit test ``free_at_w``; AXPY target test ``axpy_int``
    * - 7
      - Three flop read ports on eight banks cost over 70,000 cells, too many
        to lay out the register file as one unit.
@@ -79,8 +82,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - medium
      - Segment accesses run segment by segment, field by field, through
        per-field group accumulators.
-     - vluxseg3ei32 with a fault on field 2 of segment 5 (segment accesses
-       not yet built)
+     - top-level ``seg_fault_field3``, checked on Spike, waits for segment
+       accesses (not yet built)
    * - 9
      - FP instructions responded at completion, so a fault behind an LMUL 8
        FP64 vfdiv waited hundreds of cycles for its trap report, and so did
@@ -88,8 +91,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - medium
      - FP instructions respond at commit. Flags follow in order, with a
        flags-pending output.
-     - commit unit test ``flags_order``; trap latency with an older vfdiv
-       (FPU not yet built)
+     - commit unit random tests (flags updates checked in order); trap
+       latency with an older vfdiv needs the FPU (not yet built)
    * - 10
      - The fence ack waited for every instruction issued before the request,
        including a speculative vle32 the core could not commit before the
@@ -97,13 +100,14 @@ second reading of the plan. Tests that do not run yet are listed in
      - medium
      - The fence request names the youngest older vector instruction, and
        younger ones are not waited for.
-     - commit unit test ``fence_speculative_load``
+     - commit unit tests ``fence_young`` and ``fence_settle``; top-level
+       ``fence_speculative_load``
    * - 11
      - A masked vfmacc.vv at SEW 32 needs vd, vs1, vs2 and v0 from one bank
        in one cycle, four reads on a three-port bank.
      - medium
      - The register file keeps a copy of v0 with its own mask read ports.
-     - seq unit test ``masked_three_source``
+     - seq unit test ``masked_rate``
    * - 12
      - The scoreboard check, the oldest-first port grant and the array read
        fell in one 2.5 ns stage, about 31 gate levels.
@@ -119,7 +123,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - None is possible without giving up precise traps. Both cases are
        measured, the second from the later of the response and the last
        earlier beat.
-     - trap latency tests, first element and page crossing (not yet run)
+     - top-level ``trap_latency`` (first element); the page-crossing case
+       is not yet written
    * - 14
      - The micro-TLB keeps no privilege or address-space context. An entry
        filled by a kernel vle32 on a supervisor page is hit by user code
@@ -129,7 +134,7 @@ second reading of the plan. Tests that do not run yet are listed in
      - The core flushes every entry, with no vector memory instruction in
        flight, after a change of satp, privilege, SUM or MXR and before the
        next vector instruction. A flush by ASID flushes everything.
-     - lsu unit test ``sfence_asid_flushes_all``; rule in ``interface.rst``
+     - lsu unit test ``shootdown``; rule in ``interface.rst``
    * - 15
      - A younger store translated its page and held the physical address in
        the store buffer behind an older load. A shootdown of that page was
@@ -139,8 +144,9 @@ second reading of the plan. Tests that do not run yet are listed in
      - The shootdown ack waits until every access translated before it has
        its last R beat or B response, or has been squashed. New misses are
        served meanwhile.
-     - lsu unit test ``sfence_waits_translated_store``; ``dv/murphi``
-       message model
+     - lsu unit test ``shootdown``; top-level ``sfence_store`` (squashed
+       store only, because the core model shoots down with an empty window);
+       ``dv/murphi`` message model
    * - 16
      - An interrupt inside vcpop.m or vfirst.m at SEW 8, LMUL 8 stopped it at
        vstart 256, and the re-issued instruction was illegal because these
@@ -149,7 +155,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - Scalar-returning instructions are never stopped by an interrupt, and
        their poison traps report vstart zero.
-     - commit unit test ``irq_skips_scalar_return``
+     - ``dv/murphi`` message model (a planted stop of vcpop.m is caught);
+       the top-level case needs the permute unit (not yet built)
    * - 17
      - A fault-only-first load restarted at vstart 32 trapped when element 32
        faulted, although only element 0 may trap. The same happened with
@@ -157,8 +164,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - high
      - Only a fault at element 0 traps. A fault at any element k > 0 trims vl
        to k, whatever vstart and the mask are.
-     - fault-only-first directed tests (fault-only-first not yet built);
-       ``dv/murphi`` message model
+     - top-level ``fof_trim``, checked on Spike, waits for fault-only-first
+       loads (not yet built); ``dv/murphi`` message model
    * - 18
      - At LMUL 8 each AXPY store fills all 16 store-buffer beats, and the
        address pipeline cannot take the next iteration's x load until the
@@ -167,7 +174,8 @@ second reading of the plan. Tests that do not run yet are listed in
      - Store addresses go into a separate 16-burst queue that serves the
        overlap check. Data entries are allocated when store data is read and
        freed at W, so the data buffer never blocks the address pipeline.
-     - AXPY target test (not yet run)
+     - AXPY target test ``axpy_int``; lsu unit tests ``stream`` and
+       ``stream_st``
    * - 19
      - The scrubber read a fixed copy of each word. A flip in the copy behind
        read port 2 was never scrubbed and later met a second flip, and the v0
@@ -175,4 +183,5 @@ second reading of the plan. Tests that do not run yet are listed in
      - medium
      - The scrubber visits every physical copy of every word, the v0 copy
        included. The simulation model keeps each copy separately.
-     - vrf unit test ``scrub_every_copy``
+     - vrf unit test ``tb_vrf`` (a flip in each of the five copies of both
+       banks, v0 copy included, is scrubbed)

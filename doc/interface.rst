@@ -93,7 +93,8 @@ queued instructions and never produces a response. Rules:
   kill must name a younger instruction than the commit.
 - An instruction accepted on the issue port in the same cycle as a kill is
   younger than every held instruction. It is removed by that kill, because
-  every kill removes the named tag and all younger ones.
+  every kill removes the named tag and all younger ones. A commit or a kill
+  may also name the instruction being accepted in that cycle.
 - A commit or kill that names a tag the unit does not hold is ignored. This
   happens for instructions made dead by a trap.
 
@@ -217,7 +218,7 @@ mmu_rsp_fault_i  in   2      0 none, 1 page fault, 2 access fault
 ===============  ===  =====  ==================================================
 
 Responses carry no ready; the unit always accepts them. The unit keeps at most
-two requests outstanding. For a 2 MiB or 1 GiB page the low bits of
+four requests outstanding. For a 2 MiB or 1 GiB page the low bits of
 ``mmu_rsp_ppn_i`` below the page size are ignored. The MMU checks permissions
 for the access type and the core's current privilege, SUM and MXR, and faults
 any access that is not allowed, including vector access to memory that is not
@@ -268,8 +269,8 @@ The unit is an AXI4 master with 256-bit data and 56-bit addresses.
 - A read whose bytes overlap a write burst still waiting for its B response
   is issued only after that response.
 - SLVERR or DECERR on a read beat is a precise load access fault (cause 5) at
-  the first element with a byte in that beat. Data of every later beat of
-  that load is discarded. SLVERR or DECERR on a write
+  the first active element with a byte in that beat. Data of every later beat
+  of that load is discarded. SLVERR or DECERR on a write
   response is logged with the virtual address of the burst's first element
   and the instruction's tag, and raises the error interrupt. No element is
   replayed, and the store has already retired as done.
@@ -313,6 +314,11 @@ The unit implements RVV 1.0 with these choices:
   reductions) do so.
 - After every instruction that does not trap, vstart is zero.
 - Unordered indexed accesses are performed in element order.
+- Misaligned elements are supported and never raise an address-misaligned
+  exception. An element that straddles a beat is assembled from both beats.
+- The vsetvl family sets vl to the smaller of AVL and VLMAX. With rs1 and rd
+  both x0, vl becomes the smaller of the old vl and the new VLMAX.
+- Masked-off and prestart elements make no memory access.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
 
@@ -361,45 +367,48 @@ CSRs
 The core forwards Zicsr instructions on these addresses. A CSR instruction
 waits until every earlier vector instruction has retired and completed.
 
-=======  ========  ===  =========================================================
-address  name      acc  content
-=======  ========  ===  =========================================================
-0x008    vstart    rw   first element to execute
-0x009    vxsat     rw   bit 0, fixed-point saturation flag
-0x00A    vxrm      rw   bits 1 to 0, fixed-point rounding mode
-0x00F    vcsr      rw   bit 0 vxsat, bits 2 to 1 vxrm
-0xC20    vl        ro
-0xC21    vtype     ro   vill in bit 63
-0xC22    vlenb     ro   VLEN / 8
-0x8C0    pverrinf  ro   error log head record (see below)
-0x8C1    pverradr  ro   address of the head record, zero when none
-0x8C2    pverrpop  wo   any write pops the head record, reads as zero
-0x8C3    pverrovf  rw   records lost to a full log, a write clears it
-0x8C4    pvscrub   rw   scrubber control
-0x8D0+2i pvrgnb_i  rw   PV-E region i base address (i = 0 to 3)
-0x8D1+2i pvrgnc_i  rw   PV-E region i limit and permissions
-=======  ========  ===  =========================================================
+=========  ========  ===  =========================================================
+address    name      acc  content
+=========  ========  ===  =========================================================
+0x008      vstart    rw   first element to execute
+0x009      vxsat     rw   bit 0, fixed-point saturation flag
+0x00A      vxrm      rw   bits 1 to 0, fixed-point rounding mode
+0x00F      vcsr      rw   bit 0 vxsat, bits 2 to 1 vxrm
+0xC20      vl        ro
+0xC21      vtype     ro   vill in bit 63
+0xC22      vlenb     ro   VLEN / 8
+0x8C0      pverrinf  ro   error log head record (see below)
+0x8C1      pverradr  ro   head record: virtual address for memory events,
+                           copy number for register-file events (read
+                           ports 0 to 2, write-merge copy 3, mask copy 4)
+0x8C2      pverrpop  wo   any write pops the head record, reads as zero
+0x8C3      pverrovf  rw   records lost to a full log, a write clears it
+0x8C4      pvscrub   rw   scrubber control
+0x8D0+2i   pvrgnb_i  rw   PV-E region i base address (i = 0 to 3)
+0x8D1+2i   pvrgnc_i  rw   PV-E region i limit and permissions
+=========  ========  ===  =========================================================
 
 A write to a read-only CSR, or any access to an address not in this table for
 the build, is an illegal instruction.
 
 pverrinf fields:
 
-=======  ============================================================
-bits     field
-=======  ============================================================
-63       valid, a record is present
-62       irq, the record needs service
-2 to 0   kind: 0 corrected, 1 uncorrectable, 2 poisoned store element
-         dropped, 3 write response error, 4 scrub corrected,
-         5 scrub uncorrectable
-7 to 3   vector register
-11 to 8  word of the register within its lane
-13 to 12 lane
-15 to 14 physical copy (read port), 3 for the mask copy
-23 to 16 syndrome
-28 to 24 tag of the instruction (memory events)
-=======  ============================================================
+=========  ============================================================
+bits       field
+=========  ============================================================
+63         valid, a record is present
+62         irq, the record needs service
+2 to 0     kind: 0 corrected, 1 uncorrectable, 2 poisoned store element
+           dropped, 3 write response error, 4 scrub corrected,
+           5 scrub uncorrectable
+7 to 3     vector register
+11 to 8    word of the register within its lane
+13 to 12   lane
+15 to 14   physical copy: read port 0 to 2, or 3 for the write-merge
+           copy and the mask copy
+23 to 16   syndrome
+28 to 24   tag of the instruction (memory events)
+=========  ============================================================
 
 The log holds eight records. A record that arrives when it is full is lost and
 counted in pverrovf.
@@ -445,7 +454,9 @@ Register writes are observed at the instance ``vrf_wr`` of
 ``pv_vrf_wr_if`` inside ``pv_vpu_a``, one cycle after their grant. Each bank
 ``b`` presents at most one write per cycle: ``row`` selects the group
 ``2 * row + b``. A normal write replaces the bytes of the group whose bit in
-``be`` is set and marks lane word ``l`` poisoned when ``poison[l]`` is set. A
+``be`` is set. Lane word ``l`` is then poisoned when ``poison[l]`` is set,
+or when it was poisoned before and some of its bytes are kept. A write with
+no enabled byte in a lane word leaves that word and its poison unchanged. A
 raw write (undo restore) replaces whole lane words with the codewords in
 ``raw_cw``, where bits LANE_W-1 to 0 of a codeword hold the data, bit LANE_W
 the poison bit and the bits above the check bits. The architectural register

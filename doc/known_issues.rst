@@ -1,0 +1,114 @@
+Known issues
+============
+
+Each row is a feature not yet built, a test that fails, a target not met or
+measured, or a weakness found by a test, a probe or by reasoning.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - issue
+     - reason
+   * - Multiply and divide, floating point and permute units.
+     - Their instructions decode as illegal (cause 2), so programs that use
+       them trap. The package constant ``FU_PRESENT`` lists the units built.
+   * - Indexed, segment, fault-only-first and mask loads and stores.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
+       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
+       written and pass on Spike but are left out of the lists until then.
+   * - PV-E (``pv_vpu_e``, ``pv_range``, ``pv_tcm``).
+     - Ports are specified in ``interface.rst``. Lint, tests and elaboration
+       cover PV-A only. The unit testbenches of issue, seq, vrf and alu also
+       pass with ``PV_BUILD_E`` defined.
+   * - PV-E range-region CSRs.
+     - The issue unit has no CSR port that reaches them, so they decode as
+       illegal.
+   * - Synthesis, layout, formal proofs and coverage.
+     - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
+       coverage target do not exist yet. No timing or area is claimed.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - target
+     - status
+   * - FP32 AXPY read channel use of at least 85 percent.
+     - Not measurable without the FPU. The integer stand-in ``axpy_int`` in
+       ``make test-top`` measures the same loop shape; see the README for its
+       figure.
+   * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
+     - Not measurable without the FPU.
+   * - IMDCT RMS error at most 8.810e-06.
+     - Not measurable without the FPU and fixed-point multiply.
+   * - Trap report within 40 cycles when earlier elements still wait for
+       read data (page-crossing case).
+     - Not yet written as a test. The first-element case passes.
+   * - CI time.
+     - ``.ci/run`` takes longer than the ten-minute aim, mostly in the mutant
+       runs, each of which rebuilds a unit testbench.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - weakness
+     - found by
+   * - The read grant path of the sequencer is about 74 generic gate levels
+       deep and the write grant path about 51, too deep for 2.5 ns without
+       restructuring.
+     - Gate-level count of the sequencer in Yosys, not ASAP7 timing.
+   * - ALU stage 1 runs from corrected operand data through the spread
+       network and a 72-bit segmented add in one cycle, which may not close at
+       400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - The issue unit's legality path (queue head to check register) is about
+       20 cells deep with high fanout.
+     - Rough unbuffered timing estimate.
+   * - The error-log copy field has two bits, so the write-merge copy and the
+       v0 copy both report 3. The exact copy is in ``pverradr``.
+     - Register-file design.
+   * - Mask-port reads correct and poison on their output but neither log nor
+       write back. The scrubber repairs the v0 copy.
+     - Register-file design.
+   * - When several lanes fail in one read, only the lowest lane gets a repair
+       entry. The others are found again by a later read or the scrubber.
+     - Register-file design.
+   * - Mask-producing ALU instructions read the old destination and rewrite
+       whole groups, so each such write costs a full undo entry.
+     - ALU design.
+   * - Masked unit-stride accesses go element by element rather than in full
+       bursts, and a masked instruction reads its whole mask before its first
+       address.
+     - Memory-path design.
+   * - A micro-TLB miss merges only with the youngest outstanding MMU request.
+       1 GiB pages are not tested.
+     - Memory-path design.
+   * - The commit unit's response queue cannot push back on dispatch. It
+       relies on the core keeping at most 12 instructions outstanding, which
+       is asserted.
+     - Commit design.
+   * - The unit testbenches of issue, seq, commit, vrf, alu and lsu were
+       written by the designers of those units, so a shared misreading of the
+       specification would pass there. The top-level harness and reference
+       model were written separately from the specification.
+     - Review of how the tests were written.
+   * - The core model raises fences and shootdowns only with an empty window,
+       so a fence with a speculative younger load and a shootdown of a page
+       held by a live younger store are covered by the unit testbenches and
+       the Murphi models only.
+     - Top-level directed tests.
+   * - This Spike build traps on misaligned vector elements and on arithmetic
+       with a nonzero vstart, both of which the unit supports. Those programs
+       are checked against the reference model only.
+     - Spike comparison.
