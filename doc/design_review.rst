@@ -5,8 +5,8 @@ The plan was reviewed by engineers who had no part in it, working only from
 the requirements and the plan. They worked concrete cases through it and
 recomputed its budgets. Each row below is a fault they could show, with the
 change made and the test or run that covers it. Rows 14 to 19 come from a
-second reading of the plan. Tests that do not run yet are listed in
-``known_issues.rst``.
+second reading of the plan, and row 20 from a measurement on the integrated
+design. Tests that do not run yet are listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +185,16 @@ second reading of the plan. Tests that do not run yet are listed in
        included. The simulation model keeps each copy separately.
      - vrf unit test ``tb_vrf`` (a flip in each of the five copies of both
        banks, v0 copy included, is scrubbed)
+   * - 20
+     - The AXPY loop at LMUL 8 takes four slots per iteration, so the
+       eight-slot window holds only four loads. A load dispatches only once
+       the load two iterations earlier has committed and completed. About 20
+       cycles of completion, dispatch and address generation and 40 to 60
+       cycles of read latency per four loads give about 22.6 cycles per
+       16-beat load, or 71 percent of read cycles. The plan counted four
+       outstanding loads as enough.
+     - high
+     - Not fixed yet. More loads must be in flight: a larger window, or a
+       load slot freed once its data has returned instead of at commit and
+       completion. The target stays at 85 percent.
+     - ``axpy_int`` in ``make test-top`` (fails at 70.3 percent)

@@ -40,10 +40,12 @@ Targets
 
    * - target
      - status
-   * - FP32 AXPY read channel use of at least 85 percent.
-     - Not measurable without the FPU. The integer stand-in ``axpy_int`` in
-       ``make test-top`` measures the same loop shape; see the README for its
-       figure.
+   * - AXPY read channel use of at least 85 percent.
+     - Missed. The integer stand-in ``axpy_int`` in ``make test-top``, the
+       same loop shape with vadd in place of vfmacc, reaches 70.3 percent
+       after two attempts and its test fails. The eight-slot window holds only
+       four loads of the loop (design review row 20). The FP32 loop itself
+       needs the FPU.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Not measurable without the FPU.
    * - IMDCT RMS error at most 8.810e-06.
@@ -94,6 +96,10 @@ Weaknesses
    * - A micro-TLB miss merges only with the youngest outstanding MMU request.
        1 GiB pages are not tested.
      - Memory-path design.
+   * - A micro-TLB miss no longer shares the outstanding MMU request of the
+       other access type, so that a squashed store's fault never reaches a
+       live load. No directed test shows the original fault yet.
+     - Memory-path review during integration.
    * - The commit unit's response queue cannot push back on dispatch. It
        relies on the core keeping at most 12 instructions outstanding, which
        is asserted.

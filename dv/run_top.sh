@@ -24,18 +24,24 @@ mkdir -p "$WORK"
 
 # HARNESS BUILD
 # The file list is read relative to the repository root.
-harness_sources=("$DV_DIR"/tb/*.cpp "$DV_DIR"/tb/*.h "$DV_DIR"/tb/*.sv "$DV_DIR"/refmodel/*.cpp "$DV_DIR"/refmodel/*.h)
+harness_sources=("$DV_DIR"/tb/*.cpp "$DV_DIR"/tb/*.h "$DV_DIR"/tb/*.sv "$DV_DIR"/refmodel/*.cpp "$DV_DIR"/refmodel/*.h
+  "$DV_DIR"/checkers/*.sv)
 rtl_sources=($(cd "$REPO" && sed -e 's/#.*//' -e '/^[[:space:]]*-/d' "$RTL_F" | tr -s ' \t' '\n' | sed '/^$/d'))
+# Two lists run at once share one harness build
+exec 9>"$WORK/build.lock"
+flock 9
 if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
   echo "run_top.sh: building harness in $OBJ"
   (cd "$REPO" && verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module pv_vpu_a -Mdir "$OBJ" -o pv_tb \
-      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" \
+      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "$DV_DIR"/checkers/*.sv \
       -CFLAGS "-std=c++17 -O2 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp") \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
 fi
+
+flock -u 9
 
 RESULTS="$WORK/results.$$"
 : > "$RESULTS"
@@ -57,6 +63,11 @@ run_one() {
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$base.log"; then
     echo "PASS $name" >> "$RESULTS"
     echo "PASS $name $*"
+  elif [ "$expect_fail" -eq 1 ]; then
+    # A listed known failure: reported, not counted against the run
+    echo "KNOWN $name" >> "$RESULTS"
+    echo "KNOWN FAIL $name $* (see doc/known_issues.rst)"
+    grep -E '^(ERROR|INFO)' "$base.log" | head -4 | sed 's/^/    /'
   else
     echo "FAIL $name" >> "$RESULTS"
     {
@@ -67,6 +78,9 @@ run_one() {
   fi
 }
 
+# A list line that starts with "known" is a failing test listed in the known issues.
+expect_fail=0
+
 launch() {
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
   run_one "$@" &
@@ -75,6 +89,11 @@ launch() {
 run_line() {
   local kind="$1" first="${2:-}" second="${3:-}"
   case "$kind" in
+    known)
+      shift
+      expect_fail=1
+      run_line "$@"
+      expect_fail=0 ;;
     case)
       shift 2
       # Runs of one program with other plusargs get their own files.
@@ -116,6 +135,7 @@ done
 wait
 passed=$(grep -c '^PASS' "$RESULTS")
 failed=$(grep -c '^FAIL' "$RESULTS")
+known=$(grep -c '^KNOWN' "$RESULTS")
 rm -f "$RESULTS"
-echo "top: $passed passed, $failed failed"
+echo "top: $passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

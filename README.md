@@ -81,8 +81,8 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| trap report after a faulting translation response | at most 40 cycles | RESULT_TRAP | `make test-top` (trap_latency) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | RESULT_AXPY | `make test-top` (axpy_int) |
+| trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, needs the FPU | |
 | FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
 | IMDCT RMS error | at most 8.810e-06 | not measured, needs the FPU | |
