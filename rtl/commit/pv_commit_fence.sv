@@ -98,7 +98,7 @@ module pv_commit_fence
 
   assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && !trap_busy_i &&
       !queued_i && wr_idle_i;
-  assign fence_ack_o  = ready_to_ack;
+  assign fence_ack_o = ready_to_ack;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

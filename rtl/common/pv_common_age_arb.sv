@@ -7,17 +7,17 @@
 module pv_common_age_arb
   import pv_pkg::*;
 #(
-    parameter int NREQ = 4,
+    parameter int NREQ   = 4,
     parameter int NGRANT = 1
 ) (
-    input  logic [NREQ-1:0]             req_i,
-    input  logic [NREQ-1:0][SLOT_W-1:0] slot_i,
-    input  logic [SLOT_W-1:0]           head_i,
-    output logic [NREQ-1:0]             grant_o
+    input  logic [  NREQ-1:0]             req_i,
+    input  logic [  NREQ-1:0][SLOT_W-1:0] slot_i,
+    input  logic [SLOT_W-1:0]             head_i,
+    output logic [  NREQ-1:0]             grant_o
 );
 
   logic [NREQ-1:0][SLOT_W-1:0] age;
-  logic [NREQ-1:0][NREQ-1:0]   beats;  // beats[i][j]: i is served before j
+  logic [NREQ-1:0][  NREQ-1:0] beats;  // beats[i][j]: i is served before j
 
   // AGE MATRIX
   always_comb begin

@@ -1,7 +1,7 @@
 // Synchronous FIFO with registered storage and a fall-through read port.
 module pv_common_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk_i,
@@ -26,8 +26,8 @@ module pv_common_fifo #(
   logic do_push;
   logic do_pop;
 
-  assign do_push = push_i && !full_o;
-  assign do_pop  = pop_i && !empty_o;
+  assign do_push    = push_i && !full_o;
+  assign do_pop     = pop_i && !empty_o;
 
   assign full_o     = (count == CNT_W'(DEPTH));
   assign empty_o    = (count == '0);

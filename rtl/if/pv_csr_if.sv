@@ -6,9 +6,9 @@ interface pv_csr_if;
   import pv_pkg::*;
 
   logic            valid;
-  logic [11:0]     addr;
+  logic [    11:0] addr;
   logic            wen;
-  logic [XLEN-1:0] wdata;   // value to write, already combined for set and clear
+  logic [XLEN-1:0] wdata;  // value to write, already combined for set and clear
   logic            hit;
   logic [XLEN-1:0] rdata;
 

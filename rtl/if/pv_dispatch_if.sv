@@ -3,9 +3,9 @@ interface pv_dispatch_if;
   import pv_pkg::*;
 
   logic              valid;
-  logic              ready;       // a slot is free, or the instruction takes none
+  logic              ready;  // a slot is free, or the instruction takes none
   logic [SLOT_W-1:0] alloc_slot;  // slot the next slotted instruction gets
-  uop_t              uop;         // uop.slot equals alloc_slot when uop.no_slot is clear
+  uop_t              uop;  // uop.slot equals alloc_slot when uop.no_slot is clear
 
   modport issue(output valid, output uop, input ready, input alloc_slot);
   modport seq(input valid, input uop, output ready, output alloc_slot);

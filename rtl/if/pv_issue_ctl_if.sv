@@ -2,22 +2,38 @@
 interface pv_issue_ctl_if;
   import pv_pkg::*;
 
-  logic              flush;          // drop every queued instruction
-  logic              hold;           // dispatch nothing this cycle
-  logic              irq_stop_next;  // dispatch the next instruction as stopped
-  logic              window_empty;   // no slot allocated and no response owed
-  logic              queued_committed;  // the queue holds a committed, undispatched instruction
+  logic                flush;  // drop every queued instruction
+  logic                hold;  // dispatch nothing this cycle
+  logic                irq_stop_next;  // dispatch the next instruction as stopped
+  logic                window_empty;  // no slot allocated and no response owed
+  logic                queued_committed;  // the queue holds a committed, undispatched instruction
 
   // Architectural state loaded into the dispatch-time copies after a trap or stop
-  logic              restore;
-  vtype_t            arch_vtype;
-  logic [VL_W-1:0]   arch_vl;
-  logic [ELEM_W-1:0] arch_vstart;
+  logic                restore;
+  vtype_t              arch_vtype;
+  logic   [  VL_W-1:0] arch_vl;
+  logic   [ELEM_W-1:0] arch_vstart;
 
-  modport commit(output flush, output hold, output irq_stop_next, output window_empty,
-                 output restore, output arch_vtype, output arch_vl, output arch_vstart,
-                 input queued_committed);
-  modport issue(input flush, input hold, input irq_stop_next, input window_empty,
-                input restore, input arch_vtype, input arch_vl, input arch_vstart,
-                output queued_committed);
+  modport commit(
+      output flush,
+      output hold,
+      output irq_stop_next,
+      output window_empty,
+      output restore,
+      output arch_vtype,
+      output arch_vl,
+      output arch_vstart,
+      input queued_committed
+  );
+  modport issue(
+      input flush,
+      input hold,
+      input irq_stop_next,
+      input window_empty,
+      input restore,
+      input arch_vtype,
+      input arch_vl,
+      input arch_vstart,
+      output queued_committed
+  );
 endinterface

@@ -7,10 +7,10 @@
 interface pv_mask_if;
   import pv_pkg::*;
 
-  logic [NUM_FU-1:0]              req_valid;
-  logic [NUM_FU-1:0][ELEM_W-1:0]  req_elem;
-  logic [NUM_FU-1:0][MASK_W-1:0]  rsp_mask;
-  logic [NUM_FU-1:0]              rsp_poison;
+  logic [NUM_FU-1:0]             req_valid;
+  logic [NUM_FU-1:0][ELEM_W-1:0] req_elem;
+  logic [NUM_FU-1:0][MASK_W-1:0] rsp_mask;
+  logic [NUM_FU-1:0]             rsp_poison;
 
   modport seq(output req_valid, output req_elem, input rsp_mask, input rsp_poison);
   modport vrf(input req_valid, input req_elem, output rsp_mask, output rsp_poison);

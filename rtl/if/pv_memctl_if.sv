@@ -7,26 +7,31 @@ interface pv_memctl_if;
   // both halves of a straddling element included. The count never decreases.
   logic              st_prog_valid;
   logic [SLOT_W-1:0] st_prog_slot;
-  logic [VL_W-1:0]   st_prog_count;
-  logic              st_prog_done;   // every element of the slot is translated without fault
+  logic [  VL_W-1:0] st_prog_count;
+  logic              st_prog_done;  // every element of the slot is translated without fault
 
   // RELEASE (commit)
   // Elements below rel_count of rel_slot are committed and may leave. Every
   // element of a slot marked in the control interface's committed mask may leave.
   logic              rel_valid;
   logic [SLOT_W-1:0] rel_slot;
-  logic [VL_W-1:0]   rel_count;
+  logic [  VL_W-1:0] rel_count;
 
   // STATUS (memory path)
-  logic              wr_idle;   // store buffer empty, no write burst awaiting B
-  logic              rd_idle;   // no read burst awaiting data
+  logic              wr_idle;  // store buffer empty, no write burst awaiting B
+  logic              rd_idle;  // no read burst awaiting data
 
-  modport lsu(output st_prog_valid, output st_prog_slot, output st_prog_count,
-              output st_prog_done);
-  modport mem(input rel_valid, input rel_slot, input rel_count,
-              output wr_idle, output rd_idle);
-  modport commit(input st_prog_valid, input st_prog_slot, input st_prog_count,
-                 input st_prog_done,
-                 output rel_valid, output rel_slot, output rel_count,
-                 input wr_idle, input rd_idle);
+  modport lsu(output st_prog_valid, output st_prog_slot, output st_prog_count, output st_prog_done);
+  modport mem(input rel_valid, input rel_slot, input rel_count, output wr_idle, output rd_idle);
+  modport commit(
+      input st_prog_valid,
+      input st_prog_slot,
+      input st_prog_count,
+      input st_prog_done,
+      output rel_valid,
+      output rel_slot,
+      output rel_count,
+      input wr_idle,
+      input rd_idle
+  );
 endinterface

@@ -7,10 +7,10 @@
 interface pv_vrf_rd_if;
   import pv_pkg::*;
 
-  logic [BANKS-1:0][RD_PORTS-1:0]                 req_valid;
-  logic [BANKS-1:0][RD_PORTS-1:0][ROW_W-1:0]      req_row;
-  logic [BANKS-1:0][RD_PORTS-1:0][DLEN-1:0]       rsp_data;
-  logic [BANKS-1:0][RD_PORTS-1:0][LANES-1:0]      rsp_poison;
+  logic [BANKS-1:0][RD_PORTS-1:0]            req_valid;
+  logic [BANKS-1:0][RD_PORTS-1:0][ROW_W-1:0] req_row;
+  logic [BANKS-1:0][RD_PORTS-1:0][ DLEN-1:0] rsp_data;
+  logic [BANKS-1:0][RD_PORTS-1:0][LANES-1:0] rsp_poison;
 
   modport seq(output req_valid, output req_row, input rsp_data, input rsp_poison);
   modport vrf(input req_valid, input req_row, output rsp_data, output rsp_poison);

@@ -236,7 +236,7 @@ module pv_issue_decode
                     // vmv<nr>r.v takes its group size from the encoding, but it
                     // still traps under vill, unlike whole-register loads and stores
                     fields_ok = vm && (vs1 == 5'd0 || vs1 == 5'd1 || vs1 == 5'd3 || vs1 == 5'd7);
-                    pd.v0_rd = 1'b0;
+                    pd.v0_rd  = 1'b0;
                     unique case (vs1[2:0])
                       3'd1:    pd.vd_shape = shape(EMUL_FIXED, 3'sd1);
                       3'd3:    pd.vd_shape = shape(EMUL_FIXED, 3'sd2);
