@@ -1,0 +1,48 @@
+#!/bin/bash
+# Builds the memory path testbench and runs every test; exits non-zero on any failure.
+set -u
+HERE=$(cd "$(dirname "$0")" && pwd)
+ROOT=$(cd "$HERE/../../.." && pwd)
+BUILD=${BUILD_DIR:-$ROOT/build}/mem
+OBJ=$BUILD/lsu_tb
+mkdir -p "$OBJ"
+
+SRC=(
+  "$ROOT/rtl/pkg/pv_pkg.sv"
+  "$ROOT/rtl/lsu/pv_lsu_pkg.sv"
+  "$ROOT"/rtl/if/*.sv
+  "$ROOT/rtl/common/pv_common_fifo.sv"
+  "$ROOT/rtl/lsu/pv_lsu_qfifo.sv"
+  "$ROOT/rtl/lsu/pv_lsu_piece.sv"
+  "$ROOT/rtl/lsu/pv_lsu_ldwb.sv"
+  "$ROOT/rtl/lsu/pv_lsu_stpk.sv"
+  "$ROOT/rtl/lsu/pv_lsu.sv"
+  "$ROOT/rtl/xlate/pv_xlate.sv"
+  "$ROOT/rtl/axi/pv_axi.sv"
+  "$ROOT/dv/checkers/pv_lsu_chk.sv"
+  "$ROOT/dv/checkers/pv_xlate_chk.sv"
+  "$ROOT/dv/checkers/pv_axi_chk.sv"
+  "$HERE/pv_lsu_tb.sv"
+)
+
+verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module pv_lsu_tb -Mdir "$OBJ" -o pv_lsu_tb "${SRC[@]}" > "$BUILD/lsu_build.log" 2>&1 \
+  || { tail -30 "$BUILD/lsu_build.log"; echo "FAIL build"; exit 1; }
+
+TESTS=${TESTS:-"stride_store_128 fault_elem64 slot_reuse free_at_w load_after_store strides overlap_store straddle shootdown bus_errors stops reset_mid big_page mask_poison stream stream_st random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8"}
+fails=0
+for t in $TESTS; do
+  name=${t%%:*}
+  seed=1
+  [[ "$t" == *:* ]] && seed=${t##*:}
+  log="$BUILD/lsu_${name}_${seed}.log"
+  timeout 600 "$OBJ/pv_lsu_tb" +test="$name" +seed="$seed" > "$log" 2>&1
+  if grep -q "^PASS" "$log"; then
+    echo "PASS $name seed $seed"
+  else
+    echo "FAIL $name seed $seed (see $log)"
+    fails=$((fails + 1))
+  fi
+done
+echo "$fails failing"
+[ "$fails" -eq 0 ]

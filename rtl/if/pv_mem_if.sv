@@ -1,0 +1,124 @@
+// Physical accesses from the address pipeline to the memory side.
+//
+// Reads and read data are in order. A store burst is announced by its address
+// and followed, possibly much later, by its data beats in burst order. A data
+// beat names the highest element it carries, and a burst may leave once that
+// element of its last beat has been released.
+interface pv_mem_if;
+  import pv_pkg::*;
+
+  // READ BURSTS
+  logic              rd_valid;
+  logic              rd_ready;
+  logic [  PA_W-1:0] rd_addr;  // beat aligned
+  logic [       2:0] rd_beats;  // 1 to AXI_MAX_BEATS
+  logic [SLOT_W-1:0] rd_slot;
+
+  // READ DATA
+  logic              rdat_valid;
+  logic              rdat_ready;
+  logic [MEM_DW-1:0] rdat_data;
+  logic              rdat_err;
+  logic              rdat_last;
+  logic [SLOT_W-1:0] rdat_slot;
+
+  // STORE BURSTS
+  logic              sa_valid;
+  logic              sa_ready;
+  logic [  PA_W-1:0] sa_addr;  // beat aligned
+  logic [       2:0] sa_beats;
+  logic [SLOT_W-1:0] sa_slot;
+  logic [ TAG_W-1:0] sa_tag;
+  logic [  VA_W-1:0] sa_vaddr;  // first element's virtual address, for the error log
+
+  // STORE DATA
+  logic              sd_valid;
+  logic              sd_ready;
+  logic [MEM_DW-1:0] sd_data;
+  logic [MEM_DB-1:0] sd_strb;
+  logic [ELEM_W-1:0] sd_elem_last;  // highest element index with a byte in this beat
+  logic              sd_last;
+  logic [SLOT_W-1:0] sd_slot;
+
+  modport lsu(
+      output rd_valid,
+      output rd_addr,
+      output rd_beats,
+      output rd_slot,
+      input rd_ready,
+      input rdat_valid,
+      input rdat_data,
+      input rdat_err,
+      input rdat_last,
+      input rdat_slot,
+      output rdat_ready,
+      output sa_valid,
+      output sa_addr,
+      output sa_beats,
+      output sa_slot,
+      output sa_tag,
+      output sa_vaddr,
+      input sa_ready,
+      output sd_valid,
+      output sd_data,
+      output sd_strb,
+      output sd_elem_last,
+      output sd_last,
+      output sd_slot,
+      input sd_ready
+  );
+  modport mem(
+      input rd_valid,
+      input rd_addr,
+      input rd_beats,
+      input rd_slot,
+      output rd_ready,
+      output rdat_valid,
+      output rdat_data,
+      output rdat_err,
+      output rdat_last,
+      output rdat_slot,
+      input rdat_ready,
+      input sa_valid,
+      input sa_addr,
+      input sa_beats,
+      input sa_slot,
+      input sa_tag,
+      input sa_vaddr,
+      output sa_ready,
+      input sd_valid,
+      input sd_data,
+      input sd_strb,
+      input sd_elem_last,
+      input sd_last,
+      input sd_slot,
+      output sd_ready
+  );
+  modport mon(
+      input rd_valid,
+      input rd_addr,
+      input rd_beats,
+      input rd_slot,
+      input rd_ready,
+      input rdat_valid,
+      input rdat_data,
+      input rdat_err,
+      input rdat_last,
+      input rdat_slot,
+      input rdat_ready,
+      input sa_valid,
+      input sa_addr,
+      input sa_beats,
+      input sa_slot,
+      input sa_tag,
+      input sa_vaddr,
+      input sa_ready,
+      input sd_valid,
+      input sd_data,
+      input sd_strb,
+      input sd_elem_last,
+      input sd_last,
+      input sd_slot,
+      input sd_ready
+  );
+endinterface

@@ -1,0 +1,286 @@
+// Load data alignment, register write-back and load completion.
+module pv_lsu_ldwb
+  import pv_pkg::*;
+  import pv_lsu_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_i,
+    input logic             squash_valid_i,
+    input logic [SLOTS-1:0] squash_mask_i,
+
+    // DESCRIPTORS
+    input  logic                            desc_valid_i,
+    input  logic                            desc_dead_i,
+    input  lsu_desc_t                       desc_i,
+    output logic                            desc_pop_o,
+    input  logic      [SLOTS-1:0][VA_W-1:0] ctx_base_i,
+    input  logic      [SLOTS-1:0][VA_W-1:0] ctx_stride_i,
+
+    // READ DATA
+    input  logic              rdat_valid_i,
+    input  logic [MEM_DW-1:0] rdat_data_i,
+    input  logic              rdat_err_i,
+    output logic              rdat_ready_o,
+
+    pv_wb_if.fu  wb,
+    pv_cpl_if.fu cpl
+);
+
+  typedef struct packed {
+    logic [GRP_W-1:0]  grp;
+    logic [DLEN-1:0]   data;
+    logic [DLEN_B-1:0] be;
+  } wb_entry_t;
+
+  lsu_piece_t              piece;
+  logic       [ELEM_W-1:0] piece_elem;
+  logic       [  VA_W-1:0] piece_va;
+  logic                    beat_first;
+  logic                    advance;
+  logic                    restart;
+
+  // Instruction in progress
+  logic                    ip_valid;
+  logic       [SLOT_W-1:0] ip_slot;
+  logic                    ip_kill;
+
+  // Accumulated group
+  logic                    acc_valid;
+  logic       [LGRP_W-1:0] acc_grp;
+  logic       [  DLEN-1:0] acc_data;
+  logic       [DLEN_B-1:0] acc_be;
+
+  // First bus error
+  logic                    err_seen;
+  logic       [ELEM_W-1:0] err_elem;
+  logic       [  VA_W-1:0] err_tval;
+
+  logic       [LGRP_W-1:0] piece_grp;
+  logic       [BEAT_W-1:0] piece_pos;
+  logic       [MEM_DW-1:0] rot;
+  logic       [DLEN_B-1:0] en_lo;
+  logic       [DLEN_B-1:0] en_hi;
+  logic                    fills_group;
+  logic                    jump;
+  logic                    is_req;
+  logic                    is_end;
+  logic                    beat_err;
+  logic                    skip;
+
+  logic                    wb_push;
+  wb_entry_t               wb_in;
+  wb_entry_t               wb_head;
+  logic                    wb_full;
+  logic                    wb_empty;
+  logic                    wb_dead;
+  logic                    wb_pop;
+  logic       [SLOT_W-1:0] wb_slot;
+  logic       [       1:0] wb_count;
+
+  logic                    cpl_pend;
+  logic       [       1:0] cpl_ahead;  // write-backs of the completing load still queued
+  logic                    end_flush;
+  logic                    end_cpl;
+  logic       [  VL_W-1:0] end_limit;
+  logic       [  RO_W+2:0] clip_limit;
+  logic       [DLEN_B-1:0] clip_be;
+
+  pv_lsu_piece u_piece (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .desc_i      (desc_i),
+      .stride_i    (ctx_stride_i[desc_i.slot]),
+      .restart_i   (restart),
+      .advance_i   (advance),
+      .piece_o     (piece),
+      .elem_o      (piece_elem),
+      .elem_va_o   (piece_va),
+      .beat_first_o(beat_first)
+  );
+
+  // ================================================================
+  // PIECE MERGE
+  // ================================================================
+
+  assign is_req    = desc_valid_i && !desc_dead_i && !desc_i.is_end && !squash_valid_i;
+  assign is_end    = desc_valid_i && !desc_dead_i && desc_i.is_end && !squash_valid_i;
+  assign piece_grp = LGRP_W'(piece.ro >> BEAT_W);
+  assign piece_pos = piece.ro[BEAT_W-1:0];
+  assign rot       = rotate_bytes(rdat_data_i, piece.bo - piece_pos);
+
+  always_comb begin
+    for (int j = 0; j < DLEN_B; j++) begin
+      en_lo[j] = (j >= int'(piece_pos)) && (j < int'(piece_pos) + int'(piece.len));
+      en_hi[j] = (j + DLEN_B < int'(piece_pos) + int'(piece.len));
+    end
+  end
+
+  assign fills_group = (7'(piece_pos) + 7'(piece.len)) >= 7'(DLEN_B);
+  assign beat_err = rdat_err_i && beat_first;
+  assign skip = err_seen || beat_err;
+  assign jump = acc_valid && !skip && (piece_grp != acc_grp);
+  assign advance = is_req && rdat_valid_i && !wb_full && !jump;
+  assign rdat_ready_o = advance && piece.beat_end && !rst_i;
+  assign restart = ip_kill || (desc_valid_i && desc_dead_i);
+
+  assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_slot];
+
+  // ================================================================
+  // END OF INSTRUCTION
+  // ================================================================
+
+  assign end_limit = (err_seen && VL_W'(err_elem) < desc_i.limit) ? VL_W'(err_elem) : desc_i.limit;
+  assign clip_limit = (RO_W + 3)'(end_limit) << desc_i.eew;
+
+  always_comb begin
+    for (int j = 0; j < DLEN_B; j++) begin
+      clip_be[j] = (((RO_W + 3)'(acc_grp) << $clog2(DLEN_B)) + (RO_W + 3)'(j)) < clip_limit;
+    end
+  end
+
+  assign end_flush = is_end && acc_valid && !wb_full;
+  // The end token leaves as soon as the last group is queued, so the next
+  // load's beats are not held while that group waits for its grant.
+  assign end_cpl = is_end && !acc_valid && (!cpl_pend || cpl_ahead == '0);
+
+  assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
+
+  // ================================================================
+  // STATE
+  // ================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || ip_kill) begin
+      ip_valid  <= 1'b0;
+      acc_valid <= 1'b0;
+      err_seen  <= 1'b0;
+    end else begin
+      if (advance) begin
+        ip_valid <= 1'b1;
+        if (beat_err && !err_seen) err_seen <= 1'b1;
+        if (!skip) acc_valid <= fills_group ? |en_hi : 1'b1;
+      end else if (jump && !wb_full && is_req && rdat_valid_i) begin
+        acc_valid <= 1'b0;
+      end else if (end_flush) begin
+        acc_valid <= 1'b0;
+      end else if (end_cpl) begin
+        ip_valid <= 1'b0;
+        err_seen <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      ip_slot <= desc_i.slot;
+      if (beat_err && !err_seen) begin
+        err_elem <= desc_i.contig ? ELEM_W'(piece.ro >> desc_i.eew) : piece_elem;
+        err_tval <= desc_i.contig ? ctx_base_i[desc_i.slot] + VA_W'(elem_start(
+            piece.ro, desc_i.eew
+        )) : piece_va;
+      end
+      if (!skip) begin
+        for (int j = 0; j < DLEN_B; j++) begin
+          if (fills_group) begin
+            acc_data[8*j+:8] <= rot[8*j+:8];
+            acc_be[j]        <= en_hi[j];
+          end else if (en_lo[j]) begin
+            acc_data[8*j+:8] <= rot[8*j+:8];
+            acc_be[j]        <= 1'b1;
+          end else if (!acc_valid) begin
+            acc_be[j] <= 1'b0;
+          end
+        end
+        acc_grp <= fills_group ? piece_grp + 1'b1 : piece_grp;
+      end
+    end
+  end
+
+  // ================================================================
+  // WRITE-BACK QUEUE
+  // ================================================================
+
+  always_comb begin
+    wb_push = 1'b0;
+    wb_in = '{grp: '0, data: acc_data, be: acc_be};
+    wb_in.grp = GRP_W'(GRP_W'(desc_i.vd) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(acc_grp);
+    if (advance && !skip && fills_group) begin
+      wb_push   = 1'b1;
+      wb_in.grp = GRP_W'(GRP_W'(desc_i.vd) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(piece_grp);
+      for (int j = 0; j < DLEN_B; j++) begin
+        if (en_lo[j]) wb_in.data[8*j+:8] = rot[8*j+:8];
+        wb_in.be[j] = en_lo[j] || (acc_valid && acc_be[j]);
+      end
+    end else if (jump && is_req && rdat_valid_i) begin
+      wb_push = !wb_full;
+    end else if (end_flush) begin
+      wb_push  = 1'b1;
+      wb_in.be = acc_be & clip_be;
+    end
+  end
+
+  pv_lsu_qfifo #(
+      .WIDTH($bits(wb_entry_t)),
+      .DEPTH(2)
+  ) u_wbq (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .squash_valid_i(squash_valid_i),
+      .squash_mask_i (squash_mask_i),
+      .push_i        (wb_push && (wb_in.be != '0)),
+      .push_slot_i   (desc_i.slot),
+      .push_data_i   (wb_in),
+      .full_o        (wb_full),
+      .pop_i         (wb_pop),
+      .head_data_o   (wb_head),
+      .head_slot_o   (wb_slot),
+      .head_dead_o   (wb_dead),
+      .empty_o       (wb_empty),
+      .count_o       (wb_count)
+  );
+
+  assign wb.valid  = !wb_empty && !wb_dead;
+  assign wb.slot   = wb_slot;
+  assign wb.grp    = wb_head.grp;
+  assign wb.data   = wb_head.data;
+  assign wb.be     = wb_head.be;
+  assign wb.poison = '0;
+  assign wb.last   = 1'b1;
+  assign wb_pop    = !wb_empty && (wb_dead || wb.grant);
+
+  // ================================================================
+  // COMPLETION
+  // ================================================================
+
+  // A completion still queued when its slot is squashed is dropped.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      cpl_pend  <= 1'b0;
+      cpl_ahead <= '0;
+    end else if (end_cpl) begin
+      cpl_pend  <= 1'b1;
+      cpl_ahead <= wb_count - 2'(wb_pop);
+    end else if (cpl_pend) begin
+      if (cpl_ahead == '0 || (squash_valid_i && squash_mask_i[cpl.cpl.slot])) begin
+        cpl_pend <= 1'b0;
+      end
+      if (cpl_ahead != '0 && wb_pop) cpl_ahead <= cpl_ahead - 1'b1;
+    end
+  end
+
+  assign cpl.valid = cpl_pend && cpl_ahead == '0
+                  && !(squash_valid_i && squash_mask_i[cpl.cpl.slot]);
+
+  always_ff @(posedge clk_i) begin
+    if (end_cpl) begin
+      cpl.cpl         <= '0;
+      cpl.cpl.slot    <= desc_i.slot;
+      cpl.cpl.trap    <= err_seen || desc_i.trap;
+      cpl.cpl.stopped <= !err_seen && !desc_i.trap && desc_i.stopped;
+      cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : desc_i.cause;
+      cpl.cpl.tval    <= err_seen ? err_tval : desc_i.tval;
+      cpl.cpl.vstart  <= ELEM_W'(end_limit);
+    end
+  end
+
+endmodule

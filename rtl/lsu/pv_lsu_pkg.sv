@@ -1,0 +1,76 @@
+// Descriptors passed along the address pipeline of the load-store unit.
+package pv_lsu_pkg;
+  import pv_pkg::*;
+
+  localparam int RO_W = $clog2(
+      8 * VLEN / 8
+  ) + 1;  // byte offset in a register group, one past the end
+  localparam int LGRP_W = $clog2(8 * GROUPS_PER_REG);  // group within a register group
+  localparam int BEAT_W = MEM_BEAT_OFS_W;  // a beat and a group have the same size
+  localparam int CHUNK_B = AXI_MAX_BEATS * MEM_DB;  // longest burst
+  localparam int CHUNK_W = $clog2(CHUNK_B);
+
+  // A request covers beats of one page. It is either a contiguous run of body
+  // bytes (unit-stride, whole-register) or a run of consecutive elements that
+  // share one beat. An end token closes an instruction.
+  typedef struct packed {
+    logic              is_end;
+    logic [SLOT_W-1:0] slot;
+    logic [TAG_W-1:0]  tag;
+    logic              store;
+    logic              contig;
+    logic [1:0]        eew;
+    logic [4:0]        vd;
+    // request
+    logic [2:0]        beats;
+    logic [BEAT_W-1:0] bo_first;  // first body byte in the first beat
+    logic [BEAT_W:0]   end_last;  // one past the last body byte in the last beat
+    logic [RO_W-1:0]   ro_lo;     // register offset of the first byte
+    logic [RO_W-1:0]   ro_hi;     // register offset one past the last byte
+    logic [ELEM_W-1:0] e_first;
+    logic [ELEM_W-1:0] e_last;
+    logic [2:0]        first_lo;  // element-wise: first byte taken of e_first
+    logic [3:0]        last_hi;   // element-wise: one past the last byte taken of e_last
+    logic [VL_W-1:0]   front;     // elements below this are translated once this request is
+    logic [VA_W-1:0]   va;        // element-wise: address of e_first; end: base address
+    logic [VA_W-1:0]   tval;      // address of the first element, reported on a fault
+    // end token
+    logic [VL_W-1:0]   limit;     // first element not done
+    logic              stopped;
+    logic              trap;
+    logic [5:0]        cause;
+  } lsu_desc_t;
+
+  // Groups of store data a request needs
+  typedef struct packed {
+    logic              is_end;
+    logic [SLOT_W-1:0] slot;
+    logic [4:0]        vd;
+    logic [LGRP_W-1:0] grp_lo;
+    logic [LGRP_W-1:0] grp_hi;
+  } lsu_grange_t;
+
+  // One piece of a beat: bytes [bo, bo+len) of the beat hold register bytes [ro, ro+len)
+  typedef struct packed {
+    logic [BEAT_W-1:0] bo;
+    logic [RO_W-1:0]   ro;
+    logic [BEAT_W:0]   len;
+    logic              beat_end;  // last piece of its beat
+    logic              req_end;   // last piece of its request
+  } lsu_piece_t;
+
+  // Register offset of the first byte of the element holding byte ro
+  function automatic logic [RO_W-1:0] elem_start(input logic [RO_W-1:0] ro, input logic [1:0] eew);
+    return (ro >> eew) << eew;
+  endfunction
+
+  function automatic logic [MEM_DW-1:0] rotate_bytes(input logic [MEM_DW-1:0] data,
+                                                     input logic [MEM_BEAT_OFS_W-1:0] amount);
+    logic [MEM_DW-1:0] result;
+    for (int j = 0; j < MEM_DB; j++) begin
+      result[8*j+:8] = data[8*((j+int'(amount))%MEM_DB)+:8];
+    end
+    return result;
+  endfunction
+
+endpackage
