@@ -141,7 +141,10 @@ Memory path
 It generates element addresses and cuts them into beat-aligned requests of one
 to four 32-byte beats that never cross a 4 KiB page. Each request is
 translated once. Unit-stride and whole-register accesses issue full bursts,
-and strided accesses coalesce consecutive elements of one beat. Load data is
+and strided accesses coalesce consecutive elements of one beat. A strided
+store whose elements overlap (a stride smaller than the element, zero
+included) sends every element on its own, because each element is a separate
+write in program order. Load data is
 reassembled across misaligned beats in a two-beat window and written back
 group by group.
 

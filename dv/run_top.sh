@@ -103,7 +103,13 @@ run_line() {
     gen)
       shift 3
       local name="gen_${first}_${second}"
-      if ! python3 "$DV_DIR/gen/pv_gen.py" --kind "$first" --seed "$second" --arith-restart -o "$WORK/$name.S"; then
+      # Forms this build does not take would only add illegal-instruction traps
+      local options=()
+      [[ " $* " == *" +mem_forms=1 "* ]] || options+=(--built-forms)
+      # +spike_program=1 keeps the program exactly as the Spike flow generates it
+      [[ " $* " == *" +spike_program=1 "* ]] || options+=(--arith-restart)
+      if ! python3 "$DV_DIR/gen/pv_gen.py" --kind "$first" --seed "$second" "${options[@]}" \
+          -o "$WORK/$name.S"; then
         echo "FAIL $name" >> "$RESULTS"
         echo "FAIL $name: generator"
         return

@@ -70,6 +70,7 @@ def regs(base, emul):
 
 class Generator:
     def __init__(self, seed, vlen, elen):
+        self.built_forms_only = False
         self.rng = random.Random(seed)
         self.seed = seed
         self.vlen = vlen
@@ -530,6 +531,8 @@ class Generator:
                 self.observe(reg, count.bit_length() - 1)
             return
         if choice < 0.16:
+            if self.built_forms_only:
+                return
             size = (self.vl + 7) // 8
             offset = self.rng.randrange(0, DATA_BYTES - size - 1)
             reg = self.rng.randrange(32)
@@ -541,7 +544,7 @@ class Generator:
         if emul < -3 or emul > 3:
             return
         nf = 1
-        if self.rng.random() < 0.2:
+        if self.rng.random() < 0.2 and not self.built_forms_only:
             nf = self.rng.randint(2, 8)
             if nf * group(emul) > 8:
                 nf = 1
@@ -556,6 +559,8 @@ class Generator:
         seg = f"seg{nf}" if nf > 1 else ""
         vl = self.vl
         mode = self.rng.random()
+        if self.built_forms_only:
+            mode *= 0.8
 
         if mode < 0.45:
             extent = max(1, vl) * nf * eew_bytes
@@ -567,7 +572,7 @@ class Generator:
             self.emit(f"li a0, {base:#x}")
             addresses = [base + i * nf * eew_bytes for i in range(vl)]
             self.maybe_fault(addresses, store)
-            first = "ff" if not store and nf == 1 and self.rng.random() < 0.2 else ""
+            first = "ff" if not store and nf == 1 and self.rng.random() < 0.2 and not self.built_forms_only else ""
             self.emit(f"v{kind}{seg}e{eew}{first}.v v{reg}, (a0){suffix}")
             if first:
                 self.emit("csrr a4, vl")
@@ -669,11 +674,14 @@ def main():
     parser.add_argument("--elen", type=int, default=None)
     parser.add_argument("--arith-restart", action="store_true",
                         help="write vstart before arithmetic (harness only)")
+    parser.add_argument("--built-forms", action="store_true",
+                        help="no indexed, segment, fault-only-first or mask accesses (harness only)")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     elen = args.elen or (64 if args.vlen >= 512 else 32)
     generator = Generator(args.seed * 1000003 + {"int": 1, "mem": 2, "mix": 3, "mul": 4, "perm": 5, "fp": 6}[args.kind], args.vlen, elen)
     generator.arith_restart = args.arith_restart
+    generator.built_forms_only = args.built_forms
     generator.multiply = args.kind == "mul"
     generator.permute = args.kind == "perm"
     generator.float = args.kind == "fp"
