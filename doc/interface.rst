@@ -22,8 +22,9 @@ PV-A       512    4 x 64 bit     64     FP32, FP64  MMU port, AXI4 256-bit
 PV-E       256    2 x 32 bit     32     FP32        range checks, 64-bit TCM
 =========  =====  =============  =====  ==========  ==========================
 
-vlenb reads 64 in PV-A and 32 in PV-E. Tags are five bits wide. The unit holds
-at most 12 instructions of the core: 4 in its issue queue and 8 in flight.
+vlenb reads 64 in PV-A and 32 in PV-E. Tags are five bits wide. The unit keeps
+up to 4 instructions in its issue queue and up to 12 awaiting their retirement
+responses, and it holds dispatch while 12 are waiting.
 
 Clock and reset
 ---------------

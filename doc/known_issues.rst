@@ -100,10 +100,14 @@ Weaknesses
        other access type, so that a squashed store's fault never reaches a
        live load. No directed test shows the original fault yet.
      - Memory-path review during integration.
-   * - The commit unit's response queue cannot push back on dispatch. It
-       relies on the core keeping at most 12 instructions outstanding, which
-       is asserted.
-     - Commit design.
+   * - Dispatch now holds while 12 instructions await their retirement
+       responses. No test fills the response queue that far on purpose; the
+       overflow was seen once in a random memory program before the fix.
+     - Bound checker in a top-level random program.
+   * - A strided store with a stride smaller than its element, zero included,
+       sends one single-beat burst per element, and loads still merge such
+       elements into one beat.
+     - Memory-path debugging of a random memory program.
    * - The unit testbenches of issue, seq, commit, vrf, alu and lsu were
        written by the designers of those units, so a shared misreading of the
        specification would pass there. The top-level harness and reference

@@ -36,6 +36,10 @@ module pv_commit_chk
     input logic              rel_valid,
     input logic [SLOT_W-1:0] rel_slot,
     input logic [  VL_W-1:0] rel_count,
+    input logic              cpl_st_valid,
+    input logic [SLOT_W-1:0] cpl_st_slot,
+    input logic              cpl_st_end,     // trap or stop
+    input logic [ELEM_W-1:0] cpl_st_vstart,
 
     // UNDO LOG
     input logic [     BANKS-1:0]             undo_alloc,
@@ -110,8 +114,11 @@ module pv_commit_chk
   else $error("undo capture of a squashed writer during restore");
 
   // STORE RELEASE
-  // The release count of an uncommitted store never passes the translation
-  // count reported for that slot.
+  // The release count of an uncommitted store never passes the elements known
+  // to be translated. Two sources say so: the progress count, and the vstart
+  // of a store completion with trap or stop, which names the first element not
+  // translated. The progress count can stay behind that vstart when the elements
+  // below it are inactive or when the faulting request is the first one.
   logic [SLOTS-1:0][VL_W-1:0] prog_max;
 
   always_ff @(posedge clk_i) begin
@@ -120,6 +127,8 @@ module pv_commit_chk
     end else begin
       if (st_prog_valid && st_prog_count > prog_max[st_prog_slot])
         prog_max[st_prog_slot] <= st_prog_count;
+      if (cpl_st_valid && cpl_st_end && VL_W'(cpl_st_vstart) > prog_max[cpl_st_slot])
+        prog_max[cpl_st_slot] <= VL_W'(cpl_st_vstart);
       if (disp_fire && !disp_no_slot) prog_max[disp_slot] <= '0;
     end
   end
@@ -210,6 +219,10 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .rel_valid       (mctl.rel_valid),
     .rel_slot        (mctl.rel_slot),
     .rel_count       (mctl.rel_count),
+    .cpl_st_valid    (cpl_st.valid),
+    .cpl_st_slot     (cpl_st.cpl.slot),
+    .cpl_st_end      (cpl_st.cpl.trap || cpl_st.cpl.stopped),
+    .cpl_st_vstart   (cpl_st.cpl.vstart),
     .undo_alloc      (undo.alloc),
     .undo_cap_valid  (undo.cap_valid),
     .undo_cap_slot   (undo.cap_slot),

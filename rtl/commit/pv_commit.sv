@@ -817,7 +817,9 @@ module pv_commit
                                (slot_load[uc_slot] || slot_store[uc_slot]);
   assign ctl.stop_slot = uc_slot;
 
-  assign ictl.hold = (state != ST_RUN) || irq_hold;
+  // The issue port only counts its own queue, so vsetvl and CSR instructions
+  // behind a full window could otherwise push the response queue past its depth.
+  assign ictl.hold = (state != ST_RUN) || irq_hold || (rq_count == RQ_CNT_W'(RQ_DEPTH));
   assign ictl.flush = (state != ST_RUN);
   assign ictl.irq_stop_next = irq_req_i && (state == ST_RUN) && !irq_hold && !uc_valid && !uc_live;
   assign ictl.window_empty = (state == ST_RUN) && (slot_valid == '0) && (rq_count == '0);

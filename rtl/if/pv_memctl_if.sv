@@ -5,6 +5,8 @@ interface pv_memctl_if;
   // TRANSLATION PROGRESS OF THE OLDEST STORE (memory path)
   // Elements below st_prog_count of st_prog_slot are translated without fault,
   // both halves of a straddling element included. The count never decreases.
+  // Masked-off elements need no translation, so a store that traps or stops
+  // at element k has every element below k ready even if the count is lower.
   logic              st_prog_valid;
   logic [SLOT_W-1:0] st_prog_slot;
   logic [  VL_W-1:0] st_prog_count;

@@ -827,11 +827,13 @@ module pv_lsu
     end
   end
 
+  // A push and an accept in one cycle name different slots, so both are kept
   always_ff @(posedge clk_i) begin
+    if (stq_push) begin
+      st_front[s3_desc.slot] <= s3_desc.is_end ? s3_end.limit : s3_desc.front;
+    end
     if (accept) begin
       st_front[nu.slot] <= VL_W'(nu.vstart);
-    end else if (stq_push) begin
-      st_front[s3_desc.slot] <= s3_desc.is_end ? s3_end.limit : s3_desc.front;
     end
   end
 
