@@ -36,6 +36,69 @@ Units are connected through SystemVerilog interfaces (``rtl/if``). The
 package ``pv_pkg`` selects the build: PV-A by default, PV-E with
 ``PV_BUILD_E`` and the VLEN 128 formal build with ``PV_BUILD_F``.
 
+Unit interfaces
+---------------
+
+Each boundary is one SystemVerilog interface in ``rtl/if``. The rules below
+are what the unit testbenches hold each side to.
+
+======================================  ==================================================
+interface                               between
+======================================  ==================================================
+pv_dispatch_if                          issue to sequencer, watched by commit
+pv_fu_if                                sequencer to one functional unit
+pv_opreq_if                             one functional unit to the sequencer's read ports
+pv_wb_if                                one functional unit to the sequencer's write ports
+pv_cpl_if                               one functional unit to sequencer and commit
+pv_ctl_if                               commit to every unit (window, squash, stop)
+pv_issue_ctl_if                         commit and issue
+pv_vrf_rd_if, pv_vrf_wr_if, pv_mask_if  sequencer to register file
+pv_undo_if                              sequencer, register file and commit
+pv_memctl_if                            load-store unit, AXI interface and commit
+pv_xlate_if, pv_mem_if, pv_sdrain_if    load-store unit, translation and AXI interface
+pv_csr_if                               issue to each CSR owner
+pv_err_if                               each error source to the error log
+======================================  ==================================================
+
+- Dispatch. A transfer with ``valid`` and ``ready`` is a dispatch. The uop
+  carries vtype, vl, vstart and vxrm bound at dispatch and the register
+  ranges the scoreboard needs. vsetvl-family instructions, CSR accesses and
+  dispatch-time interrupt stops take no slot and carry their scalar result.
+  An illegal instruction takes a slot, goes to no unit and traps at the commit
+  point.
+- Unit handoff. Each unit gets its instructions in program order. Loads and
+  stores leave separate queues, and the load-store unit takes them oldest slot
+  first.
+- Operand reads. A request names up to three groups and a run of mask bits
+  from element ``req_mask_elem``. It is granted whole or not at all in the
+  request cycle, and the data arrives exactly two cycles after the grant.
+  ``req_last`` clears the slot's pending-read bit of that group.
+- Write-back. A request holds until granted. A grant needs no older pending
+  write or read on the group, a free bank write port and, for a slot that is
+  not the oldest uncommitted one, a free undo entry. Disabled byte enables
+  keep the old bytes. ``last`` clears the slot's pending-write bit.
+- Completion. Each slot gets exactly one completion, after its last write has
+  been granted. A load or store reports a trap at element k only when every
+  element below k is complete, written for a load and translated for a store.
+  Masked-off elements count as complete.
+- Squash. ``squash_valid`` pulses once with a mask of the trapping or stopped
+  slot and every younger one. Every unit drops their work at once. Commit
+  waits three cycles for granted writes to land, then restores the undo log
+  youngest first through the sequencer, whose write arbiter gives restores
+  top priority.
+- Register file timing. The sequencer presents reads and writes in the cycle
+  after their grant. A read presented in cycle t returns corrected data in
+  t+1 and sees every write presented in t-1 or earlier. A logged write's old
+  codewords reach the undo log within two cycles.
+- Store release. The load-store unit reports how many leading elements of the
+  oldest store are translated. Commit releases them once that store is the
+  oldest uncommitted instruction, and releases every element of a slot that
+  has committed in full. Store-buffer entries latch their release because a
+  slot can be reused after it completes.
+- Shootdown drain. Translation pulses ``req`` when it stops using old
+  entries. The load-store unit and then the AXI interface answer once every
+  access they held at the pulse has finished or been squashed.
+
 Element groups, lanes and banks
 -------------------------------
 
@@ -186,7 +249,9 @@ The target is 20 cycles from the last read beat to the last write beat.
 FP32 AXPY over 64 KiB with 40 to 60 cycles of read latency must keep the read
 channel carrying data in at least 85 percent of cycles. Two iterations of the
 LMUL 8 loop fit in the window because vsetvli takes no slot, and the early vl
-result lets the core's pointer arithmetic run ahead of older loads.
+result lets the core's pointer arithmetic run ahead of older loads. The
+integrated design shows that this is not enough: with four loads in flight
+the read channel is busy about 71 percent of cycles (design review row 20).
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

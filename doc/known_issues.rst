@@ -54,8 +54,10 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time.
-     - ``.ci/run`` takes longer than the ten-minute aim, mostly in the mutant
-       runs, each of which rebuilds a unit testbench.
+     - ``.ci/run`` took 20 minutes with ``make -j4`` on an eight-core machine,
+       twice the ten-minute aim, mostly in the top-level lists and the mutant
+       runs, each of which rebuilds a unit testbench. On two cores it takes
+       longer.
 
 Weaknesses
 ----------

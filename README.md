@@ -93,7 +93,7 @@ No synthesis or layout has been run yet, so no timing or area is claimed.
 
 | release | proof | make target |
 |---|---|---|
-| 0.1 | random integer programs match Spike: 20 generated programs agree between the reference model and Spike, and between the RTL and the reference model with wrong-path kills and interrupts | `make proof-int` |
+| 0.1 | random integer programs match Spike: the same 20 generated programs agree between the reference model and Spike, and between the RTL and the reference model with wrong-path kills and interrupts (20 of 20 each) | `make proof-int` |
 
 ## Documents
 
