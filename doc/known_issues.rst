@@ -54,7 +54,7 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time.
-     - ``.ci/run`` took 20 minutes with ``make -j4`` on an eight-core machine,
+     - ``.ci/run`` took 18 minutes with ``make -j4`` on an eight-core machine,
        twice the ten-minute aim, mostly in the top-level lists and the mutant
        runs, each of which rebuilds a unit testbench. On two cores it takes
        longer.
