@@ -1,6 +1,7 @@
 rtl/pkg/pv_pkg.sv
 rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
+rtl/mul/pv_mul_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
 rtl/if/pv_dispatch_if.sv
 rtl/if/pv_fu_if.sv
@@ -43,6 +44,12 @@ rtl/alu/pv_alu_compact.sv
 rtl/alu/pv_alu_lane.sv
 rtl/alu/pv_alu_wbq.sv
 rtl/alu/pv_alu.sv
+rtl/mul/pv_mul_dec.sv
+rtl/mul/pv_mul_lane.sv
+rtl/mul/pv_div_lane.sv
+rtl/mul/pv_div.sv
+rtl/mul/pv_mul_wbq.sv
+rtl/mul/pv_mul.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv

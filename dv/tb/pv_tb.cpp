@@ -218,7 +218,7 @@ class Testbench {
   static Config make_config(bool has_units, bool has_mem_forms) {
     Config config = config_pv_a();
     config.has_perm = has_units;
-    config.has_mul = has_units;
+    config.has_mul = true;
     config.has_fp = has_units;
     config.has_mem_forms = has_mem_forms;
     return config;
@@ -372,7 +372,7 @@ int main(int argc, char **argv) {
   const uint64_t reset_at = plusarg_int("reset_at", 0);
   const unsigned reset_cycles = unsigned(plusarg_int("reset_cycles", 3));
   const unsigned bad_beats = unsigned(plusarg_int("bad_beats", 0));
-  // Multiply, divide, FP and permute instructions are illegal until their units land.
+  // FP and permute instructions are illegal until their units land.
   const bool has_units = plusarg_int("units", 0) != 0;
   // Indexed, segment, fault-only-first and mask accesses are illegal until the address pipeline takes them.
   const bool has_mem_forms = plusarg_int("mem_forms", 0) != 0;
