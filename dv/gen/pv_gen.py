@@ -56,6 +56,16 @@ FLOAT_SPECIAL = {
          0xfff0000000000000, 0x7ff8000000000000, 0x7ff0000000000001, 0x1, 0x800fffffffffffff,
          0x7fefffffffffffff, 0x43e0000000000000, 0xc3e0000000000000, 0x43f0000000000000, 0x3fdfffffffffffff],
 }
+FLOAT_EXTRA = {
+    32: [0x00800000, 0x80800000, 0x007fffff, 0x3f800001, 0x33800000, 0x34000000, 0x4b800000, 0x7f7ffffe,
+         0xff7fffff, 0x7fa00000, 0xffc00000, 0x3fc00000, 0x40490fdb],
+    64: [0x0010000000000000, 0x8010000000000000, 0x000fffffffffffff, 0x3ff0000000000001, 0x3ca0000000000000,
+         0x3cb0000000000000, 0x4340000000000000, 0x7feffffffffffffe, 0xffefffffffffffff, 0x7ff4000000000000,
+         0xfff8000000000000, 0x3ff8000000000000, 0x400921fb54442d18, 0x47efffffe0000000, 0x36a0000000000000],
+}
+# Kinds that check the multiply, FP and permute units and the access forms,
+# with the codes that seed them
+EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10}
 EXTEND = ["vzext.vf2", "vsext.vf2", "vzext.vf4", "vsext.vf4", "vzext.vf8", "vsext.vf8"]
 MASK_LOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
 
@@ -87,6 +97,12 @@ class Generator:
         self.multiply = False
         self.permute = False
         self.float = False
+        self.chain = False
+        self.last_written = None
+        self.segment_rate = 0.2
+        self.first_only_rate = 0.2
+        self.segment_first_only = False
+        self.record_vl = False
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -98,6 +114,10 @@ class Generator:
 
     def pick_reg(self, emul, avoid_v0=False):
         size = group(emul)
+        if self.chain and self.last_written is not None and self.rng.random() < 0.3:
+            last = self.last_written
+            if last % size == 0 and last + size <= 32 and not (avoid_v0 and last == 0):
+                return last
         choices = [r for r in range(0, 32, size) if not (avoid_v0 and r == 0)]
         return self.rng.choice(choices)
 
@@ -129,6 +149,8 @@ class Generator:
         self.vl = min(avl, vlmax)
 
     def observe(self, reg, emul):
+        if self.chain:
+            self.last_written = reg
         count = group(emul)
         if count not in (1, 2, 4, 8) or self.rng.random() < 0.5:
             return
@@ -544,7 +566,7 @@ class Generator:
         if emul < -3 or emul > 3:
             return
         nf = 1
-        if self.rng.random() < 0.2 and not self.built_forms_only:
+        if self.rng.random() < self.segment_rate and not self.built_forms_only:
             nf = self.rng.randint(2, 8)
             if nf * group(emul) > 8:
                 nf = 1
@@ -572,10 +594,14 @@ class Generator:
             self.emit(f"li a0, {base:#x}")
             addresses = [base + i * nf * eew_bytes for i in range(vl)]
             self.maybe_fault(addresses, store)
-            first = "ff" if not store and nf == 1 and self.rng.random() < 0.2 and not self.built_forms_only else ""
+            first = "ff" if not store and (nf == 1 or self.segment_first_only) and \
+                self.rng.random() < self.first_only_rate and not self.built_forms_only else ""
             self.emit(f"v{kind}{seg}e{eew}{first}.v v{reg}, (a0){suffix}")
             if first:
                 self.emit("csrr a4, vl")
+                if self.record_vl:
+                    self.emit(f"li t2, {DATA_BASE + self.rng.randrange(0, DATA_BYTES, 8):#x}")
+                    self.emit("sd a4, 0(t2)")
         elif mode < 0.80:
             stride = self.rng.choice([0, eew_bytes * nf, -eew_bytes * nf,
                                       eew_bytes * self.rng.randint(-40, 40), eew_bytes * self.rng.randint(-400, 400)])
@@ -619,9 +645,284 @@ class Generator:
         if not store:
             self.observe(reg, max(emul, 0))
 
+    # EXTENDED KINDS
+    def load_table(self, values, eew=None):
+        eew = eew or self.sew
+        label = f"value_table_{len(self.tables)}"
+        self.tables.append((label, eew, values))
+        emul = self.lmul + eew.bit_length() - self.sew.bit_length()
+        if emul < -3 or emul > 3:
+            return None
+        reg = self.pick_reg(emul)
+        self.emit(f"la a5, {label}")
+        self.emit(f"vle{eew}.v v{reg}, (a5)")
+        self.observe(reg, max(emul, 0))
+        return reg
+
+    def integer_corners(self, width):
+        top = (1 << width) - 1
+        choices = [0, 1, top, 1 << (width - 1), (1 << (width - 1)) - 1, 2, top - 1]
+        return [self.rng.choice(choices) if self.rng.random() < 0.6 else self.rng.getrandbits(width)
+                for _ in range(max(1, self.vlmax()))]
+
+    def float_value(self, width):
+        roll = self.rng.random()
+        if roll < 0.35:
+            return self.rng.choice(FLOAT_SPECIAL[width] + FLOAT_EXTRA[width])
+        if roll < 0.80:
+            # Few significant bits and nearby exponents, so sums and products
+            # land on exact ties and exercise every rounding mode
+            mantissa = 23 if width == 32 else 52
+            bias = 127 if width == 32 else 1023
+            exponent = self.rng.choice([bias + self.rng.randint(-6, 6), self.rng.choice([0, 1, 2]),
+                                        2 * bias - self.rng.randint(0, 2)])
+            fraction = self.rng.getrandbits(6) << (mantissa - 6)
+            fraction |= self.rng.choice([0, 1, 3, (1 << mantissa) - 1 - fraction])
+            fraction &= (1 << mantissa) - 1
+            return (self.rng.getrandbits(1) << (width - 1)) | (exponent << mantissa) | fraction
+        return self.rng.getrandbits(width)
+
+    def float_width_ok(self, width):
+        return width == 32 or (width == 64 and self.elen == 64)
+
+    def float_vset(self):
+        widths = [w for w in (32, 64) if self.float_width_ok(w)]
+        sew = 16 if self.rng.random() < 0.12 else self.rng.choice(widths)
+        self.vset(sew=sew)
+
+    def widening_pick(self, narrow_sources, wide_source, masked):
+        lmul = self.lmul
+        wide = lmul + 1
+        for _ in range(50):
+            vd = self.pick_reg(wide, avoid_v0=masked)
+            sources = [self.pick_reg(lmul) for _ in range(narrow_sources)]
+            wide_reg = self.pick_reg(wide) if wide_source else None
+            if all(self.widen_ok(vd, wide, src, lmul) for src in sources):
+                return vd, sources, wide_reg
+        return None
+
+    def narrowing_pick(self, masked):
+        for _ in range(50):
+            vd = self.pick_reg(self.lmul, avoid_v0=masked)
+            vs2 = self.pick_reg(self.lmul + 1)
+            if vd == vs2 or not (regs(vd, self.lmul) & regs(vs2, self.lmul + 1)):
+                return vd, vs2
+        return None
+
+    def float_full(self):
+        sew, lmul = self.sew, self.lmul
+        masked = self.rng.random() < 0.3
+        suffix = ", v0.t" if masked else ""
+        roll = self.rng.random()
+        wide_ok = sew == 32 and self.elen == 64 and lmul < 3
+
+        if roll < 0.10:
+            if sew >= 32:
+                self.load_table([self.float_value(sew) for _ in range(max(1, self.vlmax()))])
+            else:
+                self.load_table(self.integer_corners(sew))
+        elif roll < 0.14:
+            self.emit(f"csrwi frm, {self.rng.randrange(5)}")
+        elif roll < 0.17:
+            self.emit("csrr a6, fflags")
+            self.emit(f"li t2, {DATA_BASE + self.rng.randrange(0, DATA_BYTES, 8):#x}")
+            self.emit("sd a6, 0(t2)")
+            self.emit("csrwi fflags, 0")
+        elif sew == 16:
+            # Only the conversions between 16-bit integers and FP32 exist at SEW 16
+            if lmul >= 3 or self.rng.random() < 0.3:
+                self.arith(simple_only=True)
+                return
+            if self.rng.random() < 0.5:
+                picked = self.widening_pick(1, False, masked)
+                if picked:
+                    name = self.rng.choice(["vfwcvt.f.xu.v", "vfwcvt.f.x.v"])
+                    self.emit(f"{name} v{picked[0]}, v{picked[1][0]}{suffix}")
+                    self.observe(picked[0], lmul + 1)
+            else:
+                picked = self.narrowing_pick(masked)
+                if picked:
+                    name = self.rng.choice(["vfncvt.xu.f.w", "vfncvt.x.f.w", "vfncvt.rtz.xu.f.w", "vfncvt.rtz.x.f.w"])
+                    self.emit(f"{name} v{picked[0]}, v{picked[1]}{suffix}")
+                    self.observe(picked[0], lmul)
+        elif roll < 0.50:
+            self.float_op(masked, suffix)
+        elif roll < 0.57:
+            name = self.rng.choice(["vfrec7.v", "vfrsqrt7.v", "vfsqrt.v"])
+            vd = self.pick_reg(lmul, avoid_v0=masked)
+            self.emit(f"{name} v{vd}, v{self.pick_reg(lmul)}{suffix}")
+            self.observe(vd, lmul)
+        elif roll < 0.60 and sew == 32:
+            # An FP32 scalar that is not NaN-boxed reads as the canonical NaN
+            self.emit(f"li t1, {self.rng.getrandbits(64) & ~(0xffffffff << 32) | (self.rng.getrandbits(31) << 32):#x}")
+            self.emit("fmv.d.x ft0, t1")
+            name = self.rng.choice(["vfadd.vf", "vfmul.vf", "vfmin.vf", "vfsgnj.vf", "vfmacc.vf", "vmfeq.vf"])
+            if name.startswith("vm"):
+                vd = self.rng.randrange(32)
+                vs2 = self.pick_reg(lmul)
+                if vd != vs2 and vd in regs(vs2, lmul):
+                    return
+                self.emit(f"{name} v{vd}, v{vs2}, ft0{suffix}")
+                self.observe(vd, 0)
+            else:
+                vd = self.pick_reg(lmul, avoid_v0=masked)
+                if name == "vfmacc.vf":
+                    self.emit(f"{name} v{vd}, ft0, v{self.pick_reg(lmul)}{suffix}")
+                else:
+                    self.emit(f"{name} v{vd}, v{self.pick_reg(lmul)}, ft0{suffix}")
+                self.observe(vd, lmul)
+        elif roll < 0.75 and wide_ok:
+            name = self.rng.choice(["vfwadd", "vfwsub", "vfwadd.w", "vfwsub.w", "vfwmul",
+                                    "vfwmacc", "vfwnmacc", "vfwmsac", "vfwnmsac"])
+            form = self.rng.choice(["vv", "vf"])
+            wide_source = name.endswith(".w")
+            picked = self.widening_pick(2 if form == "vv" else 1, wide_source, masked)
+            if not picked:
+                return
+            vd, sources, wide_reg = picked
+            operand = f"v{sources[-1]}" if form == "vv" else self.float_scalar()
+            if wide_source:
+                self.emit(f"{name[:-2]}.w{form[1]} v{vd}, v{wide_reg}, {operand}{suffix}")
+            elif name in ("vfwadd", "vfwsub", "vfwmul"):
+                self.emit(f"{name}.{form} v{vd}, v{sources[0]}, {operand}{suffix}")
+            else:
+                self.emit(f"{name}.{form} v{vd}, {operand}, v{sources[0]}{suffix}")
+            self.observe(vd, lmul + 1)
+        elif roll < 0.84 and wide_ok:
+            name = self.rng.choice(["vfwcvt.xu.f.v", "vfwcvt.x.f.v", "vfwcvt.f.xu.v", "vfwcvt.f.x.v",
+                                    "vfwcvt.f.f.v", "vfwcvt.rtz.xu.f.v", "vfwcvt.rtz.x.f.v"])
+            picked = self.widening_pick(1, False, masked)
+            if picked:
+                self.emit(f"{name} v{picked[0]}, v{picked[1][0]}{suffix}")
+                self.observe(picked[0], lmul + 1)
+        elif roll < 0.93 and wide_ok:
+            name = self.rng.choice(["vfncvt.xu.f.w", "vfncvt.x.f.w", "vfncvt.f.xu.w", "vfncvt.f.x.w",
+                                    "vfncvt.f.f.w", "vfncvt.rod.f.f.w", "vfncvt.rtz.xu.f.w", "vfncvt.rtz.x.f.w"])
+            picked = self.narrowing_pick(masked)
+            if picked:
+                self.emit(f"{name} v{picked[0]}, v{picked[1]}{suffix}")
+                self.observe(picked[0], lmul)
+        elif roll < 0.97 and sew == 32 and self.elen == 64:
+            name = self.rng.choice(["vfwredusum", "vfwredosum"])
+            vd = self.rng.randrange(32)
+            self.emit(f"{name}.vs v{vd}, v{self.pick_reg(lmul)}, v{self.rng.randrange(32)}{suffix}")
+            self.observe(vd, 0)
+        else:
+            self.float_op(masked, suffix)
+
+    def gather_table(self):
+        sew, lmul = self.sew, self.lmul
+        masked = self.rng.random() < 0.3
+        suffix = ", v0.t" if masked else ""
+        ei16 = self.rng.random() < 0.4
+        index_width = 16 if ei16 else sew
+        index_emul = lmul + index_width.bit_length() - sew.bit_length()
+        if index_emul < -3 or index_emul > 3:
+            return
+        vlmax = self.vlmax()
+        limit = (1 << index_width) - 1
+        values = [min(limit, self.rng.choice([self.rng.randrange(vlmax), self.rng.randrange(vlmax),
+                                               vlmax - 1, vlmax, self.rng.randrange(2 * vlmax + 1), limit]))
+                  for _ in range(max(1, vlmax))]
+        index = self.load_table(values, index_width)
+        if index is None:
+            return
+        for _ in range(50):
+            vd = self.pick_reg(lmul, avoid_v0=masked)
+            vs2 = self.pick_reg(lmul)
+            if not (regs(vd, lmul) & (regs(vs2, lmul) | regs(index, index_emul))):
+                break
+        else:
+            return
+        name = "vrgatherei16.vv" if ei16 else "vrgather.vv"
+        self.emit(f"{name} v{vd}, v{vs2}, v{index}{suffix}")
+        self.observe(vd, lmul)
+
+    def permute_full(self):
+        sew, lmul = self.sew, self.lmul
+        roll = self.rng.random()
+        masked = self.rng.random() < 0.3
+        suffix = ", v0.t" if masked else ""
+        if roll < 0.08:
+            self.load_table(self.integer_corners(sew))
+        elif roll < 0.20:
+            self.gather_table()
+        elif roll < 0.30 and self.float_width_ok(sew):
+            name = self.rng.choice(["vfredusum", "vfredosum", "vfredmin", "vfredmax", "vfslide1up", "vfslide1down",
+                                    "vfmv.f.s", "vfmv.s.f"] + (["vfwredusum", "vfwredosum"] if sew == 32 and self.elen == 64 else []))
+            if name == "vfmv.f.s":
+                self.emit(f"vfmv.f.s ft1, v{self.rng.randrange(32)}")
+                self.emit(f"li t2, {DATA_BASE + self.rng.randrange(0, DATA_BYTES, 8):#x}")
+                self.emit("fsd ft1, 0(t2)")
+            elif name == "vfmv.s.f":
+                self.emit(f"vfmv.s.f v{self.rng.randrange(32)}, {self.float_scalar()}")
+            elif name.startswith("vfslide1"):
+                picked = None
+                for _ in range(50):
+                    vd = self.pick_reg(lmul, avoid_v0=masked)
+                    vs2 = self.pick_reg(lmul)
+                    if name == "vfslide1down" or not (regs(vd, lmul) & regs(vs2, lmul)):
+                        picked = (vd, vs2)
+                        break
+                if picked:
+                    self.emit(f"{name}.vf v{picked[0]}, v{picked[1]}, {self.float_scalar()}{suffix}")
+                    self.observe(picked[0], lmul)
+            else:
+                # A reduction may write v0 under its own mask
+                vd = self.rng.randrange(32)
+                self.emit(f"{name}.vs v{vd}, v{self.pick_reg(lmul)}, v{self.rng.randrange(32)}{suffix}")
+                self.observe(vd, 0)
+        elif roll < 0.34:
+            name = self.rng.choice(["vredsum", "vredmaxu", "vredmin", "vredxor"])
+            self.emit(f"{name}.vs v0, v{self.pick_reg(lmul)}, v{self.rng.randrange(32)}, v0.t")
+            self.observe(0, 0)
+        elif roll < 0.80:
+            self.permute_op(masked, suffix)
+        elif roll < 0.92:
+            self.memory()
+        else:
+            self.arith(simple_only=True)
+
+    def extended_step(self, kind):
+        roll = self.rng.random()
+        if roll < 0.08:
+            if kind == "fpall":
+                self.float_vset()
+            else:
+                self.vset()
+        elif roll < 0.10:
+            self.emit(f"csrwi vxrm, {self.rng.randrange(4)}")
+        elif roll < 0.11:
+            self.emit("csrwi vxsat, 0")
+        elif kind == "fpall":
+            if roll < 0.30:
+                self.memory()
+            else:
+                self.float_full()
+        elif kind == "mulall":
+            if roll < 0.20:
+                self.load_table(self.integer_corners(self.sew))
+            elif roll < 0.40:
+                self.memory()
+            elif roll < 0.50:
+                self.arith(simple_only=True)
+            else:
+                lmul, sew = self.lmul, self.sew
+                masked = self.rng.random() < 0.3
+                self.multiply_op(sew * 2 <= self.elen and lmul < 3, masked, ", v0.t" if masked else "")
+        elif kind == "permall":
+            self.permute_full()
+        else:
+            if roll < 0.75:
+                self.memory()
+            elif roll < 0.85:
+                self.load_table(self.integer_corners(self.sew))
+            else:
+                self.arith(simple_only=True)
+
     # PROGRAM
     def program(self, kind, count):
-        self.fault_rate = 0.25 if kind in ("mem", "mix") else 0.0
+        self.fault_rate = 0.25 if kind in ("mem", "mix") or kind in EXTENDED_KINDS else 0.0
         out = [".include \"pv_env.inc\"", f"PV_PROLOGUE {self.rng.getrandbits(63) | 1:#x}", ""]
         self.emit("li a0, DATA_BASE")
         self.emit("csrr a1, vlenb")
@@ -633,6 +934,11 @@ class Generator:
         self.vset()
 
         for step in range(count):
+            if kind in EXTENDED_KINDS:
+                self.extended_step(kind)
+                if self.faults >= 40:
+                    self.fault_rate = 0.0
+                continue
             roll = self.rng.random()
             if roll < 0.10:
                 self.vset()
@@ -667,7 +973,7 @@ class Generator:
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--kind", choices=["int", "mem", "mix", "mul", "perm", "fp"], required=True)
+    parser.add_argument("--kind", choices=["int", "mem", "mix", "mul", "perm", "fp"] + sorted(EXTENDED_KINDS), required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=300)
     parser.add_argument("--vlen", type=int, default=512)
@@ -679,12 +985,21 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     elen = args.elen or (64 if args.vlen >= 512 else 32)
-    generator = Generator(args.seed * 1000003 + {"int": 1, "mem": 2, "mix": 3, "mul": 4, "perm": 5, "fp": 6}[args.kind], args.vlen, elen)
+    codes = {"int": 1, "mem": 2, "mix": 3, "mul": 4, "perm": 5, "fp": 6}
+    codes.update(EXTENDED_KINDS)
+    generator = Generator(args.seed * 1000003 + codes[args.kind], args.vlen, elen)
     generator.arith_restart = args.arith_restart
     generator.built_forms_only = args.built_forms
-    generator.multiply = args.kind == "mul"
-    generator.permute = args.kind == "perm"
-    generator.float = args.kind == "fp"
+    generator.multiply = args.kind in ("mul", "mulall")
+    generator.permute = args.kind in ("perm", "permall")
+    generator.float = args.kind in ("fp", "fpall")
+    if args.kind in EXTENDED_KINDS:
+        generator.chain = True
+    if args.kind == "memforms":
+        generator.segment_rate = 0.5
+        generator.first_only_rate = 0.5
+        generator.segment_first_only = True
+        generator.record_vl = True
     text = generator.program(args.kind, args.count)
     with open(args.output, "w") as handle:
         handle.write(text)

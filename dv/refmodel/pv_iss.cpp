@@ -14,7 +14,7 @@ namespace {
 void usage() {
   std::fprintf(stderr,
                "usage: pv_iss [--build a|e] [--signature FILE] [--trace FILE] "
-               "[--max-insns N] program.elf\n");
+               "[--max-insns N] [--in-order-sum] program.elf\n");
   std::exit(2);
 }
 
@@ -26,6 +26,7 @@ int main(int argc, char **argv) {
   std::string trace_path;
   uint64_t max_insns = 20000000;
   Config config = config_pv_a();
+  bool in_order_sum = false;
 
   for (int i = 1; i < argc; ++i) {
     const std::string arg = argv[i];
@@ -38,6 +39,8 @@ int main(int argc, char **argv) {
       signature_path = argv[++i];
     } else if (arg == "--trace" && i + 1 < argc) {
       trace_path = argv[++i];
+    } else if (arg == "--in-order-sum") {
+      in_order_sum = true;
     } else if (arg == "--max-insns" && i + 1 < argc) {
       max_insns = std::strtoull(argv[++i], nullptr, 0);
     } else if (!arg.empty() && arg[0] != '-' && elf_path.empty()) {
@@ -47,6 +50,8 @@ int main(int argc, char **argv) {
     }
   }
   if (elf_path.empty()) usage();
+
+  config.float_sum_in_order = in_order_sum;
 
   // LOAD
   ElfImage image;

@@ -975,10 +975,12 @@ Outcome RefModel::exec_permute(uint32_t insn, const Operands &ops, uint64_t limi
     vstart = out.stopped ? std::max(vstart, limit) : 0;
     return out;
   };
-  if (!vm && vd == 0) return illegal(insn);
+  // A reduction writes a scalar, so its destination may be v0 under a mask
+  const bool reduction = (f3 == OPMVV && f6 <= 0x07) || (f3 == OPIVV && (f6 == 0x30 || f6 == 0x31));
+  if (!vm && vd == 0 && !reduction) return illegal(insn);
 
   // REDUCTIONS
-  if ((f3 == OPMVV && f6 <= 0x07) || (f3 == OPIVV && (f6 == 0x30 || f6 == 0x31))) {
+  if (reduction) {
     if (vstart != 0) return illegal(insn);
     const bool widening = f3 == OPIVV;
     if (widening && (2 * width > config.elen)) return illegal(insn);

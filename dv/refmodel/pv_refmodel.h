@@ -36,6 +36,9 @@ struct Config {
   bool has_mul = true;   // multiply, divide and vsmul
   bool has_fp = true;    // FP32, and FP64 at ELEN 64
   bool has_mem_forms = true;  // indexed, segment, fault-only-first and mask accesses
+  // vfredusum and vfwredusum in element order instead of the tree order of
+  // the permute unit, for comparison with simulators that sum in order.
+  bool float_sum_in_order = false;
 };
 
 Config config_pv_a();
@@ -134,6 +137,8 @@ class RefModel {
   Outcome exec_permute(uint32_t insn, const Operands &ops, uint64_t limit);
   Outcome exec_float(uint32_t insn, const Operands &ops, uint64_t limit);
   Outcome illegal(uint32_t insn);
+  uint64_t unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
+                         const std::vector<bool> &present, unsigned mode, unsigned &flags) const;
 
   bool access(uint64_t va, unsigned size, bool store, uint64_t &data, Outcome &out);
   uint64_t round_shift(unsigned __int128 value, unsigned shift, bool is_signed) const;

@@ -53,7 +53,8 @@ run_one() {
     timeout "$TIMEOUT" spike --isa="$ISA" -m0x80000000:0x200000 --log-commits --log="$base.spike.log" \
       +signature="$base.spike.sig" +signature-granularity=8 "$base.elf" > "$base.spike.out" 2>&1
     local spike_rc=$?
-    timeout "$TIMEOUT" "$ISS" --build "$BUILD" --signature "$base.model.sig" --trace "$base.trace" "$base.elf" \
+    # Spike adds the unordered FP sums in element order, so the model does too
+    timeout "$TIMEOUT" "$ISS" --build "$BUILD" --in-order-sum --signature "$base.model.sig" --trace "$base.trace" "$base.elf" \
       > "$base.model.out" 2>&1
     local model_rc=$?
     if [ $spike_rc -ne 0 ]; then
