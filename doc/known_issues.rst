@@ -124,3 +124,31 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+   * - Spike adds vfredusum and vfwredusum in element order. The Spike flow
+       runs the reference model in the same order (``--in-order-sum``), so
+       the model's tree order is checked against the RTL only. The tree
+       (element pairs, then pairs of sums, with the root added to the scalar
+       and a missing input passed through) is our reading of the RISC-V V
+       specification and will follow the permute unit's documented order.
+     - Spike comparison.
+   * - On a fault-only-first segment load trimmed at segment k, Spike writes
+       the fields of segment k that precede the faulting field. The model
+       leaves every field of segment k untouched, as the interface states. No
+       generated program has hit the difference yet, but one that does will
+       differ from Spike in those fields.
+     - Reading of the Spike behaviour against the interface.
+   * - The tables of vfrec7 and vfrsqrt7 are rebuilt in the model from the
+       rule behind them rather than typed in. All 256 entries agree with
+       Spike in ``fp_round``.
+     - Spike comparison.
+   * - After an indexed load the generator stores the result with the index
+       register's group size, so some of those whole-register stores are
+       misaligned and trap as illegal in both Spike and the model, and the
+       result is not observed there. The older kinds keep this so that their
+       listed programs do not change.
+     - Review of generated programs.
+   * - The lists ``top_fp.list``, ``top_mul.list``, ``top_perm.list`` and
+       ``top_memforms.list`` have not run against the RTL, which has none of
+       those units yet. Their programs pass model against Spike in
+       ``dv/spike/fp.list``, ``mul.list``, ``perm.list`` and ``memforms.list``.
+     - Not yet runnable.

@@ -440,6 +440,9 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
 
   for (uint64_t i = vstart; i < end; ++i) {
     if (!vm && !mask_bit(0, i)) continue;
+    // Fields of a segment are written when the segment is done, so that a
+    // trimmed fault-only-first segment leaves every field untouched.
+    std::vector<uint64_t> segment;
     for (unsigned f = 0; f < fields; ++f) {
       uint64_t address;
       if (mop == 2)
@@ -461,11 +464,15 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
           vstart = 0;
           return out;
         }
+        if (!store)
+          for (unsigned done = 0; done < f; ++done) set_element(vd + done * field_step, i, data_width, segment[done]);
         vstart = i;
         return out;
       }
-      if (!store) set_element(reg, i, data_width, data);
+      segment.push_back(data);
     }
+    if (!store)
+      for (unsigned f = 0; f < fields; ++f) set_element(vd + f * field_step, i, data_width, segment[f]);
   }
 
   if (limit < evl && vstart < evl) {
