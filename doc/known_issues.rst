@@ -124,6 +124,21 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+
+Reference model and Spike
+-------------------------
+
+The model computes vector FP exactly in integers and rounds once, so every
+rounding mode, RMM and round-to-odd included, is modelled. ``fp_check.py`` in
+``dv/refmodel`` compares its add, subtract, multiply, fused multiply-add,
+divide, square root and conversions with softfloat in all five modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - weakness
+     - found by
    * - Spike adds vfredusum and vfwredusum in element order. The Spike flow
        runs the reference model in the same order (``--in-order-sum``), so
        the model's tree order is checked against the RTL only. The tree
@@ -133,10 +148,11 @@ Weaknesses
      - Spike comparison.
    * - On a fault-only-first segment load trimmed at segment k, Spike writes
        the fields of segment k that precede the faulting field. The model
-       leaves every field of segment k untouched, as the interface states. No
-       generated program has hit the difference yet, but one that does will
-       differ from Spike in those fields.
-     - Reading of the Spike behaviour against the interface.
+       leaves every field of segment k untouched, as the interface states.
+       ``fof_segment`` shows the difference, so it runs in
+       ``top_memforms.list`` against the model only. A generated program that
+       hits the case will differ from Spike in the same way.
+     - ``fof_segment`` on Spike.
    * - The tables of vfrec7 and vfrsqrt7 are rebuilt in the model from the
        rule behind them rather than typed in. All 256 entries agree with
        Spike in ``fp_round``.

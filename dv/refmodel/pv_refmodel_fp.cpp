@@ -865,7 +865,7 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
     }
     set_element(vd, i, width, result);
   }
-  return finish(flags, f6 != 0x17);
+  return finish(flags, true);
 }
 
 // Unordered sum as a tree: element pairs (0,1), (2,3) and so on are added,
