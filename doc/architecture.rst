@@ -26,6 +26,8 @@ pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clea
                 walk, ECC write-back, scrubber
 pv_errlog       error record FIFO, overflow count, error interrupt
 pv_alu          integer and fixed-point lanes with spread and compact networks
+pv_mul          split multiplier lanes, iterative divider lanes, vsmul, in-order
+                write-back queue
 pv_lsu          address pipeline, load reassembly and write-back, store packing
 pv_xlate        16-entry micro-TLB, MMU requests, shootdown
 pv_axi          read and write trackers, store address queue and data buffer
@@ -196,6 +198,81 @@ element-group boundary. A load stops issuing requests and waits for those
 already issued. It then completes as if it had trapped at the first element
 not completed, with status interrupted. Scalar-returning instructions finish
 first and are never stopped.
+
+Multiply and divide
+-------------------
+
+``pv_mul`` takes multiply, divide and vsmul instructions from its sequencer
+queue in program order. A walker steps through the destination element groups
+of one instruction at a time, like the ALU. A multiply step reserves a
+write-back queue entry, requests its operands and enters the multiplier lanes.
+A divide step does the same but goes to the divider, which holds one element
+group at a time. Entries are reserved in program order and filled by either
+datapath, and the queue writes them back and reports completion in that
+order.
+
+The multiplier of each lane is one 64-bit array (32-bit in PV-E) that splits
+into 2 x 32, 4 x 16 or 8 x 8 products. Elements of width W produce products of
+2W bits side by side in a 128-bit layout, and the carries at the slot
+boundaries are dropped in every adder, so one array serves every SEW.
+
+=====  ======================================================================
+stage  work
+=====  ======================================================================
+0      operand select: vs1 or rs1, vs2 or vd, addend; widening sources packed
+       into the low half of each lane; mask, body and poison
+1      16 x 16 block products (cross terms dropped at SEW 8), signed
+       corrections, addend, rounding constant
+2      carry-save tree of all rows
+3      final add (64-bit halves with carry select), vsmul rounding, result
+       selection, queue fill
+=====  ======================================================================
+
+A step's result fills its entry four cycles after its operands arrive, for
+every multiply including multiply-add and vsmul, and the unit issues one
+group per cycle. Signed operands are handled by correction rows rather than
+sign extension: a signed element x of W bits is x - 2^W x_s, so each signed
+operand adds the complement of the other operand at bit W plus one. vnmsac
+and vnmsub compute c - p as the complement of p + ~c, so negation costs no
+adder.
+
+vsmul adds 2^(SEW-2) for rnu and rne before the final add and takes bits
+SEW-1 to 2*SEW-2 of each product. Rounding to even clears the result's low bit
+when the bits below the window are all zero, and round-to-odd sets it when
+they are not. That zero test is made on the carry-save pair without a carry
+chain. Only the product of two most negative values saturates, which is
+detected from the operands, and it sets vxsat when the element is active.
+
+Each divider lane produces two quotient bits per cycle from three trial
+subtractions of the divisor, its double and its triple, made in parallel.
+An element takes one setup cycle, one cycle per two significant bits of the
+dividend and one finishing cycle, so at most SEW/2 + 2 cycles. Inactive
+elements take one cycle. A zero divisor skips the iterations and returns all
+ones and the dividend, as the specification requires, and the most negative
+dividend over minus one falls out of the magnitude algorithm as the dividend
+and zero.
+
+=================  ============================================================
+SEW                divider cycles per element group (PV-A, all active)
+=================  ============================================================
+8                  1 + 8 x (2 + up to 4), at most 49
+16                 1 + 4 x (2 + up to 8), at most 41
+32                 1 + 2 x (2 + up to 16), at most 37
+64                 1 + 2 + up to 32, at most 35
+=================  ============================================================
+
+A lane with a smaller dividend finishes early, but the group waits for the
+slowest lane. Three idle cycles separate consecutive divide groups, because a
+divide step is granted only when the divider and the read pipeline hold no
+other divide step.
+
+Ordering rule. Write-backs and completions leave the unit in program order.
+Multiply steps behind a divide are granted and computed while the divide
+runs, up to the eight queue entries, and they write back right after the
+divide's last group. A multiply that needs the divide's result waits in the
+sequencer's scoreboard as usual. A squash clears the divider in the same
+cycle, and queue entries of squashed slots count as filled so the queue keeps
+draining in order.
 
 Memory path
 -----------

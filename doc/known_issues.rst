@@ -13,7 +13,7 @@ Features not built
 
    * - issue
      - reason
-   * - Multiply and divide, floating point and permute units.
+   * - Floating point and permute units.
      - Their instructions decode as illegal (cause 2), so programs that use
        them trap. The package constant ``FU_PRESENT`` lists the units built.
    * - Indexed, segment, fault-only-first and mask loads and stores.
@@ -49,7 +49,8 @@ Targets
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Not measurable without the FPU.
    * - IMDCT RMS error at most 8.810e-06.
-     - Not measurable without the FPU and fixed-point multiply.
+     - Not measurable without the FPU. The Q31 variant needs vsmul, which
+       is built, and the permute unit for vrgather.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
@@ -88,6 +89,18 @@ Weaknesses
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
+   * - Multiplier stage 3 holds a 68-bit spaced add with carry select, then
+       the complement for vnmsac and vnmsub, the vsmul low-bit fix and the
+       result multiplexers. Stage 1 holds a 16 x 16 product behind the
+       operand registers. Either may not close at 400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - The divider setup cycle selects the element, negates it and counts its
+       leading zeros in one cycle, with small adds on the count behind.
+     - Reasoning by the designer; no synthesis run.
+   * - A divide group waits for its slowest lane, and three idle cycles
+       separate consecutive divide groups. Multiplies behind a divide can run
+       at most eight groups ahead of its write-back.
+     - Multiply and divide design.
    * - Mask-producing ALU instructions read the old destination and rewrite
        whole groups, so each such write costs a full undo entry.
      - ALU design.
@@ -110,7 +123,7 @@ Weaknesses
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.
      - Memory-path debugging of a random memory program.
-   * - The unit testbenches of issue, seq, commit, vrf, alu and lsu were
+   * - The unit testbenches of issue, seq, commit, vrf, alu, mul and lsu were
        written by the designers of those units, so a shared misreading of the
        specification would pass there. The top-level harness and reference
        model were written separately from the specification.

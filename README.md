@@ -29,9 +29,9 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                ▼ error log ──▶ err_irq
 ```
 
-Multiply and divide, floating point and permute are not built yet. Their
-instructions, and indexed, segment, fault-only-first and mask accesses, raise
-an illegal-instruction trap in this build.
+Floating point and permute are not built yet. Their instructions, and
+indexed, segment, fault-only-first and mask accesses, raise an
+illegal-instruction trap in this build.
 
 ## Features
 
@@ -47,6 +47,10 @@ an illegal-instruction trap in this build.
 - Integer and fixed-point lanes at SEW 8 to 64: arithmetic, widening and
   narrowing, carry, compares, logic, shifts, mask logic, saturating, averaging
   and clipping under vxrm with vxsat.
+- Multiply and divide at SEW 8 to 64: a four-stage split multiplier per lane
+  for vmul, vmulh, widening and multiply-add forms and vsmul under vxrm with
+  vxsat, and an iterative divider with early out for vdiv, vdivu, vrem and
+  vremu.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
