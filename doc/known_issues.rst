@@ -22,8 +22,8 @@ Features not built
        written and pass on Spike but are left out of the lists until then.
    * - PV-E (``pv_vpu_e``, ``pv_range``, ``pv_tcm``).
      - Ports are specified in ``interface.rst``. Lint, tests and elaboration
-       cover PV-A only. The unit testbenches of issue, seq, vrf and alu also
-       pass with ``PV_BUILD_E`` defined.
+       cover PV-A only. The unit testbenches of issue, seq, vrf, alu and mul
+       also pass with ``PV_BUILD_E`` defined.
    * - PV-E range-region CSRs.
      - The issue unit has no CSR port that reaches them, so they decode as
        illegal.

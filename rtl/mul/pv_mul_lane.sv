@@ -56,8 +56,8 @@ module pv_mul_lane
   end
 
   // STAGE 1 BLOCK PRODUCTS
-  // Blocks of 16 x 16 bits; off-diagonal blocks count only same_element one element,
-  // and at SEW 8 a diagonal block drops its cross_terms terms.
+  // Blocks are 16 x 16 bits. Off-diagonal blocks count only inside one
+  // element, and at SEW 8 a diagonal block drops its cross terms.
   logic [BLOCKS-1:0][BLOCKS-1:0][31:0] block;
 
   for (genvar i = 0; i < BLOCKS; i++) begin : g_row

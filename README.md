@@ -24,8 +24,8 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
    write-back    ▼      ▼         │  pv_axi  │◀──▶ AXI4 256-bit
           ┌──────────┐ ┌────────┐ └──────────┘
           │  pv_vrf  │ │ pv_alu │
-          │  SECDED  │ └────────┘
-          └────┬─────┘
+          │  SECDED  │ │ pv_mul │
+          └────┬─────┘ └────────┘
                ▼ error log ──▶ err_irq
 ```
 
