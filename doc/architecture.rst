@@ -203,7 +203,8 @@ Multiply and divide
 -------------------
 
 ``pv_mul`` takes multiply, divide and vsmul instructions from its sequencer
-queue in program order. A walker steps through the destination element groups
+queue in program order. It builds in PV-A and, with 32-bit lanes and SEW up
+to 32, in PV-E. A walker steps through the destination element groups
 of one instruction at a time, like the ALU. A multiply step reserves a
 write-back queue entry, requests its operands and enters the multiplier lanes.
 A divide step does the same but goes to the divider, which holds one element
@@ -219,8 +220,8 @@ boundaries are dropped in every adder, so one array serves every SEW.
 =====  ======================================================================
 stage  work
 =====  ======================================================================
-0      operand select: vs1 or rs1, vs2 or vd, addend; widening sources packed
-       into the low half of each lane; mask, body and poison
+0      operand select (vs1 or rs1, vs2 or vd, addend), widening sources
+       packed into the low half of each lane, mask, body and poison
 1      16 x 16 block products (cross terms dropped at SEW 8), signed
        corrections, addend, rounding constant
 2      carry-save tree of all rows
@@ -231,8 +232,8 @@ stage  work
 A step's result fills its entry four cycles after its operands arrive, for
 every multiply including multiply-add and vsmul, and the unit issues one
 group per cycle. Signed operands are handled by correction rows rather than
-sign extension: a signed element x of W bits is x - 2^W x_s, so each signed
-operand adds the complement of the other operand at bit W plus one. vnmsac
+sign extension. A signed element x of W bits equals x - 2^W x_s, so each
+signed operand adds the complement of the other operand at bit W plus one. vnmsac
 and vnmsub compute c - p as the complement of p + ~c, so negation costs no
 adder.
 
@@ -261,18 +262,22 @@ SEW                divider cycles per element group (PV-A, all active)
 64                 1 + 2 + up to 32, at most 35
 =================  ============================================================
 
-A lane with a smaller dividend finishes early, but the group waits for the
+The bound checker ``pv_mul_chk`` holds every divide group to this table. A
+lane with a smaller dividend finishes early, but the group waits for the
 slowest lane. Three idle cycles separate consecutive divide groups, because a
 divide step is granted only when the divider and the read pipeline hold no
 other divide step.
 
-Ordering rule. Write-backs and completions leave the unit in program order.
-Multiply steps behind a divide are granted and computed while the divide
-runs, up to the eight queue entries, and they write back right after the
-divide's last group. A multiply that needs the divide's result waits in the
-sequencer's scoreboard as usual. A squash clears the divider in the same
-cycle, and queue entries of squashed slots count as filled so the queue keeps
-draining in order.
+We keep write-backs and completions of the unit in program order, and that
+is the only thing a divide holds back:
+
+- Multiply steps behind a divide are granted and computed while the divide
+  runs, up to the eight queue entries, and they write back right after the
+  divide's last group.
+- A multiply that needs the divide's result waits in the sequencer's
+  scoreboard as usual.
+- A squash clears the divider in the same cycle. Queue entries of squashed
+  slots count as filled, so the queue keeps draining in order.
 
 Memory path
 -----------
