@@ -231,7 +231,9 @@ stage  work
 
 A step's result fills its entry four cycles after its operands arrive, for
 every multiply including multiply-add and vsmul, and the unit issues one
-group per cycle. Signed operands are handled by correction rows rather than
+group per cycle. ``make test-mul`` checks both with back-to-back multiplies
+at full grant rates, the first write coming six cycles after the first
+operand grant. Signed operands are handled by correction rows rather than
 sign extension. A signed element x of W bits equals x - 2^W x_s, so each
 signed operand adds the complement of the other operand at bit W plus one. vnmsac
 and vnmsub compute c - p as the complement of p + ~c, so negation costs no

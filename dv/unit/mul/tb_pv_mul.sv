@@ -83,6 +83,8 @@ module tb_pv_mul;
   int grant_count;
   int first_grant;
   int last_grant;
+  int write_count;
+  int first_write;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -91,6 +93,10 @@ module tb_pv_mul;
       last_grant = cycle;
       grant_count++;
       if (grant_cycle[op.req_slot] < 0) grant_cycle[op.req_slot] = cycle;
+    end
+    if (!rst && wb.valid && wb.grant) begin
+      if (write_count == 0) first_write = cycle;
+      write_count++;
     end
   end
 
@@ -470,6 +476,7 @@ module tb_pv_mul;
     build_batch();
     fill_registers();
     grant_count = 0;
+    write_count = 0;
     for (int i = 0; i < batch_size; i++) begin
       if (test_mode == 1 || $urandom_range(1)) craft_inputs(batch[i]);
     end
@@ -590,6 +597,10 @@ module tb_pv_mul;
       if (grant_count != want) fail($sformatf("throughput batch made %0d reads", grant_count));
       if (last_grant - first_grant + 1 != grant_count)
         fail($sformatf("%0d reads took %0d cycles", grant_count, last_grant - first_grant + 1));
+      // Operands arrive RD_LAT cycles after the grant and fill the queue four
+      // cycles later, and the entry is written in the next cycle.
+      if (first_write - first_grant != RD_LAT + 4)
+        fail($sformatf("first write %0d cycles after the first read", first_write - first_grant));
     end
     // A multiply behind a long divide reads its operands before the divide
     // completes.
