@@ -216,7 +216,7 @@ module tb_pv_mul;
   bit exp_vxsat[MAX_BATCH];
   int next_slot = 0;
   bit poison_mode;
-  int test_mode;  // 0 random, 1 directed sweep, 2 throughput, 3 divide then multiply
+  int test_mode;  // 0 random, 1 sweep, 2 throughput, 3 divide then multiply, 4 early out
   int sweep_op;
   int sweep_sew;
   int sweep_form;
@@ -360,8 +360,8 @@ module tb_pv_mul;
 
   function automatic void build_batch();
     int want;
-    want = (test_mode == 1) ?
-        1 : (test_mode == 2) ? 3 : (test_mode == 3) ? 2 : $urandom_range(MAX_BATCH, 1);
+    want = (test_mode == 1 || test_mode == 4) ? 1 : (test_mode == 2) ? 3 :
+        (test_mode == 3) ? 2 : $urandom_range(MAX_BATCH, 1);
     for (int r = 0; r < 32; r++) begin
       reg_written[r] = 0;
       reg_read[r] = 0;
@@ -381,6 +381,12 @@ module tb_pv_mul;
           t.lmul8 = 16;
           random_config(t, (i == 1) ? M_WMACC : M_MUL, FORM_V, 8 << $urandom_range(2));
           t.vstart = 0;
+          t.vl = VLEN * t.lmul8 / (8 * t.sew);
+        end else if (test_mode == 4) begin
+          t.lmul8 = 64;
+          random_config(t, $urandom_range(M_REM, M_DIVU), FORM_V, ELEN);
+          t.vstart = 0;
+          t.vm = 1;
           t.vl = VLEN * t.lmul8 / (8 * t.sew);
         end else if (test_mode == 3) begin
           t.lmul8 = 8;
@@ -456,6 +462,13 @@ module tb_pv_mul;
     end
   endfunction
 
+  // Dividends of at most two significant bits over nonzero divisors. The
+  // dividends are written last because vs1 and vs2 may be one group.
+  function automatic void small_dividends(insn_t t);
+    for (int e = 0; e < t.vl; e++) put_elem(t.vs1, e, t.sew, {$urandom, $urandom} | 64'(1));
+    for (int e = 0; e < t.vl; e++) put_elem(t.vs2, e, t.sew, 64'($urandom_range(3)));
+  endfunction
+
   // BATCH DRIVER
   logic [7:0] old_mem      [VRF_BYTES];
   bit         old_poison   [VRF_WORDS];
@@ -478,7 +491,8 @@ module tb_pv_mul;
     grant_count = 0;
     write_count = 0;
     for (int i = 0; i < batch_size; i++) begin
-      if (test_mode == 1 || $urandom_range(1)) craft_inputs(batch[i]);
+      if (test_mode == 4) small_dividends(batch[i]);
+      else if (test_mode == 1 || $urandom_range(1)) craft_inputs(batch[i]);
     end
     old_mem = vrf;
     old_poison = vpoison;
@@ -613,6 +627,14 @@ module tb_pv_mul;
              ));
       if (cpl_cycle[batch_slot[1]] <= cpl_cycle[batch_slot[0]])
         fail("multiply completed before the divide ahead of it");
+    end
+    // With the early out such a group takes four cycles in the divider and
+    // three between groups, against SEW/2 + 6 without it.
+    if (test_mode == 4 && batch_size == 1) begin
+      int groups = batch[0].vl * batch[0].sew / DLEN;
+      int took = cpl_cycle[batch_slot[0]] - grant_cycle[batch_slot[0]];
+      if (took > groups * 8 + 10)
+        fail($sformatf("%0d divide groups of small dividends took %0d cycles", groups, took));
     end
     for (int i = 0; i < batch_size; i++) begin
       insn_t t = batch[i];
@@ -752,6 +774,11 @@ module tb_pv_mul;
     test_mode = 3;
     for (int n = 0; n < 20; n++) run_batch(n >= 10, 0);
     $display("divide then multiply: %0d errors", errors);
+
+    // Early out on small dividends
+    test_mode = 4;
+    for (int n = 0; n < 8; n++) run_batch(0, 0);
+    $display("early out: %0d errors", errors);
 
     // Random phase with backpressure, poison, squash and reset
     test_mode = 0;
