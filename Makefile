@@ -11,7 +11,7 @@ YOSYS ?= yosys
 
 UNIT_TESTS := issue seq commit vrf alu lsu
 
-.PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-top test-directed \
+.PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -36,7 +36,7 @@ elab-a:
 		$(YOSYS) -q -c syn/elab.tcl
 
 # TESTS
-test: test-unit test-spike test-top test-directed
+test: test-unit test-spike test-imdct test-top test-directed
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
@@ -51,6 +51,10 @@ test-top:
 
 test-directed:
 	dv/run_top.sh dv/tests/cases/top_directed.list
+
+# IMDCT programs held to the RMS limit on Spike and on the reference model
+test-imdct:
+	dv/imdct/run.sh
 
 test-long:
 	dv/run_top.sh long

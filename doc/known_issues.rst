@@ -48,8 +48,13 @@ Targets
        needs the FPU.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Not measurable without the FPU.
-   * - IMDCT RMS error at most 8.810e-06.
-     - Not measurable without the FPU and fixed-point multiply.
+   * - IMDCT RMS error at most 8.810e-06 on the RTL.
+     - Not runnable yet. The FP32 and Q31 programs (``imdct_fp32``,
+       ``imdct_q31``) meet the limit on Spike and on the reference model in
+       ``make test-imdct``, but they need the FPU, the multiplier (vsmul) and
+       the permute unit (vrgatherei16), which this build traps as illegal.
+       Their RTL runs (``dv/tests/cases/top_imdct.list``) join ``make test``
+       once those units are in.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.

@@ -68,6 +68,7 @@ mutants`. Other targets:
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, part of `make test` |
+| `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
@@ -85,7 +86,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, needs the FPU | |
 | FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
-| IMDCT RMS error | at most 8.810e-06 | not measured, needs the FPU | |
+| IMDCT RMS error, FP32 and Q31 programs on Spike and the reference model | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31); not yet on the RTL | `make test-imdct` |
 
 No synthesis or layout has been run yet, so no timing or area is claimed.
 
@@ -101,5 +102,6 @@ No synthesis or layout has been run yet, so no timing or area is claimed.
 - `doc/architecture.rst`: the microarchitecture and its budgets.
 - `doc/design_review.rst`: faults found in the plan and their fixes.
 - `doc/model_checking.rst`: the Murphi models and what they found.
+- `doc/imdct.rst`: the IMDCT test program and its accuracy measure.
 - `doc/known_issues.rst`: what does not work yet.
 - `include/pv_vpu_regs.h`: CSR addresses and fields for software.
