@@ -145,13 +145,16 @@ divide, square root and conversions with softfloat in all five modes.
        (element pairs, then pairs of sums, with the root added to the scalar
        and a missing input passed through) is our reading of the RISC-V V
        specification and will follow the permute unit's documented order.
+       With no active element both orders add the identity to the scalar, as
+       Spike does, so a NaN scalar gives the canonical NaN (``perm_ops``).
      - Spike comparison.
    * - On a fault-only-first segment load trimmed at segment k, Spike writes
        the fields of segment k that precede the faulting field. The model
        leaves every field of segment k untouched, as the interface states.
        ``fof_segment`` shows the difference, so it runs in
-       ``top_memforms.list`` against the model only. A generated program that
-       hits the case will differ from Spike in the same way.
+       ``top_memforms.list`` against the model only. Generated programs that
+       hit the case differ from Spike in the same way (``gen memforms 19``),
+       so that seed is left out of ``dv/spike/memforms.list``.
      - ``fof_segment`` on Spike.
    * - The tables of vfrec7 and vfrsqrt7 are rebuilt in the model from the
        rule behind them rather than typed in. All 256 entries agree with

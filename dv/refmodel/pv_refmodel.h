@@ -139,6 +139,8 @@ class RefModel {
   Outcome illegal(uint32_t insn);
   uint64_t unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
                          const std::vector<bool> &present, unsigned mode, unsigned &flags) const;
+  uint64_t in_order_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
+                        const std::vector<bool> &present, unsigned mode, unsigned &flags) const;
 
   bool access(uint64_t va, unsigned size, bool store, uint64_t &data, Outcome &out);
   uint64_t round_shift(unsigned __int128 value, unsigned shift, bool is_signed) const;

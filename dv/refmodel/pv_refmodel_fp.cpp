@@ -4,10 +4,6 @@
 
 #include "pv_refmodel.h"
 
-// Floating point is computed exactly in integers and rounded once, so every
-// rounding mode (RMM and round-to-odd included), subnormal and flag follows
-// IEEE 754 with RISC-V tininess after rounding and canonical NaNs.
-
 namespace pv {
 
 namespace {
@@ -75,6 +71,9 @@ Value unpack(const Format &f, uint64_t raw) {
 }
 
 // ROUNDING
+// Every result is formed exactly in integers and rounded once, here, so that
+// no host rounding mode is involved.
+
 // Drops the low shift bits of sig, with sticky standing for nonzero bits
 // below sig, and rounds the rest under mode.
 u128 shift_round(u128 sig, int shift, bool sticky, bool negative, unsigned mode, bool &inexact) {
@@ -145,7 +144,7 @@ uint64_t round_pack(const Format &f, bool negative, u128 sig, int exp, bool stic
 }
 
 // ARITHMETIC
-// Exact sum of two signed values with significands below 2^120.
+// Exact sum of two signed values, with sticky set for bits shifted out.
 struct Exact {
   bool negative;
   u128 sig;
@@ -635,10 +634,12 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
       }
       const uint64_t start = element(vs1, 0, 2 * width);
       uint64_t result;
-      if (f6 == 0x33 || config.float_sum_in_order) {
+      if (f6 == 0x33) {
         result = start;
         for (uint64_t i = 0; i < vl; ++i)
           if (present[i]) result = add(wide, result, leaves[i], mode, flags);
+      } else if (config.float_sum_in_order) {
+        result = in_order_sum(wide.width, start, leaves, present, mode, flags);
       } else {
         result = unordered_sum(wide.width, start, leaves, present, mode, flags);
       }
@@ -769,14 +770,17 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
     if (vl == 0) return finish(0, true);
     uint64_t acc = element(vs1, 0, width);
     unsigned flags = 0;
-    if (f6 == 0x01 && !config.float_sum_in_order) {
+    if (f6 == 0x01) {
       std::vector<uint64_t> leaves;
       std::vector<bool> present;
       for (uint64_t i = 0; i < vl; ++i) {
         present.push_back(active(i));
         leaves.push_back(element(vs2, i, width));
       }
-      acc = unordered_sum(width, acc, leaves, present, mode, flags);
+      if (config.float_sum_in_order)
+        acc = in_order_sum(width, acc, leaves, present, mode, flags);
+      else
+        acc = unordered_sum(width, acc, leaves, present, mode, flags);
     } else {
       for (uint64_t i = 0; i < vl; ++i) {
         if (!active(i)) continue;
@@ -871,7 +875,8 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
 // Unordered sum as a tree: element pairs (0,1), (2,3) and so on are added,
 // then pairs of those sums, up to one root, which is added to the scalar. A
 // node with one input missing (masked off or past vl) passes the other on
-// unchanged, and a tree with no input leaves the scalar unchanged.
+// unchanged. With no active element the scalar meets the additive identity,
+// so a NaN scalar comes out canonical and a signaling one raises NV.
 uint64_t RefModel::unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
                                  const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
   const Format &f = format_of(width);
@@ -892,8 +897,25 @@ uint64_t RefModel::unordered_sum(unsigned width, uint64_t start, const std::vect
     level.swap(next);
     here.swap(next_here);
   }
-  if (level.empty() || !here[0]) return start;
+  if (level.empty() || !here[0]) {
+    const Value scalar = unpack(f, start);
+    if (scalar.kind != Value::NAN_VALUE) return start;
+    if (scalar.signaling) flags |= FLAG_NV;
+    return f.canonical();
+  }
   return add(f, start, level[0], mode, flags);
+}
+
+// The same sum in element order.
+uint64_t RefModel::in_order_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
+                                const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
+  const Format &f = format_of(width);
+  if (std::find(present.begin(), present.end(), true) == present.end())
+    return unordered_sum(width, start, leaves, present, mode, flags);
+  uint64_t result = start;
+  for (size_t i = 0; i < leaves.size(); ++i)
+    if (present[i]) result = add(f, result, leaves[i], mode, flags);
+  return result;
 }
 
 }  // namespace pv

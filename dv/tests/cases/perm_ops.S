@@ -637,6 +637,40 @@ PV_PROLOGUE 0x510e527fade682d1
   csrr a6, fflags
   KEEP_X a6
 
+  # REDUCTIONS WITH NO ACTIVE ELEMENT
+  # Only the unordered sums turn a NaN scalar into the canonical NaN
+  vsetvli a2, zero, e64, m1, tu, mu
+  li a0, 0x7ff0000000000001
+  vmv.s.x v30, a0
+  li a0, 0x7ff8000000000123
+  vmv.s.x v31, a0
+  vsetvli a2, zero, e32, m1, tu, mu
+  li a0, 0x7f800001
+  vmv.s.x v28, a0
+  li a0, 0x7fc00123
+  vmv.s.x v29, a0
+  vmv1r.v v0, v2
+  csrwi fflags, 0
+  vfredosum.vs v16, v24, v28, v0.t
+  vfredmax.vs v17, v24, v28, v0.t
+  csrr a6, fflags
+  KEEP_X a6
+  vfredusum.vs v18, v24, v28, v0.t
+  csrr a6, fflags
+  KEEP_X a6
+  csrwi fflags, 0
+  vfredusum.vs v19, v24, v29, v0.t
+  vfwredosum.vs v20, v24, v30, v0.t
+  csrr a6, fflags
+  KEEP_X a6
+  vfwredusum.vs v21, v24, v30, v0.t
+  vfwredusum.vs v22, v24, v31, v0.t
+  csrr a6, fflags
+  KEEP_X a6
+  KEEP
+  la a5, masks
+  vl1re8.v v0, (a5)
+
   # VL BELOW VLMAX
   li a0, 13
   vsetvli a2, a0, e16, m1, tu, mu
