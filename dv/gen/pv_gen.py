@@ -884,6 +884,9 @@ class Generator:
             self.arith(simple_only=True)
 
     def extended_step(self, kind):
+        if self.arith_restart and self.vl > 1 and self.rng.random() < 0.03:
+            # Whatever vector instruction comes next starts at this vstart
+            self.emit(f"csrwi vstart, {self.rng.randrange(min(self.vl, 32))}")
         roll = self.rng.random()
         if roll < 0.08:
             if kind == "fpall":

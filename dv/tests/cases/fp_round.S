@@ -2,8 +2,8 @@
 PV_PROLOGUE 0x6a09e667f3bcc909
 
 # Runs every operation under one rounding mode and records the flags of
-# each. The addend rows are reloaded before each mode because the
-# multiply-add forms overwrite their destination.
+# each. A multiply-add destination is first set from the addend row, because
+# those forms overwrite it.
 .macro ROUND_MODE mode, table, out, width
   csrwi frm, \mode
   li t3, \out
