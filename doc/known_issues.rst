@@ -139,15 +139,13 @@ divide, square root and conversions with softfloat in all five modes.
 
    * - weakness
      - found by
-   * - Spike adds vfredusum and vfwredusum in element order. The Spike flow
-       runs the reference model in the same order (``--in-order-sum``), so
-       the model's tree order is checked against the RTL only. The tree
-       (element pairs, then pairs of sums, with the root added to the scalar
-       and a missing input passed through) is our reading of the RISC-V V
-       specification and will follow the permute unit's documented order.
-       With no active element both orders add the identity to the scalar, as
-       Spike does, so a NaN scalar gives the canonical NaN (``perm_ops``).
-     - Spike comparison.
+   * - Spike adds vfredusum and vfwredusum in element order, and with no
+       active element it turns a NaN scalar into the canonical NaN (raising
+       NV for a signaling one) where the unit returns vs1[0] unchanged. The
+       Spike flow runs the reference model the Spike way (``--in-order-sum``),
+       so the tree order of the architecture note and the unchanged scalar
+       are checked against the RTL only.
+     - Spike comparison (``perm_ops``).
    * - On a fault-only-first segment load trimmed at segment k, Spike writes
        the fields of segment k that precede the faulting field. The model
        leaves every field of segment k untouched, as the interface states.

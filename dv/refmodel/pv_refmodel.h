@@ -36,8 +36,8 @@ struct Config {
   bool has_mul = true;   // multiply, divide and vsmul
   bool has_fp = true;    // FP32, and FP64 at ELEN 64
   bool has_mem_forms = true;  // indexed, segment, fault-only-first and mask accesses
-  // vfredusum and vfwredusum in element order instead of the tree order of
-  // the permute unit, for comparison with simulators that sum in order.
+  // vfredusum and vfwredusum in element order, as Spike adds them, instead
+  // of the tree order of the permute unit.
   bool float_sum_in_order = false;
 };
 

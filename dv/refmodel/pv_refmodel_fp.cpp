@@ -875,8 +875,7 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
 // Unordered sum as a tree: element pairs (0,1), (2,3) and so on are added,
 // then pairs of those sums, up to one root, which is added to the scalar. A
 // node with one input missing (masked off or past vl) passes the other on
-// unchanged. With no active element the scalar meets the additive identity,
-// so a NaN scalar comes out canonical and a signaling one raises NV.
+// unchanged, and with no active element the scalar is the result as it is.
 uint64_t RefModel::unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
                                  const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
   const Format &f = format_of(width);
@@ -897,21 +896,22 @@ uint64_t RefModel::unordered_sum(unsigned width, uint64_t start, const std::vect
     level.swap(next);
     here.swap(next_here);
   }
-  if (level.empty() || !here[0]) {
+  if (level.empty() || !here[0]) return start;
+  return add(f, start, level[0], mode, flags);
+}
+
+// The same sum in element order, as Spike forms it. With no active element
+// Spike adds the identity to the scalar, so a NaN scalar comes out canonical
+// and a signaling one raises NV.
+uint64_t RefModel::in_order_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
+                                const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
+  const Format &f = format_of(width);
+  if (std::find(present.begin(), present.end(), true) == present.end()) {
     const Value scalar = unpack(f, start);
     if (scalar.kind != Value::NAN_VALUE) return start;
     if (scalar.signaling) flags |= FLAG_NV;
     return f.canonical();
   }
-  return add(f, start, level[0], mode, flags);
-}
-
-// The same sum in element order.
-uint64_t RefModel::in_order_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
-                                const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
-  const Format &f = format_of(width);
-  if (std::find(present.begin(), present.end(), true) == present.end())
-    return unordered_sum(width, start, leaves, present, mode, flags);
   uint64_t result = start;
   for (size_t i = 0; i < leaves.size(); ++i)
     if (present[i]) result = add(f, result, leaves[i], mode, flags);
