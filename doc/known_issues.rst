@@ -62,7 +62,8 @@ Targets
      - ``.ci/run`` took 18 minutes with ``make -j4`` on an eight-core machine,
        twice the ten-minute aim, mostly in the top-level lists and the mutant
        runs, each of which rebuilds a unit testbench. On two cores it takes
-       longer.
+       longer. ``make test-mul`` alone took 3.5 to 6 minutes on two cores,
+       and each of its two mutant rows runs it again.
 
 Weaknesses
 ----------
