@@ -47,7 +47,15 @@ Targets
        four loads of the loop (design review row 20). The FP32 loop itself
        needs the FPU.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Not measurable without the FPU.
+     - Not measured. The program ``chain_fp32`` in ``make test-top`` times
+       the last write beat against the last read beat at a fixed latency of
+       60 cycles with no backpressure. It is listed as a known failure until
+       the FPU lands, because this build traps vfmacc.vv as illegal.
+   * - FP32 AXPY read channel use of at least 85 percent.
+     - Not measured. The program ``axpy_fp32`` in ``make test-top`` runs the
+       loop over 64 KiB at a random latency of 40 to 60 cycles with no
+       backpressure. It is a known failure until the FPU lands, for the same
+       reason.
    * - IMDCT RMS error at most 8.810e-06.
      - Not measurable without the FPU and fixed-point multiply.
    * - Trap report within 40 cycles when earlier elements still wait for
@@ -58,6 +66,22 @@ Targets
        twice the ten-minute aim, mostly in the top-level lists and the mutant
        runs, each of which rebuilds a unit testbench. On two cores it takes
        longer.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - reason
+   * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
+       copy only (``+flip_copy=4``).
+     - A masked instruction reads the flipped v0 word through the mask port,
+       which corrects and poisons but does not log. The poisoned mask drops
+       store elements, whose records overflow the log, and the word is then
+       rewritten by a v0 write, so the double-bit error is never logged.
 
 Weaknesses
 ----------
@@ -83,8 +107,10 @@ Weaknesses
        v0 copy both report 3. The exact copy is in ``pverradr``.
      - Register-file design.
    * - Mask-port reads correct and poison on their output but neither log nor
-       write back. The scrubber repairs the v0 copy.
-     - Register-file design.
+       write back. The scrubber repairs the v0 copy. A double-bit error that
+       a mask read consumes goes unlogged if the word is rewritten before the
+       scrubber reaches it (see the failing soak case above).
+     - Register-file design, ``make test-soak``.
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
@@ -115,11 +141,36 @@ Weaknesses
        specification would pass there. The top-level harness and reference
        model were written separately from the specification.
      - Review of how the tests were written.
-   * - The core model raises fences and shootdowns only with an empty window,
-       so a fence with a speculative younger load and a shootdown of a page
-       held by a live younger store are covered by the unit testbenches and
-       the Murphi models only.
-     - Top-level directed tests.
+   * - A shootdown raised by the core model with vector instructions in
+       flight leaves every mapping unchanged, so a later access that wrongly
+       used the old mapping would still find the same page. The harness checks
+       the ack against older MMU requests and write responses only, and it
+       does not check read beats at a fence or shootdown ack because beats of
+       squashed loads are not waited for.
+     - Top-level harness design.
+   * - In the bit-flip soak every fourth flip inverts two bits of one word at
+       once, because two single flips rarely meet in one word during a short
+       program. A word is flipped again only once its earlier flip is known
+       to be gone, and never while its register holds poison.
+     - Harness design.
+   * - The soak cannot read back the v0 copy, so a flip there that a scrub
+       write-back of another copy removes silently is reported as never
+       logged. The single-bit data difference of a restored codeword that
+       still holds a flip is excused in register compares.
+     - Harness design.
+   * - In the soak a store byte that never reaches AXI is excused when its
+       source or mask registers could have held poison since the store was
+       issued, or when a dropped-element record covers its burst, because
+       the log holds eight records and a poisoned store can drop more
+       elements than that. Every byte that is written must still match the
+       model, and a double-bit flip always includes a data bit, so poisoned
+       data that escapes is seen.
+     - Harness design.
+   * - At seven times the soak rate (a flip every 300 cycles), a single-bit
+       flip of data bit 31 in the write-merge copy was once logged as
+       uncorrectable (kind 1). The rate also overflows the log, so this run
+       is not in a list.
+     - Bit-flip soak at a raised rate.
    * - This Spike build traps on misaligned vector elements and on arithmetic
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.

@@ -29,10 +29,14 @@ class AxiSlave {
   uint64_t first_read_cycle = 0;  // first and last R beat, for channel use
   uint64_t last_read_cycle = 0;
   uint64_t write_beats = 0;
+  uint64_t last_write_cycle = 0;  // last W beat, for the chained store target
   uint64_t write_errors = 0;
+  uint64_t write_bursts = 0;    // AW accepted
+  uint64_t write_responses = 0;  // B taken
 
   void reset() {
     write_errors = 0;
+    write_responses = write_bursts;
     reads_.clear();
     writes_.clear();
     responses_.clear();
@@ -41,6 +45,7 @@ class AxiSlave {
   }
 
   bool idle() const { return reads_.empty() && writes_.empty() && responses_.empty(); }
+  bool writes_idle() const { return writes_.empty() && responses_.empty(); }
 
   void drive() {
     top_.m_axi_arready_i = random_.chance(knobs_.axi_ready);
@@ -95,6 +100,7 @@ class AxiSlave {
     if (b_offered_ && top_.m_axi_bready_o) {
       b_offered_ = false;
       responses_.pop_front();
+      ++write_responses;
     }
   }
 
@@ -184,6 +190,7 @@ class AxiSlave {
     burst.address = address & ~uint64_t(BEAT_BYTES - 1);
     burst.beats = (len & 3) + 1;
     writes_.push_back(burst);
+    ++write_bursts;
   }
 
   void accept_write_beat() {
@@ -200,6 +207,7 @@ class AxiSlave {
     const uint64_t address = burst->address + uint64_t(burst->beats_received) * BEAT_BYTES;
     const uint32_t strobe = top_.m_axi_wstrb_o;
     ++write_beats;
+    last_write_cycle = cycle_;
     for (unsigned b = 0; b < BEAT_BYTES; ++b) {
       if (!((strobe >> b) & 1)) continue;
       const uint8_t value = uint8_t(top_.m_axi_wdata_o[b / 4] >> (8 * (b % 4)));

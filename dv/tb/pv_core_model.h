@@ -1,12 +1,16 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "pv_hart.h"
 #include "pv_refmodel.h"
+#include "pv_soak.h"
 #include "pv_tb_util.h"
 
 namespace pv {
@@ -19,9 +23,11 @@ constexpr unsigned RUN_AHEAD = 16;
 // Byte-by-byte comparison of AXI write data with the stores of the model.
 class WriteTracker {
  public:
-  void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
+  // may_drop marks a byte whose source could be poisoned, which the unit drops.
+  void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle, bool may_drop = false) {
     Track &track = bytes_[pa];
     track.expected.push_back(value);
+    track.may_drop.push_back(may_drop);
     match(pa, track, report, cycle);
   }
   void observe(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
@@ -31,29 +37,89 @@ class WriteTracker {
   }
   void finish(Report &report, uint64_t cycle) {
     unsigned shown = 0;
+    for (const auto &suspect : suspects_) {
+      if (excused_at(suspect.first)) {
+        ++excused_bytes;
+        continue;
+      }
+      if (shown++ < 4) report.error(cycle, suspect.second);
+    }
     for (const auto &entry : bytes_) {
       if (entry.second.expected.empty() && entry.second.observed.empty()) continue;
+      const bool droppable = entry.second.observed.empty() &&
+                             std::all_of(entry.second.may_drop.begin(), entry.second.may_drop.end(),
+                                         [](bool flag) { return flag; });
+      if (tolerant && (droppable || excused_at(entry.first))) {
+        ++excused_bytes;
+        dropped_.insert(entry.first);
+        continue;
+      }
       if (shown++ < 4)
         report.error(cycle, "byte " + hex(entry.first) +
                                 (entry.second.expected.empty() ? " written on AXI but never stored by the model"
                                                                : " stored by the model but never written on AXI"));
     }
   }
-  void reset() { bytes_.clear(); }
+  void reset() {
+    bytes_.clear();
+    suspects_.clear();
+    dropped_.clear();
+  }
+
+  // In the bit-flip soak a stored byte that never arrives is held until the
+  // end, when the dropped poisoned elements in the error log are known.
+  bool tolerant = false;
+  std::vector<std::pair<uint64_t, uint64_t>> excused;  // physical byte ranges
+  uint64_t excused_bytes = 0;
+
+  bool excused_at(uint64_t pa) const {
+    if (dropped_.count(pa)) return true;
+    for (const auto &range : excused)
+      if (pa >= range.first && pa < range.second) return true;
+    return false;
+  }
 
  private:
   struct Track {
     std::deque<uint8_t> expected;
+    std::deque<bool> may_drop;
     std::deque<uint8_t> observed;
   };
   std::map<uint64_t, Track> bytes_;
+  std::vector<std::pair<uint64_t, std::string>> suspects_;
+  std::set<uint64_t> dropped_;  // bytes excused as stores of possibly poisoned data
+
+  // A store of this byte that never reached AXI is skipped when the written
+  // value matches a later store. It is excused at once when its source could
+  // be poisoned, and otherwise held until the end as missing.
+  bool skip_dropped(uint64_t pa, Track &track) {
+    if (track.expected.front() == track.observed.front()) return false;
+    for (size_t later = 1; later < track.expected.size(); ++later) {
+      if (track.expected[later] != track.observed.front()) continue;
+      for (size_t skipped = 0; skipped < later; ++skipped) {
+        if (track.may_drop.front()) {
+          ++excused_bytes;
+          dropped_.insert(pa);
+        } else {
+          suspects_.push_back({pa, "store of byte " + hex(pa) + " (" + hex(track.expected.front()) +
+                                       ") never written on AXI before a later one"});
+        }
+        track.expected.pop_front();
+        track.may_drop.pop_front();
+      }
+      return true;
+    }
+    return false;
+  }
 
   void match(uint64_t pa, Track &track, Report &report, uint64_t cycle) {
     while (!track.expected.empty() && !track.observed.empty()) {
+      if (tolerant && skip_dropped(pa, track)) continue;
       if (track.expected.front() != track.observed.front())
         report.error(cycle, "AXI write of byte " + hex(pa) + " carries " + hex(track.observed.front()) +
                                 ", model stored " + hex(track.expected.front()));
       track.expected.pop_front();
+      track.may_drop.pop_front();
       track.observed.pop_front();
     }
   }
@@ -71,16 +137,24 @@ class CoreModel {
       : top_(top), hart_(hart), model_(model), knobs_(knobs), random_(random), report_(report),
         writes_(writes), cycle_(cycle) {
     hart_.vector = [this](uint32_t insn, const Operands &ops) { return on_vector(insn, ops); };
-    hart_.scalar_access = [this](uint64_t, bool) { return quiet(true); };
+    hart_.scalar_access = [this](uint64_t, bool) { return knobs_.fence_early ? fenced_access() : quiet(true); };
     hart_.system = [this](uint32_t insn) { return on_system(insn); };
     hart_.sfence = [this]() { return on_sfence(); };
   }
 
   // Counters
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
-           shootdowns = 0, early = 0;
+           shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
   bool compare_pending = false;  // a probe retired: the register file is ready to compare
+  // Port events of this cycle, for checks against the memory models
+  bool fence_acked_now = false;
+  bool remote_requested_now = false;
+  bool remote_acked_now = false;
+  // Whether a store's data or mask could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
+  // Called after the model executes a retired instruction, with the registers before it
+  std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
 
   void reset() {
     window_.clear();
@@ -90,16 +164,35 @@ class CoreModel {
     irq_ = false;
     fence_ = false;
     fence_done_ = false;
+    fence_has_tag_ = false;
+    fence_tag_ = 0;
+    fence_holds_kill_ = false;
     sfence_state_ = 0;
+    remote_sfence_ = false;
+    remote_seen_ = false;
     next_tag_ = 0;
     probe_after_reset_ = true;
     probe_wanted_ = false;
     flags_expected_.clear();
     accrued_ = 0;
+    log_draining_ = false;
     last_progress = cycle_;
   }
 
   bool window_empty() const { return window_.empty(); }
+
+  // ERROR LOG
+  // Records are read and popped through the CSRs, one sequence at a time.
+  std::function<void(uint64_t info, uint64_t address)> on_log_record;
+  uint64_t log_reads = 0;
+
+  bool log_draining() const { return log_draining_; }
+
+  void drain_log() {
+    if (log_draining_) return;
+    log_draining_ = true;
+    push_log({CSR_PVERRINF});
+  }
   bool flags_outstanding() const { return !flags_expected_.empty(); }
 
   void describe() const {
@@ -108,8 +201,8 @@ class CoreModel {
       std::printf("INFO   tag %2u pc %s insn %08x%s%s%s%s%s\n", entry.tag, hex(entry.pc).c_str(), entry.insn,
                   entry.accepted ? " accepted" : "", entry.commit_sent ? " committed" : "",
                   entry.wrong_path ? " wrong-path" : "", entry.zombie ? " zombie" : "", entry.probe ? " probe" : "");
-    std::printf("INFO   offering %d kill %d (tag %u) irq %d fence %d shootdown %d\n", offering_, kill_pending_,
-                kill_tag_, irq_, fence_, sfence_state_);
+    std::printf("INFO   offering %d kill %d (tag %u) irq %d fence %d (tag %d %u) shootdown %d remote %d\n", offering_,
+                kill_pending_, kill_tag_, irq_, fence_, fence_has_tag_, fence_tag_, sfence_state_, remote_sfence_);
   }
 
   void request_probe() { probe_wanted_ = true; }
@@ -144,28 +237,41 @@ class CoreModel {
     top_.irq_req_i = irq_;
 
     // Fence and shootdown
+    if (sfence_state_ == 0 && !remote_sfence_ && knobs_.shootdown > 0 && random_.chance(knobs_.shootdown))
+      raise_remote_shootdown();
     top_.fence_req_i = fence_;
-    top_.fence_has_tag_i = 0;
-    top_.fence_tag_i = 0;
-    top_.sfence_req_i = sfence_state_ == 2;
-    top_.sfence_kind_i = 0;
-    top_.sfence_asid_i = 0;
-    top_.sfence_vpn_i = 0;
+    top_.fence_has_tag_i = fence_ && fence_has_tag_;
+    top_.fence_tag_i = fence_ && fence_has_tag_ ? fence_tag_ : 0;
+    top_.sfence_req_i = sfence_state_ == 2 || remote_sfence_;
+    top_.sfence_kind_i = remote_sfence_ ? sfence_kind_ : 0;
+    top_.sfence_asid_i = remote_sfence_ ? sfence_asid_ : 0;
+    top_.sfence_vpn_i = remote_sfence_ ? sfence_vpn_ : 0;
   }
 
   // SAMPLE
   void sample() {
+    fence_acked_now = false;
+    remote_acked_now = false;
+    remote_requested_now = remote_sfence_ && !remote_seen_;
+    remote_seen_ = remote_sfence_;
     if (offering_ && top_.issue_valid_i && top_.issue_ready_o) accept_issue();
     if (top_.commit_valid_i) on_commit_sent();
     if (top_.kill_valid_i) on_kill_sent();
     if (fence_ && top_.fence_ack_o) {
       fence_ = false;
       fence_done_ = true;
+      fence_holds_kill_ = false;
+      fence_acked_now = true;
       ++fences;
     } else if (top_.fence_ack_o) {
       report_.error(cycle_, "fence ack without a request");
     }
-    if (sfence_state_ == 2 && top_.sfence_ack_o) {
+    if (remote_sfence_ && top_.sfence_ack_o) {
+      remote_sfence_ = false;
+      remote_seen_ = false;
+      remote_acked_now = true;
+      ++shootdowns;
+    } else if (sfence_state_ == 2 && top_.sfence_ack_o) {
       sfence_state_ = 3;
       ++shootdowns;
     } else if (top_.sfence_ack_o) {
@@ -193,6 +299,8 @@ class CoreModel {
     bool early_seen = false;
     uint64_t early_vl = 0;
     bool waited = false;  // the hart waits for its scalar
+    unsigned log_csr = 0;  // an error log access of the harness, not of the program
+    uint64_t accept_cycle = 0;
     Hart::Snapshot snapshot;
   };
 
@@ -220,7 +328,15 @@ class CoreModel {
   uint64_t irq_since_ = 0;
   bool fence_ = false;
   bool fence_done_ = false;
+  bool fence_has_tag_ = false;
+  unsigned fence_tag_ = 0;
+  bool fence_holds_kill_ = false;  // the speculative group behind the fence stays until the ack
   int sfence_state_ = 0;  // 0 idle, 1 fencing, 2 shootdown requested, 3 done
+  bool remote_sfence_ = false;  // a shootdown not asked for by the program
+  bool remote_seen_ = false;
+  unsigned sfence_kind_ = 0;
+  unsigned sfence_asid_ = 0;
+  uint64_t sfence_vpn_ = 0;
   unsigned next_tag_ = 0;
   bool probe_after_reset_ = true;
   bool probe_wanted_ = false;
@@ -228,6 +344,8 @@ class CoreModel {
   std::deque<std::pair<unsigned, unsigned>> flags_expected_;  // tag and fflags, in program order
   unsigned accrued_ = 0;  // flags received since the hart last wrote fflags
   std::vector<uint32_t> recent_;
+  bool log_draining_ = false;
+  uint64_t log_info_ = 0;
 
   unsigned allocate_tag() {
     for (unsigned attempt = 0; attempt < NUM_TAGS; ++attempt) {
@@ -251,6 +369,60 @@ class CoreModel {
     return false;
   }
 
+  // A scalar access with vector instructions in flight fences on the youngest
+  // of them, and may send a speculative load behind the fence that is killed
+  // only after the ack, so a fence that waits for it hangs.
+  bool fenced_access() {
+    if (fence_) return false;
+    size_t youngest = window_.size();
+    for (size_t i = 0; i < window_.size(); ++i) {
+      const Entry &entry = window_[i];
+      if (entry.wrong_path || entry.zombie) continue;
+      if (!fence_done_ && !entry.accepted) return false;
+      youngest = i;
+    }
+    if (fence_done_) return youngest == window_.size();
+    fence_ = true;
+    fence_has_tag_ = youngest < window_.size();
+    fence_tag_ = fence_has_tag_ ? window_[youngest].tag : 0;
+    if (fence_has_tag_) ++tagged_fences;
+    if (fence_has_tag_ && !kill_pending_ && random_.chance(knobs_.fence_speculative)) add_speculative_load();
+    return false;
+  }
+
+  void add_speculative_load() {
+    uint32_t load = 0;
+    for (auto insn = recent_.rbegin(); insn != recent_.rend() && !load; ++insn)
+      if (RefModel::is_memory(*insn) && (*insn & 0x7f) == 0x07) load = *insn;
+    if (!load) return;
+    Entry entry;
+    entry.wrong_path = true;
+    entry.insn = load;
+    entry.ops.rs1 = RAM_BASE + (random_.next() & 0xfffc0);
+    entry.tag = allocate_tag();
+    if (entry.tag == NUM_TAGS) return;
+    window_.push_back(entry);
+    fence_holds_kill_ = true;
+    ++wrong_path;
+    ++speculative_loads;
+  }
+
+  // A shootdown from elsewhere in the system, by page when a live store or
+  // load has a page to name. The mapping does not change, so results must not.
+  void raise_remote_shootdown() {
+    const Entry *target = nullptr;
+    for (const auto &entry : window_) {
+      if (!entry.accepted || entry.wrong_path || entry.zombie || !RefModel::is_memory(entry.insn)) continue;
+      if (!target || (entry.insn & 0x7f) == 0x27) target = &entry;
+    }
+    if (!target) return;
+    remote_sfence_ = true;
+    sfence_kind_ = random_.chance(0.6) ? 2 : random_.range(0, 1);
+    sfence_asid_ = unsigned(random_.next() & 0xffff);
+    sfence_vpn_ = target->ops.rs1 >> 12;
+    ++remote_shootdowns;
+  }
+
   // fflags and fcsr are touched only once every flags update has arrived.
   bool on_system(uint32_t insn) {
     const unsigned csr = insn >> 20;
@@ -269,7 +441,7 @@ class CoreModel {
   }
 
   bool on_sfence() {
-    if (!quiet(true)) return false;
+    if (remote_sfence_ || !quiet(true)) return false;
     if (sfence_state_ == 3) {
       sfence_state_ = 0;
       return true;
@@ -291,6 +463,72 @@ class CoreModel {
     if (offering_ && offer_index_ >= position) position = offer_index_ + 1;
     window_.insert(window_.begin() + position, entry);
     ++probes;
+  }
+
+  static constexpr uint32_t LOG_WRITE = 0x1000;
+
+  // Error log accesses go ahead of instructions the hart has not yet issued,
+  // in the order given, and never inside a wrong-path group awaiting its
+  // kill.
+  void push_log(const std::vector<uint32_t> &csrs) {
+    size_t position = 0;
+    while (position < window_.size() &&
+           (window_[position].accepted || window_[position].wrong_path || window_[position].zombie))
+      ++position;
+    if (offering_ && offer_index_ >= position) position = offer_index_ + 1;
+    for (const uint32_t csr : csrs) {
+      Entry entry;
+      // csrrw x0 for a pop or a clear, csrrs x0 for a read
+      const bool write = csr == CSR_PVERRPOP || (csr & LOG_WRITE);
+      entry.insn = ((csr & 0xfff) << 20) | ((write ? 1u : 2u) << 12) | 0x73;
+      entry.probe = true;
+      entry.log_csr = csr & 0xfff;
+      entry.tag = allocate_tag();
+      if (entry.tag == NUM_TAGS) {
+        log_draining_ = false;
+        return;
+      }
+      entry.snapshot = hart_.save();
+      window_.insert(window_.begin() + position++, entry);
+    }
+  }
+
+  void retire_log(Entry &entry) {
+    const unsigned status = top_.rsp_status_o;
+    const std::string where = "error log access " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
+    if (status != 0) {
+      if (status == 1) {
+        report_.error(cycle_, "trap (cause " + std::to_string(top_.rsp_cause_o) + ") on " + where);
+      } else {
+        ++interrupts;
+        irq_ = false;
+      }
+      squash_after(entry);
+      return;
+    }
+    check_csr_state(top_.rsp_vl_o, where);
+    const uint64_t value = top_.rsp_scalar_o;
+    ++log_reads;
+    if ((entry.insn >> 12 & 7) == 1) return;
+    switch (entry.log_csr) {
+      case CSR_PVERRINF:
+        log_info_ = value;
+        if (value >> 63) push_log({CSR_PVERRADR, CSR_PVERRPOP, CSR_PVERRINF});
+        else push_log({CSR_PVERROVF});
+        break;
+      case CSR_PVERRADR:
+        if (on_log_record) on_log_record(log_info_, value);
+        break;
+      case CSR_PVERROVF:
+        if (value) {
+          report_.error(cycle_, std::to_string(value) + " error log records lost to a full log");
+          push_log({CSR_PVERROVF | LOG_WRITE});
+        }
+        log_draining_ = false;
+        break;
+      default:
+        break;
+    }
   }
 
   VectorReply on_vector(uint32_t insn, const Operands &ops) {
@@ -385,6 +623,7 @@ class CoreModel {
   void accept_issue() {
     Entry &entry = window_[offer_index_];
     entry.accepted = true;
+    entry.accept_cycle = cycle_;
     entry.commit_at = cycle_ + random_.range(0, knobs_.commit_delay_max);
     offering_ = false;
     // Once the last entry of a wrong-path group is taken, the group is killed
@@ -413,7 +652,7 @@ class CoreModel {
       }
       break;
     }
-    top_.kill_valid_i = kill_pending_ && kill_at_ <= cycle_;
+    top_.kill_valid_i = kill_pending_ && kill_at_ <= cycle_ && !fence_holds_kill_;
     top_.kill_tag_i = kill_tag_;
   }
 
@@ -499,6 +738,10 @@ class CoreModel {
   }
 
   void retire(Entry &entry) {
+    if (entry.log_csr) {
+      retire_log(entry);
+      return;
+    }
     const unsigned status = top_.rsp_status_o;
     const uint64_t rsp_vl = top_.rsp_vl_o;
     const uint64_t rsp_vstart = top_.rsp_vstart_o;
@@ -517,11 +760,13 @@ class CoreModel {
                                     std::to_string(model_.vstart) + " at " + where);
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
+        const std::vector<uint8_t> before = model_.vreg;
         const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        if (on_executed) on_executed(before, where);
         if (out.trap)
           report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
                                     " past a fault the model takes at " + std::to_string(model_.vstart) + " in " + where);
-        expect_writes(out);
+        expect_writes(out, entry);
         model_.vstart = rsp_vstart;
       }
       check_csr_state(rsp_vl, where);
@@ -530,8 +775,10 @@ class CoreModel {
       return;
     }
 
+    const std::vector<uint8_t> before = model_.vreg;
     const Outcome out = model_.execute(entry.insn, entry.ops);
-    expect_writes(out);
+    if (on_executed) on_executed(before, where);
+    expect_writes(out, entry);
 
     if (status == 1) {
       ++traps;
@@ -579,8 +826,9 @@ class CoreModel {
                                 " at " + where);
   }
 
-  void expect_writes(const Outcome &out) {
-    for (const auto &write : out.writes) writes_.expect(write.pa, write.value, report_, cycle_);
+  void expect_writes(const Outcome &out, const Entry &entry) {
+    const bool may_drop = !out.writes.empty() && store_may_drop && store_may_drop(entry.insn, entry.accept_cycle);
+    for (const auto &write : out.writes) writes_.expect(write.pa, write.value, report_, cycle_, may_drop);
   }
 
   // Everything younger than a trapping or interrupted entry is dead. An
@@ -605,6 +853,7 @@ class CoreModel {
     kill_pending_ = false;
     wait_active_ = false;
     probe_wanted_ = true;
+    log_draining_ = false;
   }
 };
 

@@ -17,10 +17,14 @@ class MmuModel {
       : top_(top), memory_(memory), knobs_(knobs), random_(random), report_(report), cycle_(cycle) {}
 
   uint64_t requests = 0;
+  uint64_t answered = 0;
   uint64_t faults = 0;
   uint64_t last_fault_cycle = 0;
 
-  void reset() { pending_.clear(); }
+  void reset() {
+    pending_.clear();
+    answered = requests;
+  }
   bool idle() const { return pending_.empty(); }
 
   void drive() {
@@ -45,6 +49,7 @@ class MmuModel {
     if (responding_) {
       if (pending_.front().fault) last_fault_cycle = cycle_;
       pending_.pop_front();
+      ++answered;
     }
     if (top_.mmu_req_valid_o && top_.mmu_req_ready_i) {
       ++requests;

@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -16,6 +17,8 @@ using Vtop = Vpv_vpu_a;
 #include "pv_hart.h"
 #include "pv_mmu_model.h"
 #include "pv_refmodel.h"
+#include "pv_retire_check.h"
+#include "pv_soak.h"
 #include "pv_tb_util.h"
 #include "svdpi.h"
 #include "verilated.h"
@@ -31,6 +34,8 @@ constexpr unsigned CLEAR_WALK_LIMIT = 256;
 std::vector<uint8_t> shadow(32 * VLENB, 0);
 std::vector<uint8_t> shadow_poison(32 * VLENB / 8, 0);
 uint64_t monitor_writes = 0;
+RetireCheck *retire_check = nullptr;
+Soak *soak = nullptr;
 
 std::string plusarg(const char *name, const std::string &fallback) {
   const std::string prefix = std::string(name) + "=";
@@ -62,11 +67,55 @@ extern "C" void pv_vrf_mon_group(int grp, const svBitVecVal *data, const svBitVe
   for (unsigned b = 0; b < DLEN_BYTES; ++b) shadow[offset + b] = uint8_t(data[b / 4] >> (8 * (b % 4)));
   for (unsigned l = 0; l < DLEN_BYTES / 8; ++l) shadow_poison[offset / 8 + l] = (poison[0] >> l) & 1;
   ++monitor_writes;
+  if (retire_check) retire_check->observe(unsigned(grp), &shadow[offset], poison[0]);
+  if (soak) {
+    const unsigned reg = offset / VLENB;
+    bool poisoned = false;
+    for (unsigned word = 0; word < VLENB / 8; ++word) poisoned |= shadow_poison[reg * VLENB / 8 + word] != 0;
+    soak->on_poison(reg, poisoned);
+  }
+}
+
+extern "C" void pv_vrf_mon_lanes(int grp, const svBitVecVal *touched, const svBitVecVal *whole,
+                                 const svBitVecVal *fresh_poison) {
+  if (!soak) return;
+  soak->on_write(unsigned(grp), touched[0], whole[0]);
+  if (fresh_poison[0]) soak->on_fresh_poison();
 }
 
 extern "C" void pv_vrf_mon_clear() {
   std::fill(shadow.begin(), shadow.end(), 0);
   std::fill(shadow_poison.begin(), shadow_poison.end(), 0);
+  if (retire_check) retire_check->reset();
+}
+
+// REGISTER-FILE COPIES
+// One scope per RAM of a read-port or merge copy, and one per v0 copy.
+svScope copy_scope(unsigned bank, unsigned copy, unsigned lane) {
+  static std::map<unsigned, svScope> scopes;
+  const unsigned key = (bank * Soak::COPIES + copy) * Soak::LANES + lane;
+  const auto found = scopes.find(key);
+  if (found != scopes.end()) return found->second;
+  std::string path = "TOP.pv_vpu_a.u_vrf.g_bank[" + std::to_string(bank) + "].u_bank";
+  if (copy == Soak::V0_COPY) path += ".u_v0_copy";
+  else path += ".g_copy[" + std::to_string(copy) + "].g_lane[" + std::to_string(lane) + "].u_ram";
+  return scopes[key] = svGetScopeFromName(path.c_str());
+}
+
+bool flip_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit) {
+  const svScope scope = copy_scope(bank, copy, lane);
+  if (!scope) return false;
+  svSetScope(scope);
+  if (copy == Soak::V0_COPY) pv_regs_flip_bit(address, bit);
+  else pv_ram_flip_bit(address, bit);
+  return true;
+}
+
+int peek_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit) {
+  const svScope scope = copy == Soak::V0_COPY ? nullptr : copy_scope(bank, copy, lane);
+  if (!scope) return -1;
+  svSetScope(scope);
+  return pv_ram_peek_bit(address, bit);
 }
 
 class Testbench {
@@ -89,12 +138,41 @@ class Testbench {
     };
     memory_.bad_read_beats = &axi_.bad_beats;
     attach_backdoor(top, axi_.memory, memory_, axi_.bad_beats);
+    retire_check = &write_check;
+    soak = &soak_;
+    soak_.flip_bit = flip_register_bit;
+    soak_.peek_bit = peek_register_bit;
+    core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
+    core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
+    core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
+      write_check.expect(before, model_.vreg, where, cycle);
+    };
+  }
+
+  ~Testbench() {
+    retire_check = nullptr;
+    soak = nullptr;
   }
 
   Vtop top;
   Report report;
   uint64_t cycle = 0;
   uint64_t trap_latency_max = 0;
+  RetireCheck write_check{VLENB, DLEN_BYTES, 8};
+  uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
+
+  void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
+
+  void start_soak(uint64_t interval, unsigned double_every) {
+    soak_.interval = interval;
+    soak_.double_every = double_every;
+    write_check.poison_matches = soak_.enabled();
+    if (soak_.enabled())
+      write_check.excuse = [this](unsigned group, unsigned lane, uint64_t difference) {
+        return soak_.explains(group, lane, difference);
+      };
+    writes_.tolerant = soak_.enabled();
+  }
 
   // Holds reset for the given cycles with every model reset and the program reloaded.
   void reset(unsigned cycles) {
@@ -103,6 +181,7 @@ class Testbench {
     axi_.reset();
     mmu_.reset();
     writes_.reset();
+    soak_.reset();
     pv_vrf_mon_clear();
     top.rst_i = 1;
     quiet_inputs();
@@ -130,6 +209,7 @@ class Testbench {
       }
 
       tick(false);
+      if (soak_.enabled()) soak_step(true);
 
       if (!ready_seen_) {
         if (top.issue_ready_o) ready_seen_ = true;
@@ -149,6 +229,7 @@ class Testbench {
         compare_registers(final_compare ? "end of program" : reset_only ? "reset" : "trap or interrupt");
         if (final_compare || reset_only) {
           if (reset_only) final_reset_checks();
+          if (soak_.enabled() && !soak_tail_run()) return false;
           finish();
           return report.errors() == 0;
         }
@@ -158,6 +239,8 @@ class Testbench {
         final_probe = true;
         core_.request_probe();
       }
+
+      if (cycle % 64 == 0) write_check.poll(cycle, report);
 
       if (cycle - core_.last_progress > watchdog && (!core_.window_empty() || !hart_.exited)) {
         report.error(cycle, "no response for " + std::to_string(watchdog) + " cycles (hang), hart pc " + hex(hart_.pc));
@@ -173,18 +256,22 @@ class Testbench {
   void summary() const {
     std::printf(
         "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
-        "early %llu, fences %llu, shootdowns %llu, MMU requests %llu (faults %llu), read beats %llu, write beats %llu "
-        "(errors %llu), register writes %llu\n",
+        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), shootdowns %llu (remote %llu), "
+        "MMU requests %llu (faults %llu), read beats %llu, write beats %llu (errors %llu), register writes %llu, "
+        "retired group values checked %llu\n",
         (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
         (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
         (unsigned long long)core_.wrong_path, (unsigned long long)core_.early, (unsigned long long)core_.fences,
-        (unsigned long long)core_.shootdowns, (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults,
-        (unsigned long long)axi_.read_beats, (unsigned long long)axi_.write_beats,
-        (unsigned long long)axi_.write_errors, (unsigned long long)monitor_writes);
+        (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
+        (unsigned long long)core_.shootdowns, (unsigned long long)core_.remote_shootdowns,
+        (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults, (unsigned long long)axi_.read_beats,
+        (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
+        (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
   }
 
-  // Targets: trap report latency and read channel use, checked when asked for.
-  void check_targets(uint64_t latency_limit, double read_use_min) {
+  // Targets: trap report latency, read channel use and the gap from the last
+  // read beat to the last write beat, checked when asked for.
+  void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
     const uint64_t span = axi_.last_read_cycle - axi_.first_read_cycle + 1;
     const double read_use = axi_.read_beats ? double(axi_.read_beats) / double(span) : 0.0;
     std::printf("INFO trap report latency max %llu cycles, read channel carried data in %.1f%% of %llu cycles\n",
@@ -194,6 +281,15 @@ class Testbench {
                               std::to_string(latency_limit) + " cycles");
     if (read_use_min > 0 && read_use < read_use_min)
       report.error(cycle, "read channel use below " + std::to_string(int(100 * read_use_min)) + "%");
+    if (chain_gap_max) {
+      const long long gap = (long long)axi_.last_write_cycle - (long long)axi_.last_read_cycle;
+      std::printf("INFO last write beat %lld cycles after the last read beat\n", gap);
+      if (!axi_.write_beats || !axi_.read_beats)
+        report.error(cycle, "no read or write beats to time the chained store against");
+      else if (gap > (long long)chain_gap_max)
+        report.error(cycle, "last write beat " + std::to_string(gap) + " cycles after the last read beat, over " +
+                                std::to_string(chain_gap_max));
+    }
   }
 
   void choose_bad_beats(unsigned count, uint64_t base, uint64_t size) {
@@ -214,6 +310,9 @@ class Testbench {
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
   bool ready_seen_ = false;
+  Soak soak_{random_, report, cycle};
+  uint64_t shootdown_write_bursts_ = 0;
+  uint64_t shootdown_mmu_requests_ = 0;
 
   static Config make_config(bool has_units, bool has_mem_forms) {
     Config config = config_pv_a();
@@ -262,10 +361,13 @@ class Testbench {
       axi_.drive();
       mmu_.drive();
       top.eval();
+      const uint64_t write_bursts = axi_.write_bursts;
+      const uint64_t mmu_requests = mmu_.requests;
       core_.sample();
       axi_.sample();
       mmu_.sample();
       measure_trap();
+      check_fence_and_shootdown(write_bursts, mmu_requests);
     }
     top.clk_i = 1;
     top.eval();
@@ -284,6 +386,74 @@ class Testbench {
     last_trap_cycle_ = cycle;
   }
 
+  // BIT-FLIP SOAK
+  // The log is drained whenever a record needs service and, while a flip is
+  // open, every half interval, so that corrected records never fill it.
+  void soak_step(bool inject) {
+    soak_.tick(inject);
+    const uint64_t period = std::max<uint64_t>(soak_.interval / 2, 1);
+    if (top.err_irq_o || (cycle % period == 0 && soak_.open())) core_.drain_log();
+  }
+
+  // After the program the unit idles until every flip is logged or overwritten.
+  bool soak_tail_run() {
+    const uint64_t end = cycle + soak_tail;
+    while (cycle < end && (soak_.open() || core_.log_draining() || !core_.window_empty() || top.err_irq_o)) {
+      tick(false);
+      soak_step(false);
+      if (report.errors() > 50) return false;
+    }
+    soak_.finish();
+    if (top.err_irq_o) report.error(cycle, "error interrupt still high after the log was drained");
+    std::printf("INFO soak: %llu single and %llu double flips, %llu corrected and %llu uncorrectable records, "
+                "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads\n",
+                (unsigned long long)soak_.singles, (unsigned long long)soak_.doubles,
+                (unsigned long long)soak_.corrected, (unsigned long long)soak_.uncorrectable,
+                (unsigned long long)soak_.dropped, (unsigned long long)soak_.overwritten,
+                (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads);
+    return true;
+  }
+
+  // The data group of a store (up to eight registers from vs3) and v0 when masked
+  bool store_may_drop(uint32_t insn, uint64_t since) const {
+    if (!soak_.enabled() || (insn & 0x7f) != 0x27) return false;
+    const unsigned data = (insn >> 7) & 31;
+    for (unsigned reg = data; reg < std::min(data + 8, 32u); ++reg)
+      if (soak_.may_be_poisoned(reg, since)) return true;
+    return !((insn >> 25) & 1) && soak_.may_be_poisoned(0, since);
+  }
+
+  void on_log_record(uint64_t info, uint64_t address) {
+    soak_.on_record(info, address);
+    if ((info & 7) == ERR_CORRECTED || (info & 7) == ERR_SCRUB_CORRECTED) return;
+    std::printf("INFO cycle %llu: error log record %s address %s\n", (unsigned long long)cycle, hex(info).c_str(),
+                hex(address).c_str());
+    if ((info & 7) != ERR_STORE_DROPPED) return;
+    uint64_t pa = address;
+    unsigned level = 0;
+    if (memory_.translating && memory_.walk(address, true, pa, level) != CAUSE_NONE) pa = address;
+    // The record names one address for the burst, so the burst's bytes in
+    // that page are excused when they never arrive.
+    writes_.excused.push_back({pa, std::min(pa + 4 * BEAT_BYTES, (pa | 0xfff) + 1)});
+  }
+
+  // A fence ack leaves no write without its B response. A shootdown ack
+  // leaves no MMU request and no write burst from before the request open.
+  void check_fence_and_shootdown(uint64_t write_bursts, uint64_t mmu_requests) {
+    if (core_.fence_acked_now && !axi_.writes_idle())
+      report.error(cycle, "fence ack while a write burst awaits its B response");
+    if (core_.remote_requested_now) {
+      shootdown_write_bursts_ = write_bursts;
+      shootdown_mmu_requests_ = mmu_requests;
+    }
+    if (core_.remote_acked_now) {
+      if (mmu_.answered < shootdown_mmu_requests_)
+        report.error(cycle, "shootdown ack before an older MMU request was answered");
+      if (axi_.write_responses < shootdown_write_bursts_)
+        report.error(cycle, "shootdown ack before an older write burst got its B response");
+    }
+  }
+
   void check_reset_outputs() {
     if (top.issue_ready_o || top.rsp_valid_o || top.fence_ack_o || top.mmu_req_valid_o || top.sfence_ack_o ||
         top.m_axi_arvalid_o || top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_rready_o ||
@@ -292,11 +462,15 @@ class Testbench {
   }
 
   void compare_registers(const char *when) {
+    write_check.settle(shadow, shadow_poison, cycle, report);
     unsigned shown = 0;
     for (unsigned byte = 0; byte < shadow.size(); byte += 8) {
+      // A word poisoned by a double-bit flip no longer holds the program's data.
+      if (shadow_poison[byte / 8] && soak_.enabled()) continue;
       uint64_t got = 0, expected = 0;
       std::memcpy(&got, &shadow[byte], 8);
       std::memcpy(&expected, &model_.vreg[byte], 8);
+      if (soak_.enabled() && soak_.explains(byte / DLEN_BYTES, (byte % DLEN_BYTES) / 8, got ^ expected)) continue;
       if (got != expected && shown++ < 4)
         report.error(cycle, std::string("at ") + when + " v" + std::to_string(byte / VLENB) + " word " +
                                 std::to_string((byte % VLENB) / 8) + " holds " + hex(got) + ", model " + hex(expected));
@@ -314,11 +488,15 @@ class Testbench {
 
   void finish() {
     writes_.finish(report, cycle);
+    if (soak_.enabled())
+      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements\n",
+                  (unsigned long long)writes_.excused_bytes);
     if (!axi_.idle()) report.error(cycle, "AXI transactions outstanding at the end");
     if (!mmu_.idle()) report.error(cycle, "MMU requests outstanding at the end");
     if (core_.flags_outstanding()) report.error(cycle, "flags updates still owed at the end");
     unsigned shown = 0;
     for (size_t b = 0; b < memory_.bytes.size(); ++b) {
+      if (soak_.enabled() && writes_.excused_at(RAM_BASE + b)) continue;
       if (memory_.bytes[b] != axi_.memory[b] && shown++ < 4)
         report.error(cycle, "memory byte " + hex(RAM_BASE + b) + " holds " + hex(axi_.memory[b]) + ", model " +
                                 hex(memory_.bytes[b]));
@@ -326,7 +504,8 @@ class Testbench {
     if (hart_.exit_code != 0) report.error(cycle, "program reported failure code " + std::to_string(hart_.exit_code));
 
     // Write response errors are logged and never popped by these programs.
-    if (axi_.write_errors && !top.err_irq_o) report.error(cycle, "no error interrupt after a write response error");
+    if (axi_.write_errors && !top.err_irq_o && !soak_.enabled())
+      report.error(cycle, "no error interrupt after a write response error");
     if (!axi_.write_errors && top.err_irq_o) report.error(cycle, "error interrupt with no error injected");
   }
 };
@@ -366,6 +545,9 @@ int main(int argc, char **argv) {
   knobs.mmu_ready = plusarg_real("mmu_ready", knobs.mmu_ready);
   knobs.write_latency_min = unsigned(plusarg_int("write_latency_min", knobs.write_latency_min));
   knobs.write_latency_max = unsigned(plusarg_int("write_latency_max", knobs.write_latency_max));
+  knobs.fence_early = plusarg_int("fence_early", knobs.fence_early) != 0;
+  knobs.fence_speculative = plusarg_real("fence_speculative", knobs.fence_speculative);
+  knobs.shootdown = plusarg_real("shootdown", knobs.shootdown);
   const uint64_t seed = plusarg_int("seed", 1);
   const uint64_t max_cycles = plusarg_int("max_cycles", 3000000);
   const uint64_t watchdog = plusarg_int("watchdog", 20000);
@@ -379,14 +561,19 @@ int main(int argc, char **argv) {
   const bool reset_only = plusarg_int("reset_only", 0) != 0;
   const uint64_t trap_latency_limit = plusarg_int("trap_latency_max", 0);
   const double read_use_min = plusarg_real("read_use_min", 0.0);
+  const uint64_t chain_gap_max = plusarg_int("chain_gap_max", 0);
 
   Testbench bench(*context, image, seed, knobs, has_units, has_mem_forms);
+  bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
+  bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
+  bench.start_soak(plusarg_int("flip_interval", 0), unsigned(plusarg_int("flip_double", 0)));
+  bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
 
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
-  bench.check_targets(trap_latency_limit, read_use_min);
+  bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
   bench.summary();
   bench.top.final();
 

@@ -13,6 +13,12 @@ module pv_vrf_mon
     input bit [LANES-1:0] poison
   );
   import "DPI-C" function void pv_vrf_mon_clear();
+  import "DPI-C" function void pv_vrf_mon_lanes(
+    input int grp,
+    input bit [LANES-1:0] touched,
+    input bit [LANES-1:0] whole,
+    input bit [LANES-1:0] fresh_poison
+  );
 
   logic [ DLEN-1:0] shadow     [NUM_GROUPS];
   logic [LANES-1:0] poisoned   [NUM_GROUPS];
@@ -37,10 +43,15 @@ module pv_vrf_mon
           automatic int grp = BANKS * int'(wr.row[b]) + b;
           automatic logic [DLEN-1:0] data = shadow[grp];
           automatic logic [LANES-1:0] poison = poisoned[grp];
+          automatic bit [LANES-1:0] touched = '0;
+          automatic bit [LANES-1:0] whole = '0;
+          automatic bit [LANES-1:0] fresh_poison = '0;
           if (wr.raw[b]) begin
             for (int l = 0; l < LANES; l++) begin
               data[l*LANE_W+:LANE_W] = wr.raw_cw[b][l][LANE_W-1:0];
               poison[l] = wr.raw_cw[b][l][LANE_W];
+              touched[l] = 1'b1;
+              whole[l] = 1'b1;
             end
           end else begin
             for (int i = 0; i < DLEN_B; i++) begin
@@ -48,11 +59,15 @@ module pv_vrf_mon
             end
             for (int l = 0; l < LANES; l++) begin
               if (|wr.be[b][l*(LANE_W/8)+:(LANE_W/8)]) poison[l] = wr.poison[b][l];
+              touched[l] = |wr.be[b][l*(LANE_W/8)+:(LANE_W/8)];
+              whole[l] = &wr.be[b][l*(LANE_W/8)+:(LANE_W/8)];
+              fresh_poison[l] = touched[l] && wr.poison[b][l];
             end
           end
           shadow[grp]   <= data;
           poisoned[grp] <= poison;
           pv_vrf_mon_group(grp, data, poison);
+          pv_vrf_mon_lanes(grp, touched, whole, fresh_poison);
         end
       end
     end

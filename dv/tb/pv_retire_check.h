@@ -1,0 +1,182 @@
+#pragma once
+
+#include <cstdint>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "pv_refmodel.h"
+#include "pv_tb_util.h"
+
+namespace pv {
+
+// Register writes of each retired instruction against the groups the model
+// changed. A write can land before the retirement response (loads) or after
+// it (arithmetic), so each group keeps the writes seen since its last match
+// and looks for the model's values among them in program order. Values of
+// squashed instructions, and the undo restores that remove them, are skipped.
+class RetireCheck {
+ public:
+  RetireCheck(unsigned vlenb, unsigned group_bytes, unsigned lane_bytes)
+      : group_bytes_(group_bytes),
+        lane_bytes_(lane_bytes),
+        groups_per_reg_(vlenb / group_bytes),
+        groups_(32 * (vlenb / group_bytes)) {
+    reset();
+  }
+
+  uint64_t checked = 0;        // group values matched
+  uint64_t limit = 10000;      // cycles a retired value may wait for its write
+  bool poison_matches = false;  // a poisoned lane word matches any data (bit-flip soak)
+  // Lane-word differences that a bit flip explains (bit-flip soak)
+  std::function<bool(unsigned group, unsigned lane, uint64_t difference)> excuse;
+
+  void reset() {
+    for (auto &group : groups_) {
+      group.base.assign(group_bytes_, 0);
+      group.base_poison = 0;
+      group.seen.clear();
+      group.wanted.clear();
+    }
+  }
+
+  // MONITOR SIDE
+  void observe(unsigned index, const uint8_t *data, unsigned poison) {
+    if (index >= groups_.size()) return;
+    Group &group = groups_[index];
+    Value value;
+    value.bytes.assign(data, data + group_bytes_);
+    value.poison = poison;
+    group.seen.push_back(std::move(value));
+    // A group rewritten many times with nothing retired against it (undo
+    // restores of a register no retired instruction touches) is trimmed.
+    if (group.seen.size() > 512 && group.wanted.empty()) group.seen.pop_front();
+    match(index);
+  }
+
+  // MODEL SIDE
+  void expect(const std::vector<uint8_t> &before, const std::vector<uint8_t> &after, const std::string &where,
+              uint64_t cycle) {
+    for (unsigned index = 0; index < groups_.size(); ++index) {
+      const size_t offset = size_t(index) * group_bytes_;
+      if (offset + group_bytes_ > after.size()) break;
+      if (std::memcmp(&before[offset], &after[offset], group_bytes_) == 0) continue;
+      Wanted wanted;
+      wanted.bytes.assign(after.begin() + offset, after.begin() + offset + group_bytes_);
+      wanted.where = where;
+      wanted.cycle = cycle;
+      groups_[index].wanted.push_back(std::move(wanted));
+      match(index);
+    }
+  }
+
+  // Values still unwritten long after their retirement
+  void poll(uint64_t cycle, Report &report) {
+    for (unsigned index = 0; index < groups_.size(); ++index) {
+      Group &group = groups_[index];
+      if (group.wanted.empty() || cycle - group.wanted.front().cycle <= limit) continue;
+      mismatch(index, group, cycle, report, "not written within " + std::to_string(limit) + " cycles of retirement");
+      group.wanted.pop_front();
+      match(index);
+    }
+  }
+
+  // With the unit idle every retired value must have been written. The
+  // current contents become the new starting point.
+  void settle(const std::vector<uint8_t> &shadow, const std::vector<uint8_t> &shadow_poison, uint64_t cycle,
+              Report &report) {
+    for (unsigned index = 0; index < groups_.size(); ++index) {
+      Group &group = groups_[index];
+      if (!group.wanted.empty()) mismatch(index, group, cycle, report, "never written with the model's value");
+      const size_t offset = size_t(index) * group_bytes_;
+      group.base.assign(shadow.begin() + offset, shadow.begin() + offset + group_bytes_);
+      group.base_poison = 0;
+      for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane)
+        group.base_poison |= unsigned(shadow_poison[offset / lane_bytes_ + lane] != 0) << lane;
+      group.seen.clear();
+      group.wanted.clear();
+    }
+  }
+
+ private:
+  struct Value {
+    std::vector<uint8_t> bytes;
+    unsigned poison = 0;
+  };
+  struct Wanted {
+    std::vector<uint8_t> bytes;
+    std::string where;
+    uint64_t cycle = 0;
+  };
+  struct Group {
+    std::vector<uint8_t> base;  // contents at the last match
+    unsigned base_poison = 0;
+    std::deque<Value> seen;     // writes since the last match
+    std::deque<Wanted> wanted;  // model values not yet matched, in program order
+  };
+
+  unsigned group_bytes_;
+  unsigned lane_bytes_;
+  unsigned groups_per_reg_;
+  std::vector<Group> groups_;
+
+  bool same(unsigned group, const std::vector<uint8_t> &data, unsigned poison,
+            const std::vector<uint8_t> &expected) const {
+    for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane) {
+      if ((poison >> lane) & 1) {
+        if (poison_matches) continue;
+        return false;
+      }
+      uint64_t got = 0, wanted = 0;
+      std::memcpy(&got, &data[lane * lane_bytes_], lane_bytes_);
+      std::memcpy(&wanted, &expected[lane * lane_bytes_], lane_bytes_);
+      if (got != wanted && !(excuse && excuse(group, lane, got ^ wanted))) return false;
+    }
+    return true;
+  }
+
+  void match(unsigned index) {
+    Group &group = groups_[index];
+    while (!group.wanted.empty()) {
+      const Wanted &wanted = group.wanted.front();
+      if (same(index, group.base, group.base_poison, wanted.bytes)) {
+        group.wanted.pop_front();
+        ++checked;
+        continue;
+      }
+      size_t found = 0;
+      while (found < group.seen.size() &&
+             !same(index, group.seen[found].bytes, group.seen[found].poison, wanted.bytes))
+        ++found;
+      if (found == group.seen.size()) return;
+      group.base = group.seen[found].bytes;
+      group.base_poison = group.seen[found].poison;
+      group.seen.erase(group.seen.begin(), group.seen.begin() + found + 1);
+      group.wanted.pop_front();
+      ++checked;
+    }
+  }
+
+  void mismatch(unsigned index, const Group &group, uint64_t cycle, Report &report, const std::string &what) {
+    const Wanted &wanted = group.wanted.front();
+    const std::vector<uint8_t> &last = group.seen.empty() ? group.base : group.seen.back().bytes;
+    for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane) {
+      uint64_t got = 0, expected = 0;
+      std::memcpy(&got, &last[lane * lane_bytes_], lane_bytes_);
+      std::memcpy(&expected, &wanted.bytes[lane * lane_bytes_], lane_bytes_);
+      if (got == expected) continue;
+      report.error(cycle, "v" + std::to_string(index / groups_per_reg_) + " group " +
+                              std::to_string(index % groups_per_reg_) + " lane " + std::to_string(lane) + " " + what +
+                              " after " + wanted.where + " (retired at cycle " + std::to_string(wanted.cycle) +
+                              "): last write " + hex(got) + ", model " + hex(expected));
+      return;
+    }
+    report.error(cycle, "v" + std::to_string(index / groups_per_reg_) + " group " +
+                            std::to_string(index % groups_per_reg_) + " " + what + " after " + wanted.where +
+                            " (poisoned lane word)");
+  }
+};
+
+}  // namespace pv

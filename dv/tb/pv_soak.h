@@ -1,0 +1,312 @@
+#pragma once
+
+#include <cstdint>
+#include <algorithm>
+#include <functional>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "pv_tb_util.h"
+
+namespace pv {
+
+// Error log CSRs and record fields
+constexpr uint32_t CSR_PVERRINF = 0x8C0;
+constexpr uint32_t CSR_PVERRADR = 0x8C1;
+constexpr uint32_t CSR_PVERRPOP = 0x8C2;
+constexpr uint32_t CSR_PVERROVF = 0x8C3;
+
+enum ErrKind : unsigned {
+  ERR_CORRECTED = 0,
+  ERR_UNCORRECTABLE = 1,
+  ERR_STORE_DROPPED = 2,
+  ERR_WRITE_RESPONSE = 3,
+  ERR_SCRUB_CORRECTED = 4,
+  ERR_SCRUB_UNCORRECTABLE = 5,
+};
+
+// Register-file bit flips in every physical copy, and the error log records
+// that must account for them.
+class Soak {
+ public:
+  static constexpr unsigned BANKS = 2;
+  static constexpr unsigned LANES = 4;
+  static constexpr unsigned ROWS = 32;
+  static constexpr unsigned CODEWORD_BITS = 73;
+  static constexpr unsigned DATA_BITS = 64;
+  static constexpr unsigned COPIES = 5;     // read ports 0 to 2, merge copy 3, v0 copy 4
+  static constexpr unsigned MERGE_COPY = 3;
+  static constexpr unsigned V0_COPY = 4;
+
+  Soak(Random &random, Report &report, const uint64_t &cycle) : random_(random), report_(report), cycle_(cycle) {}
+
+  // Flips one bit of one word of one copy; returns false when the copy cannot be reached.
+  std::function<bool(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> flip_bit;
+  // Reads one bit of a read-port or merge copy; -1 when it cannot be reached.
+  std::function<int(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> peek_bit;
+
+  uint64_t interval = 0;      // cycles between flips, 0 when off
+  unsigned double_every = 0;  // every n-th flip is a double-bit error
+  int only_copy = -1;         // flips in one copy only, for directed runs
+  uint64_t singles = 0, doubles = 0, corrected = 0, uncorrectable = 0, dropped = 0, overwritten = 0, rewritten = 0;
+
+  bool enabled() const { return interval != 0; }
+
+  void reset() {
+    std::fill(poison_until_, poison_until_ + 32, 0);
+    poison_writes_.clear();
+    fatal_records_.clear();
+    flips_.clear();
+    dropped_ranges.clear();
+    count_ = 0;
+  }
+
+  void tick(bool inject_flips) {
+    if (!enabled() || cycle_ == 0) return;
+    if (cycle_ % 64 == 0) look_for_rewrites();
+    if (inject_flips && cycle_ % interval == 0) inject();
+  }
+
+  bool open() const {
+    for (const auto &flip : flips_)
+      if (!flip.resolved) return true;
+    return false;
+  }
+
+  // A register write replaces lane words of every copy. The merge copy is
+  // read for a partial write, so only a whole-word write hides its error.
+  void on_write(unsigned group, unsigned touched, unsigned whole) {
+    const unsigned bank = group % BANKS;
+    const unsigned row = group / BANKS;
+    for (auto &flip : flips_) {
+      if (flip.resolved || flip.bank != bank) continue;
+      if (flip.copy != V0_COPY && flip.row != row) continue;
+      if (flip.copy == V0_COPY && row != 0) continue;
+      const unsigned lanes = flip.copy == MERGE_COPY ? whole : touched;
+      if (!((lanes >> flip.lane) & 1)) continue;
+      flip.resolved = true;
+      flip.clean = true;
+      flip.clean_cycle = cycle_;
+      ++overwritten;
+    }
+  }
+
+  // Poison seen on the write monitor, per register
+  void on_fresh_poison() { poison_writes_.push_back(cycle_); }
+
+  void on_poison(unsigned reg, bool poisoned) {
+    if (reg >= 32) return;
+    if (poisoned) poison_until_[reg] = ~0ull;
+    else if (poison_until_[reg] == ~0ull) poison_until_[reg] = cycle_;
+  }
+
+  // A register could have fed poison since the given cycle, through an
+  // architectural write or a double-bit flip in one of its copies.
+  bool may_be_poisoned(unsigned reg, uint64_t since) const {
+    if (reg >= 32) return false;
+    if (poison_until_[reg] >= since && poison_until_[reg] != 0) return true;
+    for (const auto &flip : flips_) {
+      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
+      if (flip.is_double && flip_reg == reg && (!flip.clean || flip.clean_cycle >= since)) return true;
+    }
+    return false;
+  }
+
+  // An undo restore writes back the codeword it saved, which can still hold
+  // a correctable flip, and the write monitor takes its data bits as they
+  // are. A lane word that differs from the model in exactly one flipped data
+  // bit of that word is therefore excused.
+  bool explains(unsigned group, unsigned lane, uint64_t difference) const {
+    if (!difference || (difference & (difference - 1))) return false;
+    const unsigned bank = group % BANKS;
+    const unsigned row = group / BANKS;
+    for (const auto &flip : flips_) {
+      const unsigned flip_row = flip.copy == V0_COPY ? 0 : flip.row;
+      if (flip.bank == bank && flip_row == row && flip.lane == lane && flip.bits[0] < DATA_BITS &&
+          difference == (1ull << flip.bits[0]))
+        return true;
+    }
+    return false;
+  }
+
+  // One record from the log: pverrinf and pverradr
+  void on_record(uint64_t info, uint64_t address) {
+    const unsigned kind = info & 7;
+    if (kind == ERR_STORE_DROPPED) {
+      poison_writes_.push_back(cycle_);
+      ++dropped;
+      dropped_ranges.push_back({address, address + 8});
+      return;
+    }
+    if (kind == ERR_WRITE_RESPONSE) return;
+    if (kind > ERR_SCRUB_UNCORRECTABLE) {
+      report_.error(cycle_, "error log record of unknown kind " + std::to_string(kind));
+      return;
+    }
+    const unsigned reg = (info >> 3) & 31;
+    const unsigned word = (info >> 8) & 15;
+    const unsigned lane = (info >> 12) & 3;
+    const unsigned copy = unsigned(address);
+    const bool fatal = kind == ERR_UNCORRECTABLE || kind == ERR_SCRUB_UNCORRECTABLE;
+    (fatal ? uncorrectable : corrected)++;
+    const std::string where = "v" + std::to_string(reg) + " word " + std::to_string(word) + " lane " +
+                              std::to_string(lane) + " copy " + std::to_string(copy);
+    if (copy >= COPIES || ((info >> 14) & 3) != (copy < MERGE_COPY ? copy : MERGE_COPY)) {
+      report_.error(cycle_, "error log copy fields disagree for " + where);
+      return;
+    }
+
+    Flip *match = nullptr;
+    for (auto &flip : flips_) {
+      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
+      if (flip.bank != word || flip_reg != reg || flip.lane != lane || flip.copy != copy) continue;
+      if (!match || (match->resolved && !flip.resolved)) match = &flip;
+    }
+    if (!match) {
+      report_.error(cycle_, "error log record (kind " + std::to_string(kind) + ") for " + where +
+                                ", where no bit was flipped");
+      return;
+    }
+    if (fatal) fatal_records_.push_back(cycle_);
+    if (match->is_double != fatal)
+      report_.error(cycle_, std::string(match->is_double ? "double" : "single") + "-bit flip of bit " +
+                                std::to_string(match->bits[0]) + " at cycle " + std::to_string(match->cycle) + " in " +
+                                where + " logged as kind " + std::to_string(kind));
+    match->resolved = true;
+    match->logged = true;
+
+    // A logged word is written back to every copy. Only a scrub write-back of
+    // the v0 copy is taken on trust, because that copy cannot be read back.
+    const bool scrubbed = kind == ERR_SCRUB_CORRECTED || kind == ERR_SCRUB_UNCORRECTABLE;
+    if (match->copy == V0_COPY && scrubbed && !match->clean) {
+      match->clean = true;
+      match->clean_cycle = cycle_;
+    }
+    for (auto &flip : flips_)
+      if (&flip != match && !flip.resolved && flip.copy == V0_COPY && match->row == 0 && flip.bank == match->bank &&
+          flip.lane == match->lane)
+        flip.resolved = true;
+  }
+
+  // Every flip must be logged or overwritten by the end of the run. A double
+  // that was overwritten unlogged must not have fed poison, which shows as a
+  // poisoned register write or a dropped store element, with no
+  // uncorrectable record logged after the flip. A drop is logged late, so
+  // it counts until two intervals after the overwrite.
+  void finish() {
+    for (const auto &flip : flips_) {
+      if (flip.resolved && flip.is_double && !flip.logged) {
+        const bool fed = std::any_of(poison_writes_.begin(), poison_writes_.end(), [&](uint64_t at) {
+          return at >= flip.cycle && at <= flip.clean_cycle + 2 * interval;
+        });
+        const bool logged = std::any_of(fatal_records_.begin(), fatal_records_.end(),
+                                        [&](uint64_t at) { return at >= flip.cycle; });
+        if (fed && !logged)
+          report_.error(cycle_, "double-bit flip at cycle " + std::to_string(flip.cycle) + " in bank " +
+                                    std::to_string(flip.bank) + " copy " + std::to_string(flip.copy) + " lane " +
+                                    std::to_string(flip.lane) + " row " + std::to_string(flip.row) +
+                                    " fed poison but was never logged");
+      }
+      if (flip.resolved) continue;
+      report_.error(cycle_, std::string(flip.is_double ? "double" : "single") + "-bit flip at cycle " +
+                                std::to_string(flip.cycle) + " in bank " + std::to_string(flip.bank) + " copy " +
+                                std::to_string(flip.copy) + " lane " + std::to_string(flip.lane) + " row " +
+                                std::to_string(flip.row) + " was never logged nor overwritten");
+    }
+  }
+
+  // Virtual byte ranges of store elements dropped as poisoned
+  std::vector<std::pair<uint64_t, uint64_t>> dropped_ranges;
+
+ private:
+  struct Flip {
+    unsigned bank, copy, lane, row;
+    bool is_double;
+    uint64_t cycle;
+    unsigned bits[2];
+    int flipped[2];         // bit values just after the flip
+    bool resolved = false;  // logged, overwritten or rewritten
+    bool logged = false;
+    bool clean = false;     // known to hold no flipped bit, so it may be flipped again
+    uint64_t clean_cycle = 0;
+  };
+
+  Random &random_;
+  Report &report_;
+  const uint64_t &cycle_;
+  std::vector<Flip> flips_;
+  unsigned count_ = 0;
+  uint64_t poison_until_[32] = {};  // all ones while poisoned
+  std::vector<uint64_t> poison_writes_;  // cycles of poisoned register writes and store drops
+  std::vector<uint64_t> fatal_records_;  // cycles of uncorrectable records
+
+  // A word is flipped again only once its earlier flip is resolved, so that
+  // every double-bit error is one the harness made on purpose. A double
+  // always includes a data bit, so a poisoned element that escaped to memory
+  // would carry wrong data.
+  void inject() {
+    Flip flip{};
+    for (unsigned attempt = 0; attempt < 16; ++attempt) {
+      flip.bank = random_.range(0, BANKS - 1);
+      flip.copy = only_copy >= 0 ? unsigned(only_copy) : random_.range(0, COPIES - 1);
+      flip.lane = random_.range(0, LANES - 1);
+      flip.row = flip.copy == V0_COPY ? 0 : random_.range(0, ROWS - 1);
+      if (!busy(flip)) break;
+      if (attempt == 15) return;
+    }
+    ++count_;
+    flip.is_double = double_every && count_ % double_every == 0;
+    flip.cycle = cycle_;
+    const unsigned address = flip.copy == V0_COPY ? flip.lane : flip.row;
+    const unsigned first = random_.range(0, flip.is_double ? DATA_BITS - 1 : CODEWORD_BITS - 1);
+    unsigned second = random_.range(0, CODEWORD_BITS - 2);
+    if (second >= first) ++second;
+    flip.bits[0] = first;
+    flip.bits[1] = flip.is_double ? second : first;
+    bool done = flip_bit(flip.bank, flip.copy, flip.lane, address, first);
+    if (flip.is_double) done = done && flip_bit(flip.bank, flip.copy, flip.lane, address, second);
+    for (unsigned i = 0; i < 2 && flip.copy != V0_COPY; ++i) {
+      flip.flipped[i] = peek_bit(flip.bank, flip.copy, flip.lane, address, flip.bits[i]);
+      done = done && flip.flipped[i] >= 0;
+    }
+    if (!done) {
+      report_.error(cycle_, "cannot reach register-file copy " + std::to_string(flip.copy) + " of bank " +
+                                std::to_string(flip.bank) + " to flip a bit");
+      interval = 0;
+      return;
+    }
+    (flip.is_double ? doubles : singles)++;
+    flips_.push_back(flip);
+  }
+
+  // Words of a register that holds poison are left alone, because a flip in
+  // a poisoned word has no single or double meaning of its own.
+  bool busy(const Flip &candidate) const {
+    const unsigned reg = candidate.copy == V0_COPY ? 0 : candidate.row;
+    if (poison_until_[reg] == ~0ull) return true;
+    for (const auto &flip : flips_)
+      if (!flip.clean && flip.bank == candidate.bank && flip.copy == candidate.copy && flip.lane == candidate.lane &&
+          flip.row == candidate.row)
+        return true;
+    return false;
+  }
+
+  // An ECC or scrub write-back rewrites a word without a register write, so
+  // a read-port or merge copy whose flipped bits changed back is clean.
+  void look_for_rewrites() {
+    for (auto &flip : flips_) {
+      if (flip.clean || flip.copy == V0_COPY) continue;
+      bool changed = true;
+      for (unsigned i = 0; i < 2; ++i)
+        changed = changed && peek_bit(flip.bank, flip.copy, flip.lane, flip.row, flip.bits[i]) != flip.flipped[i];
+      if (!changed) continue;
+      if (!flip.resolved) ++rewritten;
+      flip.resolved = true;
+      flip.clean = true;
+      flip.clean_cycle = cycle_;
+    }
+  }
+};
+
+}  // namespace pv
