@@ -3,6 +3,21 @@
 BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR
 
+# PARALLEL RUNS
+# Lists and mutants take their slots from make's jobserver, up to JOBS each.
+ifeq ($(CI),true)
+JOBS ?= $(shell nproc)
+endif
+JOBS ?= 2
+export JOBS
+
+# Verilated C++ is compiled through ccache when it is installed, so that
+# mutated copies reuse the object files their mutation leaves unchanged.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+endif
+
 FLIST_A := rtl/pv_vpu_a.f
 
 VERILATOR ?= verilator
@@ -13,6 +28,7 @@ UNIT_TESTS := issue seq commit vrf alu lsu
 
 .PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
+.PHONY: harness test-soak
 
 all: lint test elab
 
@@ -46,6 +62,12 @@ $(addprefix test-,$(UNIT_TESTS)): test-%:
 test-spike:
 	dv/spike/run.sh dv/spike/short.list
 
+# The harness is built once and shared by every list that runs in one call.
+harness:
+	dv/run_top.sh build
+
+test-top test-directed test-long proof-int test-soak: harness
+
 test-top:
 	dv/run_top.sh short
 
@@ -54,6 +76,12 @@ test-directed:
 
 test-long:
 	dv/run_top.sh long
+
+# Random programs with one register-file bit flipped every 2,000 cycles
+test-soak:
+	dv/run_top.sh dv/tests/cases/top_soak.list
+
+test: test-soak
 
 # Random integer programs: the model against Spike, then the RTL against the model
 proof-int:

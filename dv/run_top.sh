@@ -10,7 +10,7 @@ RTL_F="${RTL_F:-$REPO/rtl/pv_vpu_a.f}"
 TIMEOUT="${TOP_TIMEOUT:-600}"
 JOBS="${JOBS:-2}"
 
-[ $# -ge 1 ] || { echo "usage: $0 short|long|LIST|case:NAME|gen:KIND:SEED [+plusargs]" >&2; exit 2; }
+[ $# -ge 1 ] || { echo "usage: $0 build|short|long|LIST|case:NAME|gen:KIND:SEED [+plusargs]" >&2; exit 2; }
 target="$1"
 shift
 extra=("$@")
@@ -32,16 +32,21 @@ exec 9>"$WORK/build.lock"
 flock 9
 if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
   echo "run_top.sh: building harness in $OBJ"
-  (cd "$REPO" && verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
+  # Under make the C++ compile takes its parallelism from make's jobserver.
+  compile_jobs=(-j "$JOBS")
+  [[ " ${MAKEFLAGS:-} " == *" --jobserver-auth="* ]] && compile_jobs=()
+  (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module pv_vpu_a -Mdir "$OBJ" -o pv_tb \
       -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "$DV_DIR"/checkers/*.sv \
       -CFLAGS "-std=c++17 -O2 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
-      "$DV_DIR/refmodel/pv_hart.cpp") \
+      "$DV_DIR/refmodel/pv_hart.cpp" && make -C "$OBJ" -f Vpv_vpu_a.mk "${compile_jobs[@]}" pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
 fi
 
 flock -u 9
+[ "$target" = build ] && exit 0
+source "$DV_DIR/tb/pv_jobs.sh"
 
 RESULTS="$WORK/results.$$"
 : > "$RESULTS"
@@ -82,8 +87,7 @@ run_one() {
 expect_fail=0
 
 launch() {
-  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-  run_one "$@" &
+  pv_jobs_run run_one "$@"
 }
 
 run_line() {
@@ -138,7 +142,7 @@ for list in "${lists[@]}"; do
   done < "$list"
 done
 
-wait
+pv_jobs_wait
 passed=$(grep -c '^PASS' "$RESULTS")
 failed=$(grep -c '^FAIL' "$RESULTS")
 known=$(grep -c '^KNOWN' "$RESULTS")

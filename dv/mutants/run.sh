@@ -7,12 +7,52 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$root/dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 build=${BUILD_DIR:-$root/build}/mutants
-jobs=${MUTANT_JOBS:-2}
+time_limit=${MUTANT_TIMEOUT:-1200}
 mkdir -p "$build"
 
-# One mutant: copy, apply, run, classify
+JOBS=${MUTANT_JOBS:-${JOBS:-2}}
+source "$root/dv/tb/pv_jobs.sh"
+
+# Mutated copies share one compiler cache with the main build.
+export CCACHE_DIR=${CCACHE_DIR:-${BUILD_DIR:-$root/build}/ccache}
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then export OBJCACHE=ccache; fi
+
+# The test stops at its first failure, because one failing check kills the
+# mutant, and as soon as lint fails on the copy. It runs in its own process
+# group so that the stop reaches every simulation it started. The sub-make
+# gets no jobserver, so tokens it held cannot be lost when it is stopped.
+run_test() {
+  local copy=$1 unit_build=$2 file=$3 test=$4 log=$5
+  local pid start rc running
+  (cd "$copy" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD_DIR="$unit_build" ONLY_WITH="$file" JOBS=2 \
+    setsid make "$test") >"$log" 2>&1 &
+  pid=$!
+  start=$SECONDS
+  while running=" $(jobs -rp | tr '\n' ' ') " && [[ $running == *" $pid "* ]]; do
+    if [ -n "$lint_pid" ] && [[ $running != *" $lint_pid "* ]]; then
+      wait "$lint_pid"
+      lint_rc=$?
+      lint_pid=""
+    fi
+    if ((lint_rc != 0)) || grep -q -e "FAIL" -e "Assertion failed" -e "ERROR" "$log"; then
+      kill -- -"$pid" 2>/dev/null
+      break
+    fi
+    if ((SECONDS - start > time_limit)); then
+      kill -- -"$pid" 2>/dev/null
+      wait "$pid"
+      return 124
+    fi
+    sleep 1
+  done
+  wait "$pid"
+  rc=$?
+  return $rc
+}
+
+# One mutant: copy, apply, lint and run, classify
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 operator=$5 old=$6 new=$7 test=$8
   local copy=$build/$id/tree
@@ -23,10 +63,22 @@ run_mutant() {
   if ! python3 "$root/dv/mutants/mutate.py" apply "$copy" "$file" "$line" "$old" "$new"; then
     result="cannot apply"
   else
+    # Lint runs beside the test. A copy that fails it does not build, so its
+    # test is stopped and its result ignored.
+    (cd "$copy" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD_DIR="$build/$id/build" make lint) \
+      >"$build/$id/lint.log" 2>&1 &
+    lint_pid=$!
+    lint_rc=0
     local log=$build/$id/test.log
-    (cd "$copy" && BUILD_DIR=$build/$id/build timeout 1200 make "$test") >"$log" 2>&1
+    run_test "$copy" "$build/$id/build" "$file" "$test" "$log"
     local rc=$?
-    if grep -q -i -e "%Error: Exiting due to" -e "build failed" -e "FAIL build" -e "FAIL tb_[a-z_]* build" "$log"; then
+    if [ -n "$lint_pid" ]; then
+      wait "$lint_pid"
+      lint_rc=$?
+    fi
+    if ((lint_rc != 0)); then
+      result="build error (lint)"
+    elif grep -q -i -e "%Error: Exiting due to" -e "build failed" -e "FAIL build" -e "FAIL tb_[a-z_]* build" "$log"; then
       result="build error"
     elif ((rc == 124)); then
       result="wall-clock time-out"
@@ -50,13 +102,14 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
   if (($# > 0)) && [[ " $* " != *" $unit "* ]]; then
     continue
   fi
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  run_mutant "$id" "$unit" "$file" "$line" "$operator" "$old" "$new" "$test" &
+  rm -f "$build/$id.result"
+  pv_jobs_run run_mutant "$id" "$unit" "$file" "$line" "$operator" "$old" "$new" "$test"
   ids+=("$id")
 done <"$table"
-wait
+pv_jobs_wait
 
 status=0
+((${#ids[@]} > 0)) || { echo "run.sh: no mutant rows selected" >&2; status=1; }
 printf 'id\tunit\tresult\n'
 for id in "${ids[@]}"; do
   if [[ ! -f $build/$id.result ]]; then

@@ -19,6 +19,11 @@ run_test() {
   local name="$1"
   shift
   local dir="$BUILD/obj_$name"
+  # A mutated copy builds only the testbenches that contain the mutated file
+  if [ -n "${ONLY_WITH:-}" ] && [[ " $* " != *"/$ONLY_WITH "* ]]; then
+    echo "== $name skipped, $ONLY_WITH is not among its sources"
+    return
+  fi
   echo "== $name"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $DEFINES \
       --x-assign unique --x-initial unique \

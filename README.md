@@ -55,19 +55,29 @@ an illegal-instruction trap in this build.
 ## Running
 
 ```
-make setup            # assembler, Spike (once)
-make lint test elab   # what CI runs, with make mutants
+make setup                                  # assembler, Spike (once)
+make -j"$(nproc)" lint test elab mutants    # what CI runs
 ```
 
-`.ci/run` installs what these targets need and runs `make lint test elab
-mutants`. Other targets:
+`.ci/run` installs what these targets need, sets `CI=true` and runs the
+second command. Under `make -jN` the unit tests, the top-level lists and the
+mutants share N job slots through make's jobserver, and `JOBS` caps the runs
+of each list or mutant table (2 by default, the core count when `CI=true`).
+The harness is built once per build folder and shared by every list.
+Mutated copies compile through ccache when it is installed, so object files
+that a mutation leaves unchanged are reused.
+
+Every top-level run compares the register writes of each retired instruction
+with the reference model, and the whole register file at traps, interrupts
+and the end of the program. Other targets:
 
 | target | what it runs |
 |---|---|
 | `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu |
 | `make test-spike` | reference model against Spike on the short program list |
-| `make test-top` | the RTL against the reference model on the short list |
-| `make test-directed` | directed top-level programs of the design review and the Murphi cases, part of `make test` |
+| `make test-top` | the RTL against the reference model on the short list, with the target measurements |
+| `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
+| `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
