@@ -61,11 +61,15 @@ Targets
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
-   * - CI time.
-     - ``.ci/run`` took 18 minutes with ``make -j4`` on an eight-core machine,
-       twice the ten-minute aim, mostly in the top-level lists and the mutant
-       runs, each of which rebuilds a unit testbench. On two cores it takes
-       longer.
+   * - CI time of ten minutes.
+     - Not measured as a whole since the job-slot sharing, because the shared
+       machine was never quiet. Before it, ``.ci/run`` took 18 minutes with
+       ``make -j4`` on eight cores. Parts timed with two jobs at a load
+       average of 13 to 18: the harness build from clean takes 7 min 48 s
+       (6 min 6 s of CPU), ``make -j2 test-soak`` 4 min 0 s (2 min 24 s of
+       CPU), ``make test-vrf`` 1 min 16 s and the three vrf mutants 1 min
+       19 s. The harness compile and the mutant builds are the largest parts
+       left.
 
 Failing tests
 -------------
@@ -148,6 +152,13 @@ Weaknesses
        does not check read beats at a fence or shootdown ack because beats of
        squashed loads are not waited for.
      - Top-level harness design.
+   * - The per-instruction register check looks for the model's value of each
+       changed group among the writes seen since the last match, because the
+       write monitor does not name the instruction. A write of a squashed
+       instruction that happens to carry the same value can stand in for the
+       real one, and a group the model leaves unchanged is checked only in
+       the whole-register compares.
+     - Harness design.
    * - In the bit-flip soak every fourth flip inverts two bits of one word at
        once, because two single flips rarely meet in one word during a short
        program. A word is flipped again only once its earlier flip is known
