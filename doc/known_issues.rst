@@ -65,11 +65,13 @@ Targets
      - Not measured as a whole since the job-slot sharing, because the shared
        machine was never quiet. Before it, ``.ci/run`` took 18 minutes with
        ``make -j4`` on eight cores. Parts timed with two jobs at a load
-       average of 13 to 18: the harness build from clean takes 7 min 48 s
-       (6 min 6 s of CPU), ``make -j2 test-soak`` 4 min 0 s (2 min 24 s of
-       CPU), ``make test-vrf`` 1 min 16 s and the three vrf mutants 1 min
-       19 s. The harness compile and the mutant builds are the largest parts
-       left.
+       average of 13 to 20: the harness build from clean takes 5 min 13 s
+       (4 min 35 s of CPU, against 6 min 6 s before start-up code was
+       compiled without optimization), ``make -j2 test-top test-directed
+       test-soak`` with that build 8 min 58 s, ``make -j2 test-soak`` alone
+       4 min 0 s, ``make test-vrf`` 1 min 16 s and the three vrf mutants
+       1 min 19 s. The harness compile and the mutant builds are the largest
+       parts left.
 
 Failing tests
 -------------

@@ -25,7 +25,7 @@ mkdir -p "$WORK"
 # HARNESS BUILD
 # The file list is read relative to the repository root.
 harness_sources=("$DV_DIR"/tb/*.cpp "$DV_DIR"/tb/*.h "$DV_DIR"/tb/*.sv "$DV_DIR"/refmodel/*.cpp "$DV_DIR"/refmodel/*.h
-  "$DV_DIR"/checkers/*.sv)
+  "$DV_DIR"/checkers/*.sv "$DV_DIR/run_top.sh")
 rtl_sources=($(cd "$REPO" && sed -e 's/#.*//' -e '/^[[:space:]]*-/d' "$RTL_F" | tr -s ' \t' '\n' | sed '/^$/d'))
 # Two lists run at once share one harness build
 exec 9>"$WORK/build.lock"
@@ -33,14 +33,17 @@ flock 9
 if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
   echo "run_top.sh: building harness in $OBJ"
   # Under make the C++ compile takes its parallelism from make's jobserver.
+  # Code that runs once at start-up is compiled without optimization, which
+  # takes about a quarter off the compile time.
   compile_jobs=(-j "$JOBS")
   [[ " ${MAKEFLAGS:-} " == *" --jobserver-auth="* ]] && compile_jobs=()
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module pv_vpu_a -Mdir "$OBJ" -o pv_tb \
       -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "$DV_DIR"/checkers/*.sv \
-      -CFLAGS "-std=c++17 -O2 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
+      -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
-      "$DV_DIR/refmodel/pv_hart.cpp" && make -C "$OBJ" -f Vpv_vpu_a.mk "${compile_jobs[@]}" pv_tb) \
+      "$DV_DIR/refmodel/pv_hart.cpp" &&
+      make -C "$OBJ" -f Vpv_vpu_a.mk "${compile_jobs[@]}" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
 fi
 
