@@ -28,7 +28,7 @@ UNIT_TESTS := issue seq commit vrf alu mul lsu
 
 .PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
-.PHONY: harness test-soak
+.PHONY: harness test-soak test-units
 
 all: lint test elab
 
@@ -59,8 +59,11 @@ test-unit: $(addprefix test-,$(UNIT_TESTS))
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	dv/unit/$*/run.sh
 
+# The short list and the lists of the instruction groups, model against Spike
+SPIKE_LISTS := short fp mul perm memforms
+
 test-spike:
-	dv/spike/run.sh dv/spike/short.list
+	dv/spike/run.sh $(foreach list,$(SPIKE_LISTS),dv/spike/$(list).list)
 
 # The harness is built once and shared by every list that runs in one call.
 harness:
@@ -70,6 +73,16 @@ test-top test-directed test-long proof-int test-soak: harness
 
 test-top:
 	dv/run_top.sh short
+
+# Random and directed programs of the units, RTL against the model
+TOP_UNIT_LISTS := mul
+
+test-units: harness
+	status=0; for list in $(TOP_UNIT_LISTS); do \
+	  dv/run_top.sh dv/tests/cases/top_$$list.list || status=1; \
+	done; exit $$status
+
+test: test-units
 
 test-directed:
 	dv/run_top.sh dv/tests/cases/top_directed.list
