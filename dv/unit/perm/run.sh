@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+OUT=${BUILD_DIR:-$ROOT/build}/perm
+COUNT=${PERM_COUNT:-1500}
+SEEDS=${PERM_SEEDS:-"1 2 3"}
+
+SOURCES=(
+  "$ROOT/rtl/pkg/pv_pkg.sv"
+  "$ROOT/rtl/perm/pv_perm_pkg.sv"
+  "$ROOT/rtl/if/pv_fu_if.sv"
+  "$ROOT/rtl/if/pv_opreq_if.sv"
+  "$ROOT/rtl/if/pv_wb_if.sv"
+  "$ROOT/rtl/if/pv_cpl_if.sv"
+  "$ROOT/rtl/if/pv_ctl_if.sv"
+  "$ROOT/rtl/perm/pv_perm_dec.sv"
+  "$ROOT/rtl/perm/pv_perm_net.sv"
+  "$ROOT/rtl/perm/pv_perm_mask.sv"
+  "$ROOT/rtl/perm/pv_perm_red.sv"
+  "$ROOT/rtl/perm/pv_perm_wbq.sv"
+  "$ROOT/rtl/perm/pv_perm.sv"
+  "$ROOT/dv/unit/perm/pv_perm_ref_pkg.sv"
+  "$ROOT/dv/unit/perm/tb_pv_perm.sv"
+)
+
+status=0
+for build in a e; do
+  defines=()
+  [ "$build" = e ] && defines=(+define+PV_BUILD_E)
+  mdir="$OUT/obj_$build"
+  mkdir -p "$mdir"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -O2 --x-assign unique --x-initial unique -j 2 \
+    "${defines[@]}" --top-module tb_pv_perm --Mdir "$mdir" -o sim \
+    "${SOURCES[@]}" > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; exit 1; }
+  for seed in $SEEDS; do
+    log="$OUT/run_${build}_$seed.log"
+    "$mdir/sim" +seed="$seed" +count="$COUNT" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 > "$log" 2>&1 || true
+    if grep -q "^PASS" "$log"; then
+      echo "PV-$build seed $seed: $(grep -E '^(PASS|total)' "$log" | tr '\n' ' ')"
+    else
+      echo "PV-$build seed $seed: FAIL (see $log)"
+      tail -n 25 "$log"
+      status=1
+    fi
+  done
+done
+exit $status

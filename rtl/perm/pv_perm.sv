@@ -1,0 +1,419 @@
+// Permute and reduce unit: group walker, cross-lane network, reductions and write-back.
+module pv_perm
+  import pv_pkg::*;
+  import pv_perm_pkg::*;
+(
+    input logic    clk_i,
+    input logic    rst_i,
+    pv_fu_if.fu    fu,
+    pv_opreq_if.fu op,
+    pv_wb_if.fu    wb,
+    pv_cpl_if.fu   cpl,
+    pv_ctl_if.unit ctl
+);
+
+  function automatic logic squashed(input logic [SLOT_W-1:0] slot);
+    return ctl.squash_valid && ctl.squash_mask[slot];
+  endfunction
+
+  // INSTRUCTION INTAKE
+  perm_insn_t              decoded;
+  perm_insn_t              next_insn;
+  perm_insn_t              cur_insn;
+  logic                    next_valid;
+  logic                    cur_valid;
+  logic       [IDX_W-1:0]  j_q;
+  logic       [IDX_W-1:0]  k_q;
+  logic                    issue;
+  logic                    cur_finish;
+  logic                    load_cur;
+  logic                    red_busy;
+  logic                    red_start;
+  logic                    red_done;
+
+  pv_perm_dec u_dec (
+      .uop_i (fu.uop),
+      .insn_o(decoded)
+  );
+
+  perm_step_t new_step;
+
+  // A reduction result leaves through its own longer pipeline, so the next
+  // instruction waits for it to keep write-back in program order.
+  assign red_start  = issue && new_step.final_step && !new_step.empty &&
+      (new_step.ctl.op == POP_RED);
+  assign fu.ready   = !next_valid && !rst_i;
+  assign cur_finish = issue && new_step.final_step;
+  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot) &&
+      !red_busy && !red_start;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      next_valid <= 1'b0;
+      cur_valid  <= 1'b0;
+      j_q        <= '0;
+      k_q        <= '0;
+      red_busy   <= 1'b0;
+    end else begin
+      if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
+      if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
+
+      if (load_cur) begin
+        cur_valid <= 1'b1;
+        j_q       <= next_insn.j_first;
+        k_q       <= next_insn.k_first;
+      end else if (cur_finish || squashed(cur_insn.slot)) begin
+        cur_valid <= 1'b0;
+      end else if (issue) begin
+        if (new_step.last_k) begin
+          j_q <= j_q + 1'b1;
+          k_q <= cur_insn.k_first;
+        end else begin
+          k_q <= k_q + 1'b1;
+        end
+      end
+
+      if (red_start) red_busy <= 1'b1;
+      else if (red_done) red_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fu.valid && fu.ready) next_insn <= decoded;
+    if (load_cur) cur_insn <= next_insn;
+  end
+
+  // STEP GENERATION
+  perm_ctl_t                cur_ctl;
+  logic      [   GRP_W-1:0] vd_base;
+  logic      [   GRP_W-1:0] vs1_base;
+  logic      [   GRP_W-1:0] vs2_base;
+  logic      [   IDX_W-1:0] shift_groups;
+  logic      [   IDX_W-1:0] src_a;
+  logic      [   IDX_W-1:0] src_b;
+  logic      [   IDX_W-1:0] index_grp;
+  logic      [   IDX_W-1:0] index_grp_next;
+  logic      [   IDX_W-1:0] bit_grp;
+  logic      [   IDX_W-1:0] bit_grp_next;
+  logic      [   IDX_W-1:0] j_data_last;
+  logic      [    VL_W-1:0] elem_mask;
+  logic      [       2:0]   rd_en;
+  logic      [       2:0]   rd_last;
+  logic      [2:0][GRP_W-1:0] rd_grp;
+  logic                     mask_port;
+  logic      [CREDIT_W-1:0] credits;
+  logic                     credit_ok;
+
+  assign cur_ctl   = cur_insn.ctl;
+  assign credit_ok = (credits != '0);
+
+  always_comb begin
+    vd_base      = GRP_W'(cur_insn.vd) * GRP_W'(GROUPS_PER_REG);
+    vs1_base     = GRP_W'(cur_insn.vs1) * GRP_W'(GROUPS_PER_REG);
+    vs2_base     = GRP_W'(cur_insn.vs2) * GRP_W'(GROUPS_PER_REG);
+    elem_mask    = ~({VL_W{1'b1}} << cur_ctl.elem_log);
+    shift_groups = IDX_W'(cur_ctl.offset >> cur_ctl.elem_log);
+    j_data_last  = (cur_ctl.op == POP_COMPRESS) ? cur_insn.j_last - 1'b1 : cur_insn.j_last;
+
+    // Slides combine two neighbouring source groups, a below b
+    if (cur_ctl.op == POP_SLIDEUP) begin
+      src_a = j_q - shift_groups - 1'b1;
+      src_b = j_q - shift_groups;
+    end else begin
+      src_a = j_q + shift_groups;
+      src_b = j_q + shift_groups + 1'b1;
+    end
+
+    // vrgatherei16 reads 16-bit indices, two groups of them at SEW 8
+    index_grp      = cur_ctl.ei16 ? (j_q << cur_ctl.elem_log << 1) >> DLEN_B_LOG : j_q;
+    index_grp_next = cur_ctl.ei16 ? ((j_q + 1'b1) << cur_ctl.elem_log << 1) >> DLEN_B_LOG :
+        j_q + 1'b1;
+    bit_grp        = (j_q << cur_ctl.elem_log) >> DLEN_LOG;
+    bit_grp_next   = ((j_q + 1'b1) << cur_ctl.elem_log) >> DLEN_LOG;
+  end
+
+  always_comb begin
+    logic last_k;
+    logic final_j;
+    last_k  = (k_q == cur_insn.k_last);
+    final_j = (j_q == cur_insn.j_last);
+
+    new_step            = '0;
+    new_step.ctl        = cur_ctl;
+    new_step.slot       = cur_insn.slot;
+    new_step.j          = j_q;
+    new_step.k          = k_q;
+    new_step.empty      = cur_insn.empty;
+    new_step.first      = (j_q == cur_insn.j_first) && (k_q == cur_insn.k_first);
+    new_step.final_step = cur_insn.empty || (final_j && last_k);
+    new_step.first_k    = (k_q == cur_insn.k_first);
+    new_step.last_k     = last_k;
+    new_step.flush      = (cur_ctl.op == POP_COMPRESS) && final_j;
+    new_step.grp        = vd_base + GRP_W'(j_q);
+    new_step.vd_grp     = vd_base;
+    new_step.lo = (j_q == cur_insn.j_first) ? POS_W'(cur_insn.start & elem_mask) : '0;
+    new_step.hi = (j_q == j_data_last) ? POS_W'((cur_insn.stop - 1'b1) & elem_mask) + 1'b1 :
+        POS_W'(1) << cur_ctl.elem_log;
+
+    rd_en     = '0;
+    rd_last   = '1;
+    rd_grp    = '0;
+    mask_port = 1'b0;
+    unique case (cur_ctl.op)
+      POP_SLIDEUP, POP_SLIDEDN: begin
+        rd_en[1]   = !src_a[IDX_W-1] && (src_a <= cur_insn.src_last);
+        rd_en[2]   = !src_b[IDX_W-1] && (src_b <= cur_insn.src_last);
+        rd_grp[1]  = vs2_base + GRP_W'(src_a);
+        rd_grp[2]  = vs2_base + GRP_W'(src_b);
+        rd_last[2] = final_j;
+        mask_port  = cur_ctl.masked;
+      end
+      POP_GATHER: begin
+        rd_en[1]   = cur_ctl.index_vec || (cur_ctl.offset < cur_ctl.vlmax);
+        rd_grp[1]  = vs2_base + GRP_W'(k_q);
+        rd_last[1] = final_j;
+        rd_en[0]   = cur_ctl.index_vec && new_step.first_k;
+        rd_grp[0]  = vs1_base + GRP_W'(index_grp);
+        rd_last[0] = final_j || (index_grp_next != index_grp);
+        rd_en[2]   = rd_en[0] && cur_ctl.ei16 && (cur_ctl.sew == 2'(SEW_8));
+        rd_grp[2]  = rd_grp[0] + 1'b1;
+        mask_port  = cur_ctl.masked;
+      end
+      POP_COMPRESS: begin
+        rd_en[1]   = !new_step.flush;
+        rd_grp[1]  = vs2_base + GRP_W'(j_q);
+        rd_en[0]   = !new_step.flush;
+        rd_grp[0]  = vs1_base + GRP_W'(bit_grp);
+        rd_last[0] = (j_q == j_data_last) || (bit_grp_next != bit_grp);
+      end
+      POP_RED: begin
+        rd_en[1]  = 1'b1;
+        rd_grp[1] = vs2_base + GRP_W'(j_q);
+        rd_en[0]  = new_step.first;
+        rd_grp[0] = vs1_base;
+        mask_port = cur_ctl.masked;
+      end
+      POP_CPOP, POP_FIRST, POP_MSET: begin
+        rd_en[1]  = 1'b1;
+        rd_grp[1] = vs2_base + GRP_W'(j_q);
+        rd_en[0]  = cur_ctl.masked;
+        rd_grp[0] = GRP_W'(j_q);
+        rd_en[2]  = (cur_ctl.op == POP_MSET);
+        rd_grp[2] = vd_base + GRP_W'(j_q);
+      end
+      POP_IOTA: begin
+        rd_en[1]   = 1'b1;
+        rd_grp[1]  = vs2_base + GRP_W'(bit_grp);
+        rd_last[1] = final_j || (bit_grp_next != bit_grp);
+        mask_port  = cur_ctl.masked;
+      end
+      POP_ID: mask_port = cur_ctl.masked;
+      POP_MV_XS: begin
+        rd_en[1]  = 1'b1;
+        rd_grp[1] = vs2_base;
+      end
+      default: ;
+    endcase
+    if (cur_insn.late_last) rd_last = {3{new_step.final_step}};
+    if (cur_insn.empty) begin
+      rd_en     = '0;
+      mask_port = 1'b0;
+    end
+    new_step.rd_en = rd_en;
+
+    unique case (cur_ctl.op)
+      POP_GATHER: new_step.credit = last_k;
+      POP_RED, POP_CPOP, POP_FIRST, POP_MV_XS: new_step.credit = new_step.final_step;
+      default: new_step.credit = 1'b1;
+    endcase
+    if (cur_insn.empty) new_step.credit = 1'b1;
+  end
+
+  // OPERAND REQUEST
+  logic step_ready;
+  logic has_request;
+
+  assign has_request = (rd_en != '0) || mask_port;
+  assign step_ready  = cur_valid && !squashed(cur_insn.slot) && (credit_ok || !new_step.credit);
+
+  always_comb begin
+    op.req_valid     = step_ready && has_request;
+    op.req_slot      = cur_insn.slot;
+    op.req_en        = rd_en;
+    op.req_grp       = rd_grp;
+    op.req_last      = rd_last;
+    op.req_mask_en   = mask_port;
+    op.req_mask_elem = ELEM_W'(j_q << cur_ctl.elem_log);
+    issue            = (op.req_valid && op.req_grant) || (step_ready && !has_request);
+  end
+
+  // WRITE-BACK CREDITS
+  logic wbq_pop;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
+    else credits <= credits - CREDIT_W'(issue && new_step.credit) + CREDIT_W'(wbq_pop);
+  end
+
+  // OPERAND WAIT
+  // Squashed steps keep going as bubbles so that their credits come back.
+  perm_step_t [RD_LAT-1:0] wait_step;
+  logic       [RD_LAT-1:0] wait_valid;
+  logic       [RD_LAT-1:0] wait_alive;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      wait_valid <= '0;
+      wait_alive <= '0;
+    end else begin
+      wait_valid[0] <= issue;
+      wait_alive[0] <= issue;
+      for (int i = 1; i < RD_LAT; i++) begin
+        wait_valid[i] <= wait_valid[i-1];
+        wait_alive[i] <= wait_alive[i-1] && !squashed(wait_step[i-1].slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_step[0] <= new_step;
+    for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
+  end
+
+  // EXECUTE
+  perm_step_t rd_step;
+  logic       rd_valid;
+  logic       rd_alive;
+  logic       net_sel;
+  logic       mask_sel;
+  perm_wb_t   net_entry;
+  logic       net_wr;
+  perm_wb_t   mask_entry;
+  logic       mask_wr;
+
+  assign rd_step  = wait_step[RD_LAT-1];
+  assign rd_valid = wait_valid[RD_LAT-1];
+  assign rd_alive = wait_alive[RD_LAT-1] && !squashed(rd_step.slot);
+  assign net_sel  = (rd_step.ctl.op == POP_SLIDEUP) || (rd_step.ctl.op == POP_SLIDEDN) ||
+      (rd_step.ctl.op == POP_GATHER) || (rd_step.ctl.op == POP_COMPRESS);
+  assign mask_sel = !net_sel && (rd_step.ctl.op != POP_RED);
+
+  pv_perm_net u_net (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .valid_i      (rd_alive && net_sel && !rd_step.empty),
+      .step_i     (rd_step),
+      .data_i     (op.rsp_data),
+      .poison_i   (op.rsp_poison),
+      .mask_i     (op.rsp_mask),
+      .mask_poison_i(op.rsp_mask_poison),
+      .entry_o    (net_entry),
+      .wr_o       (net_wr)
+  );
+
+  pv_perm_mask u_mask (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .valid_i      (rd_alive && mask_sel),
+      .step_i       (rd_step),
+      .data_i       (op.rsp_data),
+      .poison_i     (op.rsp_poison),
+      .mask_i       (op.rsp_mask),
+      .mask_poison_i(op.rsp_mask_poison),
+      .entry_o      (mask_entry),
+      .wr_o         (mask_wr)
+  );
+
+  // STAGE 1 REGISTERS
+  logic                    s1_push;
+  logic                    s1_alive;
+  logic                    s1_live;
+  logic                    s1_ends;
+  perm_wb_t                s1_entry;
+  logic       [SLOT_W-1:0] s1_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s1_push  <= 1'b0;
+      s1_alive <= 1'b0;
+    end else begin
+      s1_push  <= rd_valid && rd_step.credit && (rd_step.empty || rd_step.ctl.op != POP_RED);
+      s1_alive <= rd_alive;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_slot  <= rd_step.slot;
+    s1_ends  <= rd_step.final_step;
+    s1_live  <= !rd_step.empty && (net_sel ? net_wr : mask_wr);
+    s1_entry <= net_sel ? net_entry : mask_entry;
+    if (rd_step.empty) begin
+      s1_entry.has_scalar <= (rd_step.ctl.op == POP_CPOP) || (rd_step.ctl.op == POP_FIRST);
+      s1_entry.data       <= (rd_step.ctl.op == POP_FIRST) ? '1 : '0;
+      s1_entry.trap       <= 1'b0;
+    end
+    s1_entry.slot <= rd_step.slot;
+  end
+
+  // REDUCTIONS
+  logic     red_push;
+  logic     red_alive;
+  perm_wb_t red_entry;
+
+  pv_perm_red u_red (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .valid_i      (rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED),
+      .alive_i      (rd_alive),
+      .step_i       (rd_step),
+      .data_i       (op.rsp_data),
+      .poison_i     (op.rsp_poison),
+      .mask_i       (op.rsp_mask),
+      .mask_poison_i(op.rsp_mask_poison),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i(ctl.squash_mask),
+      .push_o       (red_push),
+      .alive_o      (red_alive),
+      .entry_o      (red_entry)
+  );
+
+  assign red_done = red_push;
+
+  // WRITE-BACK QUEUE
+  logic     push;
+  logic     push_live;
+  logic     push_ends;
+  perm_wb_t push_entry;
+
+  always_comb begin
+    push       = s1_push || red_push;
+    push_entry = red_push ? red_entry : s1_entry;
+    push_live  = red_push ? red_alive : (s1_alive && s1_live);
+    push_ends  = red_push ? red_alive : (s1_alive && s1_ends);
+    if (squashed(push_entry.slot)) begin
+      push_live = 1'b0;
+      push_ends = 1'b0;
+    end
+  end
+
+  pv_perm_wbq u_wbq (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .push_i        (push),
+      .push_live_i   (push_live),
+      .push_cpl_i    (push_ends),
+      .push_data_i   (push_entry),
+      .pop_o         (wbq_pop),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .wb            (wb),
+      .cpl           (cpl)
+  );
+
+  // Stop requests name loads and stores only, and s1_valid is kept for the checker.
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl.stop_valid, ctl.stop_slot, ctl.head_ptr, ctl.tail_ptr,
+                        ctl.oldest_uc_valid, ctl.oldest_uc_slot, ctl.committed, ctl.squash_slot,
+                        s1_slot};
+
+endmodule

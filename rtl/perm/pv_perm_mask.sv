@@ -1,0 +1,225 @@
+// Mask counts and scans, element indices and scalar moves.
+module pv_perm_mask
+  import pv_pkg::*;
+  import pv_perm_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_i,
+    input  logic                              valid_i,
+    input  perm_step_t                        step_i,
+    input  logic       [     2:0][ DLEN-1:0]  data_i,
+    input  logic       [     2:0][LANES-1:0]  poison_i,
+    input  logic       [MASK_W-1:0]           mask_i,
+    input  logic                              mask_poison_i,
+    output perm_wb_t                          entry_o,
+    output logic                              wr_o
+);
+
+  localparam int NB = DLEN_B;
+  localparam int LANE_W_LOG = $clog2(LANE_W);
+
+  perm_ctl_t ctl;
+  logic [1:0] sew;
+  logic [VL_W-1:0] elem_base;
+
+  assign ctl       = step_i.ctl;
+  assign sew       = ctl.sew;
+  assign elem_base = VL_W'(step_i.j) << ctl.elem_log;
+
+  function automatic logic [DLEN-1:0] place(input logic [NB-1:0][63:0] values,
+                                            input logic [1:0] width);
+    logic [DLEN-1:0] data;
+    for (int b = 0; b < NB; b++) data[8*b+:8] = values[b>>width][8*(b&((1<<width)-1))+:8];
+    return data;
+  endfunction
+
+  // RUNNING STATE
+  logic [VL_W:0]     count_q;
+  logic              found_q;
+  logic [VL_W-1:0]   first_q;
+  logic              poison_q;
+  logic [VL_W:0]     count_base;
+  logic              found_base;
+  logic              poison_base;
+
+  assign count_base  = step_i.first ? '0 : count_q;
+  assign found_base  = !step_i.first && found_q;
+  assign poison_base = !step_i.first && poison_q;
+
+  // MASK REGISTER SCANS
+  // vcpop.m, vfirst.m and the set-before-first family take a whole group of
+  // mask bits per step.
+  logic [DLEN-1:0] scan_active;
+  logic [DLEN-1:0] scan_bits;
+  logic [DLEN-1:0] seen_before;
+  logic [DLEN-1:0] scan_result;
+  logic [VL_W:0]   scan_count;
+  logic            scan_found;
+  logic [VL_W-1:0] scan_first;
+  logic [LANES-1:0] scan_poison;  // per lane, including every lane below
+
+  always_comb begin
+    logic seen;
+    logic [LANES-1:0] source_poison;
+    scan_count = '0;
+    scan_found = 1'b0;
+    scan_first = '0;
+    seen       = found_base;
+    for (int i = 0; i < DLEN; i++) begin
+      scan_active[i] = (POS_W'(i) >= step_i.lo) && (POS_W'(i) < step_i.hi) &&
+          (!ctl.masked || data_i[0][i]);
+      scan_bits[i] = scan_active[i] && data_i[1][i];
+      seen_before[i] = seen;
+      seen = seen || scan_bits[i];
+    end
+    for (int i = DLEN - 1; i >= 0; i--) begin
+      if (scan_bits[i]) scan_first = elem_base + VL_W'(i);
+    end
+    for (int i = 0; i < DLEN; i++) scan_count = scan_count + (VL_W + 1)'(scan_bits[i]);
+    scan_found = |scan_bits;
+
+    for (int i = 0; i < DLEN; i++) begin
+      unique case (ctl.mset_fn)
+        MSET_SBF: scan_result[i] = !(seen_before[i] || scan_bits[i]);
+        MSET_SIF: scan_result[i] = !seen_before[i];
+        default:  scan_result[i] = !seen_before[i] && scan_bits[i];
+      endcase
+    end
+
+    // Only words that hold body bits count
+    source_poison = poison_i[1] | (ctl.masked ? poison_i[0] : '0);
+    for (int l = 0; l < LANES; l++) begin
+      logic body_lane;
+      body_lane = 1'b0;
+      for (int i = 0; i < LANE_W; i++) begin
+        body_lane = body_lane || ((POS_W'(l * LANE_W + i) >= step_i.lo) &&
+                                  (POS_W'(l * LANE_W + i) < step_i.hi));
+      end
+      source_poison[l] = source_poison[l] && body_lane;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      scan_poison[l] = (l == 0 ? poison_base : scan_poison[l-1]) || source_poison[l];
+    end
+  end
+
+  // IOTA AND ELEMENT INDEX
+  logic [NB-1:0]         elem_active;
+  logic [NB-1:0][63:0]   iota_value;
+  logic [NB-1:0][63:0]   id_value;
+  logic [VL_W:0]         iota_count;
+  logic                  iota_poison;
+
+  always_comb begin
+    logic [DLEN_LOG-1:0] bit_offset;
+    logic [VL_W:0] running;
+    bit_offset = DLEN_LOG'(elem_base);
+    running    = count_base;
+    for (int e = 0; e < NB; e++) begin
+      elem_active[e] = (POS_W'(e) >= step_i.lo) && (POS_W'(e) < step_i.hi) &&
+          (!ctl.masked || mask_i[e]);
+      iota_value[e]  = 64'(running);
+      id_value[e]    = 64'(elem_base) + 64'(e);
+      if (elem_active[e] && data_i[1][(32'(bit_offset)+e)%DLEN]) running = running + 1'b1;
+    end
+    iota_count  = running;
+    iota_poison = poison_base || poison_i[1][bit_offset>>LANE_W_LOG];
+  end
+
+  // SCALAR MOVES
+  logic [XLEN-1:0] move_value;
+
+  always_comb begin
+    unique case (sew)
+      2'd0: move_value = XLEN'($signed(data_i[1][7:0]));
+      2'd1: move_value = XLEN'($signed(data_i[1][15:0]));
+      2'd2: move_value = ctl.fp ? {32'hffff_ffff, data_i[1][31:0]} : XLEN'($signed(data_i[1][31:0]));
+      default: move_value = data_i[1][63:0];
+    endcase
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      count_q  <= '0;
+      found_q  <= 1'b0;
+      poison_q <= 1'b0;
+    end else if (valid_i) begin
+      unique case (ctl.op)
+        POP_CPOP, POP_FIRST, POP_MSET: begin
+          count_q  <= count_base + scan_count;
+          found_q  <= found_base || scan_found;
+          poison_q <= scan_poison[LANES-1];
+        end
+        POP_IOTA: begin
+          count_q  <= iota_count;
+          poison_q <= iota_poison || (ctl.masked && mask_poison_i);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i && !found_base && scan_found) first_q <= scan_first;
+  end
+
+  // RESULT
+  logic [NB-1:0] byte_active;
+  logic [NB-1:0][63:0] scalar_values;
+
+  always_comb begin
+    logic [VL_W:0] total;
+    logic found;
+    logic [VL_W-1:0] first_index;
+    for (int b = 0; b < NB; b++) byte_active[b] = elem_active[b>>sew];
+    for (int e = 0; e < NB; e++) scalar_values[e] = ctl.scalar;
+    total       = count_base + scan_count;
+    found       = found_base || scan_found;
+    first_index = found_base ? first_q : scan_first;
+
+    entry_o     = '0;
+    entry_o.grp = step_i.grp;
+    wr_o        = 1'b1;
+    unique case (ctl.op)
+      POP_CPOP, POP_FIRST: begin
+        wr_o               = 1'b0;
+        entry_o.has_scalar = step_i.final_step;
+        entry_o.trap       = scan_poison[LANES-1];
+        if (ctl.op == POP_CPOP) entry_o.data = DLEN'(total);
+        else entry_o.data = found ? DLEN'(first_index) : DLEN'({XLEN{1'b1}});
+      end
+      POP_MSET: begin
+        entry_o.data = (data_i[2] & ~scan_active) | (scan_result & scan_active);
+        entry_o.be = '1;
+        entry_o.poison = poison_i[2] | scan_poison;
+      end
+      POP_IOTA: begin
+        entry_o.data = place(iota_value, sew);
+        entry_o.be   = byte_active;
+        for (int l = 0; l < LANES; l++) begin
+          entry_o.poison[l] = (iota_poison || (ctl.masked && mask_poison_i)) &&
+              |byte_active[l*LANE_B+:LANE_B];
+        end
+      end
+      POP_ID: begin
+        entry_o.data = place(id_value, sew);
+        entry_o.be   = byte_active;
+        for (int l = 0; l < LANES; l++) begin
+          entry_o.poison[l] = ctl.masked && mask_poison_i && |byte_active[l*LANE_B+:LANE_B];
+        end
+      end
+      POP_MV_XS: begin
+        wr_o               = 1'b0;
+        entry_o.has_scalar = 1'b1;
+        entry_o.trap       = poison_i[1][0];
+        entry_o.data       = DLEN'(move_value);
+      end
+      POP_MV_SX: begin
+        entry_o.data = place(scalar_values, sew);
+        for (int b = 0; b < NB; b++) entry_o.be[b] = (b >> sew) == 0;
+      end
+      default: wr_o = 1'b0;
+    endcase
+  end
+
+endmodule
