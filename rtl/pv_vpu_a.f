@@ -2,6 +2,7 @@ rtl/pkg/pv_pkg.sv
 rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
+rtl/perm/pv_perm_pkg.sv
 rtl/if/pv_dispatch_if.sv
 rtl/if/pv_fu_if.sv
 rtl/if/pv_opreq_if.sv
@@ -43,6 +44,12 @@ rtl/alu/pv_alu_compact.sv
 rtl/alu/pv_alu_lane.sv
 rtl/alu/pv_alu_wbq.sv
 rtl/alu/pv_alu.sv
+rtl/perm/pv_perm_dec.sv
+rtl/perm/pv_perm_net.sv
+rtl/perm/pv_perm_mask.sv
+rtl/perm/pv_perm_red.sv
+rtl/perm/pv_perm_wbq.sv
+rtl/perm/pv_perm.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv

@@ -217,7 +217,7 @@ class Testbench {
 
   static Config make_config(bool has_units, bool has_mem_forms) {
     Config config = config_pv_a();
-    config.has_perm = has_units;
+    config.has_perm = true;
     config.has_mul = has_units;
     config.has_fp = has_units;
     config.has_mem_forms = has_mem_forms;

@@ -632,6 +632,14 @@ module pv_issue_decode
 
     // Instructions for a unit outside this build are illegal.
     if (pd.cls == CLS_VEC && !pd.illegal && !FU_EN[pd.fu]) pd.illegal = 1'b1;
+
+    // FP moves and slides of the permute unit take their scalar from the FP
+    // registers, so they come with the FPU. FP reductions also need the
+    // permute unit's FP adders.
+    if (pd.cls == CLS_VEC && pd.fu == FU_PERM && pd.fpw != FPW_NONE) begin
+      if (!FU_EN[FU_FPU]) pd.illegal = 1'b1;
+      if (!PERM_FP_REDUCE && pd.vstart_zero) pd.illegal = 1'b1;
+    end
   end
 
   assign pd_o = pd;

@@ -11,6 +11,7 @@ module pv_perm_dec
 
   localparam int VLENB_LOG = $clog2(VLEN / 8);
 
+  perm_ctl_t op_ctl;
   perm_ctl_t ctl;
   logic      known;
   logic      is_vv;
@@ -22,9 +23,9 @@ module pv_perm_dec
 
   // OPERATION
   always_comb begin
-    ctl        = '0;
-    ctl.sew    = uop_i.vtype.vsew[1:0];
-    ctl.masked = !uop_i.vm;
+    op_ctl     = '0;
+    op_ctl.sew    = uop_i.vtype.vsew[1:0];
+    op_ctl.masked = !uop_i.vm;
     known      = 1'b1;
     fp_scalar  = 1'b0;
 
@@ -32,20 +33,20 @@ module pv_perm_dec
       OPIVV, OPIVX, OPIVI: begin
         unique case (uop_i.funct6)
           F6_VRGATHER: begin
-            ctl.op        = POP_GATHER;
-            ctl.index_vec = is_vv;
+            op_ctl.op        = POP_GATHER;
+            op_ctl.index_vec = is_vv;
           end
           F6_VSLIDEUP: begin
-            ctl.op        = is_vv ? POP_GATHER : POP_SLIDEUP;
-            ctl.ei16      = is_vv;
-            ctl.index_vec = is_vv;
+            op_ctl.op        = is_vv ? POP_GATHER : POP_SLIDEUP;
+            op_ctl.ei16      = is_vv;
+            op_ctl.index_vec = is_vv;
           end
-          F6_VSLIDEDOWN: ctl.op = POP_SLIDEDN;
+          F6_VSLIDEDOWN: op_ctl.op = POP_SLIDEDN;
           F6_VWREDSUMU, F6_VWREDSUM: begin
-            ctl.op         = POP_RED;
-            ctl.red_fn     = RED_SUM;
-            ctl.widen      = 1'b1;
-            ctl.red_signed = uop_i.funct6[0];
+            op_ctl.op         = POP_RED;
+            op_ctl.red_fn     = RED_SUM;
+            op_ctl.widen      = 1'b1;
+            op_ctl.red_signed = uop_i.funct6[0];
           end
           default: known = 1'b0;
         endcase
@@ -54,31 +55,31 @@ module pv_perm_dec
       OPMVV, OPMVX: begin
         unique casez (uop_i.funct6)
           6'b000???: begin
-            ctl.op         = POP_RED;
-            ctl.red_fn     = red_fn_e'(uop_i.funct6[2:0]);
-            ctl.red_signed = (uop_i.funct6[2:0] == 3'd5) || (uop_i.funct6[2:0] == 3'd7);
+            op_ctl.op         = POP_RED;
+            op_ctl.red_fn     = red_fn_e'(uop_i.funct6[2:0]);
+            op_ctl.red_signed = (uop_i.funct6[2:0] == 3'd5) || (uop_i.funct6[2:0] == 3'd7);
           end
           F6_VSLIDE1UP: begin
-            ctl.op  = POP_SLIDEUP;
-            ctl.one = 1'b1;
+            op_ctl.op  = POP_SLIDEUP;
+            op_ctl.one = 1'b1;
           end
           F6_VSLIDE1DN: begin
-            ctl.op  = POP_SLIDEDN;
-            ctl.one = 1'b1;
+            op_ctl.op  = POP_SLIDEDN;
+            op_ctl.one = 1'b1;
           end
           F6_VWXUNARY0: begin
-            if (!is_vv) ctl.op = POP_MV_SX;
-            else if (uop_i.vs1 == 5'b10000) ctl.op = POP_CPOP;
-            else if (uop_i.vs1 == 5'b10001) ctl.op = POP_FIRST;
-            else ctl.op = POP_MV_XS;
+            if (!is_vv) op_ctl.op = POP_MV_SX;
+            else if (uop_i.vs1 == 5'b10000) op_ctl.op = POP_CPOP;
+            else if (uop_i.vs1 == 5'b10001) op_ctl.op = POP_FIRST;
+            else op_ctl.op = POP_MV_XS;
           end
           F6_VMUNARY0: begin
-            if (uop_i.vs1 == 5'b10000) ctl.op = POP_IOTA;
-            else if (uop_i.vs1 == 5'b10001) ctl.op = POP_ID;
-            else ctl.op = POP_MSET;
-            ctl.mset_fn = mset_fn_e'(uop_i.vs1[1:0]);
+            if (uop_i.vs1 == 5'b10000) op_ctl.op = POP_IOTA;
+            else if (uop_i.vs1 == 5'b10001) op_ctl.op = POP_ID;
+            else op_ctl.op = POP_MSET;
+            op_ctl.mset_fn = mset_fn_e'(uop_i.vs1[1:0]);
           end
-          F6_VCOMPRESS: ctl.op = POP_COMPRESS;
+          F6_VCOMPRESS: op_ctl.op = POP_COMPRESS;
           default: known = 1'b0;
         endcase
       end
@@ -86,17 +87,17 @@ module pv_perm_dec
       OPFVV, OPFVF: begin
         unique case (uop_i.funct6)
           F6_VFSLIDE1UP: begin
-            ctl.op    = POP_SLIDEUP;
-            ctl.one   = 1'b1;
+            op_ctl.op    = POP_SLIDEUP;
+            op_ctl.one   = 1'b1;
             fp_scalar = 1'b1;
           end
           F6_VFSLIDE1DN: begin
-            ctl.op    = POP_SLIDEDN;
-            ctl.one   = 1'b1;
+            op_ctl.op    = POP_SLIDEDN;
+            op_ctl.one   = 1'b1;
             fp_scalar = 1'b1;
           end
           F6_VWFUNARY0: begin
-            ctl.op    = is_vv ? POP_MV_XS : POP_MV_SX;
+            op_ctl.op    = is_vv ? POP_MV_XS : POP_MV_SX;
             fp_scalar = 1'b1;
           end
           default: known = 1'b0;
@@ -106,61 +107,71 @@ module pv_perm_dec
       default: known = 1'b0;
     endcase
 
-    if (!known || uop_i.illegal) ctl.op = POP_NONE;
-    ctl.fp = fp_scalar;
+    if (!known || uop_i.illegal) op_ctl.op = POP_NONE;
+    op_ctl.fp = fp_scalar;
   end
 
   // SCALAR OPERAND
   // An FP32 scalar that is not NaN-boxed reads as the canonical NaN.
+  logic [XLEN-1:0] scalar;
+
   always_comb begin
-    if (fp_scalar && ctl.sew == 2'(SEW_32) && uop_i.rs1_val[XLEN-1:32] != '1) begin
-      ctl.scalar = XLEN'(32'h7fc0_0000);
+    if (fp_scalar && op_ctl.sew == 2'(SEW_32) && uop_i.rs1_val[XLEN-1:32] != '1) begin
+      scalar = XLEN'(32'h7fc0_0000);
     end else begin
-      ctl.scalar = uop_i.rs1_val;
+      scalar = uop_i.rs1_val;
     end
   end
 
   // VLMAX AND OFFSETS
-  logic signed [4:0] lmul;
-  logic signed [5:0] vlmax_log;
-  logic        [3:0] elem_log;
-  logic [XLEN-1:0] raw_offset;
-  logic [VL_W-1:0] offset;
-  logic [IDX_W-1:0] src_groups_log;
+  logic signed [ 4:0] lmul;
+  logic signed [ 5:0] vlmax_log;
+  logic        [ 3:0] elem_log;
+  logic        [VL_W-1:0] vlmax;
+  logic        [XLEN-1:0] raw_offset;
+  logic        [VL_W-1:0] offset;
+  logic        [IDX_W-1:0] src_groups_log;
   logic mask_bits;
 
-  assign mask_bits = (ctl.op == POP_CPOP) || (ctl.op == POP_FIRST) || (ctl.op == POP_MSET);
+  assign mask_bits = (op_ctl.op == POP_CPOP) || (op_ctl.op == POP_FIRST) || (op_ctl.op == POP_MSET);
 
   always_comb begin
     lmul      = 5'($signed(uop_i.vtype.vlmul));
-    vlmax_log = 6'(VLENB_LOG) - 6'(ctl.sew) + 6'(lmul);
-    elem_log  = mask_bits ? 4'(DLEN_LOG) : 4'(DLEN_B_LOG) - 4'(ctl.sew);
-    ctl.vlmax = VL_W'(1) << vlmax_log;
-    ctl.vl    = uop_i.vl;
-    ctl.elem_log = elem_log;
+    vlmax_log = 6'(VLENB_LOG) - 6'(op_ctl.sew) + 6'(lmul);
+    elem_log  = mask_bits ? 4'(DLEN_LOG) : 4'(DLEN_B_LOG) - 4'(op_ctl.sew);
+    vlmax     = VL_W'(1) << vlmax_log;
 
-    if (ctl.one) raw_offset = XLEN'(1);
+    if (op_ctl.one) raw_offset = XLEN'(1);
     else if (is_imm) raw_offset = XLEN'(uop_i.vs1);
     else raw_offset = uop_i.rs1_val;
-    offset = (raw_offset >= XLEN'(ctl.vlmax)) ? ctl.vlmax : VL_W'(raw_offset);
-    ctl.offset = offset;
+    offset = (raw_offset >= XLEN'(vlmax)) ? vlmax : VL_W'(raw_offset);
 
     src_groups_log = (vlmax_log > 6'($signed({1'b0, elem_log}))) ?
         IDX_W'(vlmax_log - 6'($signed({1'b0, elem_log}))) : '0;
+  end
+
+  always_comb begin
+    ctl          = op_ctl;
+    ctl.scalar   = scalar;
+    ctl.vlmax    = vlmax;
+    ctl.vl       = uop_i.vl;
+    ctl.elem_log = elem_log;
+    ctl.offset   = offset;
   end
 
   // ELEMENT WALK
   // Destination groups are walked as j, and gather source groups as k inside j.
   logic [VL_W-1:0] start;
   logic [VL_W-1:0] stop;
+  logic [VL_W-1:0] stop_minus_one;
   logic            empty;
   logic [IDX_W-1:0] src_last;
 
   always_comb begin
     start = VL_W'(uop_i.vstart);
     stop  = uop_i.vl;
-    unique case (ctl.op)
-      POP_SLIDEUP: if (!ctl.one && offset > start) start = offset;
+    unique case (op_ctl.op)
+      POP_SLIDEUP: if (!op_ctl.one && offset > start) start = offset;
       POP_MV_XS, POP_MV_SX: begin
         start = '0;
         stop  = VL_W'(1);
@@ -168,14 +179,15 @@ module pv_perm_dec
       default: ;
     endcase
 
-    unique case (ctl.op)
+    unique case (op_ctl.op)
       POP_NONE:  empty = 1'b1;
       POP_MV_XS: empty = 1'b0;
       POP_MV_SX: empty = (VL_W'(uop_i.vstart) >= uop_i.vl);
       default:   empty = (start >= stop);
     endcase
 
-    src_last = (IDX_W'(1) << src_groups_log) - 1'b1;
+    src_last       = (IDX_W'(1) << src_groups_log) - 1'b1;
+    stop_minus_one = stop - 1'b1;
   end
 
   always_comb begin
@@ -194,7 +206,7 @@ module pv_perm_dec
     insn_o.stop     = stop;
     insn_o.src_last = src_last;
     insn_o.j_first  = IDX_W'(start >> elem_log);
-    insn_o.j_last   = IDX_W'((stop - 1'b1) >> elem_log);
+    insn_o.j_last   = IDX_W'(stop_minus_one >> elem_log);
 
     // Every destination group of a vector-indexed gather visits every source group
     if (ctl.op == POP_GATHER && ctl.index_vec) begin

@@ -6,7 +6,9 @@ module pv_perm_mask
     input  logic                              clk_i,
     input  logic                              rst_i,
     input  logic                              valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // fields of other operations
     input  perm_step_t                        step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [     2:0][ DLEN-1:0]  data_i,
     input  logic       [     2:0][LANES-1:0]  poison_i,
     input  logic       [MASK_W-1:0]           mask_i,
@@ -17,8 +19,11 @@ module pv_perm_mask
 
   localparam int NB = DLEN_B;
   localparam int LANE_W_LOG = $clog2(LANE_W);
+  localparam int LANE_SEL_W = $clog2(LANES);
 
+  /* verilator lint_off UNUSEDSIGNAL */
   perm_ctl_t ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] sew;
   logic [VL_W-1:0] elem_base;
 
@@ -97,8 +102,10 @@ module pv_perm_mask
       end
       source_poison[l] = source_poison[l] && body_lane;
     end
+    seen = poison_base;
     for (int l = 0; l < LANES; l++) begin
-      scan_poison[l] = (l == 0 ? poison_base : scan_poison[l-1]) || source_poison[l];
+      seen           = seen || source_poison[l];
+      scan_poison[l] = seen;
     end
   end
 
@@ -122,7 +129,7 @@ module pv_perm_mask
       if (elem_active[e] && data_i[1][(32'(bit_offset)+e)%DLEN]) running = running + 1'b1;
     end
     iota_count  = running;
-    iota_poison = poison_base || poison_i[1][bit_offset>>LANE_W_LOG];
+    iota_poison = poison_base || poison_i[1][LANE_SEL_W'(bit_offset >> LANE_W_LOG)];
   end
 
   // SCALAR MOVES

@@ -6,7 +6,9 @@ module pv_perm_net
     input  logic                              clk_i,
     input  logic                              rst_i,
     input  logic                              valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // fields of other operations
     input  perm_step_t                        step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [     2:0][ DLEN-1:0]  data_i,
     input  logic       [     2:0][LANES-1:0]  poison_i,
     input  logic       [MASK_W-1:0]           mask_i,
@@ -17,8 +19,11 @@ module pv_perm_net
 
   localparam int NB = DLEN_B;
   localparam int NB_LOG = DLEN_B_LOG;
+  localparam int LANE_SEL_W = $clog2(LANES);
 
+  /* verilator lint_off UNUSEDSIGNAL */
   perm_ctl_t ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] sew;
   logic [NB_LOG:0] elems;  // elements per group
   logic [VL_W-1:0] elem_base;
@@ -72,8 +77,11 @@ module pv_perm_net
   logic [NB-1:0]     slide_poison;
 
   always_comb begin
+    // The upper half of the shifted window is not used
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [2*DLEN-1:0] shifted;
     logic [2*NB-1:0] shifted_poison;
+    /* verilator lint_on UNUSEDSIGNAL */
     window        = {data_i[2], data_i[1]};
     window_poison = {
       step_i.rd_en[2] ? lane_bytes(poison_i[2]) : '0, step_i.rd_en[1] ? lane_bytes(poison_i[1]) : '0
@@ -135,7 +143,7 @@ module pv_perm_net
         index_poison_now[e] = 1'b0;
       end else begin
         index_now[e]        = (raw >= 64'(ctl.vlmax)) ? ctl.vlmax : VL_W'(raw);
-        index_poison_now[e] = index_window_poison[at>>LANE_B_LOG];
+        index_poison_now[e] = index_window_poison[(LANE_SEL_W+1)'(at >> LANE_B_LOG)];
       end
       if (!step_i.first_k) begin
         index_now[e]        = index_q[e];
@@ -152,7 +160,7 @@ module pv_perm_net
       source   = NB_LOG'((32'(position) << sew) | (b & ((1 << sew) - 1)));
       if (hit[b>>sew]) begin
         gather_data[8*b+:8] = data_i[1][8*source+:8];
-        gather_poison[b]    = poison_i[1][source>>LANE_B_LOG];
+        gather_poison[b]    = poison_i[1][LANE_SEL_W'(source >> LANE_B_LOG)];
       end else begin
         gather_data[8*b+:8] = step_i.first_k ? 8'h00 : gather_q[8*b+:8];
         gather_poison[b]    = !step_i.first_k && gather_poison_q[b];
@@ -193,7 +201,7 @@ module pv_perm_net
     fill          = step_i.first ? '0 : fill_q;
     bit_offset    = DLEN_LOG'(elem_base);
     select_poison = (!step_i.first && select_poison_q) ||
-        (!step_i.flush && poison_i[0][bit_offset>>$clog2(LANE_W)]);
+        (!step_i.flush && poison_i[0][LANE_SEL_W'(bit_offset >> $clog2(LANE_W))]);
     count         = '0;
     for (int e = 0; e < NB; e++) begin
       select[e] = !step_i.flush && body[e] && data_i[0][(32'(bit_offset)+e)%DLEN];

@@ -7,9 +7,11 @@ module pv_perm_red
     input  logic                             rst_i,
     input  logic                             valid_i,
     input  logic                             alive_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // vd and the third operand are not read
     input  perm_step_t                       step_i,
     input  logic       [     2:0][ DLEN-1:0] data_i,
     input  logic       [     2:0][LANES-1:0] poison_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [MASK_W-1:0]          mask_i,
     input  logic                             mask_poison_i,
     input  logic                             squash_valid_i,
@@ -74,7 +76,9 @@ module pv_perm_red
 
   // LEAVES
   // Missing and inactive elements enter as the identity of the operation.
+  /* verilator lint_off UNUSEDSIGNAL */
   perm_ctl_t ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
   value_t [NB-1:0] leaf;
   red_meta_t leaf_meta;
 
@@ -97,7 +101,7 @@ module pv_perm_red
         default: raw = (e < NB / 8) ? 64'(data_i[1][64*e+:64]) : '0;
       endcase
       leaf[e] = active[e] ? extend(raw, ctl.sew, ctl.red_signed) : identity(ctl.red_fn);
-      if (active[e]) used_lanes[(e<<ctl.sew)>>LANE_B_LOG] = 1'b1;
+      if (active[e]) used_lanes[$clog2(LANES)'((e << ctl.sew) >> LANE_B_LOG)] = 1'b1;
     end
 
     leaf_meta            = '0;

@@ -29,7 +29,9 @@ module pv_perm_wbq
   logic                     head_squashed;
   logic                     cpl_fire;
   logic                     cpl_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the write fields are not reported
   perm_wb_t                 cpl_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_valid    = (count != '0);
   assign head          = storage[rd_ptr];

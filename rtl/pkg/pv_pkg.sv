@@ -83,7 +83,10 @@ package pv_pkg;
   } fu_e;
 
   // Units present in this build; instructions for an absent unit decode as illegal.
-  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b110001;
+  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b111001;
+
+  // FP reductions in the permute unit; without them they decode as illegal.
+  localparam bit PERM_FP_REDUCE = 1'b0;
 
   // Memory access forms the address pipeline handles; the others decode as illegal.
   localparam int MEM_FORM_INDEXED = 0;

@@ -350,9 +350,20 @@ module pv_vpu_a
       .err_irq_o(err_irq_o)
   );
 
+  // PERMUTE AND REDUCE
+  pv_perm u_perm (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .fu   (fu_perm),
+      .op   (op_perm),
+      .wb   (wb_perm),
+      .cpl  (cpl_perm),
+      .ctl  (ctl)
+  );
+
   // UNITS NOT IN THIS BUILD
-  // Multiply, floating point and permute instructions decode as illegal
-  // (FU_PRESENT), so their queues stay empty and these ports stay idle.
+  // Multiply and floating point instructions decode as illegal (FU_PRESENT),
+  // so their queues stay empty and these ports stay idle.
   pv_fu_absent u_mul_absent (
       .fu (fu_mul),
       .op (op_mul),
@@ -365,13 +376,6 @@ module pv_vpu_a
       .op (op_fpu),
       .wb (wb_fpu),
       .cpl(cpl_fpu)
-  );
-
-  pv_fu_absent u_perm_absent (
-      .fu (fu_perm),
-      .op (op_perm),
-      .wb (wb_perm),
-      .cpl(cpl_perm)
   );
 
 endmodule
