@@ -26,6 +26,8 @@ pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clea
                 walk, ECC write-back, scrubber
 pv_errlog       error record FIFO, overflow count, error interrupt
 pv_alu          integer and fixed-point lanes with spread and compact networks
+pv_perm         slides, gathers, compress, reductions, mask scans and scalar moves
+                through one cross-lane network
 pv_lsu          address pipeline, load reassembly and write-back, store packing
 pv_xlate        16-entry micro-TLB, MMU requests, shootdown
 pv_axi          read and write trackers, store address queue and data buffer
@@ -196,6 +198,126 @@ element-group boundary. A load stops issuing requests and waits for those
 already issued. It then completes as if it had trapped at the first element
 not completed, with status interrupted. Scalar-returning instructions finish
 first and are never stopped.
+
+Permute and reduce unit
+-----------------------
+
+``pv_perm`` takes one instruction at a time from its queue, and one decoded
+instruction waits behind it so that the handoff never depends on an operand
+grant. A walker turns the instruction into steps. Each step names up to three
+source groups and, for element-wise masking, a run of v0 bits from the mask
+port. The data returns two cycles after the grant and goes through one of
+three paths: the cross-lane byte network, the mask path or the reduction tree.
+Every step that may write reserves an entry of an eight-entry write-back
+queue before it requests operands. Every destination group is written at most
+once, with byte enables, so undisturbed elements are never read back.
+
+The network works on whole groups of DLEN bits:
+
+- Slides read the two source groups that feed a destination group and shift
+  the pair by whole elements. The lower group is released at once, because
+  the next step reads only the upper one again. Elements past VLMAX read as
+  zero for slides down, and elements below the offset are not written for
+  slides up.
+- Gathers walk the destination groups and, inside each, every source group
+  that can hold an index below VLMAX. The indices are taken with the first
+  source group and held for the others, so each source group is read once per
+  destination group. A byte crossbar copies the hits into an accumulator that
+  starts at zero, which also gives zero for indices at or past VLMAX. A
+  scalar index reads only the one source group that holds it.
+- Compress walks the source groups once. The selected elements are packed
+  behind the ones held from earlier steps, a full group is written as soon as
+  it is complete, and one final step writes the partial group. Elements past
+  the packed count are tail and keep their old value.
+
+The mask path handles vcpop.m, vfirst.m and the set-before-first family a
+whole group of mask bits per step, with the count, the found flag and the
+poison carried from step to step. viota.m and vid.v walk destination groups
+and take their source bits from the mask register group that holds them.
+
+Integer reductions build a tree over the DLEN/8 element positions of a group,
+one level per stage (five levels in PV-A, three in PV-E). Inactive and
+missing positions enter as the identity of the operation, and elements are
+widened to 64 bits (32 in PV-E) with the sign rule of the operation, so one
+tree serves every SEW and the widening sums. A running accumulator starts at
+vs1[0] and takes one group result per cycle. The result leaves through its
+own pipeline, so the next instruction waits until the result is queued to
+keep write-back in program order.
+
+When vs1 and vs2 of a gather, compress or reduction lie in the same aligned
+block of eight registers, a group can be read again after its natural last
+read. Such instructions release their source groups only with the final step.
+
+Throughput
+~~~~~~~~~~
+
+G is the number of groups in a source register group (two registers of PV-A
+hold four groups).
+
+==========================================  ==============================================
+operation                                   steps, one per cycle at full grant
+==========================================  ==============================================
+vslideup, vslidedown, vslide1up,            one per destination group written
+vslide1down, vfslide1up, vfslide1down
+vrgather.vv, vrgatherei16.vv                G per destination group, G x G for a full group
+vrgather.vx, vrgather.vi                    one per destination group
+vcompress.vm                                one per source group up to vl, plus one
+vredsum to vredmax, vwredsumu, vwredsum     one per source group up to vl, then the tree
+vcpop.m, vfirst.m, vmsbf.m, vmsif.m,        one per DLEN mask bits up to vl
+vmsof.m
+viota.m, vid.v                              one per destination group
+vmv.x.s, vmv.s.x, vfmv.f.s, vfmv.s.f        one
+==========================================  ==============================================
+
+``make test-perm`` measures at VLMAX with every grant given: an LMUL 8
+slide, reduction or compress takes one cycle per group plus a fixed latency
+of about eight cycles, an LMUL 1 gather 12 cycles in PV-A and an LMUL 8
+gather 264 cycles (256 steps).
+
+Scalar results and poison
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m complete with their scalar once their
+last source group has been read and decoded. Commit never stops them for an
+interrupt, so they always finish and are never restarted with a nonzero
+vstart. A poisoned word that feeds the scalar (the word of element 0, or a
+word holding mask bits below vl) turns the completion into a hardware-error
+trap with vstart 0.
+
+Poison of vector results follows the bytes through the network. The mask
+path is coarser: after a poisoned source word, every later word written by
+viota.m or the set-before-first family is poisoned, and so is every group
+that vcompress.vm writes after a poisoned mask word.
+
+FP reductions
+~~~~~~~~~~~~~
+
+vfredosum and vfwredosum add strictly in element order: the running value
+starts at vs1[0] and each active element of vs2, in ascending index, is added
+to it with one rounding per addition. vfwredosum widens each element to
+2 x SEW exactly before the addition.
+
+vfredusum and vfwredusum add in this tree order, which the reference model
+follows:
+
+- Level 0 is the VLMAX elements of vs2 in index order. vfwredusum widens each
+  element to 2 x SEW exactly first.
+- Node i of level l + 1 is the sum of nodes 2i and 2i + 1 of level l, rounded
+  once. Level log2(VLMAX) is a single node, the tree sum.
+- An element that is masked off or at or past vl is absent. A sum with one
+  absent input is the other input, unchanged and without rounding, and a sum
+  of two absent inputs is absent.
+- The result is vs1[0] + tree sum, rounded once, or vs1[0] unchanged when the
+  tree sum is absent.
+
+Each element group is a subtree of this tree, so the group sums can be formed
+one group per cycle and combined as they arrive. fflags are the OR of the
+flags of every addition performed. vfredmin and vfredmax use the same order.
+
+The FP reductions are not built yet (``PERM_FP_REDUCE`` is 0) and decode as
+illegal. vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down are built but decode
+as illegal until the FPU is present, because their scalar comes from the FP
+registers. An FP32 scalar that is not NaN-boxed reads as the canonical NaN.
 
 Memory path
 -----------

@@ -13,9 +13,18 @@ Features not built
 
    * - issue
      - reason
-   * - Multiply and divide, floating point and permute units.
+   * - Multiply and divide and floating point units.
      - Their instructions decode as illegal (cause 2), so programs that use
        them trap. The package constant ``FU_PRESENT`` lists the units built.
+   * - FP reductions (vfredusum, vfredosum, vfredmin, vfredmax, vfwredusum,
+       vfwredosum).
+     - The permute unit has no FP adders yet, so they decode as illegal
+       (``PERM_FP_REDUCE``). Their summation order is fixed in
+       ``architecture.rst``.
+   * - vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down.
+     - Built and covered by ``make test-perm``, but they decode as illegal
+       until the FPU is present, because the reference model and the core
+       model tie them to the FP registers.
    * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
@@ -76,6 +85,28 @@ Weaknesses
        network and a 72-bit segmented add in one cycle, which may not close at
        400 MHz.
      - Reasoning by the designer; no synthesis run.
+   * - The permute network does a whole step in one cycle after the operand
+       read: the compress packing (a prefix count and a 64 by 32 byte
+       crossbar in PV-A), the gather byte crossbar with its index compares,
+       the 256-bit population count of vcpop.m and the prefix counts of
+       viota.m. None of these is likely to close at 400 MHz without an extra
+       stage.
+     - Reasoning by the designer; no synthesis run.
+   * - After an integer reduction the permute unit starts its next
+       instruction only when the result is queued, about eight cycles in
+       PV-A, to keep write-back in program order.
+     - Permute unit design.
+   * - Poison in viota.m, vmsbf.m, vmsif.m, vmsof.m and vcompress.vm is
+       coarser than one word: every word written after a poisoned source or
+       mask word is poisoned.
+     - Permute unit design.
+   * - The harness raises interrupts at random cycles, so ``vcpop_irq``
+       places an interrupt after the first mask group of vcpop.m by chance
+       over 144 counts per run, not by construction.
+     - Top-level directed test.
+   * - The permute unit testbench does not reset the unit in mid-traffic.
+       Reset under traffic is covered only by the top-level reset programs.
+     - Permute unit testbench.
    * - The issue unit's legality path (queue head to check register) is about
        20 cells deep with high fanout.
      - Rough unbuffered timing estimate.
@@ -110,7 +141,7 @@ Weaknesses
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.
      - Memory-path debugging of a random memory program.
-   * - The unit testbenches of issue, seq, commit, vrf, alu and lsu were
+   * - The unit testbenches of issue, seq, commit, vrf, alu, lsu and perm were
        written by the designers of those units, so a shared misreading of the
        specification would pass there. The top-level harness and reference
        model were written separately from the specification.

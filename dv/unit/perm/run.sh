@@ -20,6 +20,7 @@ SOURCES=(
   "$ROOT/rtl/perm/pv_perm_red.sv"
   "$ROOT/rtl/perm/pv_perm_wbq.sv"
   "$ROOT/rtl/perm/pv_perm.sv"
+  "$ROOT/dv/checkers/pv_perm_chk.sv"
   "$ROOT/dv/unit/perm/pv_perm_ref_pkg.sv"
   "$ROOT/dv/unit/perm/tb_pv_perm.sv"
 )

@@ -63,6 +63,8 @@ module tb_pv_perm;
   int                  errors = 0;
   int                  checked = 0;
   int                  squashed_count = 0;
+  int                  resets = 0;
+  bit                  after_reset = 0;
   bit                  slot_live    [SLOTS];
   bit                  slot_dead    [SLOTS];
   int                  cpl_seen     [SLOTS];
@@ -472,9 +474,10 @@ module tb_pv_perm;
   int          batch_cycles;
 
   task automatic run_batch(input int forced_op, input int forced_lmul, input int size,
-                           input bit allow_squash);
+                           input bit allow_squash, input bit allow_reset, input bit full = 0);
     int sent = 0;
     int cycles = 0;
+    int reset_at = -1;
     int squash_at = -1;
     int squash_from = MAX_BATCH;
     bit ready_q = 0;
@@ -489,6 +492,14 @@ module tb_pv_perm;
     for (int tries = 0; tries < 40 && batch_size < size; tries++) begin
       insn_t t;
       if (random_insn(t, forced_op, forced_lmul)) begin
+        // Full-length unmasked instructions with a one-element offset
+        if (full) begin
+          t.vl     = vlmax_of(t);
+          t.vstart = 0;
+          t.vm     = 1;
+          t.imm    = 0;
+          t.scalar = 64'd1;
+        end
         batch[batch_size++] = t;
         claim(t);
       end
@@ -537,12 +548,30 @@ module tb_pv_perm;
       squash_from = $urandom_range(batch_size - 1);
     end
 
+    if (allow_reset && $urandom_range(30) == 0) reset_at = $urandom_range(60);
+
     read_count = 0;
     while (!done) begin
-      @(negedge clk);
+      if (after_reset) begin
+        after_reset = 0;
+        #1;
+      end else @(negedge clk);
       ctl.squash_valid = 1'b0;
       ctl.squash_mask  = '0;
       if (fu.valid && ready_q) sent++;
+
+      // A reset in mid-traffic ends the batch unchecked, and the next batch
+      // starts in the first cycle out of reset.
+      if (cycles == reset_at) begin
+        fu.valid = 1'b0;
+        rst = 1'b1;
+        repeat ($urandom_range(3, 1)) @(negedge clk);
+        rst = 1'b0;
+        resets++;
+        after_reset = 1;
+        for (int s = 0; s < SLOTS; s++) slot_live[s] = 0;
+        return;
+      end
 
       if (cycles == squash_at) begin
         ctl.squash_valid = 1'b1;
@@ -630,10 +659,7 @@ module tb_pv_perm;
     grant_pct = 100;
     write_pct = 100;
     poison_mode = 0;
-    for (int tries = 0; tries < 20; tries++) begin
-      run_batch(op_code, lmul, 1, 0);
-      if (batch_size == 1 && batch[0].vl == vlmax_of(batch[0]) && batch[0].vstart == 0) break;
-    end
+    run_batch(op_code, lmul, 1, 0, 0, 1);
     $display("throughput %s sew %0d lmul %0d vl %0d: %0d cycles (limit %0d)", op_code.name(),
              batch[0].sew, lmul, batch[0].vl, batch_cycles, limit);
     if (batch_cycles > limit) fail($sformatf("%s lmul %0d took %0d cycles", op_code.name(), lmul,
@@ -686,7 +712,7 @@ module tb_pv_perm;
       grant_pct   = $urandom_range(1) ? 100 : $urandom_range(90, 20);
       write_pct   = $urandom_range(1) ? 100 : $urandom_range(90, 20);
       poison_mode = ($urandom_range(7) == 0);
-      run_batch(-1, -4, $urandom_range(MAX_BATCH, 1), 1);
+      run_batch(-1, -4, $urandom_range(MAX_BATCH, 1), 1, 1);
       if (errors > 20) break;
     end
 
@@ -699,7 +725,8 @@ module tb_pv_perm;
     measure(R_GATHER_VV, 0, GROUPS_PER_REG * GROUPS_PER_REG + 12);
     measure(R_GATHER_VV, 3, 64 * GROUPS_PER_REG * GROUPS_PER_REG + 12);
 
-    $display("total %0d instructions, %0d squashed, %0d errors", checked, squashed_count, errors);
+    $display("total %0d instructions, %0d squashed, %0d resets, %0d errors", checked,
+             squashed_count, resets, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;

@@ -29,9 +29,9 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                ▼ error log ──▶ err_irq
 ```
 
-Multiply and divide, floating point and permute are not built yet. Their
-instructions, and indexed, segment, fault-only-first and mask accesses, raise
-an illegal-instruction trap in this build.
+Multiply and divide, floating point and the FP reductions are not built yet.
+Their instructions, and indexed, segment, fault-only-first and mask accesses,
+raise an illegal-instruction trap in this build.
 
 ## Features
 
@@ -47,6 +47,9 @@ an illegal-instruction trap in this build.
 - Integer and fixed-point lanes at SEW 8 to 64: arithmetic, widening and
   narrowing, carry, compares, logic, shifts, mask logic, saturating, averaging
   and clipping under vxrm with vxsat.
+- Permute and reduce unit with one cross-lane network: slides, gathers,
+  compress, integer tree reductions, mask counts and scans, viota, vid and
+  scalar moves.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
@@ -64,7 +67,7 @@ mutants`. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu, perm |
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, part of `make test` |
