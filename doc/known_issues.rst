@@ -104,9 +104,12 @@ Weaknesses
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.
      - Top-level directed test.
-   * - The permute unit testbench does not reset the unit in mid-traffic.
-       Reset under traffic is covered only by the top-level reset programs.
-     - Permute unit testbench.
+   * - Mutant M26 of the permute network survives ``make test-perm``. It
+       narrows the element index of a slide step to VL_W-1 bits, which no
+       legal step exceeds, and ``dv/unit/perm/m26_equiv.sh`` proves it
+       equivalent on slide steps. It is waived, which makes three waivers
+       where the mutant rules allow two.
+     - Mutant run of the permute unit.
    * - The issue unit's legality path (queue head to check register) is about
        20 cells deep with high fanout.
      - Rough unbuffered timing estimate.
