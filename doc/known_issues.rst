@@ -158,3 +158,48 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+
+Reference model and Spike
+-------------------------
+
+The model computes vector FP exactly in integers and rounds once, so every
+rounding mode, RMM and round-to-odd included, is modelled. ``fp_check.py`` in
+``dv/refmodel`` compares its add, subtract, multiply, fused multiply-add,
+divide, square root and conversions with softfloat in all five modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - weakness
+     - found by
+   * - Spike adds vfredusum and vfwredusum in element order, and with no
+       active element it turns a NaN scalar into the canonical NaN (raising
+       NV for a signaling one) where the unit returns vs1[0] unchanged. The
+       Spike flow runs the reference model the Spike way (``--in-order-sum``),
+       so the tree order of the architecture note and the unchanged scalar
+       are checked against the RTL only.
+     - Spike comparison (``perm_ops``).
+   * - On a fault-only-first segment load trimmed at segment k, Spike writes
+       the fields of segment k that precede the faulting field. The model
+       leaves every field of segment k untouched, as the interface states.
+       ``fof_segment`` shows the difference, so it runs in
+       ``top_memforms.list`` against the model only. Generated programs that
+       hit the case differ from Spike in the same way (``gen memforms 19``),
+       so that seed is left out of ``dv/spike/memforms.list``.
+     - ``fof_segment`` on Spike.
+   * - The tables of vfrec7 and vfrsqrt7 are rebuilt in the model from the
+       rule behind them rather than typed in. All 256 entries agree with
+       Spike in ``fp_round``.
+     - Spike comparison.
+   * - After an indexed load the generator stores the result with the index
+       register's group size, so some of those whole-register stores are
+       misaligned and trap as illegal in both Spike and the model, and the
+       result is not observed there. The older kinds keep this so that their
+       listed programs do not change.
+     - Review of generated programs.
+   * - The lists ``top_fp.list``, ``top_mul.list``, ``top_perm.list`` and
+       ``top_memforms.list`` have not run against the RTL, which has none of
+       those units yet. Their programs pass model against Spike in
+       ``dv/spike/fp.list``, ``mul.list``, ``perm.list`` and ``memforms.list``.
+     - Not yet runnable.
