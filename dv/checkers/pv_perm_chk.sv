@@ -49,7 +49,7 @@ module pv_perm_chk
   logic [SLOT_W-1:0] wb_slot_q;
   logic              scalar_op;
 
-  assign accept    = fu_valid && fu_ready && !(squash_valid && squash_mask[fu_uop.slot]);
+  assign accept = fu_valid && fu_ready && !(squash_valid && squash_mask[fu_uop.slot]);
   assign scalar_op = !fu_uop.illegal && (((fu_uop.funct3 == OPMVV || fu_uop.funct3 == OPFVV) &&
       fu_uop.funct6 == F6_VWXUNARY0));
 
@@ -75,7 +75,9 @@ module pv_perm_chk
   a_fu_stable :
   assert property (@(posedge clk_i) disable iff (rst_i)
     fu_valid && !fu_ready && !(squash_valid && squash_mask[fu_uop.slot]) |=>
-      squash_valid || (fu_valid && $stable(fu_uop)));
+      squash_valid || (fu_valid && $stable(
+      fu_uop
+  )));
 
   a_reset_quiet :
   assert property (@(posedge clk_i)
@@ -84,14 +86,36 @@ module pv_perm_chk
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (rst_i)
     req_valid && !req_grant |=> (squash_valid && squash_mask[req_slot_q]) ||
-      (req_valid && $stable(req_slot) && $stable(req_en) && $stable(req_grp) &&
-       $stable(req_last) && $stable(req_mask_en) && $stable(req_mask_elem)));
+      (req_valid && $stable(
+      req_slot
+  ) && $stable(
+      req_en
+  ) && $stable(
+      req_grp
+  ) && $stable(
+      req_last
+  ) && $stable(
+      req_mask_en
+  ) && $stable(
+      req_mask_elem
+  )));
 
   a_wb_stable :
   assert property (@(posedge clk_i) disable iff (rst_i)
     wb_valid && !wb_grant |=> (squash_valid && squash_mask[wb_slot_q]) ||
-      (wb_valid && $stable(wb_slot) && $stable(wb_grp) && $stable(wb_data) &&
-       $stable(wb_be) && $stable(wb_poison) && $stable(wb_last)));
+      (wb_valid && $stable(
+      wb_slot
+  ) && $stable(
+      wb_grp
+  ) && $stable(
+      wb_data
+  ) && $stable(
+      wb_be
+  ) && $stable(
+      wb_poison
+  ) && $stable(
+      wb_last
+  )));
 
   // Every permute destination group is written once, so every write is its last.
   a_wb_last :
@@ -128,8 +152,7 @@ module pv_perm_chk
     cpl_valid && cpl.trap |-> cpl.has_scalar && cpl.cause == CAUSE_HW_ERROR && cpl.vstart == '0);
 
   a_cpl_clean :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    cpl_valid |-> !cpl.stopped && !cpl.trim);
+  assert property (@(posedge clk_i) disable iff (rst_i) cpl_valid |-> !cpl.stopped && !cpl.trim);
 
   // Interrupts stop loads and stores only, never an instruction held here.
   a_no_stop :

@@ -17,19 +17,19 @@ module pv_perm
   endfunction
 
   // INSTRUCTION INTAKE
-  perm_insn_t              decoded;
-  perm_insn_t              next_insn;
-  perm_insn_t              cur_insn;
-  logic                    next_valid;
-  logic                    cur_valid;
-  logic       [IDX_W-1:0]  j_q;
-  logic       [IDX_W-1:0]  k_q;
-  logic                    issue;
-  logic                    cur_finish;
-  logic                    load_cur;
-  logic                    red_busy;
-  logic                    red_start;
-  logic                    red_done;
+  perm_insn_t             decoded;
+  perm_insn_t             next_insn;
+  perm_insn_t             cur_insn;
+  logic                   next_valid;
+  logic                   cur_valid;
+  logic       [IDX_W-1:0] j_q;
+  logic       [IDX_W-1:0] k_q;
+  logic                   issue;
+  logic                   cur_finish;
+  logic                   load_cur;
+  logic                   red_busy;
+  logic                   red_start;
+  logic                   red_done;
 
   pv_perm_dec u_dec (
       .uop_i (fu.uop),
@@ -42,10 +42,11 @@ module pv_perm
   // instruction waits for it to keep write-back in program order.
   assign red_start  = issue && new_step.final_step && !new_step.empty &&
       (new_step.ctl.op == POP_RED);
-  assign fu.ready   = !next_valid && !rst_i;
+  assign fu.ready = !next_valid && !rst_i;
   assign cur_finish = issue && new_step.final_step;
-  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot) &&
-      !red_busy && !red_start;
+  assign load_cur = next_valid && (!cur_valid || cur_finish) && !squashed(
+      next_insn.slot
+  ) && !red_busy && !red_start;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -84,25 +85,25 @@ module pv_perm
   end
 
   // STEP GENERATION
-  perm_ctl_t                cur_ctl;
-  logic      [   GRP_W-1:0] vd_base;
-  logic      [   GRP_W-1:0] vs1_base;
-  logic      [   GRP_W-1:0] vs2_base;
-  logic      [   IDX_W-1:0] shift_groups;
-  logic      [   IDX_W-1:0] src_a;
-  logic      [   IDX_W-1:0] src_b;
-  logic      [   IDX_W-1:0] index_grp;
-  logic      [   IDX_W-1:0] index_grp_next;
-  logic      [   IDX_W-1:0] bit_grp;
-  logic      [   IDX_W-1:0] bit_grp_next;
-  logic      [   IDX_W-1:0] j_data_last;
-  logic      [    VL_W-1:0] elem_mask;
-  logic      [       2:0]   rd_en;
-  logic      [       2:0]   rd_last;
-  logic      [2:0][GRP_W-1:0] rd_grp;
-  logic                     mask_port;
-  logic      [CREDIT_W-1:0] credits;
-  logic                     credit_ok;
+  perm_ctl_t                           cur_ctl;
+  logic      [   GRP_W-1:0]            vd_base;
+  logic      [   GRP_W-1:0]            vs1_base;
+  logic      [   GRP_W-1:0]            vs2_base;
+  logic      [   IDX_W-1:0]            shift_groups;
+  logic      [   IDX_W-1:0]            src_a;
+  logic      [   IDX_W-1:0]            src_b;
+  logic      [   IDX_W-1:0]            index_grp;
+  logic      [   IDX_W-1:0]            index_grp_next;
+  logic      [   IDX_W-1:0]            bit_grp;
+  logic      [   IDX_W-1:0]            bit_grp_next;
+  logic      [   IDX_W-1:0]            j_data_last;
+  logic      [    VL_W-1:0]            elem_mask;
+  logic      [         2:0]            rd_en;
+  logic      [         2:0]            rd_last;
+  logic      [         2:0][GRP_W-1:0] rd_grp;
+  logic                                mask_port;
+  logic      [CREDIT_W-1:0]            credits;
+  logic                                credit_ok;
 
   assign cur_ctl   = cur_insn.ctl;
   assign credit_ok = (credits != '0);
@@ -125,39 +126,39 @@ module pv_perm
     end
 
     // vrgatherei16 reads 16-bit indices, two groups of them at SEW 8
-    index_grp      = cur_ctl.ei16 ? (j_q << cur_ctl.elem_log << 1) >> DLEN_B_LOG : j_q;
+    index_grp = cur_ctl.ei16 ? (j_q << cur_ctl.elem_log << 1) >> DLEN_B_LOG : j_q;
     index_grp_next = cur_ctl.ei16 ? ((j_q + 1'b1) << cur_ctl.elem_log << 1) >> DLEN_B_LOG :
         j_q + 1'b1;
-    bit_grp        = (j_q << cur_ctl.elem_log) >> DLEN_LOG;
-    bit_grp_next   = ((j_q + 1'b1) << cur_ctl.elem_log) >> DLEN_LOG;
+    bit_grp = (j_q << cur_ctl.elem_log) >> DLEN_LOG;
+    bit_grp_next = ((j_q + 1'b1) << cur_ctl.elem_log) >> DLEN_LOG;
   end
 
   always_comb begin
     logic last_k;
     logic final_j;
-    last_k  = (k_q == cur_insn.k_last);
+    last_k = (k_q == cur_insn.k_last);
     final_j = (j_q == cur_insn.j_last);
 
-    new_step            = '0;
-    new_step.ctl        = cur_ctl;
-    new_step.slot       = cur_insn.slot;
-    new_step.j          = j_q;
-    new_step.k          = k_q;
-    new_step.empty      = cur_insn.empty;
-    new_step.first      = (j_q == cur_insn.j_first) && (k_q == cur_insn.k_first);
+    new_step = '0;
+    new_step.ctl = cur_ctl;
+    new_step.slot = cur_insn.slot;
+    new_step.j = j_q;
+    new_step.k = k_q;
+    new_step.empty = cur_insn.empty;
+    new_step.first = (j_q == cur_insn.j_first) && (k_q == cur_insn.k_first);
     new_step.final_step = cur_insn.empty || (final_j && last_k);
-    new_step.first_k    = (k_q == cur_insn.k_first);
-    new_step.last_k     = last_k;
-    new_step.flush      = (cur_ctl.op == POP_COMPRESS) && final_j;
-    new_step.grp        = vd_base + GRP_W'(j_q);
-    new_step.vd_grp     = vd_base;
+    new_step.first_k = (k_q == cur_insn.k_first);
+    new_step.last_k = last_k;
+    new_step.flush = (cur_ctl.op == POP_COMPRESS) && final_j;
+    new_step.grp = vd_base + GRP_W'(j_q);
+    new_step.vd_grp = vd_base;
     new_step.lo = (j_q == cur_insn.j_first) ? POS_W'(cur_insn.start & elem_mask) : '0;
     new_step.hi = (j_q == j_data_last) ? POS_W'((cur_insn.stop - 1'b1) & elem_mask) + 1'b1 :
         POS_W'(1) << cur_ctl.elem_log;
 
-    rd_en     = '0;
-    rd_last   = '1;
-    rd_grp    = '0;
+    rd_en = '0;
+    rd_last = '1;
+    rd_grp = '0;
     mask_port = 1'b0;
     unique case (cur_ctl.op)
       POP_SLIDEUP, POP_SLIDEDN: begin
@@ -207,7 +208,7 @@ module pv_perm
         rd_last[1] = final_j || (bit_grp_next != bit_grp);
         mask_port  = cur_ctl.masked;
       end
-      POP_ID: mask_port = cur_ctl.masked;
+      POP_ID:  mask_port = cur_ctl.masked;
       POP_MV_XS: begin
         rd_en[1]  = 1'b1;
         rd_grp[1] = vs2_base;
@@ -291,7 +292,7 @@ module pv_perm
   perm_wb_t   mask_entry;
   logic       mask_wr;
 
-  assign rd_step  = wait_step[RD_LAT-1];
+  assign rd_step = wait_step[RD_LAT-1];
   assign rd_valid = wait_valid[RD_LAT-1];
   assign rd_alive = wait_alive[RD_LAT-1] && !squashed(rd_step.slot);
   assign net_sel  = (rd_step.ctl.op == POP_SLIDEUP) || (rd_step.ctl.op == POP_SLIDEDN) ||
@@ -299,16 +300,16 @@ module pv_perm
   assign mask_sel = !net_sel && (rd_step.ctl.op != POP_RED);
 
   pv_perm_net u_net (
-      .clk_i      (clk_i),
-      .rst_i      (rst_i),
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
       .valid_i      (rd_alive && net_sel && !rd_step.empty),
-      .step_i     (rd_step),
-      .data_i     (op.rsp_data),
-      .poison_i   (op.rsp_poison),
-      .mask_i     (op.rsp_mask),
+      .step_i       (rd_step),
+      .data_i       (op.rsp_data),
+      .poison_i     (op.rsp_poison),
+      .mask_i       (op.rsp_mask),
       .mask_poison_i(op.rsp_mask_poison),
-      .entry_o    (net_entry),
-      .wr_o       (net_wr)
+      .entry_o      (net_entry),
+      .wr_o         (net_wr)
   );
 
   pv_perm_mask u_mask (
@@ -325,12 +326,12 @@ module pv_perm
   );
 
   // STAGE 1 REGISTERS
-  logic                    s1_push;
-  logic                    s1_alive;
-  logic                    s1_live;
-  logic                    s1_ends;
-  perm_wb_t                s1_entry;
-  logic       [SLOT_W-1:0] s1_slot;
+  logic                  s1_push;
+  logic                  s1_alive;
+  logic                  s1_live;
+  logic                  s1_ends;
+  perm_wb_t              s1_entry;
+  logic     [SLOT_W-1:0] s1_slot;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -361,20 +362,20 @@ module pv_perm
   perm_wb_t red_entry;
 
   pv_perm_red u_red (
-      .clk_i        (clk_i),
-      .rst_i        (rst_i),
-      .valid_i      (rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED),
-      .alive_i      (rd_alive),
-      .step_i       (rd_step),
-      .data_i       (op.rsp_data),
-      .poison_i     (op.rsp_poison),
-      .mask_i       (op.rsp_mask),
-      .mask_poison_i(op.rsp_mask_poison),
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .valid_i       (rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED),
+      .alive_i       (rd_alive),
+      .step_i        (rd_step),
+      .data_i        (op.rsp_data),
+      .poison_i      (op.rsp_poison),
+      .mask_i        (op.rsp_mask),
+      .mask_poison_i (op.rsp_mask_poison),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i(ctl.squash_mask),
-      .push_o       (red_push),
-      .alive_o      (red_alive),
-      .entry_o      (red_entry)
+      .squash_mask_i (ctl.squash_mask),
+      .push_o        (red_push),
+      .alive_o       (red_alive),
+      .entry_o       (red_entry)
   );
 
   assign red_done = red_push;

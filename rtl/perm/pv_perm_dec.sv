@@ -23,11 +23,11 @@ module pv_perm_dec
 
   // OPERATION
   always_comb begin
-    op_ctl     = '0;
+    op_ctl        = '0;
     op_ctl.sew    = uop_i.vtype.vsew[1:0];
     op_ctl.masked = !uop_i.vm;
-    known      = 1'b1;
-    fp_scalar  = 1'b0;
+    known         = 1'b1;
+    fp_scalar     = 1'b0;
 
     unique case (uop_i.funct3)
       OPIVV, OPIVX, OPIVI: begin
@@ -48,7 +48,7 @@ module pv_perm_dec
             op_ctl.widen      = 1'b1;
             op_ctl.red_signed = uop_i.funct6[0];
           end
-          default: known = 1'b0;
+          default:       known = 1'b0;
         endcase
       end
 
@@ -87,17 +87,17 @@ module pv_perm_dec
       OPFVV, OPFVF: begin
         unique case (uop_i.funct6)
           F6_VFSLIDE1UP: begin
-            op_ctl.op    = POP_SLIDEUP;
-            op_ctl.one   = 1'b1;
-            fp_scalar = 1'b1;
+            op_ctl.op  = POP_SLIDEUP;
+            op_ctl.one = 1'b1;
+            fp_scalar  = 1'b1;
           end
           F6_VFSLIDE1DN: begin
-            op_ctl.op    = POP_SLIDEDN;
-            op_ctl.one   = 1'b1;
-            fp_scalar = 1'b1;
+            op_ctl.op  = POP_SLIDEDN;
+            op_ctl.one = 1'b1;
+            fp_scalar  = 1'b1;
           end
           F6_VWFUNARY0: begin
-            op_ctl.op    = is_vv ? POP_MV_XS : POP_MV_SX;
+            op_ctl.op = is_vv ? POP_MV_XS : POP_MV_SX;
             fp_scalar = 1'b1;
           end
           default: known = 1'b0;
@@ -124,14 +124,14 @@ module pv_perm_dec
   end
 
   // VLMAX AND OFFSETS
-  logic signed [ 4:0] lmul;
-  logic signed [ 5:0] vlmax_log;
-  logic        [ 3:0] elem_log;
-  logic        [VL_W-1:0] vlmax;
-  logic        [XLEN-1:0] raw_offset;
-  logic        [VL_W-1:0] offset;
+  logic signed [      4:0] lmul;
+  logic signed [      5:0] vlmax_log;
+  logic        [      3:0] elem_log;
+  logic        [ VL_W-1:0] vlmax;
+  logic        [ XLEN-1:0] raw_offset;
+  logic        [ VL_W-1:0] offset;
   logic        [IDX_W-1:0] src_groups_log;
-  logic mask_bits;
+  logic                    mask_bits;
 
   assign mask_bits = (op_ctl.op == POP_CPOP) || (op_ctl.op == POP_FIRST) || (op_ctl.op == POP_MSET);
 
@@ -161,10 +161,10 @@ module pv_perm_dec
 
   // ELEMENT WALK
   // Destination groups are walked as j, and gather source groups as k inside j.
-  logic [VL_W-1:0] start;
-  logic [VL_W-1:0] stop;
-  logic [VL_W-1:0] stop_minus_one;
-  logic            empty;
+  logic [ VL_W-1:0] start;
+  logic [ VL_W-1:0] stop;
+  logic [ VL_W-1:0] stop_minus_one;
+  logic             empty;
   logic [IDX_W-1:0] src_last;
 
   always_comb begin
@@ -191,22 +191,22 @@ module pv_perm_dec
   end
 
   always_comb begin
-    insn_o          = '0;
-    insn_o.ctl      = ctl;
-    insn_o.slot     = uop_i.slot;
-    insn_o.vd       = uop_i.vd;
-    insn_o.vs1      = uop_i.vs1;
-    insn_o.vs2      = uop_i.vs2;
-    insn_o.empty    = empty;
+    insn_o = '0;
+    insn_o.ctl = ctl;
+    insn_o.slot = uop_i.slot;
+    insn_o.vd = uop_i.vd;
+    insn_o.vs1 = uop_i.vs1;
+    insn_o.vs2 = uop_i.vs2;
+    insn_o.empty = empty;
     // A group read as vs1 and again as vs2 keeps its pending-read bit until
     // the final step. Any overlap within one aligned block of eight counts.
     insn_o.late_last = (ctl.op inside {POP_GATHER, POP_COMPRESS, POP_RED}) &&
         (uop_i.vs1[4:3] == uop_i.vs2[4:3]);
-    insn_o.start    = start;
-    insn_o.stop     = stop;
+    insn_o.start = start;
+    insn_o.stop = stop;
     insn_o.src_last = src_last;
-    insn_o.j_first  = IDX_W'(start >> elem_log);
-    insn_o.j_last   = IDX_W'(stop_minus_one >> elem_log);
+    insn_o.j_first = IDX_W'(start >> elem_log);
+    insn_o.j_last = IDX_W'(stop_minus_one >> elem_log);
 
     // Every destination group of a vector-indexed gather visits every source group
     if (ctl.op == POP_GATHER && ctl.index_vec) begin

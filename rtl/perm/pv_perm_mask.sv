@@ -3,18 +3,18 @@ module pv_perm_mask
   import pv_pkg::*;
   import pv_perm_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_i,
-    input  logic                              valid_i,
+    input  logic                               clk_i,
+    input  logic                               rst_i,
+    input  logic                               valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // fields of other operations
-    input  perm_step_t                        step_i,
+    input  perm_step_t                         step_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [     2:0][ DLEN-1:0]  data_i,
-    input  logic       [     2:0][LANES-1:0]  poison_i,
-    input  logic       [MASK_W-1:0]           mask_i,
-    input  logic                              mask_poison_i,
-    output perm_wb_t                          entry_o,
-    output logic                              wr_o
+    input  logic       [       2:0][ DLEN-1:0] data_i,
+    input  logic       [       2:0][LANES-1:0] poison_i,
+    input  logic       [MASK_W-1:0]            mask_i,
+    input  logic                               mask_poison_i,
+    output perm_wb_t                           entry_o,
+    output logic                               wr_o
 );
 
   localparam int NB = DLEN_B;
@@ -39,13 +39,13 @@ module pv_perm_mask
   endfunction
 
   // RUNNING STATE
-  logic [VL_W:0]     count_q;
-  logic              found_q;
-  logic [VL_W-1:0]   first_q;
-  logic              poison_q;
-  logic [VL_W:0]     count_base;
-  logic              found_base;
-  logic              poison_base;
+  logic [  VL_W:0] count_q;
+  logic            found_q;
+  logic [VL_W-1:0] first_q;
+  logic            poison_q;
+  logic [  VL_W:0] count_base;
+  logic            found_base;
+  logic            poison_base;
 
   assign count_base  = step_i.first ? '0 : count_q;
   assign found_base  = !step_i.first && found_q;
@@ -54,13 +54,13 @@ module pv_perm_mask
   // MASK REGISTER SCANS
   // vcpop.m, vfirst.m and the set-before-first family take a whole group of
   // mask bits per step.
-  logic [DLEN-1:0] scan_active;
-  logic [DLEN-1:0] scan_bits;
-  logic [DLEN-1:0] seen_before;
-  logic [DLEN-1:0] scan_result;
-  logic [VL_W:0]   scan_count;
-  logic            scan_found;
-  logic [VL_W-1:0] scan_first;
+  logic [ DLEN-1:0] scan_active;
+  logic [ DLEN-1:0] scan_bits;
+  logic [ DLEN-1:0] seen_before;
+  logic [ DLEN-1:0] scan_result;
+  logic [   VL_W:0] scan_count;
+  logic             scan_found;
+  logic [ VL_W-1:0] scan_first;
   logic [LANES-1:0] scan_poison;  // per lane, including every lane below
 
   always_comb begin
@@ -110,11 +110,11 @@ module pv_perm_mask
   end
 
   // IOTA AND ELEMENT INDEX
-  logic [NB-1:0]         elem_active;
-  logic [NB-1:0][63:0]   iota_value;
-  logic [NB-1:0][63:0]   id_value;
-  logic [VL_W:0]         iota_count;
-  logic                  iota_poison;
+  logic [NB-1:0]       elem_active;
+  logic [NB-1:0][63:0] iota_value;
+  logic [NB-1:0][63:0] id_value;
+  logic [VL_W:0]       iota_count;
+  logic                iota_poison;
 
   always_comb begin
     logic [DLEN_LOG-1:0] bit_offset;
@@ -124,12 +124,12 @@ module pv_perm_mask
     for (int e = 0; e < NB; e++) begin
       elem_active[e] = (POS_W'(e) >= step_i.lo) && (POS_W'(e) < step_i.hi) &&
           (!ctl.masked || mask_i[e]);
-      iota_value[e]  = 64'(running);
-      id_value[e]    = 64'(elem_base) + 64'(e);
+      iota_value[e] = 64'(running);
+      id_value[e] = 64'(elem_base) + 64'(e);
       if (elem_active[e] && data_i[1][(32'(bit_offset)+e)%DLEN]) running = running + 1'b1;
     end
     iota_count  = running;
-    iota_poison = poison_base || poison_i[1][LANE_SEL_W'(bit_offset >> LANE_W_LOG)];
+    iota_poison = poison_base || poison_i[1][LANE_SEL_W'(bit_offset>>LANE_W_LOG)];
   end
 
   // SCALAR MOVES
@@ -139,7 +139,8 @@ module pv_perm_mask
     unique case (sew)
       2'd0: move_value = XLEN'($signed(data_i[1][7:0]));
       2'd1: move_value = XLEN'($signed(data_i[1][15:0]));
-      2'd2: move_value = ctl.fp ? {32'hffff_ffff, data_i[1][31:0]} : XLEN'($signed(data_i[1][31:0]));
+      2'd2:
+      move_value = ctl.fp ? {32'hffff_ffff, data_i[1][31:0]} : XLEN'($signed(data_i[1][31:0]));
       default: move_value = data_i[1][63:0];
     endcase
   end

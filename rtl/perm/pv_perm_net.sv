@@ -3,18 +3,18 @@ module pv_perm_net
   import pv_pkg::*;
   import pv_perm_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_i,
-    input  logic                              valid_i,
+    input  logic                               clk_i,
+    input  logic                               rst_i,
+    input  logic                               valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // fields of other operations
-    input  perm_step_t                        step_i,
+    input  perm_step_t                         step_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [     2:0][ DLEN-1:0]  data_i,
-    input  logic       [     2:0][LANES-1:0]  poison_i,
-    input  logic       [MASK_W-1:0]           mask_i,
-    input  logic                              mask_poison_i,
-    output perm_wb_t                          entry_o,
-    output logic                              wr_o
+    input  logic       [       2:0][ DLEN-1:0] data_i,
+    input  logic       [       2:0][LANES-1:0] poison_i,
+    input  logic       [MASK_W-1:0]            mask_i,
+    input  logic                               mask_poison_i,
+    output perm_wb_t                           entry_o,
+    output logic                               wr_o
 );
 
   localparam int NB = DLEN_B;
@@ -68,25 +68,25 @@ module pv_perm_net
   // SLIDES
   // The two source groups form a window that is shifted by whole elements.
   logic [2*DLEN-1:0] window;
-  logic [2*NB-1:0]   window_poison;
-  logic [NB_LOG:0]   rest;
+  logic [  2*NB-1:0] window_poison;
+  logic [  NB_LOG:0] rest;
   logic [NB_LOG+1:0] shift_bytes;
-  logic [DLEN-1:0]   slid;
-  logic [NB-1:0]     slid_poison;
-  logic [DLEN-1:0]   slide_data;
-  logic [NB-1:0]     slide_poison;
+  logic [  DLEN-1:0] slid;
+  logic [    NB-1:0] slid_poison;
+  logic [  DLEN-1:0] slide_data;
+  logic [    NB-1:0] slide_poison;
 
   always_comb begin
     // The upper half of the shifted window is not used
     /* verilator lint_off UNUSEDSIGNAL */
     logic [2*DLEN-1:0] shifted;
-    logic [2*NB-1:0] shifted_poison;
+    logic [  2*NB-1:0] shifted_poison;
     /* verilator lint_on UNUSEDSIGNAL */
-    window        = {data_i[2], data_i[1]};
+    window = {data_i[2], data_i[1]};
     window_poison = {
       step_i.rd_en[2] ? lane_bytes(poison_i[2]) : '0, step_i.rd_en[1] ? lane_bytes(poison_i[1]) : '0
     };
-    rest          = (NB_LOG + 1)'(ctl.offset) & (elems - 1'b1);
+    rest = (NB_LOG + 1)'(ctl.offset) & (elems - 1'b1);
     if (ctl.op == POP_SLIDEUP) shift_bytes = (NB_LOG + 2)'(elems - rest) << sew;
     else shift_bytes = (NB_LOG + 2)'(rest) << sew;
     shifted        = window >> {shift_bytes, 3'b000};
@@ -98,7 +98,7 @@ module pv_perm_net
       logic [VL_W:0] index;
       logic insert;
       logic beyond;
-      index  = (VL_W + 1)'(elem_base) + (VL_W + 1)'(b >> sew);
+      index = (VL_W + 1)'(elem_base) + (VL_W + 1)'(b >> sew);
       insert = ctl.one && ((ctl.op == POP_SLIDEUP) ? (index == '0) :
           (index == (VL_W + 1)'(ctl.vl) - 1'b1));
       beyond = (ctl.op == POP_SLIDEDN) && (index + (VL_W + 1)'(ctl.offset) >= (VL_W + 1)'(ctl.vlmax));
@@ -111,20 +111,20 @@ module pv_perm_net
   // GATHERS
   // Indices are taken with the first source group of each destination group
   // and held while the other source groups go by.
-  logic [NB-1:0][VL_W-1:0] index_q;
-  logic [NB-1:0]           index_poison_q;
-  logic [NB-1:0][VL_W-1:0] index_now;
-  logic [NB-1:0]           index_poison_now;
-  logic [DLEN-1:0]         gather_q;
-  logic [NB-1:0]           gather_poison_q;
-  logic [DLEN-1:0]         gather_data;
-  logic [NB-1:0]           gather_poison;
-  logic [NB-1:0]           hit;
+  logic [  NB-1:0][VL_W-1:0] index_q;
+  logic [  NB-1:0]           index_poison_q;
+  logic [  NB-1:0][VL_W-1:0] index_now;
+  logic [  NB-1:0]           index_poison_now;
+  logic [DLEN-1:0]           gather_q;
+  logic [  NB-1:0]           gather_poison_q;
+  logic [DLEN-1:0]           gather_data;
+  logic [  NB-1:0]           gather_poison;
+  logic [  NB-1:0]           hit;
 
   always_comb begin
-    logic [2*DLEN-1:0] index_window;
+    logic [ 2*DLEN-1:0] index_window;
     logic [2*LANES-1:0] index_window_poison;
-    logic [NB_LOG-1:0] half_offset;
+    logic [ NB_LOG-1:0] half_offset;
     index_window        = {data_i[2], data_i[0]};
     index_window_poison = {step_i.rd_en[2] ? poison_i[2] : '0, poison_i[0]};
     half_offset         = NB_LOG'(elem_base) & NB_LOG'(NB / 2 - 1);
@@ -143,7 +143,7 @@ module pv_perm_net
         index_poison_now[e] = 1'b0;
       end else begin
         index_now[e]        = (raw >= 64'(ctl.vlmax)) ? ctl.vlmax : VL_W'(raw);
-        index_poison_now[e] = index_window_poison[(LANE_SEL_W+1)'(at >> LANE_B_LOG)];
+        index_poison_now[e] = index_window_poison[(LANE_SEL_W+1)'(at>>LANE_B_LOG)];
       end
       if (!step_i.first_k) begin
         index_now[e]        = index_q[e];
@@ -180,16 +180,16 @@ module pv_perm_net
   // COMPRESS
   // Selected elements are packed behind the ones already held. A full group
   // is written and the overflow is kept for the next group.
-  logic [DLEN-1:0]   pack_q;
-  logic [NB-1:0]     pack_poison_q;
-  logic [NB_LOG:0]   fill_q;
-  logic [IDX_W-1:0]  out_q;
+  logic [  DLEN-1:0] pack_q;
+  logic [    NB-1:0] pack_poison_q;
+  logic [  NB_LOG:0] fill_q;
+  logic [ IDX_W-1:0] out_q;
   logic              select_poison_q;
-  logic [NB-1:0]     select;
-  logic [NB_LOG:0]   total;
+  logic [    NB-1:0] select;
+  logic [  NB_LOG:0] total;
   logic [2*DLEN-1:0] packed_window;
-  logic [2*NB-1:0]   packed_poison;
-  logic [NB_LOG:0]   fill;
+  logic [  2*NB-1:0] packed_poison;
+  logic [  NB_LOG:0] fill;
   logic              select_poison;
   logic              pack_full;
 
@@ -198,15 +198,15 @@ module pv_perm_net
     logic [NB_LOG:0] count;
     logic [NB-1:0][NB_LOG:0] preceding;
     logic [NB-1:0][NB_LOG+1:0] target;
-    fill          = step_i.first ? '0 : fill_q;
-    bit_offset    = DLEN_LOG'(elem_base);
+    fill = step_i.first ? '0 : fill_q;
+    bit_offset = DLEN_LOG'(elem_base);
     select_poison = (!step_i.first && select_poison_q) ||
         (!step_i.flush && poison_i[0][LANE_SEL_W'(bit_offset >> $clog2(LANE_W))]);
-    count         = '0;
+    count = '0;
     for (int e = 0; e < NB; e++) begin
-      select[e] = !step_i.flush && body[e] && data_i[0][(32'(bit_offset)+e)%DLEN];
+      select[e]    = !step_i.flush && body[e] && data_i[0][(32'(bit_offset)+e)%DLEN];
       preceding[e] = count;
-      count     = count + (NB_LOG + 1)'(select[e]);
+      count        = count + (NB_LOG + 1)'(select[e]);
     end
     total = fill + count;
     for (int s = 0; s < NB; s++) begin
@@ -252,9 +252,9 @@ module pv_perm_net
   logic [NB-1:0] byte_poison;
 
   always_comb begin
-    entry_o      = '0;
-    entry_o.grp  = step_i.grp;
-    byte_en      = byte_active;
+    entry_o     = '0;
+    entry_o.grp = step_i.grp;
+    byte_en     = byte_active;
     unique case (ctl.op)
       POP_GATHER: begin
         entry_o.data = gather_data;
@@ -264,8 +264,7 @@ module pv_perm_net
       POP_COMPRESS: begin
         entry_o.grp  = step_i.vd_grp + GRP_W'(step_i.first ? '0 : out_q);
         entry_o.data = step_i.flush ? pack_q : packed_window[DLEN-1:0];
-        byte_poison  = (step_i.flush ? pack_poison_q : packed_poison[NB-1:0]) |
-            {NB{select_poison}};
+        byte_poison  = (step_i.flush ? pack_poison_q : packed_poison[NB-1:0]) | {NB{select_poison}};
         for (int b = 0; b < NB; b++) begin
           byte_en[b] = step_i.flush ? ((b >> sew) < 32'(fill)) : 1'b1;
         end
@@ -287,7 +286,7 @@ module pv_perm_net
   end
 
   function automatic logic [NB-1:0] spread_elements(input logic [NB-1:0] per_elem,
-                                                  input logic [1:0] width);
+                                                    input logic [1:0] width);
     logic [NB-1:0] bytes;
     for (int b = 0; b < NB; b++) bytes[b] = per_elem[b>>width];
     return bytes;

@@ -77,15 +77,15 @@ package pv_perm_pkg;
     logic [4:0]        vd;
     logic [4:0]        vs1;
     logic [4:0]        vs2;
-    logic              empty;       // completion only
-    logic              late_last;   // vs1 and vs2 may share groups, released at the end
+    logic              empty;      // completion only
+    logic              late_last;  // vs1 and vs2 may share groups, released at the end
     logic [IDX_W-1:0]  j_first;
     logic [IDX_W-1:0]  j_last;
     logic [IDX_W-1:0]  k_first;
     logic [IDX_W-1:0]  k_last;
-    logic [IDX_W-1:0]  src_last;    // last group of a source register group
-    logic [VL_W-1:0]   start;       // first body element
-    logic [VL_W-1:0]   stop;        // end of the body
+    logic [IDX_W-1:0]  src_last;   // last group of a source register group
+    logic [VL_W-1:0]   start;      // first body element
+    logic [VL_W-1:0]   stop;       // end of the body
   } perm_insn_t;
 
   // One step on its way from operand request to write-back

@@ -3,22 +3,22 @@ module pv_perm_red
   import pv_pkg::*;
   import pv_perm_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_i,
-    input  logic                             valid_i,
-    input  logic                             alive_i,
+    input  logic                               clk_i,
+    input  logic                               rst_i,
+    input  logic                               valid_i,
+    input  logic                               alive_i,
     /* verilator lint_off UNUSEDSIGNAL */  // vd and the third operand are not read
-    input  perm_step_t                       step_i,
-    input  logic       [     2:0][ DLEN-1:0] data_i,
-    input  logic       [     2:0][LANES-1:0] poison_i,
+    input  perm_step_t                         step_i,
+    input  logic       [       2:0][ DLEN-1:0] data_i,
+    input  logic       [       2:0][LANES-1:0] poison_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [MASK_W-1:0]          mask_i,
-    input  logic                             mask_poison_i,
-    input  logic                             squash_valid_i,
-    input  logic       [ SLOTS-1:0]          squash_mask_i,
-    output logic                             push_o,
-    output logic                             alive_o,
-    output perm_wb_t                         entry_o
+    input  logic       [MASK_W-1:0]            mask_i,
+    input  logic                               mask_poison_i,
+    input  logic                               squash_valid_i,
+    input  logic       [ SLOTS-1:0]            squash_mask_i,
+    output logic                               push_o,
+    output logic                               alive_o,
+    output perm_wb_t                           entry_o
 );
 
   localparam int NB = DLEN_B;
@@ -33,7 +33,7 @@ module pv_perm_red
     logic              first;
     logic              final_step;
     logic              poison;
-    value_t            init;  // vs1[0], extended
+    value_t            init;        // vs1[0], extended
   } red_meta_t;
 
   function automatic value_t extend(input logic [63:0] raw, input logic [1:0] width,
@@ -101,17 +101,17 @@ module pv_perm_red
         default: raw = (e < NB / 8) ? 64'(data_i[1][64*e+:64]) : '0;
       endcase
       leaf[e] = active[e] ? extend(raw, ctl.sew, ctl.red_signed) : identity(ctl.red_fn);
-      if (active[e]) used_lanes[$clog2(LANES)'((e << ctl.sew) >> LANE_B_LOG)] = 1'b1;
+      if (active[e]) used_lanes[$clog2(LANES)'((e<<ctl.sew)>>LANE_B_LOG)] = 1'b1;
     end
 
-    leaf_meta            = '0;
-    leaf_meta.slot       = step_i.slot;
-    leaf_meta.grp        = step_i.vd_grp;
-    leaf_meta.fn         = ctl.red_fn;
-    leaf_meta.acc_sew    = acc_sew;
-    leaf_meta.first      = step_i.first;
+    leaf_meta = '0;
+    leaf_meta.slot = step_i.slot;
+    leaf_meta.grp = step_i.vd_grp;
+    leaf_meta.fn = ctl.red_fn;
+    leaf_meta.acc_sew = acc_sew;
+    leaf_meta.first = step_i.first;
     leaf_meta.final_step = step_i.final_step;
-    leaf_meta.init       = extend(data_i[0][63:0], acc_sew, ctl.red_signed);
+    leaf_meta.init = extend(data_i[0][63:0], acc_sew, ctl.red_signed);
     leaf_meta.poison     = |(poison_i[1] & used_lanes) || (ctl.masked && mask_poison_i) ||
         (step_i.first && poison_i[0][0]);
   end
@@ -158,10 +158,11 @@ module pv_perm_red
   logic      acc_poison;
   logic      tail_valid;
 
-  assign tail_meta  = meta_q[TREE_LEVELS];
+  assign tail_meta = meta_q[TREE_LEVELS];
   assign tail_valid = alive_q[TREE_LEVELS] && !squashed(tail_meta.slot);
-  assign acc_next   = combine(tail_meta.fn, tail_meta.first ? tail_meta.init : acc_q,
-                              level_q[TREE_LEVELS][0]);
+  assign acc_next = combine(
+      tail_meta.fn, tail_meta.first ? tail_meta.init : acc_q, level_q[TREE_LEVELS][0]
+  );
   assign acc_poison = tail_meta.poison || (!tail_meta.first && acc_poison_q);
 
   always_ff @(posedge clk_i) begin

@@ -3,13 +3,13 @@ module pv_perm_m26_equiv
   import pv_pkg::*;
   import pv_perm_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_i,
-    input perm_step_t                           step_i,
-    input logic       [     2:0][ DLEN-1:0]     data_i,
-    input logic       [     2:0][LANES-1:0]     poison_i,
-    input logic       [MASK_W-1:0]              mask_i,
-    input logic                                 mask_poison_i
+    input logic                               clk_i,
+    input logic                               rst_i,
+    input perm_step_t                         step_i,
+    input logic       [       2:0][ DLEN-1:0] data_i,
+    input logic       [       2:0][LANES-1:0] poison_i,
+    input logic       [MASK_W-1:0]            mask_i,
+    input logic                               mask_poison_i
 );
 
   perm_wb_t gold_entry;

@@ -59,8 +59,7 @@ package pv_perm_ref_pkg;
     return value;
   endfunction
 
-  function automatic void put(ref vrf_t v, input int reg_num, int i, int width,
-                              logic [63:0] value);
+  function automatic void put(ref vrf_t v, input int reg_num, int i, int width, logic [63:0] value);
     for (int b = 0; b < width / 8; b++) v[reg_num*VLENB+i*width/8+b] = value[8*b+:8];
   endfunction
 
@@ -101,8 +100,9 @@ package pv_perm_ref_pkg;
         bit up = t.op inside {R_SLIDEUP, R_SLIDE1UP, R_FSLIDE1UP};
         bit one = !(t.op inside {R_SLIDEUP, R_SLIDEDN});
         logic [63:0] offset = one ? 64'd1 : t.scalar;
-        logic [63:0] value = t.op inside {R_FSLIDE1UP, R_FSLIDE1DN} ?
-            fp_scalar(t.scalar, w) : t.scalar;
+        logic [63:0] value = t.op inside {R_FSLIDE1UP, R_FSLIDE1DN} ? fp_scalar(
+            t.scalar, w
+        ) : t.scalar;
         for (int i = t.vstart; i < t.vl; i++) begin
           if (!t.vm && !bit_of(src, 0, i)) continue;
           if (up) begin
@@ -178,8 +178,8 @@ package pv_perm_ref_pkg;
           if (!t.vm && !bit_of(src, 0, i)) continue;
           b = bit_of(src, t.vs2, i);
           case (t.op)
-            R_MSBF: put_bit(v, t.vd, i, !found && !b);
-            R_MSIF: put_bit(v, t.vd, i, !found);
+            R_MSBF:  put_bit(v, t.vd, i, !found && !b);
+            R_MSIF:  put_bit(v, t.vd, i, !found);
             default: put_bit(v, t.vd, i, !found && b);
           endcase
           found |= b;
@@ -199,8 +199,8 @@ package pv_perm_ref_pkg;
         end
       end
       R_MV_XS: result = sext(get(src, t.vs2, 0, w), w);
-      R_FMV_FS: result = (w == 32) ? {32'hffff_ffff, get(src, t.vs2, 0, 32)[31:0]} :
-          get(src, t.vs2, 0, w);
+      R_FMV_FS:
+      result = (w == 32) ? {32'hffff_ffff, get(src, t.vs2, 0, 32) [31:0]} : get(src, t.vs2, 0, w);
       R_MV_SX: if (t.vstart < t.vl) put(v, t.vd, 0, w, trunc(t.scalar, w));
       R_FMV_SF: if (t.vstart < t.vl) put(v, t.vd, 0, w, trunc(fp_scalar(t.scalar, w), w));
       default: ;

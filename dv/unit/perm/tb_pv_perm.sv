@@ -60,20 +60,20 @@ module tb_pv_perm;
   end
 
   // SLOT BOOKKEEPING
-  int                  errors = 0;
-  int                  checked = 0;
-  int                  squashed_count = 0;
-  int                  resets = 0;
-  bit                  after_reset = 0;
-  bit                  slot_live    [SLOTS];
-  bit                  slot_dead    [SLOTS];
-  int                  cpl_seen     [SLOTS];
-  cpl_t                cpl_got      [SLOTS];
-  insn_t               slot_insn    [SLOTS];
-  bit [NUM_GROUPS-1:0] rd_closed    [SLOTS];
-  bit [NUM_GROUPS-1:0] wr_done      [SLOTS];
-  bit [NUM_GROUPS-1:0] rd_allowed   [SLOTS];
-  bit [NUM_GROUPS-1:0] wr_allowed   [SLOTS];
+  int                     errors = 0;
+  int                     checked = 0;
+  int                     squashed_count = 0;
+  int                     resets = 0;
+  bit                     after_reset = 0;
+  bit                     slot_live          [SLOTS];
+  bit                     slot_dead          [SLOTS];
+  int                     cpl_seen           [SLOTS];
+  cpl_t                   cpl_got            [SLOTS];
+  insn_t                  slot_insn          [SLOTS];
+  bit    [NUM_GROUPS-1:0] rd_closed          [SLOTS];
+  bit    [NUM_GROUPS-1:0] wr_done            [SLOTS];
+  bit    [NUM_GROUPS-1:0] rd_allowed         [SLOTS];
+  bit    [NUM_GROUPS-1:0] wr_allowed         [SLOTS];
 
   task automatic fail(string msg);
     errors++;
@@ -90,7 +90,7 @@ module tb_pv_perm;
   } rsp_t;
 
   rsp_t rsp_pipe[RD_LAT];
-  int   read_count;
+  int read_count;
 
   assign op.rsp_valid       = rsp_pipe[RD_LAT-1].valid;
   assign op.rsp_data        = rsp_pipe[RD_LAT-1].data;
@@ -113,7 +113,8 @@ module tb_pv_perm;
         if (op.req_en[i]) begin
           r.data[i]   = group_data(g);
           r.poison[i] = group_poison(g);
-          if (!rd_allowed[s][g]) fail($sformatf("slot %0d reads group %0d outside its operands", s, g));
+          if (!rd_allowed[s][g])
+            fail($sformatf("slot %0d reads group %0d outside its operands", s, g));
           if (rd_closed[s][g])
             fail($sformatf("reads group %0d after its last read: %s", g, describe(slot_insn[s])));
         end else begin
@@ -130,8 +131,11 @@ module tb_pv_perm;
           e = int'(op.req_mask_elem) + i;
           r.mask[i] = (e < VLEN) ? vrf[e/8][e%8] : 1'($urandom);
         end
-        for (int w = int'(op.req_mask_elem) / LANE_W;
-             w <= (int'(op.req_mask_elem) + MASK_W - 1) / LANE_W; w++) begin
+        for (
+            int w = int'(op.req_mask_elem) / LANE_W;
+            w <= (int'(op.req_mask_elem) + MASK_W - 1) / LANE_W;
+            w++
+        ) begin
           if (w < VLEN / LANE_W) r.mask_poison |= vpoison[w];
         end
       end else begin
@@ -187,12 +191,12 @@ module tb_pv_perm;
   end
 
   // RANDOM INSTRUCTIONS
-  insn_t batch     [MAX_BATCH];
+  insn_t batch         [MAX_BATCH];
   int    batch_size;
   int    next_slot = 0;
   bit    poison_mode;
-  bit    reg_busy  [32];  // written or read by an earlier instruction of the batch
-  bit    reg_dest  [32];  // written by an earlier instruction of the batch
+  bit    reg_busy      [       32];  // written or read by an earlier instruction of the batch
+  bit    reg_dest      [       32];  // written by an earlier instruction of the batch
 
   function automatic int group_regs(int emul);
     return (emul > 0) ? (1 << emul) : 1;
@@ -279,7 +283,8 @@ module tb_pv_perm;
     end else begin
       t.sew = 8 << $urandom_range($clog2(ELEN / 8));
     end
-    do t.lmul = (forced_lmul > -4) ? forced_lmul : int'($urandom_range(6)) - 3;
+    do
+    t.lmul = (forced_lmul > -4) ? forced_lmul : int'($urandom_range(6)) - 3;
     while (t.sew > (ELEN >> -t.lmul) && t.lmul < 0);
     if (t.op == R_GATHER_EI16 && (index_emul(t) < -3 || index_emul(t) > 3)) return 0;
     vlmax = vlmax_of(t);
@@ -296,7 +301,8 @@ module tb_pv_perm;
     t.fn     = $urandom_range(7);
     t.imm    = $urandom_range(1);
     t.scalar = edge_scalar(t.sew, vlmax);
-    if (t.imm && t.op inside {R_SLIDEUP, R_SLIDEDN, R_GATHER_VX}) t.scalar = 64'($urandom_range(31));
+    if (t.imm && t.op inside {R_SLIDEUP, R_SLIDEDN, R_GATHER_VX})
+      t.scalar = 64'($urandom_range(31));
     if (!(t.op inside {R_SLIDEUP, R_SLIDEDN, R_GATHER_VX})) t.imm = 0;
 
     // Registers: v0 is read as the mask and never written
@@ -459,9 +465,20 @@ module tb_pv_perm;
   endfunction
 
   function automatic string describe(insn_t t);
-    return $sformatf("%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d fn %0d scalar %0h",
-                     t.op.name(), t.sew, t.lmul, t.vl, t.vstart, t.vm, t.vd, t.vs2, t.vs1, t.fn,
-                     t.scalar);
+    return $sformatf(
+        "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d vd %0d vs2 %0d vs1 %0d fn %0d scalar %0h",
+        t.op.name(),
+        t.sew,
+        t.lmul,
+        t.vl,
+        t.vstart,
+        t.vm,
+        t.vd,
+        t.vs2,
+        t.vs1,
+        t.fn,
+        t.scalar
+    );
   endfunction
 
   // BATCH DRIVER
@@ -511,7 +528,7 @@ module tb_pv_perm;
     expect_mem = vrf;
     for (int i = 0; i < batch_size; i++) begin
       clean_sources[i] = !any_source_poison(batch[i]);
-      expect_trap[i] = scalar_poisoned(batch[i]);
+      expect_trap[i]   = scalar_poisoned(batch[i]);
       expect_scalar[i] = execute(expect_mem, batch[i]);
     end
 
@@ -530,16 +547,16 @@ module tb_pv_perm;
       wr_allowed[s] = '0;
       if (writes_vd(t)) begin
         for (int g = t.vd * GROUPS_PER_REG; g < (t.vd + vd_regs(t)) * GROUPS_PER_REG; g++)
-          wr_allowed[s][g] = 1;
+        wr_allowed[s][g] = 1;
       end
       if (t.op inside {R_MSBF, R_MSIF, R_MSOF}) begin
         for (int g = t.vd * GROUPS_PER_REG; g < (t.vd + 1) * GROUPS_PER_REG; g++)
-          rd_allowed[s][g] = 1;
+        rd_allowed[s][g] = 1;
       end
       for (int g = t.vs2 * GROUPS_PER_REG; g < (t.vs2 + vs2_regs(t)) * GROUPS_PER_REG; g++)
-        rd_allowed[s][g] = 1;
+      rd_allowed[s][g] = 1;
       for (int g = t.vs1 * GROUPS_PER_REG; g < (t.vs1 + vs1_regs(t)) * GROUPS_PER_REG; g++)
-        rd_allowed[s][g] = 1;
+      rd_allowed[s][g] = 1;
       if (!t.vm) for (int g = 0; g < GROUPS_PER_REG; g++) rd_allowed[s][g] = 1;
     end
 
@@ -603,7 +620,8 @@ module tb_pv_perm;
         drain++;
       end
       if (cycles > BATCH_TIMEOUT) begin
-        fail($sformatf("batch timed out, %0d of %0d sent: %s", sent, batch_size, describe(batch[0])));
+        fail($sformatf("batch timed out, %0d of %0d sent: %s", sent, batch_size, describe(batch[0])
+             ));
         done = 1;
       end
     end
@@ -620,13 +638,16 @@ module tb_pv_perm;
       bit scalar_op = t.op inside {R_CPOP, R_FIRST, R_MV_XS, R_FMV_FS};
       checked++;
       if (!dead) begin
-        if (cpl_seen[s] != 1) fail($sformatf("slot %0d completed %0d times: %s", s, cpl_seen[s], describe(t)));
+        if (cpl_seen[s] != 1)
+          fail($sformatf("slot %0d completed %0d times: %s", s, cpl_seen[s], describe(t)));
         if (scalar_op) begin
           if (!cpl_got[s].has_scalar) fail($sformatf("no scalar: %s", describe(t)));
           if (cpl_got[s].trap != expect_trap[i])
-            fail($sformatf("trap %0d expected %0d: %s", cpl_got[s].trap, expect_trap[i], describe(t)));
+            fail($sformatf("trap %0d expected %0d: %s", cpl_got[s].trap, expect_trap[i], describe(t)
+                 ));
           if (!expect_trap[i] && cpl_got[s].scalar !== expect_scalar[i])
-            fail($sformatf("scalar %0h expected %0h: %s", cpl_got[s].scalar, expect_scalar[i], describe(t)));
+            fail($sformatf(
+                 "scalar %0h expected %0h: %s", cpl_got[s].scalar, expect_scalar[i], describe(t)));
           if (cpl_got[s].trap && cpl_got[s].vstart != '0)
             fail($sformatf("poison trap with vstart %0d: %s", cpl_got[s].vstart, describe(t)));
         end else if (cpl_got[s].has_scalar || cpl_got[s].trap) begin
@@ -639,8 +660,9 @@ module tb_pv_perm;
           if (vrf[b] !== old_mem[b] && vrf[b] !== expect_mem[b])
             fail($sformatf("squashed %s byte %0d is neither old nor new", t.op.name(), b));
         end else if (vrf[b] !== expect_mem[b]) begin
-          fail($sformatf("%s: byte %0d got %02h expected %02h", describe(t), b - first, vrf[b],
-                         expect_mem[b]));
+          fail($sformatf(
+               "%s: byte %0d got %02h expected %02h", describe(t), b - first, vrf[b], expect_mem[b]
+               ));
           break;
         end
       end
@@ -656,14 +678,14 @@ module tb_pv_perm;
   // THROUGHPUT
   // Each figure is the cycle count from handoff to completion at full grant rates.
   task automatic measure(input ref_op_e op_code, input int lmul, input int limit);
-    grant_pct = 100;
-    write_pct = 100;
+    grant_pct   = 100;
+    write_pct   = 100;
     poison_mode = 0;
     run_batch(op_code, lmul, 1, 0, 0, 1);
     $display("throughput %s sew %0d lmul %0d vl %0d: %0d cycles (limit %0d)", op_code.name(),
              batch[0].sew, lmul, batch[0].vl, batch_cycles, limit);
-    if (batch_cycles > limit) fail($sformatf("%s lmul %0d took %0d cycles", op_code.name(), lmul,
-                                             batch_cycles));
+    if (batch_cycles > limit)
+      fail($sformatf("%s lmul %0d took %0d cycles", op_code.name(), lmul, batch_cycles));
     grant_pct = 70;
     write_pct = 70;
   endtask
@@ -674,13 +696,25 @@ module tb_pv_perm;
   always @(posedge clk) begin
     if (trace && !rst) begin
       if (u_dut.issue)
-        $display("%0t issue slot %0d op %s j %0d k %0d final %0d credit %0d en %b", $time,
-                 u_dut.new_step.slot, u_dut.new_step.ctl.op.name(), u_dut.new_step.j,
-                 u_dut.new_step.k, u_dut.new_step.final_step, u_dut.new_step.credit,
-                 u_dut.new_step.rd_en);
+        $display(
+            "%0t issue slot %0d op %s j %0d k %0d final %0d credit %0d en %b",
+            $time,
+            u_dut.new_step.slot,
+            u_dut.new_step.ctl.op.name(),
+            u_dut.new_step.j,
+            u_dut.new_step.k,
+            u_dut.new_step.final_step,
+            u_dut.new_step.credit,
+            u_dut.new_step.rd_en
+        );
       if (u_dut.push)
-        $display("%0t push slot %0d live %0d ends %0d", $time, u_dut.push_entry.slot,
-                 u_dut.push_live, u_dut.push_ends);
+        $display(
+            "%0t push slot %0d live %0d ends %0d",
+            $time,
+            u_dut.push_entry.slot,
+            u_dut.push_live,
+            u_dut.push_ends
+        );
       if (cpl.valid) $display("%0t cpl slot %0d", $time, cpl.cpl.slot);
       if (fu.valid && fu.ready) $display("%0t accept slot %0d", $time, fu.uop.slot);
     end
