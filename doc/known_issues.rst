@@ -199,7 +199,11 @@ divide, square root and conversions with softfloat in all five modes.
        listed programs do not change.
      - Review of generated programs.
    * - The lists ``top_fp.list``, ``top_mul.list``, ``top_perm.list`` and
-       ``top_memforms.list`` have not run against the RTL, which has none of
-       those units yet. Their programs pass model against Spike in
-       ``dv/spike/fp.list``, ``mul.list``, ``perm.list`` and ``memforms.list``.
+       ``top_memforms.list`` have not run against the RTL as listed. Their
+       programs pass model against Spike in ``dv/spike/fp.list``,
+       ``mul.list``, ``perm.list`` and ``memforms.list``. The lines of
+       ``top_perm.list`` carry ``+units=1``, which also declares the multiply
+       and FP units, so they wait for those units. Without it, ``perm_ops``
+       (with and without ``+irq=0.01``) and ``gen permall`` seeds 1 to 3 pass
+       on the RTL, with the FP permute instructions illegal on both sides.
      - Not yet runnable.
