@@ -156,7 +156,8 @@ design. Tests that do not run yet are listed in ``known_issues.rst``.
      - Scalar-returning instructions are never stopped by an interrupt, and
        their poison traps report vstart zero.
      - ``dv/murphi`` message model (a planted stop of vcpop.m is caught);
-       the top-level case needs the permute unit (not yet built)
+       top-level ``vcpop_irq`` in ``make test-directed``; poison traps with
+       vstart 0 in ``make test-perm``
    * - 17
      - A fault-only-first load restarted at vstart 32 trapped when element 32
        faulted, although only element 0 may trap. The same happened with
