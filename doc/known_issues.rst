@@ -13,9 +13,18 @@ Features not built
 
    * - issue
      - reason
-   * - Floating point and permute units.
+   * - Floating point unit.
      - Their instructions decode as illegal (cause 2), so programs that use
        them trap. The package constant ``FU_PRESENT`` lists the units built.
+   * - FP reductions (vfredusum, vfredosum, vfredmin, vfredmax, vfwredusum,
+       vfwredosum).
+     - The permute unit has no FP adders yet, so they decode as illegal
+       (``PERM_FP_REDUCE``). Their summation order is fixed in
+       ``architecture.rst``.
+   * - vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down.
+     - Built and covered by ``make test-perm``, but they decode as illegal
+       until the FPU is present, because the reference model and the core
+       model tie them to the FP registers.
    * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
@@ -112,6 +121,31 @@ Weaknesses
        network and a 72-bit segmented add in one cycle, which may not close at
        400 MHz.
      - Reasoning by the designer; no synthesis run.
+   * - The permute network does a whole step in one cycle after the operand
+       read: the compress packing (a prefix count and a 64 by 32 byte
+       crossbar in PV-A), the gather byte crossbar with its index compares,
+       the 256-bit population count of vcpop.m and the prefix counts of
+       viota.m. None of these is likely to close at 400 MHz without an extra
+       stage.
+     - Reasoning by the designer; no synthesis run.
+   * - After an integer reduction the permute unit starts its next
+       instruction only when the result is queued, about eight cycles in
+       PV-A, to keep write-back in program order.
+     - Permute unit design.
+   * - Poison in viota.m, vmsbf.m, vmsif.m, vmsof.m and vcompress.vm is
+       coarser than one word: every word written after a poisoned source or
+       mask word is poisoned.
+     - Permute unit design.
+   * - The harness raises interrupts at random cycles, so ``vcpop_irq``
+       places an interrupt after the first mask group of vcpop.m by chance
+       over 144 counts per run, not by construction.
+     - Top-level directed test.
+   * - Mutant M28 of the permute network survives ``make test-perm``. It
+       narrows the element index of a slide step to VL_W-1 bits, which no
+       legal step exceeds, and ``dv/unit/perm/m28_equiv.sh`` proves it
+       equivalent on slide steps with SymbiYosys (a bounded proof, not eqy
+       or mcy). It is one of the two waivers the mutant rules allow.
+     - Mutant run of the permute unit.
    * - The issue unit's legality path (queue head to check register) is about
        20 cells deep with high fanout.
      - Rough unbuffered timing estimate.
@@ -160,7 +194,7 @@ Weaknesses
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.
      - Memory-path debugging of a random memory program.
-   * - The unit testbenches of issue, seq, commit, vrf, alu, mul and lsu were
+   * - The unit testbenches of issue, seq, commit, vrf, alu, mul, lsu and perm were
        written by the designers of those units, so a shared misreading of the
        specification would pass there. The top-level harness and reference
        model were written separately from the specification.
@@ -247,7 +281,11 @@ divide, square root and conversions with softfloat in all five modes.
        listed programs do not change.
      - Review of generated programs.
    * - The lists ``top_fp.list``, ``top_mul.list``, ``top_perm.list`` and
-       ``top_memforms.list`` have not run against the RTL, which has none of
-       those units yet. Their programs pass model against Spike in
-       ``dv/spike/fp.list``, ``mul.list``, ``perm.list`` and ``memforms.list``.
+       ``top_memforms.list`` have not run against the RTL as listed. Their
+       programs pass model against Spike in ``dv/spike/fp.list``,
+       ``mul.list``, ``perm.list`` and ``memforms.list``. The lines of
+       ``top_perm.list`` carry ``+units=1``, which also declares the multiply
+       and FP units, so they wait for those units. Without it, ``perm_ops``
+       (with and without ``+irq=0.01``) and ``gen permall`` seeds 1 to 3 pass
+       on the RTL, with the FP permute instructions illegal on both sides.
      - Not yet runnable.

@@ -3,6 +3,7 @@ rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
 rtl/mul/pv_mul_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
+rtl/perm/pv_perm_pkg.sv
 rtl/if/pv_dispatch_if.sv
 rtl/if/pv_fu_if.sv
 rtl/if/pv_opreq_if.sv
@@ -50,6 +51,12 @@ rtl/mul/pv_div_lane.sv
 rtl/mul/pv_div.sv
 rtl/mul/pv_mul_wbq.sv
 rtl/mul/pv_mul.sv
+rtl/perm/pv_perm_dec.sv
+rtl/perm/pv_perm_net.sv
+rtl/perm/pv_perm_mask.sv
+rtl/perm/pv_perm_red.sv
+rtl/perm/pv_perm_wbq.sv
+rtl/perm/pv_perm.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv

@@ -29,9 +29,9 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                ▼ error log ──▶ err_irq
 ```
 
-Floating point and permute are not built yet. Their instructions, and
-indexed, segment, fault-only-first and mask accesses, raise an
-illegal-instruction trap in this build.
+Floating point and the FP reductions are not built yet. Their
+instructions, and indexed, segment, fault-only-first and mask accesses, raise
+an illegal-instruction trap in this build.
 
 ## Features
 
@@ -51,6 +51,9 @@ illegal-instruction trap in this build.
   for vmul, vmulh, widening and multiply-add forms and vsmul under vxrm with
   vxsat, and an iterative divider with early out for vdiv, vdivu, vrem and
   vremu.
+- Permute and reduce unit with one cross-lane network: slides, gathers,
+  compress, integer tree reductions, mask counts and scans, viota, vid and
+  scalar moves.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
@@ -77,7 +80,7 @@ and the end of the program. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu, perm |
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
