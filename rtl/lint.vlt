@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/pkg/pv_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_csr_if.sv" -match "*'wdata'*"
 // The fence needs only the write status; the read status serves testbenches of the memory path.
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"
+// The FPU package serves the unit, its lanes and the permute unit's adders.
+lint_off -rule UNUSEDPARAM -file "*/fpu/pv_fpu_pkg.sv"
