@@ -37,7 +37,7 @@ module pv_fpu_fma_core
     logic [EXP_W-1:0] exp;
     logic [P-1:0]     sig;
     logic             zero;
-    logic             inf;
+    logic infinite;
     logic             nan;
     logic             snan;
   } operand_t;
@@ -111,13 +111,13 @@ module pv_fpu_fma_core
     prod_zero = a.zero || b.zero;
     nan_any = a.nan || b.nan || (!no_add_i && c.nan);
     invalid = a.snan || b.snan || (!no_add_i && c.snan) ||
-        (a.inf && b.zero) || (a.zero && b.inf) ||
-        (!nan_any && (a.inf || b.inf) && !no_add_i && c.inf && (sign_prod != sign_add));
+        (a.infinite && b.zero) || (a.zero && b.infinite) ||
+        (!nan_any && (a.infinite || b.infinite) && !no_add_i && c.infinite && (sign_prod != sign_add));
 
     special = 1'b1;
     if (nan_any || invalid) special_result = {1'b0, EXP_MAX, 1'b1, {(MAN_W - 1) {1'b0}}};
-    else if (a.inf || b.inf) special_result = {sign_prod, EXP_MAX, {MAN_W{1'b0}}};
-    else if (!no_add_i && c.inf) special_result = {sign_add, EXP_MAX, {MAN_W{1'b0}}};
+    else if (a.infinite || b.infinite) special_result = {sign_prod, EXP_MAX, {MAN_W{1'b0}}};
+    else if (!no_add_i && c.infinite) special_result = {sign_add, EXP_MAX, {MAN_W{1'b0}}};
     else if (prod_zero && add_zero) begin
       // Opposite zeros sum to +0, or to -0 when rounding down
       special_result = '0;
@@ -140,21 +140,21 @@ module pv_fpu_fma_core
   end
 
   // STAGE 1 REGISTERS
-  logic                    s1_valid;
-  logic [             2:0] s1_rm;
-  logic                    s1_special;
-  logic [        FP_W-1:0] s1_special_result;
-  logic                    s1_invalid;
-  logic [           P-1:0] s1_a_sig;
-  logic [           P-1:0] s1_b_sig;
-  logic [           P-1:0] s1_c_sig;
-  logic                    s1_sign_prod;
-  logic                    s1_sign_add;
-  logic signed [   XW-1:0] s1_prod_exp;
-  logic signed [   XW-1:0] s1_add_exp;
-  logic signed [   XW-1:0] s1_align;
-  logic                    s1_clamp;
-  logic                    s1_prod_zero;
+  logic                   s1_valid;
+  logic        [     2:0] s1_rm;
+  logic                   s1_special;
+  logic        [FP_W-1:0] s1_special_result;
+  logic                   s1_invalid;
+  logic        [   P-1:0] s1_a_sig;
+  logic        [   P-1:0] s1_b_sig;
+  logic        [   P-1:0] s1_c_sig;
+  logic                   s1_sign_prod;
+  logic                   s1_sign_add;
+  logic signed [  XW-1:0] s1_prod_exp;
+  logic signed [  XW-1:0] s1_add_exp;
+  logic signed [  XW-1:0] s1_align;
+  logic                   s1_clamp;
+  logic                   s1_prod_zero;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) s1_valid <= 1'b0;
@@ -179,13 +179,13 @@ module pv_fpu_fma_core
   end
 
   // STAGE 2 MULTIPLY AND ALIGN
-  logic [       2*P-1:0] product;
-  logic [         W-1:0] prod_window;
-  logic [     W+P+2-1:0] add_wide;
-  logic [         W-1:0] add_window;
-  logic                  add_sticky;
-  logic [      SH_W-1:0] align_amount;
-  logic signed [XW-1:0] exp_base;
+  logic        [  2*P-1:0] product;
+  logic        [    W-1:0] prod_window;
+  logic        [W+P+2-1:0] add_wide;
+  logic        [    W-1:0] add_window;
+  logic                    add_sticky;
+  logic        [ SH_W-1:0] align_amount;
+  logic signed [   XW-1:0] exp_base;
 
   always_comb begin
     product = s1_a_sig * s1_b_sig;
@@ -199,24 +199,24 @@ module pv_fpu_fma_core
 
     // The addend starts with its top bit at W-2 and shifts right. Bits that
     // fall below the window are kept as one sticky bit.
-    add_wide = {1'b0, s1_c_sig, {(W + 1) {1'b0}}} >> align_amount;
+    add_wide   = {1'b0, s1_c_sig, {(W + 1) {1'b0}}} >> align_amount;
     add_window = add_wide[W+P+1:P+2];
     add_sticky = |add_wide[P+1:0];
 
-    exp_base = s1_clamp ? s1_add_exp - XW'(3 * P + 3) : s1_prod_exp - XW'(2 * P);
+    exp_base   = s1_clamp ? s1_add_exp - XW'(3 * P + 3) : s1_prod_exp - XW'(2 * P);
   end
 
   // STAGE 2 REGISTERS
-  logic                 s2_valid;
-  logic [          2:0] s2_rm;
-  logic                 s2_special;
-  logic [     FP_W-1:0] s2_special_result;
-  logic                 s2_invalid;
-  logic [        W-1:0] s2_prod;
-  logic [        W-1:0] s2_add;
-  logic                 s2_sign_prod;
-  logic                 s2_sign_add;
-  logic signed [XW-1:0] s2_exp_base;
+  logic                   s2_valid;
+  logic        [     2:0] s2_rm;
+  logic                   s2_special;
+  logic        [FP_W-1:0] s2_special_result;
+  logic                   s2_invalid;
+  logic        [   W-1:0] s2_prod;
+  logic        [   W-1:0] s2_add;
+  logic                   s2_sign_prod;
+  logic                   s2_sign_add;
+  logic signed [  XW-1:0] s2_exp_base;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) s2_valid <= 1'b0;
@@ -237,12 +237,12 @@ module pv_fpu_fma_core
 
   // STAGE 3 ADD
   // Both differences are formed at once so that no negation follows the add.
-  logic          eff_sub;
-  logic [W-1:0]  sum;
-  logic [W:0]    diff_pc;
-  logic [W-1:0]  diff_cp;
-  logic          sum_sign;
-  logic          sum_zero;
+  logic            eff_sub;
+  logic [   W-1:0] sum;
+  logic [     W:0] diff_pc;
+  logic [   W-1:0] diff_cp;
+  logic            sum_sign;
+  logic            sum_zero;
   logic [LZ_W-1:0] sum_lz;
 
   always_comb begin
@@ -264,16 +264,16 @@ module pv_fpu_fma_core
   end
 
   // STAGE 3 REGISTERS
-  logic                 s3_valid;
-  logic [          2:0] s3_rm;
-  logic                 s3_special;
-  logic [     FP_W-1:0] s3_special_result;
-  logic                 s3_invalid;
-  logic [        W-1:0] s3_sum;
-  logic                 s3_sign;
-  logic                 s3_zero;
-  logic [     LZ_W-1:0] s3_lz;
-  logic signed [XW-1:0] s3_exp_base;
+  logic                   s3_valid;
+  logic        [     2:0] s3_rm;
+  logic                   s3_special;
+  logic        [FP_W-1:0] s3_special_result;
+  logic                   s3_invalid;
+  logic        [   W-1:0] s3_sum;
+  logic                   s3_sign;
+  logic                   s3_zero;
+  logic        [LZ_W-1:0] s3_lz;
+  logic signed [  XW-1:0] s3_exp_base;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) s3_valid <= 1'b0;
@@ -342,8 +342,8 @@ module pv_fpu_fma_core
 
     // Tininess after rounding: a result one binade below the minimum that
     // rounds up into it at full precision is not tiny.
-    tiny_increment = round_up(s3_rm, s3_sign, norm[W-P-1], norm[W-P-2], |norm[W-P-3:0] ||
-                              right_sticky);
+    tiny_increment =
+        round_up(s3_rm, s3_sign, norm[W-P-1], norm[W-P-2], |norm[W-P-3:0] || right_sticky);
     tiny = (exp_unbounded < 0) ||
         ((exp_unbounded == 0) && !((norm[W-2:W-P-1] == '1) && tiny_increment));
 

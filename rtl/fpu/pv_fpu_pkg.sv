@@ -34,33 +34,33 @@ package pv_fpu_pkg;
   // The significand carries its integer bit. A subnormal has exponent 1 and
   // integer bit 0, and the multiplier front end normalizes it.
   typedef struct packed {
-    logic        sign;
-    logic [7:0]  exp;
-    logic [23:0] sig;
-    logic        zero;
-    logic        inf;
-    logic        nan;
-    logic        snan;
+    logic           sign;
+    logic [7:0]     exp;
+    logic [23:0]    sig;
+    logic           zero;
+    logic infinite;
+    logic           nan;
+    logic           snan;
   } fps_t;
 
   typedef struct packed {
-    logic        sign;
-    logic [10:0] exp;
-    logic [52:0] sig;
-    logic        zero;
-    logic        inf;
-    logic        nan;
-    logic        snan;
+    logic           sign;
+    logic [10:0]    exp;
+    logic [52:0]    sig;
+    logic           zero;
+    logic infinite;
+    logic           nan;
+    logic           snan;
   } fpd_t;
 
   function automatic fps_t unpack_s(input logic [31:0] bits);
     fps_t value;
     value.sign = bits[31];
-    value.exp  = (bits[30:23] == '0) ? 8'd1 : bits[30:23];
-    value.sig  = {bits[30:23] != '0, bits[22:0]};
+    value.exp = (bits[30:23] == '0) ? 8'd1 : bits[30:23];
+    value.sig = {bits[30:23] != '0, bits[22:0]};
     value.zero = (bits[30:0] == '0);
-    value.inf  = (bits[30:23] == '1) && (bits[22:0] == '0);
-    value.nan  = (bits[30:23] == '1) && (bits[22:0] != '0);
+    value.infinite = (bits[30:23] == '1) && (bits[22:0] == '0);
+    value.nan = (bits[30:23] == '1) && (bits[22:0] != '0);
     value.snan = value.nan && !bits[22];
     return value;
   endfunction
@@ -68,11 +68,11 @@ package pv_fpu_pkg;
   function automatic fpd_t unpack_d(input logic [63:0] bits);
     fpd_t value;
     value.sign = bits[63];
-    value.exp  = (bits[62:52] == '0) ? 11'd1 : bits[62:52];
-    value.sig  = {bits[62:52] != '0, bits[51:0]};
+    value.exp = (bits[62:52] == '0) ? 11'd1 : bits[62:52];
+    value.sig = {bits[62:52] != '0, bits[51:0]};
     value.zero = (bits[62:0] == '0);
-    value.inf  = (bits[62:52] == '1) && (bits[51:0] == '0);
-    value.nan  = (bits[62:52] == '1) && (bits[51:0] != '0);
+    value.infinite = (bits[62:52] == '1) && (bits[51:0] == '0);
+    value.nan = (bits[62:52] == '1) && (bits[51:0] != '0);
     value.snan = value.nan && !bits[51];
     return value;
   endfunction
@@ -82,14 +82,14 @@ package pv_fpu_pkg;
   function automatic fpd_t widen_s(input logic [31:0] bits);
     fps_t narrow;
     fpd_t value;
-    narrow     = unpack_s(bits);
-    value.sign = narrow.sign;
-    value.exp  = 11'(narrow.exp) + 11'd896;
-    value.sig  = {narrow.sig, 29'd0};
-    value.zero = narrow.zero;
-    value.inf  = narrow.inf;
-    value.nan  = narrow.nan;
-    value.snan = narrow.snan;
+    narrow         = unpack_s(bits);
+    value.sign     = narrow.sign;
+    value.exp      = 11'(narrow.exp) + 11'd896;
+    value.sig      = {narrow.sig, 29'd0};
+    value.zero     = narrow.zero;
+    value.infinite = narrow.infinite;
+    value.nan      = narrow.nan;
+    value.snan     = narrow.snan;
     return value;
   endfunction
 
