@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := issue seq commit vrf alu lsu
+UNIT_TESTS := issue seq commit vrf alu fpu lsu
 
 .PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))

@@ -1,6 +1,7 @@
 rtl/pkg/pv_pkg.sv
 rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
+rtl/fpu/pv_fpu_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
 rtl/if/pv_dispatch_if.sv
 rtl/if/pv_fu_if.sv
@@ -43,6 +44,13 @@ rtl/alu/pv_alu_compact.sv
 rtl/alu/pv_alu_lane.sv
 rtl/alu/pv_alu_wbq.sv
 rtl/alu/pv_alu.sv
+rtl/fpu/pv_fpu_fma_core.sv
+rtl/fpu/pv_fpu_fma.sv
+rtl/fpu/pv_fpu_misc.sv
+rtl/fpu/pv_fpu_lane.sv
+rtl/fpu/pv_fpu_dec.sv
+rtl/fpu/pv_fpu_wbq.sv
+rtl/fpu/pv_fpu.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv

@@ -5,7 +5,7 @@ package pv_fpu_pkg;
   // SIZES
   localparam int LANE_B = LANE_W / 8;
   localparam int STEP_ELEM_W = $clog2(DLEN) + 1;  // element position in a step, 0 to DLEN
-  localparam int WBQ_DEPTH = 12;
+  localparam int WBQ_DEPTH = 16;  // power of two, the queue pointers wrap
   localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
   localparam int FMA_LATENCY = 4;
   localparam int HALVES = LANE_W / 32;  // FP32 elements per lane word

@@ -543,6 +543,16 @@ module pv_issue_decode
                 end
                 default: forms = 3'b000;
               endcase
+
+              // Operations of FPU blocks outside this build
+              if ((funct6 == F6_VFDIV || funct6 == F6_VFRDIV ||
+                   (funct6 == F6_VFUNARY1 && vs1 == 5'b00000)) &&
+                  !FP_BLOCKS_PRESENT[FP_BLOCK_DIVSQRT])
+                fields_ok = 1'b0;
+              if (funct6 == F6_VFUNARY0 && !FP_BLOCKS_PRESENT[FP_BLOCK_CVT]) fields_ok = 1'b0;
+              if (funct6 == F6_VFUNARY1 && (vs1 == 5'b00100 || vs1 == 5'b00101) &&
+                  !FP_BLOCKS_PRESENT[FP_BLOCK_REC7])
+                fields_ok = 1'b0;
             end
           endcase
 

@@ -83,7 +83,13 @@ package pv_pkg;
   } fu_e;
 
   // Units present in this build; instructions for an absent unit decode as illegal.
-  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b110001;
+  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b110101;
+
+  // FPU lane blocks present in this build; their instructions decode as illegal otherwise.
+  localparam int FP_BLOCK_CVT = 0;
+  localparam int FP_BLOCK_DIVSQRT = 1;
+  localparam int FP_BLOCK_REC7 = 2;
+  localparam logic [2:0] FP_BLOCKS_PRESENT = 3'b000;
 
   // Memory access forms the address pipeline handles; the others decode as illegal.
   localparam int MEM_FORM_INDEXED = 0;

@@ -224,6 +224,17 @@ module pv_vpu_a
       .ctl  (ctl)
   );
 
+  // FLOATING POINT
+  pv_fpu u_fpu (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .fu   (fu_fpu),
+      .op   (op_fpu),
+      .wb   (wb_fpu),
+      .cpl  (cpl_fpu),
+      .ctl  (ctl)
+  );
+
   // LOAD-STORE
   pv_lsu u_lsu (
       .clk_i (clk_i),
@@ -351,20 +362,13 @@ module pv_vpu_a
   );
 
   // UNITS NOT IN THIS BUILD
-  // Multiply, floating point and permute instructions decode as illegal
-  // (FU_PRESENT), so their queues stay empty and these ports stay idle.
+  // Multiply and permute instructions decode as illegal (FU_PRESENT), so
+  // their queues stay empty and these ports stay idle.
   pv_fu_absent u_mul_absent (
       .fu (fu_mul),
       .op (op_mul),
       .wb (wb_mul),
       .cpl(cpl_mul)
-  );
-
-  pv_fu_absent u_fpu_absent (
-      .fu (fu_fpu),
-      .op (op_fpu),
-      .wb (wb_fpu),
-      .cpl(cpl_fpu)
   );
 
   pv_fu_absent u_perm_absent (

@@ -1,0 +1,549 @@
+// Floating-point functional unit: element-group walker, lanes and write-back.
+module pv_fpu
+  import pv_pkg::*;
+  import pv_fpu_pkg::*;
+(
+    input logic    clk_i,
+    input logic    rst_i,
+    pv_fu_if.fu    fu,
+    pv_opreq_if.fu op,
+    pv_wb_if.fu    wb,
+    pv_cpl_if.fu   cpl,
+    pv_ctl_if.unit ctl
+);
+
+  localparam int LANE_W_LOG = $clog2(LANE_W);
+
+  function automatic logic squashed(input logic [SLOT_W-1:0] slot);
+    return ctl.squash_valid && ctl.squash_mask[slot];
+  endfunction
+
+  function automatic logic [DLEN-1:0] expand_lanes(input logic [LANES-1:0] word);
+    logic [DLEN-1:0] bits;
+    for (int l = 0; l < LANES; l++) bits[l*LANE_W+:LANE_W] = {LANE_W{word[l]}};
+    return bits;
+  endfunction
+
+  function automatic logic [LANES-1:0] reduce_lanes(input logic [DLEN-1:0] bits);
+    logic [LANES-1:0] word;
+    for (int l = 0; l < LANES; l++) word[l] = |bits[l*LANE_W+:LANE_W];
+    return word;
+  endfunction
+
+  function automatic logic [LANES-1:0] reduce_be(input logic [DLEN_B-1:0] be);
+    logic [LANES-1:0] word;
+    for (int l = 0; l < LANES; l++) word[l] = |be[l*LANE_B+:LANE_B];
+    return word;
+  endfunction
+
+  // Scalar operand in every element position of the group
+  function automatic logic [DLEN-1:0] scalar_group(input logic [XLEN-1:0] value, input logic fp64,
+                                                   input logic narrow);
+    logic [31:0] single;
+    single = unbox_s(value);
+    if (fp64 && narrow) return {(DLEN / 64) {32'd0, single}};
+    if (fp64) return {(DLEN / 64) {value[63:0]}};
+    return {(DLEN / 32) {single}};
+  endfunction
+
+  // INSTRUCTION INTAKE
+  fpu_insn_t              decoded;
+  fpu_insn_t              next_insn;
+  fpu_insn_t              cur_insn;
+  logic                   next_valid;
+  logic                   cur_valid;
+  logic      [ELEM_W-1:0] step;
+  logic                   issue;
+  logic                   cur_finish;
+  logic                   load_cur;
+
+  pv_fpu_dec u_dec (
+      .uop_i (fu.uop),
+      .insn_o(decoded)
+  );
+
+  assign fu.ready   = !next_valid && !rst_i;
+  assign cur_finish = issue && (cur_insn.empty || step == cur_insn.final_step);
+  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      next_valid <= 1'b0;
+      cur_valid  <= 1'b0;
+      step       <= '0;
+    end else begin
+      if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
+      if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
+
+      if (load_cur) begin
+        cur_valid <= 1'b1;
+        step      <= next_insn.first_step;
+      end else if (cur_finish || squashed(cur_insn.slot)) begin
+        cur_valid <= 1'b0;
+      end else if (issue) begin
+        step <= step + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fu.valid && fu.ready) next_insn <= decoded;
+    if (load_cur) cur_insn <= next_insn;
+  end
+
+  // STEP GENERATION
+  fpu_ctl_t                 cur_ctl;
+  fpu_step_t                new_step;
+  logic      [         2:0] vs1_limit;
+  logic      [         2:0] vs2_limit;
+  logic      [         5:0] mask_limit;
+  logic      [   GRP_W-1:0] vd_base;
+  logic      [   GRP_W-1:0] vs1_base;
+  logic      [   GRP_W-1:0] vs2_base;
+  logic      [   GRP_W-1:0] vs1_grp;
+  logic      [   GRP_W-1:0] vs2_grp;
+  logic      [CREDIT_W-1:0] credits;
+  logic                     credit_ok;
+
+  assign cur_ctl   = cur_insn.ctl;
+  assign credit_ok = (credits != '0);
+
+  always_comb begin
+    vs1_limit = 3'((1 << cur_ctl.vs1_factor) - 1);
+    vs2_limit = 3'((1 << cur_ctl.vs2_factor) - 1);
+    mask_limit = 6'((1 << cur_insn.mask_grp_log) - 1);
+    vd_base = GRP_W'(cur_insn.vd) * GRP_W'(GROUPS_PER_REG);
+    vs1_base = GRP_W'(cur_insn.vs1) * GRP_W'(GROUPS_PER_REG);
+    vs2_base = GRP_W'(cur_insn.vs2) * GRP_W'(GROUPS_PER_REG);
+    vs1_grp = vs1_base + GRP_W'(step >> cur_ctl.vs1_factor);
+    vs2_grp = vs2_base + GRP_W'(step >> cur_ctl.vs2_factor);
+
+    new_step = '0;
+    new_step.ctl = cur_ctl;
+    new_step.slot = cur_insn.slot;
+    new_step.vs1_part = 3'(step) & vs1_limit;
+    new_step.vs2_part = 3'(step) & vs2_limit;
+    new_step.elem_log = cur_insn.elem_log;
+    new_step.mask_idx = 6'(step) & mask_limit;
+    new_step.first = cur_insn.empty || (step == cur_insn.first_step);
+    new_step.final_step = cur_insn.empty || (step == cur_insn.final_step);
+    new_step.lo = (step == cur_insn.first_step) ? cur_insn.first_lo : '0;
+    new_step.hi         = (step == cur_insn.final_step) ? cur_insn.final_hi :
+                          STEP_ELEM_W'(1) << cur_insn.elem_log;
+    new_step.grp_start = new_step.first || (new_step.mask_idx == '0);
+    if (cur_insn.empty) begin
+      new_step.lo = '0;
+      new_step.hi = '0;
+    end
+
+    if (cur_ctl.mask_dst) new_step.grp = vd_base + GRP_W'(step >> cur_insn.mask_grp_log);
+    else new_step.grp = vd_base + GRP_W'(step);
+
+    if (cur_insn.empty) new_step.wr = 1'b0;
+    else if (cur_ctl.mask_dst)
+      new_step.wr = new_step.final_step || (new_step.mask_idx == mask_limit);
+    else new_step.wr = 1'b1;
+
+    new_step.credit = new_step.wr || cur_insn.empty;
+  end
+
+  // OPERAND REQUEST
+  always_comb begin
+    op.req_valid = cur_valid && !cur_insn.empty && !squashed(cur_insn.slot) &&
+        (credit_ok || !new_step.wr);
+    op.req_slot = cur_insn.slot;
+    op.req_en = {
+      cur_ctl.vd_read || (cur_ctl.mask_dst && new_step.grp_start), cur_ctl.vs2_vec, cur_ctl.vs1_vec
+    };
+    op.req_grp = {new_step.grp, vs2_grp, vs1_grp};
+    op.req_last = {
+      1'b1,
+      new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
+      new_step.final_step || (!cur_insn.late_last && new_step.vs1_part == vs1_limit)
+    };
+    op.req_mask_en = cur_ctl.use_mask;
+    op.req_mask_elem = step << cur_insn.elem_log;
+
+    issue = (op.req_valid && op.req_grant) ||
+        (cur_valid && cur_insn.empty && !squashed(cur_insn.slot) && credit_ok);
+  end
+
+  // WRITE-BACK CREDITS
+  // A credit is taken before the operands are read, so the pipeline never stalls.
+  logic wbq_pop;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
+    else credits <= credits - CREDIT_W'(issue && new_step.credit) + CREDIT_W'(wbq_pop);
+  end
+
+  // OPERAND WAIT
+  fpu_step_t [RD_LAT-1:0] wait_step;
+  logic      [RD_LAT-1:0] wait_valid;
+  logic      [RD_LAT-1:0] wait_alive;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      wait_valid <= '0;
+      wait_alive <= '0;
+    end else begin
+      wait_valid[0] <= issue;
+      wait_alive[0] <= issue;
+      for (int i = 1; i < RD_LAT; i++) begin
+        wait_valid[i] <= wait_valid[i-1];
+        wait_alive[i] <= wait_alive[i-1] && !squashed(wait_step[i-1].slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_step[0] <= new_step;
+    for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
+  end
+
+  // FRONT END
+  fpu_step_t              rd_step;
+  /* verilator lint_off UNUSEDSIGNAL */  // fields used by later stages
+  fpu_ctl_t               rd_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   rd_valid;
+  logic                   rd_alive;
+  logic      [  DLEN-1:0] x_group;
+  logic      [  DLEN-1:0] y_spread;
+  logic      [  DLEN-1:0] y_group;
+  logic      [  DLEN-1:0] x_poison_bits;
+  logic      [  DLEN-1:0] y_poison_bits;
+  logic      [ LANES-1:0] lane_poison;
+  logic      [MASK_W-1:0] mask_bits;
+  logic      [MASK_W-1:0] body;
+  logic      [MASK_W-1:0] active;
+  logic      [  DLEN-1:0] one_group;
+
+  assign rd_step  = wait_step[RD_LAT-1];
+  assign rd_ctl   = rd_step.ctl;
+  assign rd_valid = wait_valid[RD_LAT-1];
+  assign rd_alive = wait_alive[RD_LAT-1] && !squashed(rd_step.slot);
+
+  pv_alu_spread u_spread_x (
+      .data_i  (op.rsp_data[1]),
+      .lew_i   (rd_ctl.lew),
+      .factor_i(rd_ctl.vs2_factor),
+      .part_i  (rd_step.vs2_part),
+      .signed_i(1'b0),
+      .data_o  (x_group)
+  );
+
+  pv_alu_spread u_spread_y (
+      .data_i  (op.rsp_data[0]),
+      .lew_i   (rd_ctl.lew),
+      .factor_i(rd_ctl.vs1_factor),
+      .part_i  (rd_step.vs1_part),
+      .signed_i(1'b0),
+      .data_o  (y_spread)
+  );
+
+  pv_alu_spread u_spread_x_poison (
+      .data_i  (expand_lanes(op.rsp_poison[1])),
+      .lew_i   (rd_ctl.lew),
+      .factor_i(rd_ctl.vs2_factor),
+      .part_i  (rd_step.vs2_part),
+      .signed_i(1'b0),
+      .data_o  (x_poison_bits)
+  );
+
+  pv_alu_spread u_spread_y_poison (
+      .data_i  (expand_lanes(op.rsp_poison[0])),
+      .lew_i   (rd_ctl.lew),
+      .factor_i(rd_ctl.vs1_factor),
+      .part_i  (rd_step.vs1_part),
+      .signed_i(1'b0),
+      .data_o  (y_poison_bits)
+  );
+
+  always_comb begin
+    y_group = rd_ctl.vs1_vec ? y_spread : scalar_group(rd_ctl.scalar, rd_ctl.fp64, rd_ctl.y_narrow);
+    one_group = rd_ctl.fp64 ? {(DLEN / 64) {ONE_D}} : {(DLEN / 32) {ONE_S}};
+
+    lane_poison = (rd_ctl.vs2_vec ? reduce_lanes(x_poison_bits) : '0) |
+        (rd_ctl.vs1_vec ? reduce_lanes(y_poison_bits) : '0) |
+        (rd_ctl.vd_read ? op.rsp_poison[2] : '0) | {LANES{rd_ctl.use_mask && op.rsp_mask_poison}};
+
+    mask_bits = rd_ctl.use_mask ? op.rsp_mask : '0;
+    for (int i = 0; i < MASK_W; i++) begin
+      body[i] = (STEP_ELEM_W'(i) >= rd_step.lo) && (STEP_ELEM_W'(i) < rd_step.hi);
+    end
+    active = body & (rd_ctl.mask_wen ? mask_bits : '1);
+  end
+
+  // OPERAND STAGE
+  // Operands are routed per lane and registered before the FMA front end.
+  logic      [ LANES-1:0][LANE_W-1:0] s0_a;
+  logic      [ LANES-1:0][LANE_W-1:0] s0_b;
+  logic      [ LANES-1:0][LANE_W-1:0] s0_c;
+  logic      [ LANES-1:0][LANE_W-1:0] s0_x;
+  logic      [ LANES-1:0][LANE_W-1:0] s0_y;
+  logic      [ LANES-1:0][       1:0] s0_mask;
+  logic      [ LANES-1:0][       1:0] s0_en;
+  logic      [       2:0]             s0_narrow;
+  logic                               s0_valid;
+  logic                               s0_alive;
+  fpu_step_t                          s0_step;
+  logic      [MASK_W-1:0]             s0_active;
+  logic      [ LANES-1:0]             s0_poison;
+  logic      [  DLEN-1:0]             s0_old;
+  logic      [ LANES-1:0]             s0_old_poison;
+
+  function automatic logic [DLEN-1:0] pick(input fma_src_e source, input logic [DLEN-1:0] x,
+                                           input logic [DLEN-1:0] y, input logic [DLEN-1:0] z,
+                                           input logic [DLEN-1:0] one);
+    unique case (source)
+      SRC_X:   return x;
+      SRC_Y:   return y;
+      SRC_Z:   return z;
+      default: return one;
+    endcase
+  endfunction
+
+  function automatic logic narrow_source(input fma_src_e source, input logic x_narrow,
+                                         input logic y_narrow);
+    return (source == SRC_X && x_narrow) || (source == SRC_Y && y_narrow);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s0_valid <= 1'b0;
+      s0_alive <= 1'b0;
+    end else begin
+      s0_valid <= rd_valid;
+      s0_alive <= rd_alive;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s0_a <= pick(rd_ctl.a_src, x_group, y_group, op.rsp_data[2], one_group);
+    s0_b <= pick(rd_ctl.b_src, x_group, y_group, op.rsp_data[2], one_group);
+    s0_c <= pick(rd_ctl.c_src, x_group, y_group, op.rsp_data[2], one_group);
+    s0_x <= x_group;
+    s0_y <= y_group;
+    s0_narrow <= {
+      narrow_source(rd_ctl.c_src, rd_ctl.x_narrow, rd_ctl.y_narrow),
+      narrow_source(rd_ctl.b_src, rd_ctl.x_narrow, rd_ctl.y_narrow),
+      narrow_source(rd_ctl.a_src, rd_ctl.x_narrow, rd_ctl.y_narrow)
+    };
+    for (int l = 0; l < LANES; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (rd_ctl.fp64) begin
+          s0_en[l][h]   <= (h == 0) && rd_valid && active[l];
+          s0_mask[l][h] <= (h == 0) && op.rsp_mask[l];
+        end else begin
+          s0_en[l][h]   <= (h < HALVES) && rd_valid && active[(l*HALVES+h)%MASK_W];
+          s0_mask[l][h] <= (h < HALVES) && op.rsp_mask[(l*HALVES+h)%MASK_W];
+        end
+      end
+    end
+    s0_step       <= rd_step;
+    s0_active     <= active;
+    s0_poison     <= lane_poison;
+    s0_old        <= op.rsp_data[2];
+    s0_old_poison <= op.rsp_poison[2];
+  end
+
+  // LANES
+  /* verilator lint_off UNUSEDSIGNAL */  // walker fields
+  fpu_ctl_t                         s0_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [LANES-1:0][LANE_W-1:0] lane_result;
+  logic     [LANES-1:0][       1:0] lane_cmp;
+  logic     [LANES-1:0][       4:0] lane_flags;
+
+  assign s0_ctl = s0_step.ctl;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    pv_fpu_lane u_lane (
+        .clk_i     (clk_i),
+        .rst_i     (rst_i),
+        .valid_i   (s0_valid),
+        .cls_i     (s0_ctl.cls),
+        .fop_i     (s0_ctl.fop),
+        .fp64_i    (s0_ctl.fp64),
+        .rm_i      (s0_ctl.rm),
+        .neg_prod_i(s0_ctl.neg_prod),
+        .neg_add_i (s0_ctl.neg_add),
+        .no_add_i  (s0_ctl.no_add),
+        .a_i       (s0_a[l]),
+        .b_i       (s0_b[l]),
+        .c_i       (s0_c[l]),
+        .narrow_i  (s0_narrow),
+        .x_i       (s0_x[l]),
+        .y_i       (s0_y[l]),
+        .mask_i    (s0_mask[l]),
+        .en_i      (s0_en[l]),
+        .result_o  (lane_result[l]),
+        .cmp_o     (lane_cmp[l]),
+        .flags_o   (lane_flags[l])
+    );
+  end
+
+  // STEP PIPE ALONG THE LANES
+  fpu_step_t [FMA_LATENCY-1:0]             pipe_step;
+  logic      [FMA_LATENCY-1:0]             pipe_valid;
+  logic      [FMA_LATENCY-1:0]             pipe_alive;
+  logic      [FMA_LATENCY-1:0][MASK_W-1:0] pipe_active;
+  logic      [FMA_LATENCY-1:0][ LANES-1:0] pipe_poison;
+  logic      [FMA_LATENCY-1:0][  DLEN-1:0] pipe_old;
+  logic      [FMA_LATENCY-1:0][ LANES-1:0] pipe_old_poison;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pipe_valid <= '0;
+      pipe_alive <= '0;
+    end else begin
+      pipe_valid[0] <= s0_valid;
+      pipe_alive[0] <= s0_alive && !squashed(s0_step.slot);
+      for (int i = 1; i < FMA_LATENCY; i++) begin
+        pipe_valid[i] <= pipe_valid[i-1];
+        pipe_alive[i] <= pipe_alive[i-1] && !squashed(pipe_step[i-1].slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_step[0]       <= s0_step;
+    pipe_active[0]     <= s0_active;
+    pipe_poison[0]     <= s0_poison;
+    pipe_old[0]        <= s0_old;
+    pipe_old_poison[0] <= s0_old_poison;
+    for (int i = 1; i < FMA_LATENCY; i++) begin
+      pipe_step[i]       <= pipe_step[i-1];
+      pipe_active[i]     <= pipe_active[i-1];
+      pipe_poison[i]     <= pipe_poison[i-1];
+      pipe_old[i]        <= pipe_old[i-1];
+      pipe_old_poison[i] <= pipe_old_poison[i-1];
+    end
+  end
+
+  // RESULT STAGE
+  /* verilator lint_off UNUSEDSIGNAL */  // fields used by earlier stages
+  fpu_step_t              out_step;
+  fpu_ctl_t               out_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   out_valid;
+  logic                   out_alive;
+  logic      [MASK_W-1:0] out_active;
+  logic      [ LANES-1:0] out_poison;
+  logic      [  DLEN-1:0] out_old;
+  logic      [ LANES-1:0] out_old_poison;
+  logic      [DLEN_B-1:0] elem_be;
+  logic      [DLEN_B-1:0] lane_flag;
+  logic      [       4:0] step_flags;
+
+  assign out_step       = pipe_step[FMA_LATENCY-1];
+  assign out_ctl        = out_step.ctl;
+  assign out_valid      = pipe_valid[FMA_LATENCY-1];
+  assign out_alive      = pipe_alive[FMA_LATENCY-1] && !squashed(out_step.slot);
+  assign out_active     = pipe_active[FMA_LATENCY-1];
+  assign out_poison     = pipe_poison[FMA_LATENCY-1];
+  assign out_old        = pipe_old[FMA_LATENCY-1];
+  assign out_old_poison = pipe_old_poison[FMA_LATENCY-1];
+
+  always_comb begin
+    for (int b = 0; b < DLEN_B; b++) elem_be[b] = out_active[b>>out_ctl.lew];
+    lane_flag  = '0;
+    step_flags = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_flag[l*LANE_B] = lane_cmp[l][0];
+      if (LANE_B == 8) lane_flag[(l*LANE_B+4)%DLEN_B] = lane_cmp[l][1];
+      step_flags |= lane_flags[l];
+    end
+  end
+
+  // MASK DESTINATION
+  // Compare bits gather in one destination group, starting from its old
+  // value, and the group is written once.
+  logic [        DLEN-1:0]             mask_acc;
+  logic [       LANES-1:0]             mask_acc_poison;
+  logic [             3:0][MASK_W-1:0] flag_option;
+  logic [      MASK_W-1:0]             cmp_bits;
+  logic [        DLEN-1:0]             place_bits;
+  logic [        DLEN-1:0]             place_en;
+  logic [        DLEN-1:0]             mask_base;
+  logic [       LANES-1:0]             mask_base_poison;
+  logic [        DLEN-1:0]             mask_merged;
+  logic [       LANES-1:0]             mask_merged_poison;
+  logic [$clog2(DLEN)-1:0]             place_offset;
+
+  always_comb begin
+    flag_option = '0;
+    for (int ew = 2; ew < 4; ew++) begin
+      for (int i = 0; i < MASK_W; i++) begin
+        if ((i << ew) < DLEN_B) flag_option[ew][i] = lane_flag[(i<<ew)%DLEN_B];
+      end
+    end
+    cmp_bits           = flag_option[out_ctl.lew];
+    place_offset       = $clog2(DLEN)'(out_step.mask_idx) << out_step.elem_log;
+    place_bits         = DLEN'(cmp_bits & out_active) << place_offset;
+    place_en           = DLEN'(out_active) << place_offset;
+
+    mask_base          = out_step.grp_start ? out_old : mask_acc;
+    mask_base_poison   = out_step.grp_start ? out_old_poison : mask_acc_poison;
+    mask_merged        = (mask_base & ~place_en) | place_bits;
+    mask_merged_poison = mask_base_poison;
+    for (int l = 0; l < LANES; l++) begin
+      if ((32'(place_offset) >> LANE_W_LOG) == l && |out_poison) mask_merged_poison[l] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid && out_ctl.mask_dst) begin
+      mask_acc        <= mask_merged;
+      mask_acc_poison <= mask_merged_poison;
+    end
+  end
+
+  // WRITE ASSEMBLY
+  fpu_wb_t entry;
+  logic    [4:0] flags_acc;
+
+  always_comb begin
+    entry        = '0;
+    entry.slot   = out_step.slot;
+    entry.grp    = out_step.grp;
+    entry.last   = 1'b1;
+    entry.fflags = step_flags | (out_step.first ? 5'd0 : flags_acc);
+
+    if (out_ctl.mask_dst) begin
+      entry.data   = mask_merged;
+      entry.be     = '1;
+      entry.poison = mask_merged_poison;
+    end else begin
+      entry.data   = lane_result;
+      entry.be     = elem_be;
+      entry.poison = out_poison & reduce_be(elem_be);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) flags_acc <= '0;
+    else if (out_valid) flags_acc <= entry.fflags;
+  end
+
+  // WRITE-BACK QUEUE
+  pv_fpu_wbq u_wbq (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .push_i        (out_valid && out_step.credit),
+      .push_live_i   (out_alive && out_step.wr),
+      .push_cpl_i    (out_alive && out_step.final_step),
+      .push_data_i   (entry),
+      .pop_o         (wbq_pop),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .wb            (wb),
+      .cpl           (cpl)
+  );
+
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl.head_ptr, ctl.tail_ptr, ctl.oldest_uc_valid, ctl.oldest_uc_slot,
+                        ctl.committed, ctl.squash_slot, ctl.stop_valid, ctl.stop_slot};
+
+endmodule

@@ -1,0 +1,152 @@
+// One lane of the floating-point datapath: FMA cores and the simple operations.
+module pv_fpu_lane
+  import pv_pkg::*;
+  import pv_fpu_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_i,
+    input  logic                   valid_i,
+    input  fp_class_e              cls_i,
+    input  misc_op_e               fop_i,
+    input  logic                   fp64_i,
+    input  logic      [       2:0] rm_i,
+    input  logic                   neg_prod_i,
+    input  logic                   neg_add_i,
+    input  logic                   no_add_i,
+    input  logic      [LANE_W-1:0] a_i,
+    input  logic      [LANE_W-1:0] b_i,
+    input  logic      [LANE_W-1:0] c_i,
+    input  logic      [       2:0] narrow_i,    // a, b, c hold FP32 values to widen
+    input  logic      [LANE_W-1:0] x_i,
+    input  logic      [LANE_W-1:0] y_i,
+    input  logic      [       1:0] mask_i,
+    input  logic      [       1:0] en_i,
+    output logic      [LANE_W-1:0] result_o,
+    output logic      [       1:0] cmp_o,
+    output logic      [       4:0] flags_o
+);
+
+  logic [63:0] a;
+  logic [63:0] b;
+  logic [63:0] c;
+  logic [63:0] x;
+  logic [63:0] y;
+  logic        fma_valid;
+  logic [63:0] single_result;
+  logic [ 4:0] single_flags  [2];
+  logic [63:0] double_result;
+  logic [ 4:0] double_flags;
+  logic [63:0] misc_result;
+  logic [ 4:0] misc_flags;
+
+  assign a         = 64'(a_i);
+  assign b         = 64'(b_i);
+  assign c         = 64'(c_i);
+  assign x         = 64'(x_i);
+  assign y         = 64'(y_i);
+  assign fma_valid = valid_i && (cls_i == CLS_FMA);
+
+  // SINGLE PRECISION
+  for (genvar h = 0; h < HALVES; h++) begin : g_single
+    logic unused_valid;
+
+    pv_fpu_fma_core #(
+        .EXP_W(8),
+        .MAN_W(23)
+    ) u_core (
+        .clk_i     (clk_i),
+        .rst_i     (rst_i),
+        .valid_i   (fma_valid && !fp64_i && en_i[h]),
+        .rm_i      (rm_i),
+        .neg_prod_i(neg_prod_i),
+        .neg_add_i (neg_add_i),
+        .no_add_i  (no_add_i),
+        .a_i       (unpack_s(a[32*h+:32])),
+        .b_i       (unpack_s(b[32*h+:32])),
+        .c_i       (unpack_s(c[32*h+:32])),
+        .valid_o   (unused_valid),
+        .result_o  (single_result[32*h+:32]),
+        .flags_o   (single_flags[h])
+    );
+  end
+
+  if (HALVES == 1) begin : g_one_half
+    assign single_result[63:32] = '0;
+    assign single_flags[1]      = '0;
+  end
+
+  // DOUBLE PRECISION
+  if (HAS_FP64) begin : g_double
+    fpd_t a_double;
+    fpd_t b_double;
+    fpd_t c_double;
+    logic unused_valid;
+
+    assign a_double = narrow_i[0] ? widen_s(a[31:0]) : unpack_d(a);
+    assign b_double = narrow_i[1] ? widen_s(b[31:0]) : unpack_d(b);
+    assign c_double = narrow_i[2] ? widen_s(c[31:0]) : unpack_d(c);
+
+    pv_fpu_fma_core #(
+        .EXP_W(11),
+        .MAN_W(52)
+    ) u_core (
+        .clk_i     (clk_i),
+        .rst_i     (rst_i),
+        .valid_i   (fma_valid && fp64_i && en_i[0]),
+        .rm_i      (rm_i),
+        .neg_prod_i(neg_prod_i),
+        .neg_add_i (neg_add_i),
+        .no_add_i  (no_add_i),
+        .a_i       (a_double),
+        .b_i       (b_double),
+        .c_i       (c_double),
+        .valid_o   (unused_valid),
+        .result_o  (double_result),
+        .flags_o   (double_flags)
+    );
+  end else begin : g_no_double
+    logic unused_narrow;
+    assign unused_narrow = ^narrow_i;
+    assign double_result = '0;
+    assign double_flags  = '0;
+  end
+
+  // SIMPLE OPERATIONS
+  pv_fpu_misc u_misc (
+      .clk_i   (clk_i),
+      .fop_i   (fop_i),
+      .fp64_i  (fp64_i),
+      .x_i     (x),
+      .y_i     (y),
+      .mask_i  (mask_i),
+      .en_i    (en_i & {2{valid_i && (cls_i == CLS_MISC)}}),
+      .result_o(misc_result),
+      .cmp_o   (cmp_o),
+      .flags_o (misc_flags)
+  );
+
+  // RESULT SELECT
+  logic [FMA_LATENCY-1:0] misc_pipe;
+  logic [FMA_LATENCY-1:0] fp64_pipe;
+  logic [           63:0] result;
+
+  always_ff @(posedge clk_i) begin
+    misc_pipe <= {misc_pipe[FMA_LATENCY-2:0], cls_i == CLS_MISC};
+    fp64_pipe <= {fp64_pipe[FMA_LATENCY-2:0], fp64_i};
+  end
+
+  always_comb begin
+    if (misc_pipe[FMA_LATENCY-1]) result = misc_result;
+    else if (fp64_pipe[FMA_LATENCY-1]) result = double_result;
+    else result = single_result;
+  end
+
+  assign result_o = result[LANE_W-1:0];
+  assign flags_o  = misc_flags | double_flags | single_flags[0] | single_flags[1];
+
+  if (LANE_W < 64) begin : g_narrow_lane
+    logic unused_high;
+    assign unused_high = ^result[63:LANE_W];
+  end
+
+endmodule
