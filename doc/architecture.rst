@@ -26,6 +26,8 @@ pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clea
                 walk, ECC write-back, scrubber
 pv_errlog       error record FIFO, overflow count, error interrupt
 pv_alu          integer and fixed-point lanes with spread and compact networks
+pv_fpu          FP32 and FP64 lanes: fused multiply-add, compares, sign
+                injection, classify, merge and moves
 pv_lsu          address pipeline, load reassembly and write-back, store packing
 pv_xlate        16-entry micro-TLB, MMU requests, shootdown
 pv_axi          read and write trackers, store address queue and data buffer
@@ -196,6 +198,80 @@ element-group boundary. A load stops issuing requests and waits for those
 already issued. It then completes as if it had trapped at the first element
 not completed, with status interrupted. Scalar-returning instructions finish
 first and are never stopped.
+
+Floating-point unit
+-------------------
+
+``pv_fpu`` walks an instruction's element groups in the same way as
+``pv_alu``. One step produces one destination group, or a part of one mask
+group for a compare. A widening step reads half of a narrow source group and
+the spread network places each FP32 element in the low half of a 64-bit
+position. Before a step requests its operands it takes a credit for an entry
+of the 16-entry write-back queue, so no stall signal crosses the pipeline and
+a step that is granted its operands always finds room at the end.
+
+Each lane holds one FP64 FMA core and two FP32 cores in PV-A, and one FP32
+core in PV-E. A step runs through these stages (G is the operand grant):
+
+=======  ============================================================
+cycle    work
+=======  ============================================================
+G+1      register file read
+G+2      ECC decode, spread, scalar NaN-box check and broadcast,
+         routing of the a, b and c operands, element enables
+G+3      FMA 1: unpack, normalize subnormal a and b, special cases,
+         product exponent and addend alignment amount
+G+4      FMA 2: significand product, addend shifted right with sticky
+G+5      FMA 3: sum or both differences, leading-zero count
+G+6      FMA 4: normalize, round, pack, flags
+G+7      write assembly (mask gathering for compares), queue entry
+G+8      earliest write-back request
+=======  ============================================================
+
+Every operation has this latency, so results leave in program order. The
+simple operations (min, max, sign injection, classify, merge, ``vfmv.v.f``
+and the compares) are computed in one cycle in ``pv_fpu_misc`` and delayed
+to the FMA output. In the chained budget below the FMA write-back request
+therefore comes at Rg+10, one cycle after the plan, because of the operand
+stage in G+2.
+
+We map every arithmetic form onto ``(+-a*b) + (+-c)`` with one rounding:
+
+- ``vfadd``, ``vfsub`` and ``vfrsub`` use ``b = 1.0``, which gives the IEEE
+  sum including the sign of a zero result.
+- ``vfmul`` sets ``no_add``, so an exact zero product keeps its sign in every
+  rounding mode.
+- The ``vfmacc`` family multiplies vs1 by vs2 and adds vd, the ``vfmadd``
+  family multiplies vs1 by vd and adds vs2.
+- Widening forms feed FP32 operands to the FP64 core with the exponent
+  rebiased. A subnormal FP32 value becomes an unnormalized FP64 operand and
+  the core's front end normalizes it, so widening needs no conversion stage.
+
+The FMA core places the product of the normalized significands in a window of
+3p+5 bits with the addend anchored above it and shifted right. When the addend
+is so large that the product lies entirely below it, the product becomes a
+sticky bit. A subnormal result is formed by normalizing to the minimum
+exponent, and tininess is detected after rounding. NaN results are the
+canonical NaN. The core is also used alone as ``pv_fpu_fma`` (one FP64 or two
+FP32 operations on a 64-bit word), which the permute unit takes for FP
+reductions.
+
+An FP32 scalar operand whose upper 32 bits are not all ones is replaced by
+the canonical NaN before it is broadcast.
+
+Flags. The cores report flags only for enabled elements (body and mask). The
+unit ORs them over the lanes and the steps of the instruction and sends the
+sum with its completion in ``fflags``. Commit turns it into a flags update in
+program order and holds the flags-pending output until every committed FP
+instruction has delivered its flags. A squashed step still passes through the
+pipeline to return its credit, but its write and its completion are dropped.
+
+Conversions, divide, square root and the estimate instructions belong to
+blocks that are not built yet (``FP_BLOCKS_PRESENT`` in ``pv_pkg``), and their
+instructions decode as illegal. Divide and square root are to run in an
+iterative path beside the FMA pipeline with write-back entries of their own,
+so that they never hold up the FMA steps, and a squash abandons the element in
+progress at once.
 
 Memory path
 -----------

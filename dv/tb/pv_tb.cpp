@@ -219,7 +219,7 @@ class Testbench {
     Config config = config_pv_a();
     config.has_perm = has_units;
     config.has_mul = has_units;
-    config.has_fp = has_units;
+    config.has_fp = true;
     config.has_mem_forms = has_mem_forms;
     return config;
   }
