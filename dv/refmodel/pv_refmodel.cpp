@@ -440,6 +440,9 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
 
   for (uint64_t i = vstart; i < end; ++i) {
     if (!vm && !mask_bit(0, i)) continue;
+    // Fields of a segment are written when the segment is done, so that a
+    // trimmed fault-only-first segment leaves every field untouched.
+    std::vector<uint64_t> segment;
     for (unsigned f = 0; f < fields; ++f) {
       uint64_t address;
       if (mop == 2)
@@ -461,11 +464,15 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
           vstart = 0;
           return out;
         }
+        if (!store)
+          for (unsigned done = 0; done < f; ++done) set_element(vd + done * field_step, i, data_width, segment[done]);
         vstart = i;
         return out;
       }
-      if (!store) set_element(reg, i, data_width, data);
+      segment.push_back(data);
     }
+    if (!store)
+      for (unsigned f = 0; f < fields; ++f) set_element(vd + f * field_step, i, data_width, segment[f]);
   }
 
   if (limit < evl && vstart < evl) {
@@ -975,10 +982,12 @@ Outcome RefModel::exec_permute(uint32_t insn, const Operands &ops, uint64_t limi
     vstart = out.stopped ? std::max(vstart, limit) : 0;
     return out;
   };
-  if (!vm && vd == 0) return illegal(insn);
+  // A reduction writes a scalar, so its destination may be v0 under a mask
+  const bool reduction = (f3 == OPMVV && f6 <= 0x07) || (f3 == OPIVV && (f6 == 0x30 || f6 == 0x31));
+  if (!vm && vd == 0 && !reduction) return illegal(insn);
 
   // REDUCTIONS
-  if ((f3 == OPMVV && f6 <= 0x07) || (f3 == OPIVV && (f6 == 0x30 || f6 == 0x31))) {
+  if (reduction) {
     if (vstart != 0) return illegal(insn);
     const bool widening = f3 == OPIVV;
     if (widening && (2 * width > config.elen)) return illegal(insn);
