@@ -6,7 +6,7 @@ HERE="$ROOT/dv/unit/fpu_blocks"
 OUT=${BUILD_DIR:-$ROOT/build}/fpu_blocks
 COUNT=${FPU_BLOCKS_COUNT:-2000}
 SEED=${FPU_BLOCKS_SEED:-1}
-BLOCKS=${FPU_BLOCKS:-"cvt"}
+BLOCKS=${FPU_BLOCKS:-"cvt divsqrt"}
 
 declare -A SOURCES=(
   [cvt]="rtl/fpu/pv_fpu_cvt_unit.sv rtl/fpu/pv_fpu_cvt.sv"
@@ -54,6 +54,7 @@ for build in a e; do
       > "$log" 2>&1 || true
     if grep -q "^PASS" "$log"; then
       results+=("PASS PV-$build $block: $(grep -E '^total' "$log")")
+      while read -r line; do results+=("     PV-$build $line"); done < <(grep -E '^cycles per element' "$log")
     else
       results+=("FAIL PV-$build $block (see $log)")
       grep -E "^(ERROR|total|%)" "$log" | head -n 20
