@@ -47,6 +47,8 @@ rtl/alu/pv_alu.sv
 rtl/fpu/pv_fpu_fma_core.sv
 rtl/fpu/pv_fpu_fma.sv
 rtl/fpu/pv_fpu_misc.sv
+rtl/fpu/pv_fpu_cvt_unit.sv
+rtl/fpu/pv_fpu_cvt.sv
 rtl/fpu/pv_fpu_lane.sv
 rtl/fpu/pv_fpu_dec.sv
 rtl/fpu/pv_fpu_wbq.sv

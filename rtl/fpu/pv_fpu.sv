@@ -137,13 +137,16 @@ module pv_fpu
     end
 
     if (cur_ctl.mask_dst) new_step.grp = vd_base + GRP_W'(step >> cur_insn.mask_grp_log);
+    else if (cur_ctl.narrow) new_step.grp = vd_base + GRP_W'(step >> 1);
     else new_step.grp = vd_base + GRP_W'(step);
+    new_step.half = step[0];
 
     if (cur_insn.empty) new_step.wr = 1'b0;
     else if (cur_ctl.mask_dst)
       new_step.wr = new_step.final_step || (new_step.mask_idx == mask_limit);
     else new_step.wr = 1'b1;
 
+    new_step.last   = !cur_ctl.narrow || new_step.final_step || step[0];
     new_step.credit = new_step.wr || cur_insn.empty;
   end
 
@@ -284,6 +287,7 @@ module pv_fpu
   logic      [ LANES-1:0][LANE_W-1:0] s0_y;
   logic      [ LANES-1:0][       1:0] s0_mask;
   logic      [ LANES-1:0][       1:0] s0_en;
+  logic      [ LANES-1:0][       7:0] s0_byte_en;
   logic      [       2:0]             s0_narrow;
   logic                               s0_valid;
   logic                               s0_alive;
@@ -341,6 +345,13 @@ module pv_fpu
         end
       end
     end
+    // A conversion position is enabled through the byte enable of its lowest byte
+    for (int l = 0; l < LANES; l++) begin
+      for (int b = 0; b < 8; b++) begin
+        s0_byte_en[l][b] <= (b < LANE_B) && rd_valid &&
+            ((b & ((1 << rd_ctl.lew) - 1)) == 0) && active[((l*LANE_B+b)>>rd_ctl.lew)%MASK_W];
+      end
+    end
     s0_step       <= rd_step;
     s0_active     <= active;
     s0_poison     <= lane_poison;
@@ -378,6 +389,9 @@ module pv_fpu
         .y_i       (s0_y[l]),
         .mask_i    (s0_mask[l]),
         .en_i      (s0_en[l]),
+        .cvt_op_i  (s0_ctl.cvt_op),
+        .sew_i     (s0_ctl.sew),
+        .byte_en_i (s0_byte_en[l]),
         .result_o  (lane_result[l]),
         .cmp_o     (lane_cmp[l]),
         .flags_o   (lane_flags[l])
@@ -500,6 +514,36 @@ module pv_fpu
     end
   end
 
+  // NARROWING
+  logic [  DLEN/2-1:0] half_data;
+  logic [  DLEN/2-1:0] half_be_bits;
+  logic [  DLEN/2-1:0] half_poison_bits;
+  logic [    DLEN-1:0] be_bits;
+  logic [DLEN_B/2-1:0] half_be;
+
+  always_comb begin
+    for (int b = 0; b < DLEN_B; b++) be_bits[8*b+:8] = {8{elem_be[b]}};
+    for (int b = 0; b < DLEN_B / 2; b++) half_be[b] = half_be_bits[8*b];
+  end
+
+  pv_alu_compact u_compact_data (
+      .data_i(lane_result),
+      .lew_i (out_ctl.lew),
+      .data_o(half_data)
+  );
+
+  pv_alu_compact u_compact_be (
+      .data_i(be_bits),
+      .lew_i (out_ctl.lew),
+      .data_o(half_be_bits)
+  );
+
+  pv_alu_compact u_compact_poison (
+      .data_i(expand_lanes(out_poison)),
+      .lew_i (out_ctl.lew),
+      .data_o(half_poison_bits)
+  );
+
   // WRITE ASSEMBLY
   fpu_wb_t entry;
   logic    [4:0] flags_acc;
@@ -508,13 +552,18 @@ module pv_fpu
     entry        = '0;
     entry.slot   = out_step.slot;
     entry.grp    = out_step.grp;
-    entry.last   = 1'b1;
+    entry.last   = out_step.last;
     entry.fflags = step_flags | (out_step.first ? 5'd0 : flags_acc);
 
     if (out_ctl.mask_dst) begin
       entry.data   = mask_merged;
       entry.be     = '1;
       entry.poison = mask_merged_poison;
+    end else if (out_ctl.narrow) begin
+      entry.data = {half_data, half_data};
+      entry.be = out_step.half ? {half_be, {(DLEN_B / 2) {1'b0}}} :
+          {{(DLEN_B / 2) {1'b0}}, half_be};
+      entry.poison = reduce_lanes({half_poison_bits, half_poison_bits}) & reduce_be(entry.be);
     end else begin
       entry.data   = lane_result;
       entry.be     = elem_be;

@@ -47,6 +47,8 @@ module pv_fpu_dec
     ctl.use_mask = !uop_i.vm;
     ctl.mask_wen = !uop_i.vm;
     ctl.rm       = uop_i.frm;
+    ctl.sew      = sew;
+    ctl.cvt_op   = uop_i.vs1;
     ctl.scalar   = uop_i.rs1_val;
 
     unique casez (uop_i.funct6)
@@ -93,6 +95,19 @@ module pv_fpu_dec
         ctl.vs2_factor = 2'd1;
         ctl.vs1_factor = 2'd1;
       end
+      F6_VFUNARY0: begin
+        ctl.cls     = CLS_CVT;
+        ctl.vs1_vec = 1'b0;
+        known       = known && vector_form && FP_BLOCKS_PRESENT[FP_BLOCK_CVT];
+        unique case (uop_i.vs1[4:3])
+          2'b01: begin
+            ctl.widen      = 1'b1;
+            ctl.vs2_factor = 2'd1;
+          end
+          2'b10:   ctl.narrow = 1'b1;
+          default: ;
+        endcase
+      end
       F6_VFMIN:   ctl.fop = FOP_MIN;
       F6_VFMAX:   ctl.fop = FOP_MAX;
       F6_VFSGNJ:  ctl.fop = FOP_SGNJ;
@@ -123,11 +138,11 @@ module pv_fpu_dec
       default:    known = 1'b0;
     endcase
 
-    if (ctl.widen) begin
-      ctl.fp64 = 1'b1;
+    if (ctl.widen || ctl.narrow) begin
+      ctl.fp64 = (sew == 2'(SEW_32));
       ctl.lew  = sew + 2'd1;
     end
-    if (!HAS_FP64 && (ctl.fp64 || ctl.widen)) known = 1'b0;
+    if (!HAS_FP64 && ctl.fp64) known = 1'b0;
   end
 
   // ELEMENT RANGE

@@ -21,6 +21,9 @@ module pv_fpu_lane
     input  logic      [LANE_W-1:0] y_i,
     input  logic      [       1:0] mask_i,
     input  logic      [       1:0] en_i,
+    input  logic      [       4:0] cvt_op_i,
+    input  logic      [       1:0] sew_i,
+    input  logic      [       7:0] byte_en_i,
     output logic      [LANE_W-1:0] result_o,
     output logic      [       1:0] cmp_o,
     output logic      [       4:0] flags_o
@@ -125,24 +128,60 @@ module pv_fpu_lane
       .flags_o (misc_flags)
   );
 
-  // RESULT SELECT
-  logic [FMA_LATENCY-1:0] misc_pipe;
-  logic [FMA_LATENCY-1:0] fp64_pipe;
-  logic [           63:0] result;
+  // CONVERSIONS
+  // The block takes three cycles, one register brings it to the FMA latency.
+  logic [63:0] cvt_result;
+  logic [ 4:0] cvt_flags;
+  logic [63:0] cvt_result_q;
+  logic [ 4:0] cvt_flags_q;
+  logic        unused_cvt_valid;
+
+  if (FP_BLOCKS_PRESENT[FP_BLOCK_CVT]) begin : g_cvt
+    pv_fpu_cvt u_cvt (
+        .clk_i   (clk_i),
+        .rst_i   (rst_i),
+        .valid_i (valid_i && (cls_i == CLS_CVT)),
+        .op_i    (cvt_op_i),
+        .sew_i   (sew_i),
+        .rm_i    (rm_i),
+        .a_i     (x),
+        .en_i    (byte_en_i & {8{valid_i && (cls_i == CLS_CVT)}}),
+        .valid_o (unused_cvt_valid),
+        .result_o(cvt_result),
+        .flags_o (cvt_flags)
+    );
+  end else begin : g_no_cvt
+    logic unused_cvt;
+    assign unused_cvt       = ^{cvt_op_i, sew_i, byte_en_i};
+    assign unused_cvt_valid = 1'b0;
+    assign cvt_result       = '0;
+    assign cvt_flags        = '0;
+  end
 
   always_ff @(posedge clk_i) begin
-    misc_pipe <= {misc_pipe[FMA_LATENCY-2:0], cls_i == CLS_MISC};
+    cvt_result_q <= cvt_result;
+    cvt_flags_q  <= cvt_flags;
+  end
+
+  // RESULT SELECT
+  fp_class_e [FMA_LATENCY-1:0] cls_pipe;
+  logic      [FMA_LATENCY-1:0] fp64_pipe;
+  logic      [           63:0] result;
+
+  always_ff @(posedge clk_i) begin
+    cls_pipe  <= {cls_pipe[FMA_LATENCY-2:0], cls_i};
     fp64_pipe <= {fp64_pipe[FMA_LATENCY-2:0], fp64_i};
   end
 
   always_comb begin
-    if (misc_pipe[FMA_LATENCY-1]) result = misc_result;
+    if (cls_pipe[FMA_LATENCY-1] == CLS_MISC) result = misc_result;
+    else if (cls_pipe[FMA_LATENCY-1] == CLS_CVT) result = cvt_result_q;
     else if (fp64_pipe[FMA_LATENCY-1]) result = double_result;
     else result = single_result;
   end
 
   assign result_o = result[LANE_W-1:0];
-  assign flags_o  = misc_flags | double_flags | single_flags[0] | single_flags[1];
+  assign flags_o  = misc_flags | cvt_flags_q | double_flags | single_flags[0] | single_flags[1];
 
   if (LANE_W < 64) begin : g_narrow_lane
     logic unused_high;

@@ -22,8 +22,9 @@ module pv_fpu_misc
   } element_t;
 
   // One element, FP64 in the whole word or FP32 in the low half
-  function automatic element_t element(input misc_op_e fop, input logic dbl, input logic [63:0] a,
-                                       input logic [63:0] b, input logic mask);
+  function automatic element_t element(input misc_op_e fop, input logic dbl,
+                                       input logic [63:0] first, input logic [63:0] second,
+                                       input logic mask);
     /* verilator lint_off UNUSEDSIGNAL */  // class bits only
     fpd_t            ad;
     fpd_t            bd;
@@ -48,10 +49,10 @@ module pv_fpu_misc
     logic     [ 9:0] cls;
     element_t        out;
 
-    ad = unpack_d(a);
-    bd = unpack_d(b);
-    as = unpack_s(a[31:0]);
-    bs = unpack_s(b[31:0]);
+    ad = unpack_d(first);
+    bd = unpack_d(second);
+    as = unpack_s(first[31:0]);
+    bs = unpack_s(second[31:0]);
     a_nan = dbl ? ad.nan : as.nan;
     b_nan = dbl ? bd.nan : bs.nan;
     a_snan = dbl ? ad.snan : as.snan;
@@ -63,8 +64,8 @@ module pv_fpu_misc
     canonical = dbl ? QNAN_D : {32'd0, QNAN_S};
 
     // Sign and magnitude keys order both formats alike
-    a_key = dbl ? a : {a[31:0], 32'd0};
-    b_key = dbl ? b : {b[31:0], 32'd0};
+    a_key = dbl ? first : {first[31:0], 32'd0};
+    b_key = dbl ? second : {second[31:0], 32'd0};
     equal = (a_key == b_key) || (a_zero && b_zero);
     if (a_zero && b_zero) less = 1'b0;
     else if (a_key[63] != b_key[63]) less = a_key[63];
@@ -92,20 +93,20 @@ module pv_fpu_misc
       FOP_MIN, FOP_MAX: begin
         out.invalid = a_snan || b_snan;
         if (a_nan && b_nan) out.result = canonical;
-        else if (a_nan) out.result = b;
-        else if (b_nan) out.result = a;
-        else if (a_zero && b_zero) out.result = (a_key[63] == want_negative) ? a : b;
-        else out.result = ((fop == FOP_MAX) ? less : !less) ? b : a;
+        else if (a_nan) out.result = second;
+        else if (b_nan) out.result = first;
+        else if (a_zero && b_zero) out.result = (a_key[63] == want_negative) ? first : second;
+        else out.result = ((fop == FOP_MAX) ? less : !less) ? second : first;
       end
       FOP_SGNJ, FOP_SGNJN, FOP_SGNJX: begin
         sign = b_key[63];
         if (fop == FOP_SGNJN) sign = !b_key[63];
         if (fop == FOP_SGNJX) sign = a_key[63] ^ b_key[63];
-        out.result = dbl ? {sign, a[62:0]} : {32'd0, sign, a[30:0]};
+        out.result = dbl ? {sign, first[62:0]} : {32'd0, sign, first[30:0]};
       end
       FOP_CLASS: out.result = 64'(cls);
-      FOP_MERGE: out.result = mask ? b : a;
-      FOP_MOVB:  out.result = b;
+      FOP_MERGE: out.result = mask ? second : first;
+      FOP_MOVB:  out.result = second;
       FOP_FEQ: begin
         out.cmp = !a_nan && !b_nan && equal;
         out.invalid = a_snan || b_snan;

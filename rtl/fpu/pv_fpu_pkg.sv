@@ -101,7 +101,8 @@ package pv_fpu_pkg;
   // OPERATION CLASSES
   typedef enum logic [1:0] {
     CLS_FMA  = 2'd0,
-    CLS_MISC = 2'd1
+    CLS_MISC = 2'd1,
+    CLS_CVT  = 2'd2
   } fp_class_e;
 
   typedef enum logic [3:0] {
@@ -141,6 +142,9 @@ package pv_fpu_pkg;
     logic            no_add;
     logic            fp64;        // operation runs at FP64
     logic            widen;       // destination is 2 x SEW
+    logic            narrow;      // vs2 is 2 x SEW, destination written in halves
+    logic [4:0]      cvt_op;      // vs1 field of a conversion
+    logic [1:0]      sew;
     logic            x_narrow;    // vs2 is SEW and widened
     logic            y_narrow;    // vs1 or the scalar is SEW and widened
     logic [1:0]      lew;         // lane element width, log2 bytes
@@ -182,10 +186,12 @@ package pv_fpu_pkg;
     logic [3:0]             elem_log;
     logic [5:0]             mask_idx;
     logic [GRP_W-1:0]       grp;
+    logic                   half;        // upper half of a narrowing destination group
     logic                   first;
     logic                   final_step;
     logic                   grp_start;
     logic                   wr;
+    logic                   last;
     logic                   credit;
   } fpu_step_t;
 

@@ -57,6 +57,88 @@ WIDE = {
 
 COMPARES = ("eq", "le", "lt", "ne", "gt", "ge")
 
+# Conversions: vs1 code, shape (single, wide, narrow), source and destination kinds
+CONVERT = {
+    "vfcvt.xu.f.v": (0x00, "single", "f", "u"),
+    "vfcvt.x.f.v": (0x01, "single", "f", "i"),
+    "vfcvt.f.xu.v": (0x02, "single", "u", "f"),
+    "vfcvt.f.x.v": (0x03, "single", "i", "f"),
+    "vfcvt.rtz.xu.f.v": (0x06, "single", "f", "u"),
+    "vfcvt.rtz.x.f.v": (0x07, "single", "f", "i"),
+    "vfwcvt.xu.f.v": (0x08, "wide", "f", "u"),
+    "vfwcvt.x.f.v": (0x09, "wide", "f", "i"),
+    "vfwcvt.f.xu.v": (0x0A, "wide", "u", "f"),
+    "vfwcvt.f.x.v": (0x0B, "wide", "i", "f"),
+    "vfwcvt.f.f.v": (0x0C, "wide", "f", "f"),
+    "vfwcvt.rtz.xu.f.v": (0x0E, "wide", "f", "u"),
+    "vfwcvt.rtz.x.f.v": (0x0F, "wide", "f", "i"),
+    "vfncvt.xu.f.w": (0x10, "narrow", "f", "u"),
+    "vfncvt.x.f.w": (0x11, "narrow", "f", "i"),
+    "vfncvt.f.xu.w": (0x12, "narrow", "u", "f"),
+    "vfncvt.f.x.w": (0x13, "narrow", "i", "f"),
+    "vfncvt.f.f.w": (0x14, "narrow", "f", "f"),
+    "vfncvt.rod.f.f.w": (0x15, "narrow", "f", "f"),
+    "vfncvt.rtz.xu.f.w": (0x16, "narrow", "f", "u"),
+    "vfncvt.rtz.x.f.w": (0x17, "narrow", "f", "i"),
+}
+
+
+def float_format(bits):
+    return ref.F32 if bits == 32 else ref.F64
+
+
+def to_integer(src_bits, value, signed, bits, rm):
+    fmt = float_format(src_bits)
+    width = max(bits, 32)
+    name = f"f{src_bits}_to_{'i' if signed else 'ui'}{width}"
+    function = getattr(sf, name)
+    result, flags = ref.run(rm, lambda: function(fmt.wrap(value), ref.ROUNDING[rm], True).to_int())
+    if bits == 16:
+        # Out of the 16-bit range: saturate and raise invalid alone
+        low, high = (-(1 << 15), (1 << 15) - 1) if signed else (0, (1 << 16) - 1)
+        if result > high or result < low:
+            result = high if result > high else low
+            flags = 16
+    return result & ((1 << bits) - 1), flags
+
+
+def from_integer(src_bits, value, signed, dst_bits, rm):
+    if signed and value >> (src_bits - 1):
+        value -= 1 << src_bits
+    width = max(src_bits, 32)
+    kind = "i" if signed else "ui"
+    holder = getattr(sf, ("Int" if signed else "UInt") + str(width)).from_int(value)
+    function = getattr(sf, f"{kind}{width}_to_f{dst_bits}")
+    result, flags = ref.run(rm, lambda: function(holder))
+    return float_format(dst_bits).unwrap(result), flags
+
+
+def float_to_float(src_bits, value, dst_bits, rm, odd):
+    src = float_format(src_bits)
+    dst = float_format(dst_bits)
+    if src_bits < dst_bits:
+        result, flags = ref.run(rm, lambda: src.wrap(value).to_f64())
+        return dst.canonical(dst.unwrap(result)), flags
+    # Round to odd: truncate, then set the last bit of an inexact result
+    result, flags = ref.run(ref.RTZ if odd else rm, lambda: sf.f64_to_f32(src.wrap(value)))
+    result = dst.unwrap(result)
+    if odd and flags & 1 and not dst.is_nan(result):
+        result |= 1
+    return dst.canonical(result), flags
+
+
+def convert(name, sew, value, rm):
+    code, shape, source, dest = CONVERT[name]
+    src_bits = 2 * sew if shape == "narrow" else sew
+    dst_bits = 2 * sew if shape == "wide" else sew
+    if code in (0x06, 0x07, 0x0E, 0x0F, 0x16, 0x17):
+        rm = ref.RTZ
+    if source == "f" and dest == "f":
+        return float_to_float(src_bits, value, dst_bits, rm, code == 0x15)
+    if source == "f":
+        return to_integer(src_bits, value, dest == "i", dst_bits, rm)
+    return from_integer(src_bits, value, source == "i", dst_bits, rm)
+
 
 def arith(fmt, rm, kind, x, y, z):
     """x is vs2, y is vs1 or the scalar, z the old destination."""
@@ -147,6 +229,16 @@ def execute(m, t):
     scalar = t["rs1"]
     if sew == 32:
         scalar = scalar & 0xFFFFFFFF if scalar >> 32 == 0xFFFFFFFF else ref.F32.qnan
+    if t["kind"] == "convert":
+        shape = CONVERT[t["name"]][1]
+        src_bits = 2 * sew if shape == "narrow" else sew
+        dst_bits = 2 * sew if shape == "wide" else sew
+        for i in range(t["vstart"], t["vl"]):
+            if t["vm"] or m.bit(0, i):
+                value, f = convert(t["name"], sew, m.get(t["vs2"], i, src_bits), t["frm"])
+                flags |= f
+                m.put(t["vd"], i, dst_bits, value)
+        return flags
     for i in range(t["vstart"], t["vl"]):
         active = t["vm"] or m.bit(0, i)
         if kind == "merge":
@@ -183,14 +275,80 @@ def execute(m, t):
 LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3, 0.5: 7}
 
 
+def integer_value(bits, rng):
+    pick = rng.randrange(6)
+    if pick == 0:
+        return rng.choice([0, 1, (1 << bits) - 1, 1 << (bits - 1), (1 << (bits - 1)) - 1])
+    if pick == 1:
+        return rng.getrandbits(rng.randrange(1, bits + 1))
+    if pick == 2:
+        return ((1 << bits) - rng.getrandbits(rng.randrange(1, bits))) % (1 << bits)
+    return rng.getrandbits(bits)
+
+
+def float_near_integer(fmt, rng, bits):
+    """Values around the integer range edges and halfway points."""
+    scale = rng.choice([0, 1, 2, bits // 2, bits - 2, bits - 1, bits, bits + 1])
+    value = float(rng.choice([1, -1])) * (2.0 ** scale) + rng.choice([0, 0.5, -0.5, 1.5, -1, 0.25])
+    if fmt.bits == 32:
+        return ref.F32.unwrap(sf.Float32.from_float(value))
+    return ref.F64.unwrap(sf.Float64.from_float(value))
+
+
+def fill_convert(m, t, rng):
+    code, shape, source, dest = CONVERT[t["name"]]
+    sew = t["sew"]
+    src_bits = 2 * sew if shape == "narrow" else sew
+    dst_bits = 2 * sew if shape == "wide" else sew
+    for r in range(t["vs2"], t["vs2"] + t["s2regs"]):
+        for i in range(m.vlenb * 8 // src_bits):
+            if source == "f":
+                fmt = float_format(src_bits)
+                value = float_near_integer(fmt, rng, dst_bits) if rng.randrange(3) == 0 else ref.value(fmt, rng)
+            else:
+                value = integer_value(src_bits, rng)
+            m.regs[r * m.vlenb + i * src_bits // 8:r * m.vlenb + (i + 1) * src_bits // 8] = \
+                value.to_bytes(src_bits // 8, "little")
+
+
 class Generator:
     def __init__(self, seed, vlen, elen):
         self.rng = ref.make_rng(seed)
         self.vlen = vlen
         self.elen = elen
 
+    def convert_config(self, name):
+        rng = self.rng
+        code, shape, source, dest = CONVERT[name]
+        if shape == "single":
+            sew = 32 if self.elen == 32 else rng.choice([32, 64])
+        elif source == "f" and dest == "f":
+            sew = 32
+        elif (shape == "wide" and source == "f") or (shape == "narrow" and dest == "f"):
+            sew = 32
+        else:
+            sew = 16 if self.elen == 32 else rng.choice([16, 32])
+        lmuls = [1, 2, 4] if shape != "single" else [1, 2, 4, 8]
+        if shape != "single" and sew == 16 and self.elen == 64:
+            lmuls.append(0.5)
+        lmul = rng.choice(lmuls)
+        vlmax = int(self.vlen * lmul) // sew
+        pick = rng.randrange(10)
+        vl = 0 if pick == 0 else 1 if pick == 1 else vlmax if pick < 6 else rng.randint(1, vlmax)
+        regs = max(1, int(lmul))
+        return {
+            "name": name, "kind": "convert", "funct6": 0x12, "form": "vv", "wide": False, "sew": sew,
+            "lmul": lmul, "vl": vl, "vstart": rng.randrange(vlmax) if rng.randrange(4) == 0 else 0,
+            "vm": rng.randrange(2), "frm": rng.randrange(5), "rs1": 0, "code": code, "shape": shape,
+            "dregs": 2 * regs if shape == "wide" else regs,
+            "s2regs": 2 * regs if shape == "narrow" else regs,
+            "s1regs": 0,
+        }
+
     def config(self, name):
         rng = self.rng
+        if name in CONVERT:
+            return self.convert_config(name)
         wide = name in WIDE
         funct6, forms, kind = WIDE[name] if wide else SINGLE[name]
         form = rng.choice(forms.split())
@@ -236,7 +394,7 @@ class Generator:
         if vd is None:
             return False
         used.update(range(vd, vd + t["dregs"]))
-        same_width = not t["wide"] and t["kind"] not in COMPARES and t["kind"] != "move"
+        same_width = not t["wide"] and t["kind"] not in COMPARES + ("move", "convert")
         if same_width and rng.randrange(4) == 0:
             vs2 = vd
         else:
@@ -252,6 +410,8 @@ class Generator:
             used.update(range(vs1, vs1 + t["s1regs"]))
         if t["kind"] == "class":
             vs1 = 0x10
+        if t["kind"] == "convert":
+            vs1 = t["code"]
         if t["kind"] == "move":
             vs2 = 0
         t.update(vd=vd, vs2=vs2, vs1=vs1)
@@ -267,6 +427,9 @@ class Generator:
                 for i in range(m.vlenb * 8 // fmt.bits):
                     m.put(r, i, fmt.bits, ref.value(fmt, rng))
 
+        if t["kind"] == "convert":
+            fill_convert(m, t, rng)
+            return
         if t["kind"] in COMPARES:
             fill_reg(t["vd"], 1, narrow)
         else:
@@ -321,10 +484,15 @@ def main():
     parser.add_argument("--batches", type=int, default=300)
     parser.add_argument("--vlen", type=int, default=512)
     parser.add_argument("--elen", type=int, default=64)
+    parser.add_argument("--convert", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     gen = Generator(args.seed, args.vlen, args.elen)
     names = sorted(SINGLE) + (sorted(WIDE) if args.elen == 64 else [])
+    if args.convert:
+        names += [n for n in sorted(CONVERT) if args.elen == 64 or CONVERT[n][1] == "single" or
+                  (CONVERT[n][2] != "f") != (CONVERT[n][3] != "f") and
+                  ((CONVERT[n][1] == "wide") == (CONVERT[n][2] != "f"))]
     with open(args.out, "w") as out:
         # A sweep of every operation first, then random batches
         plan = [([name], 1) for name in names for _ in range(4)]
@@ -335,7 +503,7 @@ def main():
             write_image(out, before, args.vlen // 8)
             for t in insns:
                 funct3 = OPFVV if t["form"] == "vv" else OPFVF
-                vsew = 2 if t["sew"] == 32 else 3
+                vsew = {16: 1, 32: 2, 64: 3}[t["sew"]]
                 out.write(
                     f"insn {t['funct6']:x} {funct3:x} {t['vm']:x} {t['vd']:x} {t['vs2']:x} {t['vs1']:x} "
                     f"{t['rs1']:x} {vsew:x} {LMUL_CODE[t['lmul']]:x} {t['vl']:x} {t['vstart']:x} "
