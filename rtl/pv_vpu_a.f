@@ -49,6 +49,10 @@ rtl/fpu/pv_fpu_fma.sv
 rtl/fpu/pv_fpu_misc.sv
 rtl/fpu/pv_fpu_cvt_unit.sv
 rtl/fpu/pv_fpu_cvt.sv
+rtl/fpu/pv_fpu_div_unpack.sv
+rtl/fpu/pv_fpu_div_round.sv
+rtl/fpu/pv_fpu_divsqrt.sv
+rtl/fpu/pv_fpu_iter.sv
 rtl/fpu/pv_fpu_lane.sv
 rtl/fpu/pv_fpu_dec.sv
 rtl/fpu/pv_fpu_wbq.sv

@@ -18,6 +18,10 @@ module pv_fpu
     return ctl.squash_valid && ctl.squash_mask[slot];
   endfunction
 
+  function automatic logic iterative(input fp_class_e cls, input logic wr);
+    return cls == CLS_DIV && wr;
+  endfunction
+
   function automatic logic [DLEN-1:0] expand_lanes(input logic [LANES-1:0] word);
     logic [DLEN-1:0] bits;
     for (int l = 0; l < LANES; l++) bits[l*LANE_W+:LANE_W] = {LANE_W{word[l]}};
@@ -151,9 +155,17 @@ module pv_fpu
   end
 
   // OPERAND REQUEST
+  // A divide step waits for an empty pipeline and other steps wait for the
+  // divide path, so results enter the write-back queue in program order.
+  logic pipe_idle;
+  logic div_inflight;
+  logic step_ok;
+
+  assign step_ok = (cur_ctl.cls == CLS_DIV && !cur_insn.empty) ? pipe_idle : !div_inflight;
+
   always_comb begin
     op.req_valid = cur_valid && !cur_insn.empty && !squashed(cur_insn.slot) &&
-        (credit_ok || !new_step.wr);
+        (credit_ok || !new_step.wr) && step_ok;
     op.req_slot = cur_insn.slot;
     op.req_en = {
       cur_ctl.vd_read || (cur_ctl.mask_dst && new_step.grp_start), cur_ctl.vs2_vec, cur_ctl.vs1_vec
@@ -168,7 +180,7 @@ module pv_fpu
     op.req_mask_elem = step << cur_insn.elem_log;
 
     issue = (op.req_valid && op.req_grant) ||
-        (cur_valid && cur_insn.empty && !squashed(cur_insn.slot) && credit_ok);
+        (cur_valid && cur_insn.empty && !squashed(cur_insn.slot) && credit_ok && step_ok);
   end
 
   // WRITE-BACK CREDITS
@@ -412,7 +424,7 @@ module pv_fpu
       pipe_valid <= '0;
       pipe_alive <= '0;
     end else begin
-      pipe_valid[0] <= s0_valid;
+      pipe_valid[0] <= s0_valid && !iterative(s0_step.ctl.cls, s0_step.wr);
       pipe_alive[0] <= s0_alive && !squashed(s0_step.slot);
       for (int i = 1; i < FMA_LATENCY; i++) begin
         pipe_valid[i] <= pipe_valid[i-1];
@@ -436,28 +448,99 @@ module pv_fpu
     end
   end
 
+  // DIVIDE AND SQUARE ROOT
+  // A divide step leaves the operand stage into per-lane iterative blocks.
+  // The group is pushed once every lane has finished its elements.
+  logic                               div_busy;
+  logic                               div_alive;
+  fpu_step_t                          div_step;
+  logic      [MASK_W-1:0]             div_active;
+  logic      [ LANES-1:0]             div_poison;
+  logic                               div_load;
+  logic                               div_load_alive;
+  logic                               div_kill;
+  logic                               div_push;
+  logic      [ LANES-1:0]             div_lane_done;
+  logic      [ LANES-1:0][LANE_W-1:0] div_result;
+  logic      [ LANES-1:0][       4:0] div_flags;
+
+  assign div_load       = s0_valid && iterative(s0_step.ctl.cls, s0_step.wr);
+  assign div_load_alive = s0_alive && !squashed(s0_step.slot);
+  assign div_kill       = div_busy && squashed(div_step.slot);
+  assign div_push       = div_busy && (&div_lane_done);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_iter
+    pv_fpu_iter u_iter (
+        .clk_i   (clk_i),
+        .rst_i   (rst_i),
+        .kill_i  (div_kill),
+        .load_i  (div_load),
+        .sqrt_i  (s0_ctl.sqrt),
+        .fp64_i  (s0_ctl.fp64),
+        .rm_i    (s0_ctl.rm),
+        .a_i     (s0_a[l]),
+        .b_i     (s0_b[l]),
+        .en_i    (s0_en[l] & {2{div_load_alive}}),
+        .done_o  (div_lane_done[l]),
+        .result_o(div_result[l]),
+        .flags_o (div_flags[l])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      div_busy  <= 1'b0;
+      div_alive <= 1'b0;
+    end else if (div_load) begin
+      div_busy  <= 1'b1;
+      div_alive <= div_load_alive;
+    end else begin
+      if (div_push) div_busy <= 1'b0;
+      if (div_kill) div_alive <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (div_load) begin
+      div_step   <= s0_step;
+      div_active <= s0_active;
+      div_poison <= s0_poison;
+    end
+  end
+
+  always_comb begin
+    pipe_idle = !(|wait_valid) && !s0_valid && !(|pipe_valid) && !div_busy;
+    div_inflight = div_busy || (s0_valid && iterative(s0_step.ctl.cls, s0_step.wr));
+    for (int i = 0; i < RD_LAT; i++) begin
+      if (wait_valid[i] && iterative(wait_step[i].ctl.cls, wait_step[i].wr)) div_inflight = 1'b1;
+    end
+  end
+
   // RESULT STAGE
   /* verilator lint_off UNUSEDSIGNAL */  // fields used by earlier stages
-  fpu_step_t              out_step;
-  fpu_ctl_t               out_ctl;
+  fpu_step_t                          out_step;
+  fpu_ctl_t                           out_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   out_valid;
-  logic                   out_alive;
-  logic      [MASK_W-1:0] out_active;
-  logic      [ LANES-1:0] out_poison;
-  logic      [  DLEN-1:0] out_old;
-  logic      [ LANES-1:0] out_old_poison;
-  logic      [DLEN_B-1:0] elem_be;
-  logic      [DLEN_B-1:0] lane_flag;
-  logic      [       4:0] step_flags;
+  logic                               out_valid;
+  logic                               out_alive;
+  logic      [MASK_W-1:0]             out_active;
+  logic      [ LANES-1:0]             out_poison;
+  logic      [  DLEN-1:0]             out_old;
+  logic      [ LANES-1:0]             out_old_poison;
+  logic      [DLEN_B-1:0]             elem_be;
+  logic      [DLEN_B-1:0]             lane_flag;
+  logic      [       4:0]             step_flags;
 
-  assign out_step       = pipe_step[FMA_LATENCY-1];
-  assign out_ctl        = out_step.ctl;
-  assign out_valid      = pipe_valid[FMA_LATENCY-1];
-  assign out_alive      = pipe_alive[FMA_LATENCY-1] && !squashed(out_step.slot);
-  assign out_active     = pipe_active[FMA_LATENCY-1];
-  assign out_poison     = pipe_poison[FMA_LATENCY-1];
-  assign out_old        = pipe_old[FMA_LATENCY-1];
+  logic      [ LANES-1:0][LANE_W-1:0] group_result;
+
+  assign out_step = div_push ? div_step : pipe_step[FMA_LATENCY-1];
+  assign out_ctl = out_step.ctl;
+  assign out_valid = pipe_valid[FMA_LATENCY-1] || div_push;
+  assign out_alive = (div_push ? div_alive : pipe_alive[FMA_LATENCY-1]) && !squashed(out_step.slot);
+  assign out_active = div_push ? div_active : pipe_active[FMA_LATENCY-1];
+  assign out_poison = div_push ? div_poison : pipe_poison[FMA_LATENCY-1];
+  assign group_result = div_push ? div_result : lane_result;
+  assign out_old = pipe_old[FMA_LATENCY-1];
   assign out_old_poison = pipe_old_poison[FMA_LATENCY-1];
 
   always_comb begin
@@ -467,7 +550,7 @@ module pv_fpu
     for (int l = 0; l < LANES; l++) begin
       lane_flag[l*LANE_B] = lane_cmp[l][0];
       if (LANE_B == 8) lane_flag[(l*LANE_B+4)%DLEN_B] = lane_cmp[l][1];
-      step_flags |= lane_flags[l];
+      step_flags |= div_push ? div_flags[l] : lane_flags[l];
     end
   end
 
@@ -527,7 +610,7 @@ module pv_fpu
   end
 
   pv_alu_compact u_compact_data (
-      .data_i(lane_result),
+      .data_i(group_result),
       .lew_i (out_ctl.lew),
       .data_o(half_data)
   );
@@ -565,7 +648,7 @@ module pv_fpu
           {{(DLEN_B / 2) {1'b0}}, half_be};
       entry.poison = reduce_lanes({half_poison_bits, half_poison_bits}) & reduce_be(entry.be);
     end else begin
-      entry.data   = lane_result;
+      entry.data   = group_result;
       entry.be     = elem_be;
       entry.poison = out_poison & reduce_be(elem_be);
     end

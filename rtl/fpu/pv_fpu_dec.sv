@@ -114,10 +114,21 @@ module pv_fpu_dec
       F6_VFSGNJN: ctl.fop = FOP_SGNJN;
       F6_VFSGNJX: ctl.fop = FOP_SGNJX;
       F6_VFUNARY1: begin
-        // Only vfclass reaches this unit
         ctl.fop     = FOP_CLASS;
         ctl.vs1_vec = 1'b0;
         known       = known && vector_form && (uop_i.vs1 == 5'b10000);
+        if (uop_i.vs1 == 5'b00000) begin
+          ctl.cls   = CLS_DIV;
+          ctl.sqrt  = 1'b1;
+          ctl.a_src = SRC_X;
+          known     = vector_form && FP_BLOCKS_PRESENT[FP_BLOCK_DIVSQRT];
+        end
+      end
+      F6_VFDIV, F6_VFRDIV: begin
+        ctl.cls   = CLS_DIV;
+        ctl.a_src = (uop_i.funct6 == F6_VFRDIV) ? SRC_Y : SRC_X;
+        ctl.b_src = (uop_i.funct6 == F6_VFRDIV) ? SRC_X : SRC_Y;
+        known     = known && FP_BLOCKS_PRESENT[FP_BLOCK_DIVSQRT];
       end
       F6_VFMERGE: begin
         ctl.fop      = uop_i.vm ? FOP_MOVB : FOP_MERGE;

@@ -33,6 +33,9 @@ SINGLE = {
     "vfmsac": (0x2E, "vv vf", "msac"),
     "vfnmsac": (0x2F, "vv vf", "nmsac"),
     "vfclass": (0x13, "vv", "class"),
+    "vfdiv": (0x20, "vv vf", "div"),
+    "vfrdiv": (0x21, "vf", "rdiv"),
+    "vfsqrt": (0x13, "vv", "sqrt"),
     "vfmerge": (0x17, "vf", "merge"),
     "vfmv": (0x17, "vf", "move"),
     "vmfeq": (0x18, "vv vf", "eq"),
@@ -153,6 +156,12 @@ def arith(fmt, rm, kind, x, y, z):
         action = lambda: cls.sub(w(y), w(x))
     elif kind == "mul":
         action = lambda: cls.mul(w(x), w(y))
+    elif kind == "div":
+        action = lambda: cls.div(w(x), w(y))
+    elif kind == "rdiv":
+        action = lambda: cls.div(w(y), w(x))
+    elif kind == "sqrt":
+        action = lambda: w(x).sqrt()
     elif kind == "macc":
         action = lambda: cls.mul_add(w(y), w(x), w(z))
     elif kind == "nmacc":
@@ -375,7 +384,7 @@ class Generator:
             "lmul": lmul, "vl": vl, "vstart": vstart, "vm": vm, "frm": frm, "rs1": rs1,
             "dregs": 1 if kind in COMPARES else (2 * regs if wide else regs),
             "s2regs": 2 * regs if name.endswith(".w") else regs,
-            "s1regs": regs if form == "vv" and kind != "class" else 0,
+            "s1regs": regs if form == "vv" and kind not in ("class", "sqrt") else 0,
         }
 
     def place(self, t, used):
@@ -410,6 +419,8 @@ class Generator:
             used.update(range(vs1, vs1 + t["s1regs"]))
         if t["kind"] == "class":
             vs1 = 0x10
+        if t["kind"] == "sqrt":
+            vs1 = 0
         if t["kind"] == "convert":
             vs1 = t["code"]
         if t["kind"] == "move":
@@ -440,7 +451,7 @@ class Generator:
             fill_reg(t["vs1"], t["s1regs"], narrow)
         # Ties and cancellations: the addend is placed against the product
         count = min(t["vl"], int(self.vlen * t["lmul"]) // t["sew"])
-        if t["wide"] or t["kind"] in ("class", "move", "merge", "mul"):
+        if t["wide"] or t["kind"] in ("class", "move", "merge", "mul", "div", "rdiv", "sqrt"):
             return
         for i in range(count):
             if rng.randrange(3):
