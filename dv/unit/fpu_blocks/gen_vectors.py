@@ -343,7 +343,14 @@ def div_sources(fmt, count, rng, sqrt):
                 eb = -eb if rng.random() < 0.5 else eb
                 a = float_near(fmt, ea, rng)
                 b = float_near(fmt, max(-bias - fmt["frac"], min(exp_max, ea - eb)), rng)
-            elif pick < 0.25:
+            elif pick < 0.35:
+                # Division by a power of two into the subnormal range is the only way a quotient
+                # lands exactly halfway between two results
+                eb = rng.randint(1, bias)
+                ea = eb - bias - rng.randint(0, fmt["frac"] + 1)
+                a = float_near(fmt, max(ea, 1 - bias), rng)
+                b = fp_bits(fmt, rng.getrandbits(1), eb + bias, 0)
+            elif pick < 0.45:
                 # exact quotients
                 b = float_near(fmt, rng.randint(-20, 20), rng)
                 q = float_near(fmt, rng.randint(-20, 20), rng)
@@ -404,7 +411,10 @@ def write_rec7(path, count, build_e, rng):
                 sources.append(fp_bits(fmt, rng.getrandbits(1), 0,
                                        (1 << shift) | (rng.getrandbits(shift) if shift else 0)))
             for _ in range(count):
-                sources.append(float_operand(fmt, -bias - fmt["frac"], bias, rng))
+                value = float_operand(fmt, -bias - fmt["frac"], bias, rng)
+                if rsqrt and rng.random() < 0.75:
+                    value &= ~(1 << (width - 1))
+                sources.append(value)
             for rm in range(5):
                 order = sources[:]
                 rng.shuffle(order)

@@ -6,16 +6,26 @@ HERE="$ROOT/dv/unit/fpu_blocks"
 OUT=${BUILD_DIR:-$ROOT/build}/fpu_blocks
 COUNT=${FPU_BLOCKS_COUNT:-2000}
 SEED=${FPU_BLOCKS_SEED:-1}
-BLOCKS=${FPU_BLOCKS:-"cvt divsqrt"}
+BLOCKS=${FPU_BLOCKS:-"cvt divsqrt rec7"}
 
 declare -A SOURCES=(
   [cvt]="rtl/fpu/pv_fpu_cvt_unit.sv rtl/fpu/pv_fpu_cvt.sv"
   [divsqrt]="rtl/fpu/pv_fpu_div_unpack.sv rtl/fpu/pv_fpu_div_round.sv rtl/fpu/pv_fpu_divsqrt.sv"
-  [rec7]="rtl/fpu/pv_fpu_rec7_table.sv rtl/fpu/pv_fpu_rec7.sv"
+  [rec7]="rtl/fpu/pv_fpu_rec7_table.sv rtl/fpu/pv_fpu_rec7_unit.sv rtl/fpu/pv_fpu_rec7.sv"
 )
 
 results=()
 status=0
+
+# The committed estimate table must match its generator
+if [[ " $BLOCKS " == *" rec7 "* ]]; then
+  if python3 "$ROOT/dv/gen/pv_rec7_table.py" --check --out "$ROOT/rtl/fpu/pv_fpu_rec7_table.sv"; then
+    results+=("PASS rec7 table matches dv/gen/pv_rec7_table.py")
+  else
+    results+=("FAIL rec7 table differs from dv/gen/pv_rec7_table.py")
+    status=1
+  fi
+fi
 
 for build in a e; do
   defines=()
