@@ -34,8 +34,7 @@ module pv_fpu_div_round #(
   logic [10:0] exp_out;
   logic [62:0] packed_in, packed_sum;
   logic lsb, guard, sticky, inc, inexact;
-  logic wide_lsb, wide_guard, wide_sticky;  // same rounding with one more integer bit
-  logic pre_overflow, overflow, carry_out, tiny, to_infinity;
+  logic pre_overflow, overflow, tiny, to_infinity;
 
   assign fp64 = WIDE && fp64_i;
 
@@ -46,28 +45,20 @@ module pv_fpu_div_round #(
       lsb = sig_i[11];
       guard = sig_i[10];
       sticky = (|sig_i[9:0]) || sticky_i;
-      wide_lsb = sig_i[10];
-      wide_guard = sig_i[9];
-      wide_sticky = (|sig_i[8:0]) || sticky_i;
     end else begin
       packed_in = {32'd0, exp_out[7:0], sig_i[62:40]};
       lsb = sig_i[40];
       guard = sig_i[39];
       sticky = (|sig_i[38:0]) || sticky_i;
-      wide_lsb = sig_i[39];
-      wide_guard = sig_i[38];
-      wide_sticky = (|sig_i[37:0]) || sticky_i;
     end
     inexact = guard || sticky;
     inc = round_up(rm_i, sign_i, lsb, guard, sticky);
     packed_sum = packed_in + 63'(inc);
 
-    // Tininess after rounding: a result one binade below the normal range is not tiny when
-    // rounding with an unbounded exponent carries it up to the smallest normal.
-    if (fp64)
-      carry_out = (&sig_i[62:10]) && round_up(rm_i, sign_i, wide_lsb, wide_guard, wide_sticky);
-    else carry_out = (&sig_i[62:39]) && round_up(rm_i, sign_i, wide_lsb, wide_guard, wide_sticky);
-    tiny = (exp_i < 13'sd1) && !((exp_i == 13'sd0) && carry_out);
+    // Tininess is checked before rounding, which gives the after-rounding answer here. A
+    // quotient of two significands never falls less than one unit in the last place below a
+    // power of two unless it is exact, and a root is never tiny.
+    tiny = (exp_i < 13'sd1);
 
     if (fp64) begin
       pre_overflow = (exp_i >= 13'sd2047);

@@ -248,6 +248,11 @@ def cvt_sources(op, count, rng):
                           -32768.5, 32767.5, 2.0**31, -2.0**31, 2.0**32 - 1, 2.0**63, -2.0**63,
                           2.0**64, 4294967295.5, -1.0, -0.0):
                 values.append(float_from_python(fmt, value))
+    if src[0] == "f" and dst[0] == "f" and dst[1] is FP32 and src[1] is FP64:
+        # just below the smallest FP32 normal, where tininess depends on the rounding
+        for _ in range(200):
+            frac = ((1 << 52) - (1 << 29)) | rng.getrandbits(29)
+            values.append(fp_bits(FP64, rng.getrandbits(1), 1023 - 127, frac))
     for _ in range(count):
         values.append(cvt_source(src, dst, rng))
     return values
@@ -350,7 +355,12 @@ def div_sources(fmt, count, rng, sqrt):
                 ea = eb - bias - rng.randint(0, fmt["frac"] + 1)
                 a = float_near(fmt, max(ea, 1 - bias), rng)
                 b = fp_bits(fmt, rng.getrandbits(1), eb + bias, 0)
-            elif pick < 0.45:
+            elif pick < 0.5:
+                # quotients just below the smallest normal, which round up to it or stay tiny
+                bias_bits = fp_bits(fmt, 0, bias, 0)
+                a = fp_bits(fmt, rng.getrandbits(1), 1, rng.getrandbits(4))
+                b = bias_bits | rng.randint(1, 40)
+            elif pick < 0.55:
                 # exact quotients
                 b = float_near(fmt, rng.randint(-20, 20), rng)
                 q = float_near(fmt, rng.randint(-20, 20), rng)

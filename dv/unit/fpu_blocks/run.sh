@@ -60,7 +60,7 @@ for build in a e; do
       status=1
       continue
     fi
-    "$mdir/sim" +vectors="$vec/$block.vec" +verilator+seed+"$SEED" +verilator+rand+reset+2 \
+    timeout 1800 "$mdir/sim" +vectors="$vec/$block.vec" +verilator+seed+"$SEED" +verilator+rand+reset+2 \
       > "$log" 2>&1 || true
     if grep -q "^PASS" "$log"; then
       results+=("PASS PV-$build $block: $(grep -E '^total' "$log")")

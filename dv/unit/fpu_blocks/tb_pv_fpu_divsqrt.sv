@@ -45,6 +45,18 @@ module tb_pv_fpu_divsqrt;
 
   always @(posedge clk) cycle <= rst ? 0 : cycle + 1;
 
+  // WATCHDOG
+  longint last_progress;
+
+  always @(posedge clk) begin
+    if (rst || (in_valid && in_ready) || (out_valid && out_ready) || kill) last_progress <= cycle;
+    else if (cycle - last_progress > 10 * TIMEOUT) begin
+      $display("ERROR no handshake for %0d cycles", cycle - last_progress);
+      $display("FAIL pv_fpu_divsqrt");
+      $finish;
+    end
+  end
+
   // The testbench drives and samples at the falling edge, so every handshake seen here takes
   // place at the next rising edge.
 
