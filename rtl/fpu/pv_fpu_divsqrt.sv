@@ -326,6 +326,7 @@ module pv_fpu_divsqrt
     else state <= state_next;
   end
 
-  assign out_valid_o = (state == DONE);
+  // A result is withheld in the cycle of a kill so that a squashed element is never delivered
+  assign out_valid_o = (state == DONE) && !kill_i;
 
 endmodule

@@ -151,8 +151,14 @@ module tb_pv_fpu_divsqrt;
     in_valid = 1'b0;
     repeat ($urandom_range(40)) @(negedge clk);
     kill = 1'b1;
-    out_ready = 1'b0;
+    out_ready = 1'b1;
+    #1;
+    if (out_valid || in_ready) begin
+      $display("ERROR out_valid_o or in_ready_o asserted with kill_i");
+      errors++;
+    end
     @(negedge clk);
+    out_ready = 1'b0;
     kill = 1'b0;
     #1;
     if (out_valid) begin
