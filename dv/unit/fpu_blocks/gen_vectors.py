@@ -248,6 +248,11 @@ def cvt_sources(op, count, rng):
                           -32768.5, 32767.5, 2.0**31, -2.0**31, 2.0**32 - 1, 2.0**63, -2.0**63,
                           2.0**64, 4294967295.5, -1.0, -0.0):
                 values.append(float_from_python(fmt, value))
+    if src[0] == "f" and dst[0] == "f" and dst[1] is FP32 and src[1] is FP64:
+        # just below the smallest FP32 normal, where tininess depends on the rounding
+        for _ in range(200):
+            frac = ((1 << 52) - (1 << 29)) | rng.getrandbits(29)
+            values.append(fp_bits(FP64, rng.getrandbits(1), 1023 - 127, frac))
     for _ in range(count):
         values.append(cvt_source(src, dst, rng))
     return values
@@ -343,7 +348,19 @@ def div_sources(fmt, count, rng, sqrt):
                 eb = -eb if rng.random() < 0.5 else eb
                 a = float_near(fmt, ea, rng)
                 b = float_near(fmt, max(-bias - fmt["frac"], min(exp_max, ea - eb)), rng)
-            elif pick < 0.25:
+            elif pick < 0.35:
+                # Division by a power of two into the subnormal range is the only way a quotient
+                # lands exactly halfway between two results
+                eb = rng.randint(1, bias)
+                ea = eb - bias - rng.randint(0, fmt["frac"] + 1)
+                a = float_near(fmt, max(ea, 1 - bias), rng)
+                b = fp_bits(fmt, rng.getrandbits(1), eb + bias, 0)
+            elif pick < 0.5:
+                # quotients just below the smallest normal, which round up to it or stay tiny
+                bias_bits = fp_bits(fmt, 0, bias, 0)
+                a = fp_bits(fmt, rng.getrandbits(1), 1, rng.getrandbits(4))
+                b = bias_bits | rng.randint(1, 40)
+            elif pick < 0.55:
                 # exact quotients
                 b = float_near(fmt, rng.randint(-20, 20), rng)
                 q = float_near(fmt, rng.randint(-20, 20), rng)
@@ -404,7 +421,10 @@ def write_rec7(path, count, build_e, rng):
                 sources.append(fp_bits(fmt, rng.getrandbits(1), 0,
                                        (1 << shift) | (rng.getrandbits(shift) if shift else 0)))
             for _ in range(count):
-                sources.append(float_operand(fmt, -bias - fmt["frac"], bias, rng))
+                value = float_operand(fmt, -bias - fmt["frac"], bias, rng)
+                if rsqrt and rng.random() < 0.75:
+                    value &= ~(1 << (width - 1))
+                sources.append(value)
             for rm in range(5):
                 order = sources[:]
                 rng.shuffle(order)

@@ -45,6 +45,18 @@ module tb_pv_fpu_divsqrt;
 
   always @(posedge clk) cycle <= rst ? 0 : cycle + 1;
 
+  // WATCHDOG
+  longint last_progress;
+
+  always @(posedge clk) begin
+    if (rst || (in_valid && in_ready) || (out_valid && out_ready) || kill) last_progress <= cycle;
+    else if (cycle - last_progress > 10 * TIMEOUT) begin
+      $display("ERROR no handshake for %0d cycles", cycle - last_progress);
+      $display("FAIL pv_fpu_divsqrt");
+      $finish;
+    end
+  end
+
   // The testbench drives and samples at the falling edge, so every handshake seen here takes
   // place at the next rising edge.
 
@@ -139,8 +151,14 @@ module tb_pv_fpu_divsqrt;
     in_valid = 1'b0;
     repeat ($urandom_range(40)) @(negedge clk);
     kill = 1'b1;
-    out_ready = 1'b0;
+    out_ready = 1'b1;
+    #1;
+    if (out_valid || in_ready) begin
+      $display("ERROR out_valid_o or in_ready_o asserted with kill_i");
+      errors++;
+    end
     @(negedge clk);
+    out_ready = 1'b0;
     kill = 1'b0;
     #1;
     if (out_valid) begin
