@@ -53,6 +53,9 @@ rtl/fpu/pv_fpu_div_unpack.sv
 rtl/fpu/pv_fpu_div_round.sv
 rtl/fpu/pv_fpu_divsqrt.sv
 rtl/fpu/pv_fpu_iter.sv
+rtl/fpu/pv_fpu_rec7_table.sv
+rtl/fpu/pv_fpu_rec7_unit.sv
+rtl/fpu/pv_fpu_rec7.sv
 rtl/fpu/pv_fpu_lane.sv
 rtl/fpu/pv_fpu_dec.sv
 rtl/fpu/pv_fpu_wbq.sv

@@ -404,6 +404,7 @@ module pv_fpu
         .cvt_op_i  (s0_ctl.cvt_op),
         .sew_i     (s0_ctl.sew),
         .byte_en_i (s0_byte_en[l]),
+        .rsqrt_i   (s0_ctl.sqrt),
         .result_o  (lane_result[l]),
         .cmp_o     (lane_cmp[l]),
         .flags_o   (lane_flags[l])

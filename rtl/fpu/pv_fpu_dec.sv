@@ -117,6 +117,11 @@ module pv_fpu_dec
         ctl.fop     = FOP_CLASS;
         ctl.vs1_vec = 1'b0;
         known       = known && vector_form && (uop_i.vs1 == 5'b10000);
+        if (uop_i.vs1 == 5'b00100 || uop_i.vs1 == 5'b00101) begin
+          ctl.cls  = CLS_REC7;
+          ctl.sqrt = !uop_i.vs1[0];
+          known    = vector_form && FP_BLOCKS_PRESENT[FP_BLOCK_REC7];
+        end
         if (uop_i.vs1 == 5'b00000) begin
           ctl.cls   = CLS_DIV;
           ctl.sqrt  = 1'b1;

@@ -24,6 +24,7 @@ module pv_fpu_lane
     input  logic      [       4:0] cvt_op_i,
     input  logic      [       1:0] sew_i,
     input  logic      [       7:0] byte_en_i,
+    input  logic                   rsqrt_i,
     output logic      [LANE_W-1:0] result_o,
     output logic      [       1:0] cmp_o,
     output logic      [       4:0] flags_o
@@ -163,6 +164,41 @@ module pv_fpu_lane
     cvt_flags_q  <= cvt_flags;
   end
 
+  // ESTIMATES
+  // The block takes two cycles, two registers bring it to the FMA latency.
+  logic [63:0]       rec7_result;
+  logic [ 4:0]       rec7_flags;
+  logic [ 1:0][63:0] rec7_result_q;
+  logic [ 1:0][ 4:0] rec7_flags_q;
+  logic              unused_rec7_valid;
+
+  if (FP_BLOCKS_PRESENT[FP_BLOCK_REC7]) begin : g_rec7
+    pv_fpu_rec7 u_rec7 (
+        .clk_i   (clk_i),
+        .rst_i   (rst_i),
+        .valid_i (valid_i && (cls_i == CLS_REC7)),
+        .rsqrt_i (rsqrt_i),
+        .fp64_i  (fp64_i),
+        .rm_i    (rm_i),
+        .a_i     (x),
+        .en_i    (en_i & {2{valid_i && (cls_i == CLS_REC7)}}),
+        .valid_o (unused_rec7_valid),
+        .result_o(rec7_result),
+        .flags_o (rec7_flags)
+    );
+  end else begin : g_no_rec7
+    logic unused_rec7;
+    assign unused_rec7       = rsqrt_i;
+    assign unused_rec7_valid = 1'b0;
+    assign rec7_result       = '0;
+    assign rec7_flags        = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec7_result_q <= {rec7_result_q[0], rec7_result};
+    rec7_flags_q  <= {rec7_flags_q[0], rec7_flags};
+  end
+
   // RESULT SELECT
   fp_class_e [FMA_LATENCY-1:0] cls_pipe;
   logic      [FMA_LATENCY-1:0] fp64_pipe;
@@ -176,12 +212,14 @@ module pv_fpu_lane
   always_comb begin
     if (cls_pipe[FMA_LATENCY-1] == CLS_MISC) result = misc_result;
     else if (cls_pipe[FMA_LATENCY-1] == CLS_CVT) result = cvt_result_q;
+    else if (cls_pipe[FMA_LATENCY-1] == CLS_REC7) result = rec7_result_q[1];
     else if (fp64_pipe[FMA_LATENCY-1]) result = double_result;
     else result = single_result;
   end
 
   assign result_o = result[LANE_W-1:0];
-  assign flags_o  = misc_flags | cvt_flags_q | double_flags | single_flags[0] | single_flags[1];
+  assign flags_o = misc_flags | cvt_flags_q | rec7_flags_q[1] | double_flags | single_flags[0] |
+      single_flags[1];
 
   if (LANE_W < 64) begin : g_narrow_lane
     logic unused_high;

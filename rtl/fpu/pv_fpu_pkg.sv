@@ -99,11 +99,12 @@ package pv_fpu_pkg;
   endfunction
 
   // OPERATION CLASSES
-  typedef enum logic [1:0] {
-    CLS_FMA  = 2'd0,
-    CLS_MISC = 2'd1,
-    CLS_CVT  = 2'd2,
-    CLS_DIV  = 2'd3
+  typedef enum logic [2:0] {
+    CLS_FMA  = 3'd0,
+    CLS_MISC = 3'd1,
+    CLS_CVT  = 3'd2,
+    CLS_DIV  = 3'd3,
+    CLS_REC7 = 3'd4
   } fp_class_e;
 
   typedef enum logic [3:0] {
@@ -145,7 +146,7 @@ package pv_fpu_pkg;
     logic            widen;       // destination is 2 x SEW
     logic            narrow;      // vs2 is 2 x SEW, destination written in halves
     logic [4:0]      cvt_op;      // vs1 field of a conversion
-    logic            sqrt;
+    logic            sqrt;        // square root, or the reciprocal square-root estimate
     logic [1:0]      sew;
     logic            x_narrow;    // vs2 is SEW and widened
     logic            y_narrow;    // vs1 or the scalar is SEW and widened

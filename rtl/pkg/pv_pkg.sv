@@ -89,7 +89,7 @@ package pv_pkg;
   localparam int FP_BLOCK_CVT = 0;
   localparam int FP_BLOCK_DIVSQRT = 1;
   localparam int FP_BLOCK_REC7 = 2;
-  localparam logic [2:0] FP_BLOCKS_PRESENT = 3'b011;
+  localparam logic [2:0] FP_BLOCKS_PRESENT = 3'b111;
 
   // Memory access forms the address pipeline handles; the others decode as illegal.
   localparam int MEM_FORM_INDEXED = 0;

@@ -6,10 +6,16 @@ image does not depend on the order in which the unit finishes them.
 """
 
 import argparse
+import os
+import sys
 
 import softfloatpy as sf
 
 import fpu_ref as ref
+
+# The estimate tables come from the specification's definition, as coded for the block's own test
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fpu_blocks"))
+import rec7_ref  # noqa: E402
 
 OPFVV, OPFVF = 1, 5
 
@@ -36,6 +42,8 @@ SINGLE = {
     "vfdiv": (0x20, "vv vf", "div"),
     "vfrdiv": (0x21, "vf", "rdiv"),
     "vfsqrt": (0x13, "vv", "sqrt"),
+    "vfrec7": (0x13, "vv", "rec7"),
+    "vfrsqrt7": (0x13, "vv", "rsqrt7"),
     "vfmerge": (0x17, "vf", "merge"),
     "vfmv": (0x17, "vf", "move"),
     "vmfeq": (0x18, "vv vf", "eq"),
@@ -195,6 +203,10 @@ def element_result(kind, fmt, rm, x, y, z, mask):
         return ref.sign_inject(fmt, x, y, ("sgnj", "sgnjn", "sgnjx").index(kind))
     if kind == "class":
         return ref.classify(fmt, x)
+    if kind == "rec7":
+        return rec7_ref.rec7(x, fmt.exp_bits, fmt.man_bits, rm)
+    if kind == "rsqrt7":
+        return rec7_ref.rsqrt7(x, fmt.exp_bits, fmt.man_bits)
     if kind == "merge":
         return (y if mask else x), 0
     if kind == "move":
@@ -384,7 +396,7 @@ class Generator:
             "lmul": lmul, "vl": vl, "vstart": vstart, "vm": vm, "frm": frm, "rs1": rs1,
             "dregs": 1 if kind in COMPARES else (2 * regs if wide else regs),
             "s2regs": 2 * regs if name.endswith(".w") else regs,
-            "s1regs": regs if form == "vv" and kind not in ("class", "sqrt") else 0,
+            "s1regs": regs if form == "vv" and kind not in ("class", "sqrt", "rec7", "rsqrt7") else 0,
         }
 
     def place(self, t, used):
@@ -421,6 +433,8 @@ class Generator:
             vs1 = 0x10
         if t["kind"] == "sqrt":
             vs1 = 0
+        if t["kind"] in ("rec7", "rsqrt7"):
+            vs1 = 0x05 if t["kind"] == "rec7" else 0x04
         if t["kind"] == "convert":
             vs1 = t["code"]
         if t["kind"] == "move":
@@ -451,7 +465,8 @@ class Generator:
             fill_reg(t["vs1"], t["s1regs"], narrow)
         # Ties and cancellations: the addend is placed against the product
         count = min(t["vl"], int(self.vlen * t["lmul"]) // t["sew"])
-        if t["wide"] or t["kind"] in ("class", "move", "merge", "mul", "div", "rdiv", "sqrt"):
+        if t["wide"] or t["kind"] in ("class", "move", "merge", "mul", "div", "rdiv", "sqrt", "rec7",
+                                      "rsqrt7"):
             return
         for i in range(count):
             if rng.randrange(3):
