@@ -146,7 +146,7 @@ module pv_fpu_lane
         .sew_i   (sew_i),
         .rm_i    (rm_i),
         .a_i     (x),
-        .en_i    (byte_en_i & {8{valid_i && (cls_i == CLS_CVT)}}),
+        .en_i    (byte_en_i),
         .valid_o (unused_cvt_valid),
         .result_o(cvt_result),
         .flags_o (cvt_flags)
@@ -181,7 +181,7 @@ module pv_fpu_lane
         .fp64_i  (fp64_i),
         .rm_i    (rm_i),
         .a_i     (x),
-        .en_i    (en_i & {2{valid_i && (cls_i == CLS_REC7)}}),
+        .en_i    (en_i),
         .valid_o (unused_rec7_valid),
         .result_o(rec7_result),
         .flags_o (rec7_flags)
