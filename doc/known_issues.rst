@@ -13,9 +13,11 @@ Features not built
 
    * - issue
      - reason
-   * - Multiply and divide, floating point and permute units.
+   * - Multiply and divide, and permute units.
      - Their instructions decode as illegal (cause 2), so programs that use
        them trap. The package constant ``FU_PRESENT`` lists the units built.
+       FP reductions, ``vfmv.f.s``, ``vfmv.s.f`` and the FP slides belong to
+       the permute unit and trap with it.
    * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
@@ -44,10 +46,13 @@ Targets
      - Missed. The integer stand-in ``axpy_int`` in ``make test-top``, the
        same loop shape with vadd in place of vfmacc, reaches 70.3 percent
        after two attempts and its test fails. The eight-slot window holds only
-       four loads of the loop (design review row 20). The FP32 loop itself
-       needs the FPU.
+       four loads of the loop (design review row 20). The FP32 loop waits
+       for the memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Not measurable without the FPU.
+     - Not measured. The FPU is built, but the harness has no probe of the
+       last W beat against the last R beat yet. By the FPU pipeline the
+       vfmacc write-back request comes at Rg+10, one cycle later than the
+       plan's Rg+9 (architecture note, Floating-point unit).
    * - IMDCT RMS error at most 8.810e-06.
      - Not measurable without the FPU and fixed-point multiply.
    * - Trap report within 40 cycles when earlier elements still wait for
@@ -120,6 +125,33 @@ Weaknesses
        held by a live younger store are covered by the unit testbenches and
        the Murphi models only.
      - Top-level directed tests.
+   * - The FMA stages are written behaviourally and have not been through
+       synthesis. FMA 2 holds a full 53 by 53 significand product and FMA 4
+       a normalizing shift, a rounding add and the overflow checks in series,
+       so neither is expected to close at 400 MHz as written. The multiplier
+       needs a partial-product tree split across FMA 1 and FMA 2.
+     - Reasoning by the designer; no synthesis run.
+   * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
+       FP64 datapath that splits into two FP32 halves, which costs area.
+     - FPU design.
+   * - The FPU is in order. While a divide or square root runs, younger FP
+       instructions wait behind it (an LMUL 8 FP64 vfdiv takes about 16
+       groups of 33 cycles plus a few cycles per group). The FMA pipeline
+       never stalls, and commit and traps do not wait for the divide.
+     - FPU design.
+   * - A reserved ``frm`` value (5 to 7) is not checked at decode, so FP
+       instructions run with it instead of trapping as illegal. The
+       pre-decode has no ``frm`` input. The generated programs never set one.
+     - Review of the FP decode.
+   * - The FPU unit testbench injects no poison and no reset, and checks the
+       estimate instructions against the Python reference written for the
+       estimate block's own test, not an outside library.
+     - Review of the FPU testbench.
+   * - The design review rows that waited for the FPU are not yet tested:
+       vfmv.f.s after a vfsqrt with a poisoned source needs the permute
+       unit, and the trap-latency test with an older LMUL 8 FP64 vfdiv in
+       flight is not written.
+     - Not yet runnable or written.
    * - This Spike build traps on misaligned vector elements and on arithmetic
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.

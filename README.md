@@ -23,15 +23,15 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
    operands and  │      │         ┌──────────┐
    write-back    ▼      ▼         │  pv_axi  │◀──▶ AXI4 256-bit
           ┌──────────┐ ┌────────┐ └──────────┘
-          │  pv_vrf  │ │ pv_alu │
-          │  SECDED  │ └────────┘
-          └────┬─────┘
+          │  pv_vrf  │ │ pv_alu │ ┌────────┐
+          │  SECDED  │ └────────┘ │ pv_fpu │
+          └────┬─────┘            └────────┘
                ▼ error log ──▶ err_irq
 ```
 
-Multiply and divide, floating point and permute are not built yet. Their
-instructions, and indexed, segment, fault-only-first and mask accesses, raise
-an illegal-instruction trap in this build.
+Multiply and divide and permute are not built yet. Their instructions, and
+indexed, segment, fault-only-first and mask accesses, raise an
+illegal-instruction trap in this build.
 
 ## Features
 
@@ -47,6 +47,11 @@ an illegal-instruction trap in this build.
 - Integer and fixed-point lanes at SEW 8 to 64: arithmetic, widening and
   narrowing, carry, compares, logic, shifts, mask logic, saturating, averaging
   and clipping under vxrm with vxsat.
+- FP32 and FP64 lanes with a four-stage fused multiply-add at one element
+  group per cycle, widening FP32 to FP64 forms, compares into masks, sign
+  injection, min and max, classify, merge, every conversion, the 7-bit
+  estimates and iterative divide and square root, in every rounding mode with
+  full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
@@ -64,7 +69,7 @@ mutants`. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, fpu, lsu |
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, part of `make test` |
@@ -83,9 +88,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, needs the FPU | |
-| FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
-| IMDCT RMS error | at most 8.810e-06 | not measured, needs the FPU | |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, the harness has no probe for it yet | |
+| FP32 AXPY read channel use | at least 85 % | not measured, waits for the memory run-ahead | |
+| IMDCT RMS error | at most 8.810e-06 | not measured, needs the permute unit and vsmul | |
 
 No synthesis or layout has been run yet, so no timing or area is claimed.
 
