@@ -228,10 +228,15 @@ G+7      write assembly (mask gathering for compares), queue entry
 G+8      earliest write-back request
 =======  ============================================================
 
-Every operation has this latency, so results leave in program order. The
-simple operations (min, max, sign injection, classify, merge, ``vfmv.v.f``
-and the compares) are computed in one cycle in ``pv_fpu_misc`` and delayed
-to the FMA output. In the chained budget below the FMA write-back request
+Every pipelined operation has this latency, so results leave in program
+order. The simple operations (min, max, sign injection, classify, merge,
+``vfmv.v.f`` and the compares) are computed in one cycle in ``pv_fpu_misc``
+and delayed to the FMA output. The conversion block (``pv_fpu_cvt``, three
+cycles) and the estimate block (``pv_fpu_rec7``, two cycles) sit beside the
+FMA cores in each lane and are padded to the same latency. A widening
+conversion reads half a source group through the spread network, and a
+narrowing one passes its results through the compact network and writes each
+destination group in two halves. In the chained budget below the FMA write-back request
 therefore comes at Rg+10, one cycle after the plan, because of the operand
 stage in G+2.
 
@@ -266,12 +271,21 @@ program order and holds the flags-pending output until every committed FP
 instruction has delivered its flags. A squashed step still passes through the
 pipeline to return its credit, but its write and its completion are dropped.
 
-Conversions, divide, square root and the estimate instructions belong to
-blocks that are not built yet (``FP_BLOCKS_PRESENT`` in ``pv_pkg``), and their
-instructions decode as illegal. Divide and square root are to run in an
-iterative path beside the FMA pipeline with write-back entries of their own,
-so that they never hold up the FMA steps, and a squash abandons the element in
-progress at once.
+Divide and square root. Each lane has one iterative block
+(``pv_fpu_divsqrt``, radix 4), wrapped by ``pv_fpu_iter``, which feeds it the
+enabled elements of its lane word one at a time. A divide step takes its
+credit and reads its operands like any other step, but it is issued only into
+an empty pipeline. It leaves the operand stage into the lane blocks instead of
+the FMA, and the group is pushed into the write-back queue once every lane has
+finished. Other steps are not issued while a divide group is in flight. The
+FMA pipeline therefore never stalls and results still enter the queue in
+program order. The blocks take 18 cycles per FP32 element and 33 per FP64
+element (``make test-fpu``). A squash of the divide's slot kills the blocks at
+once, and the group is pushed without a write only to return its credit.
+
+A block that is left out of a build (``FP_BLOCKS_PRESENT`` in ``pv_pkg``)
+makes its instructions decode as illegal. All three are present in PV-A and
+PV-E.
 
 Memory path
 -----------
