@@ -35,7 +35,9 @@ module pv_fpu_chk
     input logic [   SLOTS-1:0]            squash_mask,
     input logic [CREDIT_W-1:0]            credits,
     input logic [CREDIT_W-1:0]            wbq_count,
-    input logic                           wbq_push
+    input logic                           wbq_push,
+    input logic                           div_push,
+    input logic                           fma_out_valid
 );
 
   // SLOT TRACKING
@@ -144,6 +146,11 @@ module pv_fpu_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     credits + wbq_count <= CREDIT_W'(WBQ_DEPTH));
 
+  // DIVIDE PATH
+  // A divide group enters the write-back queue only when no FMA step leaves.
+  a_div_alone :
+  assert property (@(posedge clk_i) disable iff (rst_i) div_push |-> !fma_out_valid);
+
   a_wbq_room :
   assert property (@(posedge clk_i) disable iff (rst_i)
     wbq_push |-> wbq_count < CREDIT_W'(WBQ_DEPTH));
@@ -179,5 +186,7 @@ bind pv_fpu pv_fpu_chk u_fpu_chk (
     .squash_mask  (ctl.squash_mask),
     .credits      (credits),
     .wbq_count    (u_wbq.count),
-    .wbq_push     (out_valid && out_step.credit)
+    .wbq_push     (out_valid && out_step.credit),
+    .div_push     (div_push),
+    .fma_out_valid(pipe_valid[FMA_LATENCY-1])
 );
