@@ -1,5 +1,3 @@
-"""Element operations of the floating-point unit, computed with Berkeley SoftFloat."""
-
 import random
 
 import softfloatpy as sf

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""FMA lane vectors: one line per input word, with the expected word and flags."""
-
 import argparse
 
 import fpu_ref as ref

@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Instruction batches for the FPU unit testbench, with register images computed by SoftFloat.
-
-Each batch holds instructions that touch disjoint registers, so the expected
-image does not depend on the order in which the unit finishes them.
-"""
-
 import argparse
 import os
 import sys
@@ -480,6 +474,8 @@ class Generator:
                 y = m.get(t["vs1"], i, narrow.bits) if t["s1regs"] else t["rs1"] & narrow.mask
                 m.put(t["vd"], i, narrow.bits, ref.tie_addend(narrow, rng, x, y))
 
+    # The instructions of a batch touch disjoint registers, so the expected
+    # image does not depend on the order in which the unit finishes them.
     def batch(self, names, size):
         m = Machine(self.vlen, self.elen)
         for b in range(len(m.regs)):

@@ -58,7 +58,7 @@ build() {
 }
 
 check() {
-  local label="$1" log="$2" pattern="$3"
+  local label="$1" log="$2"
   if grep -q "^PASS" "$log"; then
     echo "$label: $(grep -E "^(PASS|total)" "$log" | tr '\n' ' ')"
   else
@@ -66,7 +66,6 @@ check() {
     grep -E "^(ERROR|FAIL|%)" "$log" | head -n 25
     status=1
   fi
-  [ -n "$pattern" ] || true
 }
 
 status=0
@@ -89,7 +88,7 @@ for build in a e; do
     log="$OUT/lane_${build}_$seed.log"
     python3 "$HERE/gen_fma.py" --seed "$seed" --count "$VECTORS" --fp64 $((elen == 64)) --out "$vectors"
     "$OUT/lane_$build/sim" +vectors="$vectors" > "$log" 2>&1 || true
-    check "PV-$build FMA lane seed $seed" "$log" ""
+    check "PV-$build FMA lane seed $seed" "$log"
   done
 
   # Whole unit against SoftFloat instruction batches
@@ -101,13 +100,11 @@ for build in a e; do
       --out "$batches"
     "$OUT/unit_$build/sim" +batches="$batches" +seed="$seed" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 > "$log" 2>&1 || true
-    check "PV-$build unit seed $seed" "$log" ""
+    check "PV-$build unit seed $seed" "$log"
   done
 done
 
 # Conversion, divide and square root, and estimate blocks
-if [ -x "$ROOT/dv/unit/fpu_blocks/run.sh" ]; then
-  "$ROOT/dv/unit/fpu_blocks/run.sh" || status=1
-fi
+"$ROOT/dv/unit/fpu_blocks/run.sh" || status=1
 
 exit $status
