@@ -216,9 +216,9 @@ core in PV-E. A step runs through these stages (G is the operand grant):
 =======  ============================================================
 cycle    work
 =======  ============================================================
-G+1      register file read
-G+2      ECC decode, spread, scalar NaN-box check and broadcast,
-         routing of the a, b and c operands, element enables
+G+1      register file read and ECC decode
+G+2      spread, scalar NaN-box check and broadcast, routing of the
+         a, b and c operands, element enables
 G+3      FMA 1: unpack, normalize subnormal a and b, special cases,
          product exponent and addend alignment amount
 G+4      FMA 2: significand product, addend shifted right with sticky
@@ -228,6 +228,9 @@ G+7      write assembly (mask gathering for compares), queue entry
 G+8      earliest write-back request
 =======  ============================================================
 
+In the chained budget below the vfmacc write-back request therefore comes at
+Rg+10, one cycle after the plan, because of the operand stage in G+2.
+
 Every pipelined operation has this latency, so results leave in program
 order. The simple operations (min, max, sign injection, classify, merge,
 ``vfmv.v.f`` and the compares) are computed in one cycle in ``pv_fpu_misc``
@@ -236,9 +239,7 @@ cycles) and the estimate block (``pv_fpu_rec7``, two cycles) sit beside the
 FMA cores in each lane and are padded to the same latency. A widening
 conversion reads half a source group through the spread network, and a
 narrowing one passes its results through the compact network and writes each
-destination group in two halves. In the chained budget below the FMA write-back request
-therefore comes at Rg+10, one cycle after the plan, because of the operand
-stage in G+2.
+destination group in two halves.
 
 We map every arithmetic form onto ``(+-a*b) + (+-c)`` with one rounding:
 
