@@ -158,6 +158,21 @@ module pv_fpu_divsqrt
   end
 
   // ITERATION
+  // The trial subtractions select the upper half by the borrow of the lower half, so that the
+  // sign that picks the digit arrives after a half-width carry chain. Both upper halves carry
+  // their carry-in as an extra low bit, which also keeps synthesis from merging them back into
+  // one adder behind the lower half.
+  function automatic logic [64:0] carry_select_sub(input logic [63:0] minuend_value,
+                                                   input logic [63:0] trial_value);
+    logic [32:0] low, high_no_borrow, high_borrow;
+    low = {1'b0, minuend_value[31:0]} - {1'b0, trial_value[31:0]};
+    high_no_borrow = 33'(({1'b0, minuend_value[63:32], 1'b1} +
+                          {1'b1, ~trial_value[63:32], 1'b1}) >> 1);
+    high_borrow = 33'(({1'b0, minuend_value[63:32], 1'b0} +
+                       {1'b1, ~trial_value[63:32], 1'b0}) >> 1);
+    return low[32] ? {high_borrow, low[31:0]} : {high_no_borrow, low[31:0]};
+  endfunction
+
   logic [63:0] remainder;
   logic [56:0] quotient;  // root when sqrt_q
   logic [55:0] divisor;
@@ -187,7 +202,7 @@ module pv_fpu_divsqrt
       trial[2] = {7'd0, divisor, 1'b0};
       trial[3] = {8'd0, divisor_x3_q};
     end
-    for (int k = 1; k <= 3; k++) diff[k] = {1'b0, minuend} - {1'b0, trial[k]};
+    for (int k = 1; k <= 3; k++) diff[k] = carry_select_sub(minuend, trial[k]);
 
     if (!diff[3][64]) digit = 2'd3;
     else if (!diff[2][64]) digit = 2'd2;
