@@ -38,7 +38,8 @@ module pv_fpu_cvt
     shape = op_i[4:3];
     kind = op_i[2:0];
     src_float = !(kind == KIND_F_XU || kind == KIND_F_X);
-    dst_float = (kind == KIND_F_XU) || (kind == KIND_F_X) || (kind == KIND_F_F) || (kind == KIND_ROD);
+    dst_float = (kind == KIND_F_XU) || (kind == KIND_F_X) || (kind == KIND_F_F) ||
+        (kind == KIND_ROD);
     int_signed = op_i[0];
     src_sew = sew_i;
     dst_sew = sew_i;

@@ -261,7 +261,8 @@ module pv_fpu_cvt_unit #(
     end else if (s2_zero) begin
       float_result = s2_dst_fp64 ? {s2_sign, 63'd0} : {32'd0, s2_sign, 31'd0};
     end else if (overflow) begin
-      float_result = to_infinity ? {32'd0, s2_sign, 8'hff, 23'd0} : {32'd0, s2_sign, 8'hfe, {23{1'b1}}};
+      if (to_infinity) float_result = {32'd0, s2_sign, 8'hff, 23'd0};
+      else float_result = {32'd0, s2_sign, 8'hfe, {23{1'b1}}};
       float_flags[2] = 1'b1;
       float_flags[0] = 1'b1;
     end else begin

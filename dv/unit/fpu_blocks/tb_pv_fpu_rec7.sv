@@ -67,7 +67,8 @@ module tb_pv_fpu_rec7;
             if (errors <= MAX_REPORTS)
               $display("ERROR %s result after %0d cycles", item.name, cycle - item.cycle);
           end
-          if (((result ^ item.expect_result) & item.mask) != '0 || flags !== item.expect_flags) begin
+          if (((result ^ item.expect_result) & item.mask) != '0 ||
+              flags !== item.expect_flags) begin
             errors++;
             if (errors <= MAX_REPORTS)
               $display(
