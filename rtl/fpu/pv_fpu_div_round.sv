@@ -34,7 +34,7 @@ module pv_fpu_div_round #(
   logic [10:0] exp_out;
   logic [62:0] packed_in, packed_sum;
   logic lsb, guard, sticky, inc, inexact;
-  logic pre_overflow, overflow, tiny, to_infinity;
+  logic overflow, tiny, to_infinity;
 
   assign fp64 = WIDE && fp64_i;
 
@@ -55,18 +55,13 @@ module pv_fpu_div_round #(
     inc = round_up(rm_i, sign_i, lsb, guard, sticky);
     packed_sum = packed_in + 63'(inc);
 
-    // Tininess is checked before rounding, which gives the after-rounding answer here. A
-    // quotient of two significands never falls less than one unit in the last place below a
-    // power of two unless it is exact, and a root is never tiny.
+    // Tininess and overflow are decided on the exponent before rounding, which gives the
+    // after-rounding answers here. A quotient of two significands never falls less than one unit
+    // in the last place below a power of two unless it is exact, so its rounding never carries
+    // into the next binade, and a root is never tiny and never overflows.
     tiny = (exp_i < 13'sd1);
-
-    if (fp64) begin
-      pre_overflow = (exp_i >= 13'sd2047);
-      overflow = pre_overflow || (&packed_sum[62:52]);
-    end else begin
-      pre_overflow = (exp_i >= 13'sd255);
-      overflow = pre_overflow || (&packed_sum[30:23]);
-    end
+    if (fp64) overflow = (exp_i >= 13'sd2047);
+    else overflow = (exp_i >= 13'sd255);
     to_infinity = (rm_i == RNE) || (rm_i == RMM) || ((rm_i == RUP) && !sign_i) ||
         ((rm_i == RDN) && sign_i);
 

@@ -144,6 +144,7 @@ module pv_fpu_divsqrt
   logic [55:0] divisor_x3;
   logic odd_exp;
   logic [53:0] radicand_top;
+  logic [63:0] start_remainder;
   logic signed [12:0] bias, div_exp, sqrt_exp;
 
   always_comb begin
@@ -153,6 +154,7 @@ module pv_fpu_divsqrt
     bias = fp64_q ? 13'sd1023 : 13'sd127;
     odd_exp = !a_exp_q[0];  // the bias is odd
     radicand_top = odd_exp ? {a_sig_q, 1'b0} : {1'b0, a_sig_q};
+    start_remainder = sqrt_q ? 64'd0 : {10'd0, first_bit ? first_diff : {1'b0, a_sig_q}};
     div_exp = a_exp_q - b_exp_q + bias;
     sqrt_exp = (a_exp_q + (fp64_q ? 13'sd1024 : 13'sd128) + $signed({12'd0, !odd_exp})) >>> 1;
   end
@@ -173,51 +175,54 @@ module pv_fpu_divsqrt
     return low[32] ? {high_borrow, low[31:0]} : {high_no_borrow, low[31:0]};
   endfunction
 
+  // The operands of the next step are registered, so that the step starts at the subtractors
+  // and the choice between divide and square root is made at its end.
   logic [63:0] remainder;
   logic [56:0] quotient;  // root when sqrt_q
-  logic [55:0] divisor;
-  logic [55:0] divisor_x3_q;
-  logic [57:0] root_x3;  // three times the root plus one
-  logic [111:0] radicand;
+  logic [55:0] root_x3;  // low bits of three times the root plus one
+  logic [111:0] radicand;  // bits not yet brought down
+  logic [63:0] minuend_q;
+  logic [63:0] trial_q[1:3];
   logic [COUNT_W-1:0] count;
   logic signed [12:0] exp_q;
 
-  logic [63:0] minuend;
-  logic [63:0] trial[1:3];
   logic [64:0] diff[1:3];
   logic [1:0] digit;
   logic [63:0] remainder_next;
+  logic [56:0] quotient_next;
   logic [57:0] root_x3_next;
   logic [55:0] root_x3_up, root_x3_down;
+  logic [63:0] minuend_next;
+  logic [63:0] trial_next[1:3];
 
   always_comb begin
-    if (sqrt_q) begin
-      minuend  = {remainder[59:0], radicand[111:108]};
-      trial[1] = {4'd0, quotient[56:0], 3'b001};
-      trial[2] = {3'd0, quotient[56:0], 4'b0100};
-      trial[3] = {3'd0, root_x3, 3'b001};
-    end else begin
-      minuend  = {remainder[61:0], 2'b00};
-      trial[1] = {8'd0, divisor};
-      trial[2] = {7'd0, divisor, 1'b0};
-      trial[3] = {8'd0, divisor_x3_q};
-    end
-    for (int k = 1; k <= 3; k++) diff[k] = carry_select_sub(minuend, trial[k]);
+    for (int k = 1; k <= 3; k++) diff[k] = carry_select_sub(minuend_q, trial_q[k]);
 
     if (!diff[3][64]) digit = 2'd3;
     else if (!diff[2][64]) digit = 2'd2;
     else if (!diff[1][64]) digit = 2'd1;
     else digit = 2'd0;
-    remainder_next = (digit == 2'd0) ? minuend : diff[digit][63:0];
+    remainder_next = (digit == 2'd0) ? minuend_q : diff[digit][63:0];
+    quotient_next = {quotient[54:0], digit};
 
-    root_x3_up = root_x3[55:0] + 56'd1;
-    root_x3_down = root_x3[55:0] - 56'd1;
+    root_x3_up = root_x3 + 56'd1;
+    root_x3_down = root_x3 - 56'd1;
     case (digit)
       2'd0: root_x3_next = {root_x3_down[55:0], 2'b01};
-      2'd1: root_x3_next = {root_x3[55:0], 2'b00};
-      2'd2: root_x3_next = {root_x3[55:0], 2'b11};
+      2'd1: root_x3_next = {root_x3, 2'b00};
+      2'd2: root_x3_next = {root_x3, 2'b11};
       default: root_x3_next = {root_x3_up[55:0], 2'b10};
     endcase
+
+    if (sqrt_q) begin
+      minuend_next  = {remainder_next[59:0], radicand[111:108]};
+      trial_next[1] = {4'd0, quotient_next, 3'b001};
+      trial_next[2] = {3'd0, quotient_next, 4'b0100};
+      trial_next[3] = {3'd0, root_x3_next, 3'b001};
+    end else begin
+      minuend_next = {remainder_next[61:0], 2'b00};
+      for (int k = 1; k <= 3; k++) trial_next[k] = trial_q[k];
+    end
   end
 
   // ALIGN
@@ -276,26 +281,32 @@ module pv_fpu_divsqrt
   always_ff @(posedge clk_i) begin
     case (state)
       SETUP: begin
+        quotient  <= {56'd0, !sqrt_q && first_bit};
+        root_x3   <= 56'd1;
+        radicand  <= {radicand_top[49:0], 62'd0};
+        remainder <= start_remainder;
         if (sqrt_q) begin
-          remainder <= '0;
-          quotient <= '0;
-          root_x3 <= 58'd1;
-          radicand <= {radicand_top, 58'd0};
+          minuend_q <= {60'd0, radicand_top[53:50]};
+          trial_q[1] <= 64'd1;
+          trial_q[2] <= 64'd4;
+          trial_q[3] <= 64'd9;
           exp_q <= sqrt_exp;
         end else begin
-          remainder <= {10'd0, first_bit ? first_diff : {1'b0, a_sig_q}};
-          quotient <= {56'd0, first_bit};
-          divisor <= {3'd0, b_sig_q};
-          divisor_x3_q <= divisor_x3;
+          minuend_q <= {start_remainder[61:0], 2'b00};
+          trial_q[1] <= {11'd0, b_sig_q};
+          trial_q[2] <= {10'd0, b_sig_q, 1'b0};
+          trial_q[3] <= {8'd0, divisor_x3};
           exp_q <= div_exp;
         end
         count <= COUNT_W'(fp64_q ? ITER_FP64 : ITER_FP32);
       end
       ITERATE: begin
         remainder <= remainder_next;
-        quotient <= {quotient[54:0], digit};
-        root_x3 <= root_x3_next;
+        quotient <= quotient_next;
+        root_x3 <= root_x3_next[55:0];
         radicand <= {radicand[107:0], 4'd0};
+        minuend_q <= minuend_next;
+        trial_q <= trial_next;
         count <= count - COUNT_W'(1);
       end
       ALIGN: begin
