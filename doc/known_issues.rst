@@ -171,19 +171,20 @@ divide, square root and conversions with softfloat in all five modes.
 
    * - weakness
      - found by
-   * - Spike adds vfredusum and vfwredusum in element order. The Spike flow
-       runs the reference model in the same order (``--in-order-sum``), so
-       the model's tree order is checked against the RTL only. The tree
-       (element pairs, then pairs of sums, with the root added to the scalar
-       and a missing input passed through) is our reading of the RISC-V V
-       specification and will follow the permute unit's documented order.
-     - Spike comparison.
+   * - Spike adds vfredusum and vfwredusum in element order, and with no
+       active element it turns a NaN scalar into the canonical NaN (raising
+       NV for a signaling one) where the unit returns vs1[0] unchanged. The
+       Spike flow runs the reference model the Spike way (``--in-order-sum``),
+       so the tree order of the architecture note and the unchanged scalar
+       are checked against the RTL only.
+     - Spike comparison (``perm_ops``).
    * - On a fault-only-first segment load trimmed at segment k, Spike writes
        the fields of segment k that precede the faulting field. The model
        leaves every field of segment k untouched, as the interface states.
        ``fof_segment`` shows the difference, so it runs in
-       ``top_memforms.list`` against the model only. A generated program that
-       hits the case will differ from Spike in the same way.
+       ``top_memforms.list`` against the model only. Generated programs that
+       hit the case differ from Spike in the same way (``gen memforms 19``),
+       so that seed is left out of ``dv/spike/memforms.list``.
      - ``fof_segment`` on Spike.
    * - The tables of vfrec7 and vfrsqrt7 are rebuilt in the model from the
        rule behind them rather than typed in. All 256 entries agree with
