@@ -147,11 +147,11 @@ Weaknesses
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.
      - Review of the FPU testbench.
-   * - The design review rows that waited for the FPU are not yet tested:
-       vfmv.f.s after a vfsqrt with a poisoned source needs the permute
-       unit, and the trap-latency test with an older LMUL 8 FP64 vfdiv in
-       flight is not written.
-     - Not yet runnable or written.
+   * - The design review row of vfmv.f.s after a vfsqrt with a poisoned
+       source is not tested, because vfmv.f.s belongs to the permute unit.
+       The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
+       as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
+     - Not yet runnable.
    * - This Spike build traps on misaligned vector elements and on arithmetic
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
