@@ -87,6 +87,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
+| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, the harness has no probe for it yet | |
 | FP32 AXPY read channel use | at least 85 % | not measured, waits for the memory run-ahead | |
