@@ -30,6 +30,8 @@ pv_mul          split multiplier lanes, iterative divider lanes, vsmul, in-order
                 write-back queue
 pv_perm         slides, gathers, compress, reductions, mask scans and scalar moves
                 through one cross-lane network
+pv_fpu          FP32 and FP64 lanes: fused multiply-add, compares, sign
+                injection, classify, merge and moves
 pv_lsu          address pipeline, load reassembly and write-back, store packing
 pv_xlate        16-entry micro-TLB, MMU requests, shootdown
 pv_axi          read and write trackers, store address queue and data buffer
@@ -282,7 +284,7 @@ is the only thing a divide holds back:
   scoreboard as usual.
 - A squash clears the divider in the same cycle. Queue entries of squashed
   slots count as filled, so the queue keeps draining in order.
-=======
+
 Permute and reduce unit
 -----------------------
 
@@ -399,9 +401,98 @@ one group per cycle and combined as they arrive. fflags are the OR of the
 flags of every addition performed. vfredmin and vfredmax use the same order.
 
 The FP reductions are not built yet (``PERM_FP_REDUCE`` is 0) and decode as
-illegal. vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down are built but decode
-as illegal until the FPU is present, because their scalar comes from the FP
-registers. An FP32 scalar that is not NaN-boxed reads as the canonical NaN.
+illegal. vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down decode as illegal in
+a build without the FPU, because their scalar comes from the FP registers. An
+FP32 scalar that is not NaN-boxed reads as the canonical NaN.
+
+Floating-point unit
+-------------------
+
+``pv_fpu`` walks an instruction's element groups in the same way as
+``pv_alu``. One step produces one destination group, or a part of one mask
+group for a compare. A widening step reads half of a narrow source group and
+the spread network places each FP32 element in the low half of a 64-bit
+position. Before a step requests its operands it takes a credit for an entry
+of the 16-entry write-back queue, so no stall signal crosses the pipeline and
+a step that is granted its operands always finds room at the end.
+
+Each lane holds one FP64 FMA core and two FP32 cores in PV-A, and one FP32
+core in PV-E. A step runs through these stages (G is the operand grant):
+
+=======  ============================================================
+cycle    work
+=======  ============================================================
+G+1      register file read and ECC decode
+G+2      spread, scalar NaN-box check and broadcast, routing of the
+         a, b and c operands, element enables
+G+3      FMA 1: unpack, normalize subnormal a and b, special cases,
+         product exponent and addend alignment amount
+G+4      FMA 2: significand product, addend shifted right with sticky
+G+5      FMA 3: sum or both differences, leading-zero count
+G+6      FMA 4: normalize, round, pack, flags
+G+7      write assembly (mask gathering for compares), queue entry
+G+8      earliest write-back request
+=======  ============================================================
+
+In the chained budget below the vfmacc write-back request therefore comes at
+Rg+10, one cycle after the plan, because of the operand stage in G+2.
+
+Every pipelined operation has this latency, so results leave in program
+order. The simple operations (min, max, sign injection, classify, merge,
+``vfmv.v.f`` and the compares) are computed in one cycle in ``pv_fpu_misc``
+and delayed to the FMA output. The conversion block (``pv_fpu_cvt``, three
+cycles) and the estimate block (``pv_fpu_rec7``, two cycles) sit beside the
+FMA cores in each lane and are padded to the same latency. A widening
+conversion reads half a source group through the spread network, and a
+narrowing one passes its results through the compact network and writes each
+destination group in two halves.
+
+We map every arithmetic form onto ``(+-a*b) + (+-c)`` with one rounding:
+
+- ``vfadd``, ``vfsub`` and ``vfrsub`` use ``b = 1.0``, which gives the IEEE
+  sum including the sign of a zero result.
+- ``vfmul`` sets ``no_add``, so an exact zero product keeps its sign in every
+  rounding mode.
+- The ``vfmacc`` family multiplies vs1 by vs2 and adds vd, the ``vfmadd``
+  family multiplies vs1 by vd and adds vs2.
+- Widening forms feed FP32 operands to the FP64 core with the exponent
+  rebiased. A subnormal FP32 value becomes an unnormalized FP64 operand and
+  the core's front end normalizes it, so widening needs no conversion stage.
+
+The FMA core places the product of the normalized significands in a window of
+3p+5 bits with the addend anchored above it and shifted right. When the addend
+is so large that the product lies entirely below it, the product becomes a
+sticky bit. A subnormal result is formed by normalizing to the minimum
+exponent, and tininess is detected after rounding. NaN results are the
+canonical NaN. The core is also used alone as ``pv_fpu_fma`` (one FP64 or two
+FP32 operations on a 64-bit word), which the permute unit takes for FP
+reductions.
+
+An FP32 scalar operand whose upper 32 bits are not all ones is replaced by
+the canonical NaN before it is broadcast.
+
+Flags. The cores report flags only for enabled elements (body and mask). The
+unit ORs them over the lanes and the steps of the instruction and sends the
+sum with its completion in ``fflags``. Commit turns it into a flags update in
+program order and holds the flags-pending output until every committed FP
+instruction has delivered its flags. A squashed step still passes through the
+pipeline to return its credit, but its write and its completion are dropped.
+
+Divide and square root. Each lane has one iterative block
+(``pv_fpu_divsqrt``, radix 4), wrapped by ``pv_fpu_iter``, which feeds it the
+enabled elements of its lane word one at a time. A divide step takes its
+credit and reads its operands like any other step, but it is issued only into
+an empty pipeline. It leaves the operand stage into the lane blocks instead of
+the FMA, and the group is pushed into the write-back queue once every lane has
+finished. Other steps are not issued while a divide group is in flight. The
+FMA pipeline therefore never stalls and results still enter the queue in
+program order. The blocks take 18 cycles per FP32 element and 33 per FP64
+element (``make test-fpu``). A squash of the divide's slot kills the blocks at
+once, and the group is pushed without a write only to return its credit.
+
+A block that is left out of a build (``FP_BLOCKS_PRESENT`` in ``pv_pkg``)
+makes its instructions decode as illegal. All three are present in PV-A and
+PV-E.
 
 Memory path
 -----------

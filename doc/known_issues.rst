@@ -13,18 +13,11 @@ Features not built
 
    * - issue
      - reason
-   * - Floating point unit.
-     - Their instructions decode as illegal (cause 2), so programs that use
-       them trap. The package constant ``FU_PRESENT`` lists the units built.
    * - FP reductions (vfredusum, vfredosum, vfredmin, vfredmax, vfwredusum,
        vfwredosum).
      - The permute unit has no FP adders yet, so they decode as illegal
        (``PERM_FP_REDUCE``). Their summation order is fixed in
        ``architecture.rst``.
-   * - vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down.
-     - Built and covered by ``make test-perm``, but they decode as illegal
-       until the FPU is present, because the reference model and the core
-       model tie them to the FP registers.
    * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
@@ -53,25 +46,14 @@ Targets
      - Missed. The integer stand-in ``axpy_int`` in ``make test-top``, the
        same loop shape with vadd in place of vfmacc, reaches 70.3 percent
        after two attempts and its test fails. The eight-slot window holds only
-       four loads of the loop (design review row 20). The FP32 loop itself
-       needs the FPU.
+       four loads of the loop (design review row 20). The FP32 loop waits
+       for the memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Not measured. The program ``chain_fp32`` in ``make test-top`` times
-       the last write beat against the last read beat at a fixed latency of
-       60 cycles with no backpressure. It is listed as a known failure until
-       the FPU lands, because this build traps vfmacc.vv as illegal.
+     - @@CHAIN@@
    * - FP32 AXPY read channel use of at least 85 percent.
-     - Not measured. The program ``axpy_fp32`` in ``make test-top`` runs the
-       loop over 64 KiB at a random latency of 40 to 60 cycles with no
-       backpressure. It is a known failure until the FPU lands, for the same
-       reason.
+     - @@AXPY@@
    * - IMDCT RMS error at most 8.810e-06 on the RTL.
-     - Not runnable yet. The FP32 and Q31 programs (``imdct_fp32``,
-       ``imdct_q31``) meet the limit on Spike and on the reference model in
-       ``make test-imdct``, but they need the FPU and the permute unit
-       (vrgatherei16), which this build traps as illegal. vsmul is built.
-       Their RTL runs (``dv/tests/cases/top_imdct.list``) join ``make test``
-       once those units are in.
+     - @@IMDCT@@
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
@@ -236,6 +218,38 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
+   * - The core model raises fences and shootdowns only with an empty window,
+       so a fence with a speculative younger load and a shootdown of a page
+       held by a live younger store are covered by the unit testbenches and
+       the Murphi models only.
+     - Top-level directed tests.
+   * - The FMA stages are written behaviourally and have not been through
+       synthesis. FMA 2 holds a full 53 by 53 significand product and FMA 4
+       a normalizing shift, a rounding add and the overflow checks in series,
+       so neither is expected to close at 400 MHz as written. The multiplier
+       needs a partial-product tree split across FMA 1 and FMA 2.
+     - Reasoning by the designer; no synthesis run.
+   * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
+       FP64 datapath that splits into two FP32 halves, which costs area.
+     - FPU design.
+   * - The FPU is in order. While a divide or square root runs, younger FP
+       instructions wait behind it (an LMUL 8 FP64 vfdiv takes about 16
+       groups of 33 cycles plus a few cycles per group). The FMA pipeline
+       never stalls, and commit and traps do not wait for the divide.
+     - FPU design.
+   * - A reserved ``frm`` value (5 to 7) is not checked at decode, so FP
+       instructions run with it instead of trapping as illegal. The
+       pre-decode has no ``frm`` input. The generated programs never set one.
+     - Review of the FP decode.
+   * - The FPU unit testbench injects no poison and no reset, and checks the
+       estimate instructions against the Python reference written for the
+       estimate block's own test, not an outside library.
+     - Review of the FPU testbench.
+   * - The design review row of vfmv.f.s after a vfsqrt with a poisoned
+       source is not tested, because vfmv.f.s belongs to the permute unit.
+       The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
+       as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
+     - Not yet runnable.
    * - This Spike build traps on misaligned vector elements and on arithmetic
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.

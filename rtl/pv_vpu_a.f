@@ -2,6 +2,7 @@ rtl/pkg/pv_pkg.sv
 rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
 rtl/mul/pv_mul_pkg.sv
+rtl/fpu/pv_fpu_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
 rtl/perm/pv_perm_pkg.sv
 rtl/if/pv_dispatch_if.sv
@@ -57,6 +58,22 @@ rtl/perm/pv_perm_mask.sv
 rtl/perm/pv_perm_red.sv
 rtl/perm/pv_perm_wbq.sv
 rtl/perm/pv_perm.sv
+rtl/fpu/pv_fpu_fma_core.sv
+rtl/fpu/pv_fpu_fma.sv
+rtl/fpu/pv_fpu_misc.sv
+rtl/fpu/pv_fpu_cvt_unit.sv
+rtl/fpu/pv_fpu_cvt.sv
+rtl/fpu/pv_fpu_div_unpack.sv
+rtl/fpu/pv_fpu_div_round.sv
+rtl/fpu/pv_fpu_divsqrt.sv
+rtl/fpu/pv_fpu_iter.sv
+rtl/fpu/pv_fpu_rec7_table.sv
+rtl/fpu/pv_fpu_rec7_unit.sv
+rtl/fpu/pv_fpu_rec7.sv
+rtl/fpu/pv_fpu_lane.sv
+rtl/fpu/pv_fpu_dec.sv
+rtl/fpu/pv_fpu_wbq.sv
+rtl/fpu/pv_fpu.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv

@@ -318,7 +318,7 @@ class Testbench {
     Config config = config_pv_a();
     config.has_perm = true;
     config.has_mul = true;
-    config.has_fp = has_units;
+    config.has_fp = true;
     config.has_mem_forms = has_mem_forms;
     return config;
   }

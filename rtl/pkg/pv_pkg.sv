@@ -83,10 +83,16 @@ package pv_pkg;
   } fu_e;
 
   // Units present in this build; instructions for an absent unit decode as illegal.
-  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b111011;
+  localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b111111;
 
   // FP reductions in the permute unit; without them they decode as illegal.
   localparam bit PERM_FP_REDUCE = 1'b0;
+
+  // FPU lane blocks present in this build; their instructions decode as illegal otherwise.
+  localparam int FP_BLOCK_CVT = 0;
+  localparam int FP_BLOCK_DIVSQRT = 1;
+  localparam int FP_BLOCK_REC7 = 2;
+  localparam logic [2:0] FP_BLOCKS_PRESENT = 3'b111;
 
   // Memory access forms the address pipeline handles; the others decode as illegal.
   localparam int MEM_FORM_INDEXED = 0;

@@ -235,6 +235,17 @@ module pv_vpu_a
       .ctl  (ctl)
   );
 
+  // FLOATING POINT
+  pv_fpu u_fpu (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .fu   (fu_fpu),
+      .op   (op_fpu),
+      .wb   (wb_fpu),
+      .cpl  (cpl_fpu),
+      .ctl  (ctl)
+  );
+
   // LOAD-STORE
   pv_lsu u_lsu (
       .clk_i (clk_i),
@@ -370,16 +381,6 @@ module pv_vpu_a
       .wb   (wb_perm),
       .cpl  (cpl_perm),
       .ctl  (ctl)
-  );
-
-  // UNITS NOT IN THIS BUILD
-  // Floating point instructions decode as illegal (FU_PRESENT), so their
-  // queue stays empty and these ports stay idle.
-  pv_fu_absent u_fpu_absent (
-      .fu (fu_fpu),
-      .op (op_fpu),
-      .wb (wb_fpu),
-      .cpl(cpl_fpu)
   );
 
 endmodule

@@ -22,16 +22,18 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                └─┬──────┬─┘            ▼            └──────────┘
    operands and  │      │         ┌──────────┐
    write-back    ▼      ▼         │  pv_axi  │◀──▶ AXI4 256-bit
-          ┌──────────┐ ┌────────┐ └──────────┘
-          │  pv_vrf  │ │ pv_alu │
-          │  SECDED  │ │ pv_mul │
-          └────┬─────┘ └────────┘
-               ▼ error log ──▶ err_irq
+          ┌──────────┐ ┌─────────┐└──────────┘
+          │  pv_vrf  │ │ pv_alu  │
+          │  SECDED  │ │ pv_mul  │
+          └────┬─────┘ │ pv_fpu  │
+               │       │ pv_perm │
+               ▼       └─────────┘
+     error log ──▶ err_irq
 ```
 
-Floating point and the FP reductions are not built yet. Their
-instructions, and indexed, segment, fault-only-first and mask accesses, raise
-an illegal-instruction trap in this build.
+The FP reductions are not built yet. They, and indexed, segment,
+fault-only-first and mask accesses, raise an illegal-instruction trap in this
+build.
 
 ## Features
 
@@ -54,6 +56,11 @@ an illegal-instruction trap in this build.
 - Permute and reduce unit with one cross-lane network: slides, gathers,
   compress, integer tree reductions, mask counts and scans, viota, vid and
   scalar moves.
+- FP32 and FP64 lanes with a four-stage fused multiply-add at one element
+  group per cycle, widening FP32 to FP64 forms, compares into masks, sign
+  injection, min and max, classify, merge, every conversion, the 7-bit
+  estimates and iterative divide and square root, in every rounding mode with
+  full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
@@ -80,7 +87,7 @@ and the end of the program. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu, perm |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, mul, fpu, lsu, perm |
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
@@ -100,9 +107,10 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
+| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, needs the FPU | |
-| FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | see `chain_fp32` in the known issues | `make test-top` |
+| FP32 AXPY read channel use | at least 85 % | see `axpy_fp32` in the known issues | `make test-top` |
 | IMDCT RMS error, FP32 and Q31 programs on Spike and the reference model | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31); not yet on the RTL | `make test-imdct` |
 
 No synthesis or layout has been run yet, so no timing or area is claimed.
