@@ -123,6 +123,35 @@ byte-enabled writes and to capture undo entries.
 The register file also keeps a copy of v0 as codewords with one mask read
 port per functional unit, so mask reads never take a bank port.
 
+ECC repair
+----------
+
+Every reader decodes its own copy. Each bank has one repair entry per read
+port, one for the write-merge path and its scrub reads, and one for mask
+reads of the v0 copy. An entry that finds a word in error logs one record and
+writes the word back through the array write stage, which writes every copy.
+We write back a corrected word clean and an uncorrectable word as a poisoned
+codeword. Later readers on any port then see poison, and no reader logs the
+error again.
+
+- A write-back takes the first cycle with no write in stage 2.
+- Any write or undo restore of the row presented between the read and the
+  write-back cancels the write-back, because the stored word may be stale.
+  The record is still logged.
+- While an entry waits for its write-back, an error that any reader finds at
+  the same row and lane is not logged again.
+- Record fields follow the error log CSRs. A mask read record has copy field 3
+  and copy number 4 in ``pverradr``.
+
+Mask reads stay off the bank ports. In the cycle a mask port answers, its
+bank checks each v0 word the answer used that came from the v0 copy itself
+rather than from the write pipeline. The lowest word in error takes the mask
+entry when it is free. Correctable words are logged and repaired on the same
+path as uncorrectable ones. The check sits beside the mask response and ends
+at the entry registers, so the mask port timing is unchanged. A v0 scrub read
+that finds the same word in the same cycle takes it instead, to avoid a
+second record.
+
 Dispatch and the window
 -----------------------
 

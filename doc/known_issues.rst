@@ -88,11 +88,21 @@ Weaknesses
    * - The error-log copy field has two bits, so the write-merge copy and the
        v0 copy both report 3. The exact copy is in ``pverradr``.
      - Register-file design.
-   * - Mask-port reads correct and poison on their output but neither log nor
-       write back. The scrubber repairs the v0 copy.
-     - Register-file design.
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
+     - Register-file design.
+   * - Mask reads share one repair entry per bank. When several v0 words of a
+       bank fail in one cycle, or the entry still waits for its record or
+       write-back, the other words are found again by a later mask read or
+       the scrubber. A double error that is rewritten before then is never
+       logged, although the mask read that met it returned poison.
+     - Register-file design.
+   * - An error found while another entry waits to write back the same row and
+       lane is not logged. When the waiting entry holds a corrected word, its
+       write-back also clears a double error in the other copy, which then
+       never appears in the log. When two copies of one word fail in the same
+       cycle, one single and one double, both write back in entry order and
+       the word can end up poisoned although one copy was correctable.
      - Register-file design.
    * - Multiplier stage 3 holds a 68-bit spaced add with carry select, then
        the complement for vnmsac and vnmsub, the vsmul low-bit fix and the

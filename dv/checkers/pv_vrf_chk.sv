@@ -10,6 +10,7 @@ module pv_vrf_chk
     input logic     [ BANKS-1:0]               wr_log,
     input logic     [ BANKS-1:0][RD_PORTS-1:0] rd_valid,
     input logic     [NUM_FU-1:0]               mask_valid,
+    input logic                                mask_checked,
     input logic     [ BANKS-1:0]               cap_valid,
     input logic     [ BANKS-1:0]               stage2_valid,
     input logic     [ BANKS-1:0]               inject,
@@ -47,6 +48,10 @@ module pv_vrf_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       !ready_o |-> wr_valid == '0 && rd_valid == '0 && mask_valid == '0);
 
+  // MASK READ CHECKS
+  a_mask_check_after_request :
+  assert property (@(posedge clk_i) disable iff (rst_i) mask_checked |-> $past(mask_valid != '0));
+
   // ERROR RECORD HANDSHAKE
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -65,6 +70,7 @@ bind pv_vrf pv_vrf_chk u_vrf_chk (
     .wr_log      (wr.log),
     .rd_valid    (rd.req_valid),
     .mask_valid  (mask.req_valid),
+    .mask_checked(|v0_read),
     .cap_valid   (undo.cap_valid),
     .stage2_valid({g_bank[1].u_bank.s2_valid, g_bank[0].u_bank.s2_valid}),
     .inject      ({g_bank[1].u_bank.inject, g_bank[0].u_bank.inject}),

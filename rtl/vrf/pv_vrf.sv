@@ -17,6 +17,7 @@ module pv_vrf
   localparam int V0_ROWS = (GROUPS_PER_REG + BANKS - 1) / BANKS;
   localparam int COPIES = RD_PORTS + 2;
   localparam int READERS = RD_PORTS + 1;
+  localparam int ENTRIES = READERS + 1;
   localparam int V0_COPY = RD_PORTS + 1;
   localparam int V0_WORDS = GROUPS_PER_REG * LANES;
   localparam int WORD_IDX_W = $clog2(V0_WORDS);
@@ -117,9 +118,10 @@ module pv_vrf
 
   logic     [BANKS-1:0][V0_ROWS-1:0][LANES-1:0][LANE_W-1:0] v0_data;
   logic     [BANKS-1:0][V0_ROWS-1:0][LANES-1:0]             v0_poison;
-  logic     [BANKS-1:0][READERS-1:0]                        log_valid;
-  err_rec_t [BANKS-1:0][READERS-1:0]                        log_rec;
-  logic     [BANKS-1:0][READERS-1:0]                        log_ack;
+  logic     [BANKS-1:0][V0_ROWS-1:0][LANES-1:0]             v0_read;
+  logic     [BANKS-1:0][ENTRIES-1:0]                        log_valid;
+  err_rec_t [BANKS-1:0][ENTRIES-1:0]                        log_rec;
+  logic     [BANKS-1:0][ENTRIES-1:0]                        log_ack;
   logic     [BANKS-1:0][  ROW_W-1:0]                        cap_row;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -153,6 +155,7 @@ module pv_vrf
         .scrub_ready_o(bank_scrub_ready[bank]),
         .v0_data_o    (v0_data[bank]),
         .v0_poison_o  (v0_poison[bank]),
+        .v0_read_i    (v0_read[bank]),
         .log_valid_o  (log_valid[bank]),
         .log_rec_o    (log_rec[bank]),
         .log_ack_i    (log_ack[bank])
@@ -175,7 +178,7 @@ module pv_vrf
   always_comb begin
     log_ack = '0;
     for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      for (int entry = READERS - 1; entry >= 0; entry--) begin
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
         if (log_valid[bank][entry]) begin
           log_ack = '0;
           log_ack[bank][entry] = err_load;
@@ -194,7 +197,7 @@ module pv_vrf
 
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      for (int entry = 0; entry < READERS; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (log_ack[bank][entry]) err_rec <= log_rec[bank][entry];
       end
     end
@@ -205,8 +208,9 @@ module pv_vrf
   // the bank and row. The view from the banks already holds every write a
   // request presented in the previous cycle must see.
 
-  logic [V0_WORDS-1:0][LANE_W-1:0] v0_word;
-  logic [V0_WORDS-1:0]             v0_word_poison;
+  logic [V0_WORDS-1:0][  LANE_W-1:0] v0_word;
+  logic [V0_WORDS-1:0]               v0_word_poison;
+  logic [  NUM_FU-1:0][V0_WORDS-1:0] mask_word_read;
 
   always_comb begin
     for (int word = 0; word < V0_WORDS; word++) begin
@@ -218,6 +222,7 @@ module pv_vrf
   end
 
   for (genvar port = 0; port < NUM_FU; port++) begin : g_mask
+    logic                       valid_q;
     logic [         ELEM_W-1:0] elem_q;
     logic [       WORD_IDX_W:0] word_lo;
     logic [       WORD_IDX_W:0] word_hi;
@@ -228,6 +233,12 @@ module pv_vrf
     logic [      BIT_IDX_W-1:0] shift;
     logic [       2*LANE_W-1:0] window;
     logic [2*LANE_W-MASK_W-1:0] unused_window;
+    logic                       high_used;
+
+    always_ff @(posedge clk_i) begin
+      if (rst_i) valid_q <= 1'b0;
+      else valid_q <= mask.req_valid[port];
+    end
 
     always_ff @(posedge clk_i) begin
       if (mask.req_valid[port]) elem_q <= mask.req_elem[port];
@@ -235,7 +246,8 @@ module pv_vrf
 
     assign word_lo = (WORD_IDX_W + 1)'(elem_q >> BIT_IDX_W);
     assign word_hi = word_lo + 1'b1;
-    assign shift   = elem_q[BIT_IDX_W-1:0];
+    assign shift = elem_q[BIT_IDX_W-1:0];
+    assign high_used = 32'(shift) + MASK_W > LANE_W;
 
     always_comb begin
       low         = '0;
@@ -256,7 +268,29 @@ module pv_vrf
 
     assign window = {high, low} >> shift;
     assign {unused_window, mask.rsp_mask[port]} = window;
-    assign mask.rsp_poison[port] = low_poison || (high_poison && (32'(shift) + MASK_W > LANE_W));
+    assign mask.rsp_poison[port] = low_poison || (high_poison && high_used);
+
+    always_comb begin
+      for (int word = 0; word < V0_WORDS; word++) begin
+        mask_word_read[port][word] = valid_q && (word_lo == (WORD_IDX_W + 1)'(word) ||
+            (high_used && word_hi == (WORD_IDX_W + 1)'(word)));
+      end
+    end
+  end
+
+  // MASK READ EVENTS
+  // A word answered by any mask port is checked by its bank, which logs and
+  // repairs an error of the v0 copy like one found by a bank port.
+
+  always_comb begin
+    v0_read = '0;
+    for (int word = 0; word < V0_WORDS; word++) begin
+      int group;
+      group = word / LANES;
+      for (int port = 0; port < NUM_FU; port++) begin
+        if (mask_word_read[port][word]) v0_read[group%BANKS][group/BANKS][word%LANES] = 1'b1;
+      end
+    end
   end
 
 endmodule

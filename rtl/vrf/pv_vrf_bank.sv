@@ -5,7 +5,8 @@ module pv_vrf_bank
     parameter int BANK = 0,
     localparam int V0_ROWS = (GROUPS_PER_REG + BANKS - 1) / BANKS,
     localparam int COPIES = RD_PORTS + 2,  // read port copies, merge copy, v0 copy
-    localparam int READERS = RD_PORTS + 1  // read ports, merge path
+    localparam int READERS = RD_PORTS + 1,  // read ports, merge path
+    localparam int ENTRIES = READERS + 1  // readers, mask reads of the v0 copy
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -44,14 +45,16 @@ module pv_vrf_bank
     // V0 VIEW
     output logic [V0_ROWS-1:0][LANES-1:0][LANE_W-1:0] v0_data_o,
     output logic [V0_ROWS-1:0][LANES-1:0]             v0_poison_o,
+    input  logic [V0_ROWS-1:0][LANES-1:0]             v0_read_i,    // answered by a mask port now
 
     // ERROR RECORDS
-    output logic     [READERS-1:0] log_valid_o,
-    output err_rec_t [READERS-1:0] log_rec_o,
-    input  logic     [READERS-1:0] log_ack_i
+    output logic     [ENTRIES-1:0] log_valid_o,
+    output err_rec_t [ENTRIES-1:0] log_rec_o,
+    input  logic     [ENTRIES-1:0] log_ack_i
 );
 
   localparam int MERGE = RD_PORTS;  // reader and copy index of the merge path
+  localparam int MASK = READERS;  // entry of the mask reads
   localparam int V0_COPY = RD_PORTS + 1;
   localparam int LANE_B = LANE_W / 8;
   localparam int LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
@@ -379,31 +382,46 @@ module pv_vrf_bank
   assign cap_cw_o    = s2_old_cw;
 
   // ECC REPAIR ENTRIES
-  // One entry per reader holds an error until its record is logged and its
-  // write-back is done or cancelled. Any write presented to the row cancels
-  // the write-back, because the stored word may already be stale.
+  // One entry per reader, and one for mask reads of the v0 copy, holds an
+  // error until its record is logged and its write-back is done or cancelled.
+  // Any write presented to the row cancels the write-back, because the stored
+  // word may already be stale.
 
-  logic [        READERS-1:0]                  ent_wb;
-  logic [        READERS-1:0]                  ent_log;
-  logic [        READERS-1:0][      ROW_W-1:0] ent_row;
-  logic [        READERS-1:0][ LANE_IDX_W-1:0] ent_lane;
-  logic [        READERS-1:0][            2:0] ent_copy;
-  logic [        READERS-1:0]                  ent_scrub;
-  logic [        READERS-1:0]                  ent_double;
-  logic [        READERS-1:0][ECC_CHECK_W-1:0] ent_syndrome;
-  cw_t  [        READERS-1:0]                  ent_cw;
+  localparam int ENTRY_W = $clog2(ENTRIES);
 
-  logic [        READERS-1:0]                  evt_valid;
-  logic [        READERS-1:0][ LANE_IDX_W-1:0] evt_lane;
-  logic [        READERS-1:0][      ROW_W-1:0] evt_row;
-  logic [        READERS-1:0]                  evt_alloc;
-  logic [        READERS-1:0]                  evt_wb;
-  logic [        READERS-1:0]                  ent_cancel;
-  logic [        READERS-1:0]                  ent_free;
+  logic [      ENTRIES-1:0]                  ent_wb;
+  logic [      ENTRIES-1:0]                  ent_log;
+  logic [      ENTRIES-1:0][      ROW_W-1:0] ent_row;
+  logic [      ENTRIES-1:0][ LANE_IDX_W-1:0] ent_lane;
+  logic [      ENTRIES-1:0][            2:0] ent_copy;
+  logic [      ENTRIES-1:0]                  ent_scrub;
+  logic [      ENTRIES-1:0]                  ent_double;
+  logic [      ENTRIES-1:0][ECC_CHECK_W-1:0] ent_syndrome;
+  cw_t  [      ENTRIES-1:0]                  ent_cw;
 
-  logic                                        inject;
-  logic [$clog2(READERS)-1:0]                  inject_sel;
-  cw_t                                         inject_poisoned_cw;
+  logic [      ENTRIES-1:0]                  evt_valid;
+  logic [      ENTRIES-1:0][ LANE_IDX_W-1:0] evt_lane;
+  logic [      ENTRIES-1:0][      ROW_W-1:0] evt_row;
+  logic [      ENTRIES-1:0][            2:0] evt_copy;
+  logic [      ENTRIES-1:0]                  evt_scrub;
+  logic [      ENTRIES-1:0]                  evt_double;
+  logic [      ENTRIES-1:0][ECC_CHECK_W-1:0] evt_syndrome;
+  cw_t  [      ENTRIES-1:0]                  evt_cw;
+
+  cw_t  [V0_ROWS*LANES-1:0]                  v0_dec_cw;
+  logic [V0_ROWS*LANES-1:0]                  v0_single;
+  logic [V0_ROWS*LANES-1:0]                  v0_double;
+  logic [V0_ROWS*LANES-1:0][ECC_CHECK_W-1:0] v0_syndrome;
+  logic [V0_ROWS*LANES-1:0]                  v0_fwd;
+
+  logic [      ENTRIES-1:0]                  evt_alloc;
+  logic [      ENTRIES-1:0]                  evt_wb;
+  logic [      ENTRIES-1:0]                  ent_cancel;
+  logic [      ENTRIES-1:0]                  ent_free;
+
+  logic                                      inject;
+  logic [      ENTRY_W-1:0]                  inject_sel;
+  cw_t                                       inject_poisoned_cw;
 
   // EVENT DETECTION
   always_comb begin
@@ -411,6 +429,8 @@ module pv_vrf_bank
       logic active;
       active = (reader == MERGE) ? (s1_valid ? !s1_raw : rdr_active[reader]) : rdr_active[reader];
       evt_row[reader] = (reader == MERGE && s1_valid) ? s1_row : rdr_row[reader];
+      evt_copy[reader] = (reader == MERGE && s1_valid) ? 3'(MERGE) : rdr_copy[reader];
+      evt_scrub[reader] = rdr_scrub[reader] && !(reader == MERGE && s1_valid);
       evt_valid[reader] = 1'b0;
       evt_lane[reader] = '0;
       for (int lane = LANES - 1; lane >= 0; lane--) begin
@@ -420,15 +440,40 @@ module pv_vrf_bank
           evt_lane[reader]  = LANE_IDX_W'(lane);
         end
       end
+      evt_double[reader]   = dec_double[reader][evt_lane[reader]];
+      evt_syndrome[reader] = dec_syndrome[reader][evt_lane[reader]];
+      evt_cw[reader]       = dec_cw[reader][evt_lane[reader]];
+    end
+
+    // Mask reads see the v0 copy through the view, so only words the view did
+    // not take from the write pipeline can raise an event.
+    evt_valid[MASK]    = 1'b0;
+    evt_row[MASK]      = '0;
+    evt_lane[MASK]     = '0;
+    evt_copy[MASK]     = 3'(V0_COPY);
+    evt_scrub[MASK]    = 1'b0;
+    evt_double[MASK]   = 1'b0;
+    evt_syndrome[MASK] = '0;
+    evt_cw[MASK]       = '0;
+    for (int word = V0_ROWS * LANES - 1; word >= 0; word--) begin
+      if (v0_read_i[word/LANES][word%LANES] && !v0_fwd[word] &&
+          (v0_single[word] || v0_double[word])) begin
+        evt_valid[MASK]    = 1'b1;
+        evt_row[MASK]      = ROW_W'(word / LANES);
+        evt_lane[MASK]     = LANE_IDX_W'(word % LANES);
+        evt_double[MASK]   = v0_double[word];
+        evt_syndrome[MASK] = v0_syndrome[word];
+        evt_cw[MASK]       = v0_dec_cw[word];
+      end
     end
   end
 
   // ALLOCATION
   always_comb begin
-    for (int reader = 0; reader < READERS; reader++) begin
+    for (int reader = 0; reader < ENTRIES; reader++) begin
       logic duplicate;
       duplicate = 1'b0;
-      for (int entry = 0; entry < READERS; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (ent_wb[entry] && ent_row[entry] == evt_row[reader] &&
             ent_lane[entry] == evt_lane[reader]) begin
           duplicate = 1'b1;
@@ -442,16 +487,23 @@ module pv_vrf_bank
           !(wr_valid_i && wr_row_i == evt_row[reader]);
       ent_cancel[reader] = wr_valid_i && wr_row_i == ent_row[reader];
     end
+
+    // A scrub read of the v0 copy can find the same word in the same cycle.
+    // The scrub entry then takes it, to avoid two records of one error.
+    if (scrub_v0_q && evt_alloc[MERGE] && evt_row[MERGE] == evt_row[MASK] &&
+        evt_lane[MERGE] == evt_lane[MASK]) begin
+      evt_alloc[MASK] = 1'b0;
+    end
   end
 
   // WRITE-BACK SELECTION
   always_comb begin
     inject     = 1'b0;
     inject_sel = '0;
-    for (int entry = READERS - 1; entry >= 0; entry--) begin
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (ent_wb[entry] && !ent_cancel[entry]) begin
         inject     = !s2_valid && !walk_valid_i;
-        inject_sel = ($clog2(READERS))'(entry);
+        inject_sel = ENTRY_W'(entry);
       end
     end
   end
@@ -469,12 +521,12 @@ module pv_vrf_bank
       ent_wb  <= '0;
       ent_log <= '0;
     end else begin
-      for (int entry = 0; entry < READERS; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (evt_alloc[entry]) begin
           ent_wb[entry]  <= evt_wb[entry];
           ent_log[entry] <= 1'b1;
         end else begin
-          if (ent_cancel[entry] || (inject && inject_sel == ($clog2(READERS))'(entry))) begin
+          if (ent_cancel[entry] || (inject && inject_sel == ENTRY_W'(entry))) begin
             ent_wb[entry] <= 1'b0;
           end
           if (log_ack_i[entry]) ent_log[entry] <= 1'b0;
@@ -484,22 +536,22 @@ module pv_vrf_bank
   end
 
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < READERS; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       if (evt_alloc[entry]) begin
         ent_row[entry]      <= evt_row[entry];
         ent_lane[entry]     <= evt_lane[entry];
-        ent_copy[entry]     <= (entry == MERGE && s1_valid) ? 3'(MERGE) : rdr_copy[entry];
-        ent_scrub[entry]    <= rdr_scrub[entry] && !(entry == MERGE && s1_valid);
-        ent_double[entry]   <= dec_double[entry][evt_lane[entry]];
-        ent_syndrome[entry] <= dec_syndrome[entry][evt_lane[entry]];
-        ent_cw[entry]       <= dec_cw[entry][evt_lane[entry]];
+        ent_copy[entry]     <= evt_copy[entry];
+        ent_scrub[entry]    <= evt_scrub[entry];
+        ent_double[entry]   <= evt_double[entry];
+        ent_syndrome[entry] <= evt_syndrome[entry];
+        ent_cw[entry]       <= evt_cw[entry];
       end
     end
   end
 
   // RECORDS
   always_comb begin
-    for (int entry = 0; entry < READERS; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       logic [GRP_W-1:0] grp;
       grp = {ent_row[entry], 1'(BANK)};
       log_valid_o[entry] = ent_log[entry];
@@ -575,11 +627,7 @@ module pv_vrf_bank
   for (genvar row = 0; row < V0_ROWS; row++) begin : g_v0_row
     for (genvar lane = 0; lane < LANES; lane++) begin : g_v0_lane
       word_t data;
-      logic poison;
-      cw_t unused_cw;
-      logic unused_single;
-      logic unused_double;
-      logic [ECC_CHECK_W-1:0] unused_syndrome;
+      logic  poison;
 
       pv_common_secded_dec #(
           .DATA_W(LANE_W)
@@ -587,11 +635,14 @@ module pv_vrf_bank
           .cw_i      (v0_cw[row*LANES+lane]),
           .data_o    (data),
           .poison_o  (poison),
-          .cw_o      (unused_cw),
-          .single_o  (unused_single),
-          .double_o  (unused_double),
-          .syndrome_o(unused_syndrome)
+          .cw_o      (v0_dec_cw[row*LANES+lane]),
+          .single_o  (v0_single[row*LANES+lane]),
+          .double_o  (v0_double[row*LANES+lane]),
+          .syndrome_o(v0_syndrome[row*LANES+lane])
       );
+
+      assign v0_fwd[row*LANES+lane] = (s2_valid && s2_row == ROW_W'(row)) ||
+          (s3_valid && s3_lanes[lane] && s3_row == ROW_W'(row));
 
       always_comb begin
         if (s2_valid && s2_row == ROW_W'(row)) begin

@@ -645,6 +645,156 @@ module tb_vrf;
     end
   endtask
 
+  // MASK PORT ECC CASES
+
+  function automatic int v0_elem(int grp, int lane);
+    return (grp * LANES + lane) * LANE_W;
+  endfunction
+
+  task automatic check_mask_record(string what, int index, int grp, int lane, cw_t stored,
+                                   bit double);
+    err_rec_t                   rec;
+    logic     [ECC_CHECK_W-1:0] syndrome;
+    rec      = records[index];
+    syndrome = ref_check(stored[PAYLOAD_W-1:0]) ^ stored[CW_W-1:PAYLOAD_W];
+    checks++;
+    if (rec.kind != (double ? ERR_ECC_UNCORR : ERR_ECC_CORR) || rec.irq != double ||
+        rec.copy != 2'd3 || rec.addr != XLEN'(V0_COPY) || rec.vreg != 5'(grp / GROUPS_PER_REG) ||
+        rec.word != 4'(grp % GROUPS_PER_REG) || rec.lane != 2'(lane) ||
+        rec.syndrome != 8'(syndrome)) begin
+      fail($sformatf(
+           "%s record: kind %0d copy %0d addr %0d vreg %0d word %0d lane %0d syndrome %h",
+           what,
+           rec.kind,
+           rec.copy,
+           rec.addr,
+           rec.vreg,
+           rec.word,
+           rec.lane,
+           rec.syndrome
+           ));
+    end
+  endtask
+
+  task automatic check_record_count(string what, int first_record, int expected);
+    checks++;
+    if (count_records() - first_record != expected) begin
+      fail($sformatf("%s: %0d records, expected %0d", what, count_records() - first_record, expected
+           ));
+    end
+  endtask
+
+  // The read window straddles into the flipped word from the word below, so
+  // the high word of a mask port is checked as well
+  task automatic mask_single_error();
+    int  bank;
+    int  row;
+    int  lane;
+    int  grp;
+    int  first_record;
+    cw_t stored;
+    bank = 0;
+    row  = 0;
+    lane = LANES - 1;
+    grp  = grp_of(bank, row);
+    flip(bank, V0_COPY, row, lane, $urandom_range(CW_W - 1));
+    peek_row(row);
+    stored = peek_word[bank][V0_COPY][lane];
+    first_record = count_records();
+    mask.req_valid[2] = 1'b1;
+    mask.req_elem[2] = ELEM_W'(v0_elem(grp, lane) - 1);
+    step();
+    drain(8);
+    mask.req_valid[4] = 1'b1;
+    mask.req_elem[4]  = ELEM_W'(v0_elem(grp, lane));
+    step();
+    drain(6);
+    check_record_count("mask single error", first_record, 1);
+    if (count_records() > first_record) begin
+      check_mask_record("mask single error", first_record, grp, lane, stored, 1'b0);
+    end
+    check_arrays("mask single error");
+  endtask
+
+  // Back-to-back reads on several ports meet the pending write-back and must
+  // not log the error again
+  task automatic mask_double_error();
+    int  bank;
+    int  row;
+    int  lane;
+    int  grp;
+    int  first_record;
+    cw_t stored;
+    bank = BANKS - 1;
+    row  = V0_ROWS - 1;
+    lane = 1;
+    grp  = grp_of(bank, row);
+    flip(bank, V0_COPY, row, lane, 2);
+    flip(bank, V0_COPY, row, lane, CW_W - 2);
+    peek_row(row);
+    stored = peek_word[bank][V0_COPY][lane];
+    first_record = count_records();
+    model_poison[grp][lane] = 1'b1;
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      for (int port = 0; port < 3; port++) begin
+        mask.req_valid[port] = 1'b1;
+        mask.req_elem[port]  = ELEM_W'(v0_elem(grp, lane) + port);
+      end
+      step();
+    end
+    drain(8);
+    mask.req_valid[5] = 1'b1;
+    mask.req_elem[5]  = ELEM_W'(v0_elem(grp, lane));
+    for (int port = 0; port < RD_PORTS; port++) present_read(bank, port, row);
+    step();
+    drain(8);
+    check_record_count("mask double error", first_record, 1);
+    if (count_records() > first_record) begin
+      check_mask_record("mask double error", first_record, grp, lane, stored, 1'b1);
+    end
+    check_arrays("mask double error");
+  endtask
+
+  // A mask read finds a single error in the v0 copy, then a write to the word
+  // races its repair
+  task automatic mask_cancel_race(int delay, bit busy);
+    int  bank;
+    int  row;
+    int  lane;
+    int  grp;
+    int  first_record;
+    cw_t stored;
+    bank = $urandom_range(BANKS - 1);
+    row  = $urandom_range(V0_ROWS - 1);
+    lane = $urandom_range(LANES - 1);
+    grp  = grp_of(bank, row);
+    flip(bank, V0_COPY, row, lane, $urandom_range(CW_W - 1));
+    peek_row(row);
+    stored = peek_word[bank][V0_COPY][lane];
+    first_record = count_records();
+    mask.req_valid[0] = 1'b1;
+    mask.req_elem[0] = ELEM_W'(v0_elem(grp, lane));
+    for (int cycle = 0; cycle <= delay; cycle++) begin
+      if (cycle == delay) begin
+        present_write(bank, row, random_group(), '1, '0, 1'b0, 0);
+      end else if (busy) begin
+        present_write(bank, (row + 1) % BANK_ROWS, random_group(), '1, '0, 1'b0, 0);
+      end
+      step();
+    end
+    drain(12);
+    mask.req_valid[1] = 1'b1;
+    mask.req_elem[1]  = ELEM_W'(v0_elem(grp, lane));
+    for (int port = 0; port < RD_PORTS; port++) present_read(bank, port, row);
+    step();
+    drain(4);
+    check_record_count($sformatf("mask cancel race delay %0d busy %0d", delay, busy), first_record,
+                       1);
+    if (count_records() > first_record) begin
+      check_mask_record("mask cancel race", first_record, grp, lane, stored, 1'b0);
+    end
+  endtask
+
   // One flip in every copy of both banks, found by the scrubber alone
   task automatic scrub_all_copies(int interval);
     int first_record;
@@ -741,6 +891,13 @@ module tb_vrf;
     one_copy_flip();
     double_error();
     check_arrays("double error");
+    mask_single_error();
+    mask_double_error();
+    for (int delay = 0; delay < 6; delay++) begin
+      mask_cancel_race(delay, 1'b0);
+      mask_cancel_race(delay, 1'b1);
+    end
+    check_arrays("mask cancel race");
     scrub_all_copies(2);
 
     // slow error log sink
