@@ -4,14 +4,15 @@ BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR
 
 FLIST_A := rtl/pv_vpu_a.f
+FLIST_E := rtl/pv_vpu_e.f
 
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := issue seq commit vrf alu lsu
+UNIT_TESTS := issue seq commit vrf alu lsu range tcm
 
-.PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-imdct test-top test-directed \
+.PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -21,18 +22,27 @@ setup:
 	dv/spike/setup.sh
 
 # LINT
-lint: lint-a
+lint: lint-a lint-e
 
 lint-a:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(FLIST_A) --top-module pv_vpu_a
 	$(SLANG) --quiet -f $(FLIST_A) --top pv_vpu_a
 
+lint-e:
+	$(VERILATOR) --lint-only -Wall +define+PV_BUILD_E rtl/lint.vlt -f $(FLIST_E) --top-module pv_vpu_e
+	$(SLANG) --quiet -D PV_BUILD_E -f $(FLIST_E) --top pv_vpu_e
+
 # ELABORATION
-elab: elab-a
+elab: elab-a elab-e
 
 elab-a:
 	mkdir -p $(BUILD_DIR)/elab
 	TOP=pv_vpu_a FLIST=$(FLIST_A) DEFINES="" REPORT=$(BUILD_DIR)/elab/check_a.log \
+		$(YOSYS) -q -c syn/elab.tcl
+
+elab-e:
+	mkdir -p $(BUILD_DIR)/elab
+	TOP=pv_vpu_e FLIST=$(FLIST_E) DEFINES="-D PV_BUILD_E" REPORT=$(BUILD_DIR)/elab/check_e.log \
 		$(YOSYS) -q -c syn/elab.tcl
 
 # TESTS

@@ -4,7 +4,8 @@ module pv_issue
   import pv_issue_pkg::*;
 #(
     parameter logic [NUM_FU-1:0] FU_EN = FU_PRESENT,
-    parameter logic [3:0] MEM_FORMS_EN = MEM_FORMS_PRESENT
+    parameter logic [3:0] MEM_FORMS_EN = MEM_FORMS_PRESENT,
+    parameter bit RANGE_CSR = 1'b0
 ) (
     input  logic                             clk_i,
     input  logic                             rst_i,
@@ -20,6 +21,13 @@ module pv_issue
     input  logic                             kill_valid_i,
     input  logic                 [TAG_W-1:0] kill_tag_i,
     input  logic                             vrf_ready_i,
+`ifdef PV_BUILD_E
+    output logic                             csr_range_valid_o,
+    output logic                 [     11:0] csr_range_addr_o,
+    output logic                             csr_range_wen_o,
+    output logic                 [ XLEN-1:0] csr_range_wdata_o,
+    input  logic                 [ XLEN-1:0] csr_range_rdata_i = '0,
+`endif
            pv_dispatch_if.issue              disp,
            pv_issue_ctl_if.issue             ctl,
            pv_csr_if.master                  csr_commit,
@@ -63,7 +71,8 @@ module pv_issue
 
   pv_issue_decode #(
       .FU_EN       (FU_EN),
-      .MEM_FORMS_EN(MEM_FORMS_EN)
+      .MEM_FORMS_EN(MEM_FORMS_EN),
+      .RANGE_CSR   (RANGE_CSR)
   ) u_decode (
       .insn_i(issue_insn_i),
       .rs1_i (issue_rs1_i),
@@ -306,6 +315,8 @@ module pv_issue
   logic [      11:0] csr_addr;
   logic              csr_wen;
   logic [  XLEN-1:0] csr_wdata;
+  logic              csr_range_valid;
+  logic [  XLEN-1:0] csr_range_rdata;
 
   assign csr_access = disp.valid && !stop && head_legal && (head.pd.cls == CLS_CSR);
 
@@ -321,9 +332,11 @@ module pv_issue
       .commit_rdata_i(csr_commit.rdata),
       .vrf_rdata_i   (csr_vrf.rdata),
       .err_rdata_i   (csr_err.rdata),
+      .range_rdata_i (csr_range_rdata),
       .commit_valid_o(csr_commit.valid),
       .vrf_valid_o   (csr_vrf.valid),
       .err_valid_o   (csr_err.valid),
+      .range_valid_o (csr_range_valid),
       .addr_o        (csr_addr),
       .wen_o         (csr_wen),
       .wdata_o       (csr_wdata),
@@ -343,6 +356,19 @@ module pv_issue
   assign csr_err.addr     = csr_addr;
   assign csr_err.wen      = csr_wen;
   assign csr_err.wdata    = csr_wdata;
+
+  // The range regions have a port only in PV-E, where RANGE_CSR makes them legal.
+`ifdef PV_BUILD_E
+  assign csr_range_valid_o = csr_range_valid;
+  assign csr_range_addr_o  = csr_addr;
+  assign csr_range_wen_o   = csr_wen;
+  assign csr_range_wdata_o = csr_wdata;
+  assign csr_range_rdata   = csr_range_rdata_i;
+`else
+  assign csr_range_rdata = '0;
+  logic unused_range;
+  assign unused_range = csr_range_valid;
+`endif
 
   // VECTOR STATE
   always_ff @(posedge clk_i) begin

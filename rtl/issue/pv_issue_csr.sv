@@ -14,9 +14,11 @@ module pv_issue_csr
     input  logic      [  XLEN-1:0] commit_rdata_i,
     input  logic      [  XLEN-1:0] vrf_rdata_i,
     input  logic      [  XLEN-1:0] err_rdata_i,
+    input  logic      [  XLEN-1:0] range_rdata_i,
     output logic                   commit_valid_o,
     output logic                   vrf_valid_o,
     output logic                   err_valid_o,
+    output logic                   range_valid_o,
     output logic      [      11:0] addr_o,
     output logic                   wen_o,
     output logic      [  XLEN-1:0] wdata_o,
@@ -64,8 +66,9 @@ module pv_issue_csr
         old_value = commit_rdata_i;
         if (addr == CSR_VCSR) old_value = {{(XLEN - 3) {1'b0}}, vxrm_i, commit_rdata_i[0]};
       end
-      CSRP_VRF: old_value = vrf_rdata_i;
-      default:  old_value = err_rdata_i;
+      CSRP_VRF:   old_value = vrf_rdata_i;
+      CSRP_RANGE: old_value = range_rdata_i;
+      default:    old_value = err_rdata_i;
     endcase
   end
 
@@ -82,6 +85,7 @@ module pv_issue_csr
   assign commit_valid_o = access_i && (port_i == CSRP_COMMIT);
   assign vrf_valid_o    = access_i && (port_i == CSRP_VRF);
   assign err_valid_o    = access_i && (port_i == CSRP_ERR);
+  assign range_valid_o  = access_i && (port_i == CSRP_RANGE);
   assign addr_o         = addr;
   assign wen_o          = wen_i;
   assign wdata_o        = new_value;

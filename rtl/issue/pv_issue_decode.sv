@@ -4,7 +4,8 @@ module pv_issue_decode
   import pv_issue_pkg::*;
 #(
     parameter logic [NUM_FU-1:0] FU_EN = FU_PRESENT,
-    parameter logic [3:0] MEM_FORMS_EN = MEM_FORMS_PRESENT
+    parameter logic [3:0] MEM_FORMS_EN = MEM_FORMS_PRESENT,
+    parameter bit RANGE_CSR = 1'b0
 ) (
     input  logic       [    31:0] insn_i,
     input  logic       [XLEN-1:0] rs1_i,
@@ -110,7 +111,10 @@ module pv_issue_decode
       CSR_VSTART, CSR_VXSAT, CSR_VCSR: csr_port = CSRP_COMMIT;
       CSR_SCRUB: csr_port = CSRP_VRF;
       CSR_ERRINFO, CSR_ERRADDR, CSR_ERRPOP, CSR_ERROVF: csr_port = CSRP_ERR;
-      default: csr_known = 1'b0;
+      default: begin
+        csr_known = RANGE_CSR && csr_addr[11:3] == CSR_RGN0[11:3];
+        csr_port  = CSRP_RANGE;
+      end
     endcase
   end
 

@@ -47,11 +47,12 @@ package pv_issue_pkg;
   } avl_e;
 
   // CSR RESPONDER
-  typedef enum logic [1:0] {
-    CSRP_OWN    = 2'd0,
-    CSRP_COMMIT = 2'd1,
-    CSRP_VRF    = 2'd2,
-    CSRP_ERR    = 2'd3
+  typedef enum logic [2:0] {
+    CSRP_OWN    = 3'd0,
+    CSRP_COMMIT = 3'd1,
+    CSRP_VRF    = 3'd2,
+    CSRP_ERR    = 3'd3,
+    CSRP_RANGE  = 3'd4   // PV-E range regions
   } csr_port_e;
 
   typedef struct packed {

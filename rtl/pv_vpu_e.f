@@ -1,0 +1,56 @@
+rtl/pkg/pv_pkg.sv
+rtl/issue/pv_issue_pkg.sv
+rtl/alu/pv_alu_pkg.sv
+rtl/lsu/pv_lsu_pkg.sv
+rtl/if/pv_dispatch_if.sv
+rtl/if/pv_fu_if.sv
+rtl/if/pv_opreq_if.sv
+rtl/if/pv_wb_if.sv
+rtl/if/pv_cpl_if.sv
+rtl/if/pv_ctl_if.sv
+rtl/if/pv_issue_ctl_if.sv
+rtl/if/pv_csr_if.sv
+rtl/if/pv_vrf_rd_if.sv
+rtl/if/pv_vrf_wr_if.sv
+rtl/if/pv_mask_if.sv
+rtl/if/pv_undo_if.sv
+rtl/if/pv_err_if.sv
+rtl/if/pv_memctl_if.sv
+rtl/if/pv_xlate_if.sv
+rtl/if/pv_mem_if.sv
+rtl/if/pv_sdrain_if.sv
+rtl/common/pv_common_fifo.sv
+rtl/common/pv_common_skid.sv
+rtl/common/pv_common_age_arb.sv
+rtl/common/pv_common_secded_enc.sv
+rtl/common/pv_common_secded_dec.sv
+rtl/common/pv_common_ram_1r1w.sv
+rtl/common/pv_common_ram_regs.sv
+rtl/common/pv_fu_absent.sv
+rtl/issue/pv_issue_decode.sv
+rtl/issue/pv_issue_legal.sv
+rtl/issue/pv_issue_csr.sv
+rtl/issue/pv_issue.sv
+rtl/seq/pv_seq_rd.sv
+rtl/seq/pv_seq_wr.sv
+rtl/seq/pv_seq.sv
+rtl/vrf/pv_vrf_bank.sv
+rtl/vrf/pv_vrf.sv
+rtl/vrf/pv_errlog.sv
+rtl/alu/pv_alu_dec.sv
+rtl/alu/pv_alu_spread.sv
+rtl/alu/pv_alu_compact.sv
+rtl/alu/pv_alu_lane.sv
+rtl/alu/pv_alu_wbq.sv
+rtl/alu/pv_alu.sv
+rtl/lsu/pv_lsu_qfifo.sv
+rtl/lsu/pv_lsu_piece.sv
+rtl/lsu/pv_lsu_ldwb.sv
+rtl/lsu/pv_lsu_stpk.sv
+rtl/lsu/pv_lsu.sv
+rtl/range/pv_range.sv
+rtl/tcm/pv_tcm.sv
+rtl/commit/pv_commit_undo.sv
+rtl/commit/pv_commit_fence.sv
+rtl/commit/pv_commit.sv
+rtl/top/pv_vpu_e.sv

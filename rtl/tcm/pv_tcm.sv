@@ -1,0 +1,530 @@
+// Tightly coupled memory port of PV-E with a store buffer released by commit.
+module pv_tcm
+  import pv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+
+    pv_mem_if.mem    mem,
+    pv_memctl_if.mem mctl,
+    pv_ctl_if.unit   ctl,
+    pv_sdrain_if.mem sdrain,
+    pv_err_if.src    err,
+
+    // TCM
+    output logic              tcm_req_valid_o,
+    input  logic              tcm_req_ready_i,
+    output logic [      31:0] tcm_req_addr_o,
+    output logic              tcm_req_we_o,
+    output logic [MEM_DW-1:0] tcm_req_wdata_o,
+    output logic [MEM_DB-1:0] tcm_req_strb_o,
+    input  logic              tcm_rsp_valid_i,
+    input  logic [MEM_DW-1:0] tcm_rsp_rdata_i,
+    input  logic              tcm_rsp_err_i
+);
+
+  localparam int TCM_AW = 32;
+  localparam int PENDING = 8;  // requests awaiting their response
+  localparam int PEND_W = $clog2(PENDING);
+  localparam int RB_DEPTH = PENDING;  // read data buffer
+  localparam int RB_W = $clog2(RB_DEPTH);
+  localparam int BURSTS = 8;  // store bursts from address to last response
+  localparam int BURST_W = $clog2(BURSTS);
+  localparam int DB_DEPTH = 16;  // store data beats
+  localparam int DB_W = $clog2(DB_DEPTH);
+
+  function automatic logic ranges_overlap(input logic [PA_W-1:0] addr_a, input logic [2:0] beats_a,
+                                          input logic [PA_W-1:0] addr_b, input logic [2:0] beats_b);
+    logic [PAGE_OFS_W:0] lo_a;
+    logic [PAGE_OFS_W:0] lo_b;
+    logic [PAGE_OFS_W:0] hi_a;
+    logic [PAGE_OFS_W:0] hi_b;
+    lo_a = {1'b0, addr_a[PAGE_OFS_W-1:0]};
+    lo_b = {1'b0, addr_b[PAGE_OFS_W-1:0]};
+    hi_a = lo_a + ((PAGE_OFS_W + 1)'(beats_a) << MEM_BEAT_OFS_W);
+    hi_b = lo_b + ((PAGE_OFS_W + 1)'(beats_b) << MEM_BEAT_OFS_W);
+    return addr_a[PA_W-1:PAGE_OFS_W] == addr_b[PA_W-1:PAGE_OFS_W] && lo_a < hi_b && lo_b < hi_a;
+  endfunction
+
+  typedef struct packed {
+    logic               write;
+    logic               last;   // last beat of its burst
+    logic [SLOT_W-1:0]  slot;   // reads
+    logic [BURST_W-1:0] burst;  // writes
+  } pend_t;
+
+  // READ BURST
+  logic                             rd_seen;
+  logic                             rd_overlap;
+  logic                             rd_fire;
+  logic                             rq_valid;
+  logic  [    PA_W-1:0]             rq_addr;
+  logic  [         2:0]             rq_left;  // beats still to send
+  logic  [  SLOT_W-1:0]             rq_slot;
+  logic                             rq_dead;  // squashed while its beats are sent
+  logic                             rq_send;
+  logic  [      RB_W:0]             rd_inflight;  // read beats sent, data not yet buffered
+  logic  [ BURST_W+1:0]             rd_bursts;  // read bursts accepted, last beat not returned
+
+  // REQUEST REGISTER
+  logic                             req_valid;
+  logic                             req_load;
+  logic  [  TCM_AW-1:0]             req_addr;
+  logic                             req_we;
+  logic  [  MEM_DW-1:0]             req_wdata;
+  logic  [  MEM_DB-1:0]             req_strb;
+
+  // PENDING RESPONSES
+  pend_t [ PENDING-1:0]             pq_entry;
+  logic  [ PENDING-1:0]             pq_dead;
+  logic  [  PEND_W-1:0]             pq_wr;
+  logic  [  PEND_W-1:0]             pq_rd;
+  logic  [    PEND_W:0]             pq_count;
+  pend_t                            pq_new;
+  pend_t                            pq_head;
+  logic                             rsp_read;
+  logic                             rsp_write;
+
+  // READ DATA BUFFER
+  logic  [RB_DEPTH-1:0][MEM_DW-1:0] rb_data;
+  logic  [RB_DEPTH-1:0]             rb_err;
+  logic  [RB_DEPTH-1:0]             rb_last;
+  logic  [RB_DEPTH-1:0][SLOT_W-1:0] rb_slot;
+  logic  [RB_DEPTH-1:0]             rb_dead;
+  logic  [    RB_W-1:0]             rb_wr;
+  logic  [    RB_W-1:0]             rb_rd;
+  logic  [      RB_W:0]             rb_count;
+  logic                             rb_push;
+  logic                             rb_pop;
+  logic                             rd_credit;
+
+  // STORE BURSTS
+  logic  [  BURSTS-1:0][  PA_W-1:0] aq_addr;
+  logic  [  BURSTS-1:0][       2:0] aq_beats;
+  logic  [  BURSTS-1:0][SLOT_W-1:0] aq_slot;
+  logic  [  BURSTS-1:0][ TAG_W-1:0] aq_tag;
+  logic  [  BURSTS-1:0][  VA_W-1:0] aq_vaddr;
+  logic  [  BURSTS-1:0][       2:0] aq_filled;
+  logic  [  BURSTS-1:0][ELEM_W-1:0] aq_elem_last;
+  logic  [  BURSTS-1:0]             aq_complete;
+  logic  [  BURSTS-1:0]             aq_released;
+  logic  [  BURSTS-1:0]             aq_dead;
+  logic  [  BURSTS-1:0]             aq_done;  // last response received
+  logic  [  BURSTS-1:0]             aq_err;  // a beat came back with an error
+  logic  [  BURSTS-1:0]             aq_live;
+  logic  [  BURSTS-1:0]             aq_rel_now;
+  logic  [   BURST_W:0]             aq_head_ptr;  // pointers carry a wrap bit
+  logic  [   BURST_W:0]             aq_tail_ptr;
+  logic  [   BURST_W:0]             aq_fill_ptr;
+  logic  [   BURST_W:0]             aq_send_ptr;
+  logic  [ BURST_W-1:0]             aq_head;
+  logic  [ BURST_W-1:0]             aq_tail;
+  logic  [ BURST_W-1:0]             aq_fill;
+  logic  [ BURST_W-1:0]             aq_send;
+  logic  [   BURST_W:0]             aq_count;
+  logic  [   BURST_W:0]             aq_count_next;
+  logic  [   BURST_W:0]             fill_dist;
+  logic  [   BURST_W:0]             send_dist;
+  logic                             sa_fire;
+  logic                             sd_fire;
+  logic                             sd_keep;
+  logic                             fill_skip;
+  logic                             head_pop;
+
+  // STORE DATA BUFFER AND SEND
+  logic  [DB_DEPTH-1:0][MEM_DW-1:0] db_data;
+  logic  [DB_DEPTH-1:0][MEM_DB-1:0] db_strb;
+  logic  [    DB_W-1:0]             db_wr;
+  logic  [    DB_W-1:0]             db_rd;
+  logic  [      DB_W:0]             db_count;
+  logic                             db_pop;
+  logic  [         2:0]             w_sent;  // beats of the current burst sent or dropped
+  logic                             w_send;
+  logic                             w_discard;
+  logic                             w_done;
+
+  logic  [ BURST_W+1:0]             old_rd_count;
+  logic  [   BURST_W:0]             old_wr_count;
+
+  // ================================================================
+  // READ BURSTS
+  // ================================================================
+
+  // The overlap check is registered, so a burst is taken no earlier than its second cycle.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rd_seen    <= 1'b0;
+      rd_overlap <= 1'b0;
+    end else begin
+      rd_seen <= mem.rd_valid && !rd_fire;
+      rd_overlap <= sa_fire && ranges_overlap(mem.rd_addr, mem.rd_beats, mem.sa_addr, mem.sa_beats);
+      for (int i = 0; i < BURSTS; i++) begin
+        if (aq_live[i] && !aq_dead[i] && ranges_overlap(
+                mem.rd_addr, mem.rd_beats, aq_addr[i], aq_beats[i]
+            )) begin
+          rd_overlap <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mem.rd_ready = rd_seen && !rd_overlap && !rq_valid && !rst_i;
+  assign rd_fire = mem.rd_valid && mem.rd_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rq_valid <= 1'b0;
+    end else if (rd_fire) begin
+      rq_valid <= 1'b1;
+    end else if (rq_send && rq_left == 3'd1) begin
+      rq_valid <= 1'b0;
+    end
+  end
+
+  // A squashed burst still sends its beats, which keeps the read count simple.
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      rq_dead <= ctl.squash_valid && ctl.squash_mask[mem.rd_slot];
+    end else if (ctl.squash_valid && ctl.squash_mask[rq_slot]) begin
+      rq_dead <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      rq_addr <= mem.rd_addr;
+      rq_left <= mem.rd_beats;
+      rq_slot <= mem.rd_slot;
+    end else if (rq_send) begin
+      rq_addr <= rq_addr + PA_W'(MEM_DB);
+      rq_left <= rq_left - 3'd1;
+    end
+  end
+
+  // ================================================================
+  // REQUEST PORT
+  // ================================================================
+
+  // A read beat always goes ahead of write beats, so a load that was accepted
+  // before a younger store was released never sees the store's data.
+  assign rd_credit = (rd_inflight + (RB_W + 1)'(rb_count)) < (RB_W + 1)'(RB_DEPTH);
+  assign req_load = (!req_valid || tcm_req_ready_i) && pq_count < (PEND_W + 1)'(PENDING) && !rst_i;
+  assign rq_send = req_load && rq_valid && rd_credit;
+  assign w_send    = req_load && !rq_valid && send_dist < aq_count && !aq_dead[aq_send]
+                  && aq_rel_now[aq_send];
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      req_valid <= 1'b0;
+    end else if (rq_send || w_send) begin
+      req_valid <= 1'b1;
+    end else if (tcm_req_ready_i) begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rq_send) begin
+      req_addr <= rq_addr[TCM_AW-1:0];
+      req_we   <= 1'b0;
+      req_strb <= '0;
+    end else if (w_send) begin
+      req_addr  <= aq_addr[aq_send][TCM_AW-1:0] + (TCM_AW'(w_sent) << MEM_BEAT_OFS_W);
+      req_we    <= 1'b1;
+      req_wdata <= db_data[db_rd];
+      req_strb  <= db_strb[db_rd];
+    end
+  end
+
+  assign tcm_req_valid_o = req_valid && !rst_i;
+  assign tcm_req_addr_o  = req_addr;
+  assign tcm_req_we_o    = req_we;
+  assign tcm_req_wdata_o = req_wdata;
+  assign tcm_req_strb_o  = req_strb;
+
+  // ================================================================
+  // PENDING RESPONSES
+  // ================================================================
+
+  // An entry is taken when the request register loads, so the queue also
+  // counts the request that waits for ready.
+  always_comb begin
+    pq_new       = '0;
+    pq_new.write = w_send;
+    pq_new.last  = w_send ? (w_sent == aq_beats[aq_send] - 3'd1) : (rq_left == 3'd1);
+    pq_new.slot  = rq_slot;
+    pq_new.burst = aq_send;
+  end
+
+  assign pq_head   = pq_entry[pq_rd];
+  assign rsp_read  = tcm_rsp_valid_i && !pq_head.write;
+  assign rsp_write = tcm_rsp_valid_i && pq_head.write;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pq_wr    <= '0;
+      pq_rd    <= '0;
+      pq_count <= '0;
+      pq_dead  <= '0;
+    end else begin
+      if (rq_send || w_send) pq_wr <= pq_wr + 1'b1;
+      if (tcm_rsp_valid_i) pq_rd <= pq_rd + 1'b1;
+      pq_count <= pq_count + (PEND_W + 1)'(rq_send || w_send) - (PEND_W + 1)'(tcm_rsp_valid_i);
+      for (int i = 0; i < PENDING; i++) begin
+        if (ctl.squash_valid && ctl.squash_mask[pq_entry[i].slot]) pq_dead[i] <= 1'b1;
+      end
+      if (rq_send || w_send) begin
+        pq_dead[pq_wr] <= rq_send && (rq_dead || (ctl.squash_valid && ctl.squash_mask[rq_slot]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rq_send || w_send) pq_entry[pq_wr] <= pq_new;
+  end
+
+  // ================================================================
+  // READ DATA
+  // ================================================================
+
+  // Beats of squashed loads are dropped here; the read buffer never refuses a
+  // beat because every read beat sent holds a credit.
+  assign rb_push = rsp_read && !pq_dead[pq_rd] && !pq_head.write
+                && !(ctl.squash_valid && ctl.squash_mask[pq_head.slot]);
+  assign rb_pop = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rd_inflight <= '0;
+      rd_bursts   <= '0;
+    end else begin
+      rd_inflight <= rd_inflight + (RB_W + 1)'(rq_send) - (RB_W + 1)'(rsp_read);
+      rd_bursts   <= rd_bursts + (BURST_W + 2)'(rd_fire) - (BURST_W + 2)'(rsp_read && pq_head.last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rb_wr    <= '0;
+      rb_rd    <= '0;
+      rb_count <= '0;
+      rb_dead  <= '0;
+    end else begin
+      if (rb_push) rb_wr <= rb_wr + 1'b1;
+      if (rb_pop) rb_rd <= rb_rd + 1'b1;
+      rb_count <= rb_count + (RB_W + 1)'(rb_push) - (RB_W + 1)'(rb_pop);
+      for (int i = 0; i < RB_DEPTH; i++) begin
+        if (ctl.squash_valid && ctl.squash_mask[rb_slot[i]]) rb_dead[i] <= 1'b1;
+      end
+      if (rb_push) rb_dead[rb_wr] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rb_push) begin
+      rb_data[rb_wr] <= tcm_rsp_rdata_i;
+      rb_err[rb_wr]  <= tcm_rsp_err_i;
+      rb_last[rb_wr] <= pq_head.last;
+      rb_slot[rb_wr] <= pq_head.slot;
+    end
+  end
+
+  assign mem.rdat_valid = (rb_count != '0) && !rb_dead[rb_rd];
+  assign mem.rdat_data  = rb_data[rb_rd];
+  assign mem.rdat_err   = rb_err[rb_rd];
+  assign mem.rdat_last  = rb_last[rb_rd];
+  assign mem.rdat_slot  = rb_slot[rb_rd];
+
+  // ================================================================
+  // STORE BURSTS
+  // ================================================================
+
+  assign mem.sa_ready   = aq_count < (BURST_W + 1)'(BURSTS) && !rst_i;
+  assign sa_fire        = mem.sa_valid && mem.sa_ready;
+  assign aq_count_next  = aq_count + (BURST_W + 1)'(sa_fire) - (BURST_W + 1)'(head_pop);
+
+  always_comb begin
+    for (int i = 0; i < BURSTS; i++) begin
+      logic [BURST_W-1:0] offset;
+      offset = BURST_W'(i) - aq_head;
+      aq_live[i] = {1'b0, offset} < aq_count;
+    end
+  end
+
+  assign aq_head   = aq_head_ptr[BURST_W-1:0];
+  assign aq_tail   = aq_tail_ptr[BURST_W-1:0];
+  assign aq_fill   = aq_fill_ptr[BURST_W-1:0];
+  assign aq_send   = aq_send_ptr[BURST_W-1:0];
+  assign fill_dist = aq_fill_ptr - aq_head_ptr;
+  assign send_dist = aq_send_ptr - aq_head_ptr;
+
+  // Release is latched per burst because the slot can be reused once the store completes.
+  always_comb begin
+    for (int i = 0; i < BURSTS; i++) begin
+      aq_rel_now[i] = aq_released[i]
+                   || (aq_complete[i] && !aq_dead[i]
+                       && (ctl.committed[aq_slot[i]]
+                           || (mctl.rel_valid && mctl.rel_slot == aq_slot[i]
+                               && mctl.rel_count > VL_W'(aq_elem_last[i]))));
+    end
+  end
+
+  // Store data intake
+  assign fill_skip = fill_dist < aq_count && (aq_dead[aq_fill] || aq_complete[aq_fill]);
+  assign mem.sd_ready = fill_dist < aq_count && !aq_dead[aq_fill] && !aq_complete[aq_fill]
+                     && db_count < (DB_W + 1)'(DB_DEPTH) && !rst_i;
+  assign sd_fire = mem.sd_valid && mem.sd_ready;
+  assign sd_keep = sd_fire && !(ctl.squash_valid && ctl.squash_mask[mem.sd_slot]);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      aq_head_ptr <= '0;
+      aq_tail_ptr <= '0;
+      aq_fill_ptr <= '0;
+      aq_send_ptr <= '0;
+      aq_count    <= '0;
+      aq_complete <= '0;
+      aq_released <= '0;
+      aq_dead     <= '0;
+      aq_done     <= '0;
+      aq_err      <= '0;
+      aq_filled   <= '0;
+    end else begin
+      aq_count <= aq_count_next;
+      if (sa_fire) aq_tail_ptr <= aq_tail_ptr + 1'b1;
+      if (head_pop) aq_head_ptr <= aq_head_ptr + 1'b1;
+      if (fill_skip || (sd_keep && mem.sd_last)) aq_fill_ptr <= aq_fill_ptr + 1'b1;
+      if (w_done) aq_send_ptr <= aq_send_ptr + 1'b1;
+
+      for (int i = 0; i < BURSTS; i++) begin
+        if (aq_rel_now[i]) aq_released[i] <= 1'b1;
+        if (ctl.squash_valid && ctl.squash_mask[aq_slot[i]] && !aq_rel_now[i]) begin
+          aq_dead[i] <= 1'b1;
+        end
+      end
+
+      if (rsp_write) begin
+        if (tcm_rsp_err_i) aq_err[pq_head.burst] <= 1'b1;
+        if (pq_head.last) aq_done[pq_head.burst] <= 1'b1;
+      end
+
+      if (sd_keep) begin
+        aq_filled[aq_fill] <= aq_filled[aq_fill] + 1'b1;
+        if (mem.sd_last) aq_complete[aq_fill] <= 1'b1;
+      end
+
+      if (sa_fire) begin
+        aq_filled[aq_tail]   <= '0;
+        aq_complete[aq_tail] <= 1'b0;
+        aq_released[aq_tail] <= 1'b0;
+        aq_done[aq_tail]     <= 1'b0;
+        aq_err[aq_tail]      <= 1'b0;
+        aq_dead[aq_tail]     <= ctl.squash_valid && ctl.squash_mask[mem.sa_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sa_fire) begin
+      aq_addr[aq_tail]  <= mem.sa_addr;
+      aq_beats[aq_tail] <= mem.sa_beats;
+      aq_slot[aq_tail]  <= mem.sa_slot;
+      aq_tag[aq_tail]   <= mem.sa_tag;
+      aq_vaddr[aq_tail] <= mem.sa_vaddr;
+    end
+    if (sd_keep && mem.sd_last) aq_elem_last[aq_fill] <= mem.sd_elem_last;
+  end
+
+  // STORE DATA BUFFER
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      db_wr    <= '0;
+      db_rd    <= '0;
+      db_count <= '0;
+    end else begin
+      if (sd_keep) db_wr <= db_wr + 1'b1;
+      if (db_pop) db_rd <= db_rd + 1'b1;
+      db_count <= db_count + (DB_W + 1)'(sd_keep) - (DB_W + 1)'(db_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sd_keep) begin
+      db_data[db_wr] <= mem.sd_data;
+      db_strb[db_wr] <= mem.sd_strb;
+    end
+  end
+
+  // ================================================================
+  // WRITE BEATS
+  // ================================================================
+
+  // A dead burst gives back whatever data it had collected, one beat per cycle.
+  assign w_discard = send_dist < aq_count && aq_dead[aq_send] && w_sent != aq_filled[aq_send];
+  assign db_pop = w_send || w_discard;
+  assign w_done    = send_dist < aq_count
+                  && (aq_dead[aq_send] ? (w_sent == aq_filled[aq_send])
+                                       : (w_send && w_sent == aq_beats[aq_send] - 3'd1));
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      w_sent <= '0;
+    end else if (w_done) begin
+      w_sent <= '0;
+    end else if (db_pop) begin
+      w_sent <= w_sent + 1'b1;
+    end
+  end
+
+  // ================================================================
+  // WRITE ERRORS
+  // ================================================================
+
+  // Bursts finish in order, so the error of the head burst is logged before
+  // the burst leaves. A write error is only logged because its store has
+  // already retired.
+  assign err.valid = aq_count != '0 && aq_done[aq_head] && aq_err[aq_head];
+  always_comb begin
+    err.rec      = '0;
+    err.rec.kind = ERR_BUS_WRITE;
+    err.rec.tag  = aq_tag[aq_head];
+    err.rec.addr = aq_vaddr[aq_head];
+    err.rec.irq  = 1'b1;
+  end
+
+  assign head_pop = aq_count != '0
+                 && ((aq_done[aq_head] && (!aq_err[aq_head] || err.ready))
+                     || (aq_dead[aq_head] && send_dist != '0));
+
+  // ================================================================
+  // STATUS AND SHOOTDOWN DRAIN
+  // ================================================================
+
+  assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
+  assign mctl.rd_idle = (rd_bursts == '0) && (rb_count == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      old_rd_count <= '0;
+      old_wr_count <= '0;
+    end else begin
+      if (sdrain.mem_req) begin
+        old_rd_count <= rd_bursts + (BURST_W + 2)'(rd_fire)
+                      - (BURST_W + 2)'(rsp_read && pq_head.last);
+      end else if (rsp_read && pq_head.last && old_rd_count != '0) begin
+        old_rd_count <= old_rd_count - 1'b1;
+      end
+      if (sdrain.mem_req) begin
+        old_wr_count <= aq_count_next;
+      end else if (head_pop && old_wr_count != '0) begin
+        old_wr_count <= old_wr_count - 1'b1;
+      end
+    end
+  end
+
+  assign sdrain.mem_done = (old_rd_count == '0) && (old_wr_count == '0);
+
+  logic unused_bits;
+  assign unused_bits = ^{aq_addr[aq_send][PA_W-1:TCM_AW], rq_addr[PA_W-1:TCM_AW]};
+
+endmodule
