@@ -27,8 +27,12 @@ pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clea
 pv_errlog       error record FIFO, overflow count, error interrupt
 pv_alu          integer and fixed-point lanes with spread and compact networks
 pv_lsu          address pipeline, load reassembly and write-back, store packing
-pv_xlate        16-entry micro-TLB, MMU requests, shootdown
+pv_xlate        16-entry micro-TLB, MMU requests, shootdown (PV-A)
 pv_axi          read and write trackers, store address queue and data buffer
+                (PV-A)
+pv_range        TCM window and four range regions with their CSRs (PV-E)
+pv_tcm          one-beat TCM requests, response queue, store queue and data
+                buffer (PV-E)
 pv_commit       commit, responses, traps and interrupts, undo log, fence
 ==============  =================================================================
 
@@ -54,8 +58,8 @@ pv_ctl_if                               commit to every unit (window, squash, st
 pv_issue_ctl_if                         commit and issue
 pv_vrf_rd_if, pv_vrf_wr_if, pv_mask_if  sequencer to register file
 pv_undo_if                              sequencer, register file and commit
-pv_memctl_if                            load-store unit, AXI interface and commit
-pv_xlate_if, pv_mem_if, pv_sdrain_if    load-store unit, translation and AXI interface
+pv_memctl_if                            load-store unit, AXI or TCM interface and commit
+pv_xlate_if, pv_mem_if, pv_sdrain_if    load-store unit, translation or range checks, memory side
 pv_csr_if                               issue to each CSR owner
 pv_err_if                               each error source to the error log
 ======================================  ==================================================
@@ -222,6 +226,55 @@ when the data is read from the register file and freed at the W handshake.
 This keeps a long write latency from limiting reads, and keeps the data
 buffer from stalling the address pipeline. A load whose bytes overlap a store
 burst waiting for its B response waits for that response.
+
+PV-E range checks
+~~~~~~~~~~~~~~~~~
+
+In PV-E, ``pv_range`` takes the place of ``pv_xlate`` on the same
+``pv_xlate_if``. Addresses are physical, so the response carries the request
+address unchanged and only decides the fault. A request never leaves its
+4 KiB page, and the TCM window and the regions are whole 4 KiB granules, so
+one check of the request's granule covers every byte of it. An element that
+crosses a page is already sent as two requests, and it faults if either one
+does.
+
+The check takes two cycles. The first registers the request and the second
+registers the verdict: inside the window, or inside an enabled region whose
+read or write bit allows the access, and below 4 GiB. Each region costs two
+21-bit compares, which fit the stage with the final OR. A miss is answered as
+an access fault, which ``pv_lsu`` turns into cause 5 or 7 at the first
+failing element. Nothing is cached, so ``pv_range`` never asks for a drain
+and ignores the drain replies.
+
+The region registers live in ``pv_range`` and are reached through a CSR port
+of ``pv_issue`` that exists only in PV-E (``PV_BUILD_E``). The decode accepts
+the eight addresses only when ``pv_issue`` is built with ``RANGE_CSR`` set,
+which ``pv_vpu_e`` does. A CSR access waits for an empty window, so no
+request is in the check stages when a region changes.
+
+PV-E TCM interface
+~~~~~~~~~~~~~~~~~~
+
+``pv_tcm`` takes the place of ``pv_axi`` on the same ``pv_mem_if``,
+``pv_memctl_if`` and ``pv_sdrain_if``. It cuts each read or store burst into
+single-beat requests and sends at most one per cycle through one request
+register. The TCM answers reads and writes in order, so one 8-entry queue of
+pending requests maps each response back to its load slot or store burst.
+Read responses have no ready, so a read beat is sent only while the 8-beat
+read buffer has room for it and every read beat already in flight.
+
+A read burst that has been taken sends all its beats before any write beat.
+This keeps a load that was taken before a younger store was released from
+seeing that store's data. Write beats use the cycles in between.
+
+Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
+feeds the registered overlap check for reads, data goes into a 16-beat
+buffer, and a burst is sent only after commit has released its last element.
+Each burst collects the error bits of its write responses. When its last
+response is in and an error was seen, the burst stays at the head of the
+queue until the error log takes its record, so no record is lost although
+the TCM cannot be held. Squashed loads have their beats dropped on return,
+and squashed stores give back their data without sending it.
 
 Budgets
 -------

@@ -292,16 +292,37 @@ tcm_req_addr_o    out  32     byte address, 8-byte aligned
 tcm_req_we_o      out  1
 tcm_req_wdata_o   out  64
 tcm_req_strb_o    out  8
-tcm_rsp_valid_i   in   1      one response per read, in request order
+tcm_rsp_valid_i   in   1      one response per request, in request order
 tcm_rsp_rdata_i   in   64
 tcm_rsp_err_i     in   1
 ================  ===  =====  ================================================
 
 Addresses are physical. Each element is checked against the TCM window and
 the range regions (see CSRs). A miss is a precise access fault (cause 5 or 7)
-at that element. A read error is a precise load access fault. A write with
-an error is logged as for an AXI write response error. Writes get no
-response.
+at that element.
+
+- Every request moves one 8-byte beat. A read request has ``tcm_req_strb_o``
+  zero.
+- The TCM performs requests in the order it accepts them. It answers every
+  request, read or write, with exactly one response, in request order and at
+  least one cycle after the request was accepted. Responses have no ready.
+  The unit keeps at most 8 requests awaiting their responses.
+- ``tcm_rsp_rdata_i`` is used only in the response to a read.
+- A read response with ``tcm_rsp_err_i`` set is a precise load access fault
+  (cause 5) at the first active element with a byte in that beat, as for an
+  AXI read error.
+- A write response with ``tcm_rsp_err_i`` set is logged as for an AXI write
+  response error, with the virtual address of the first element of its store
+  burst and the instruction's tag, and raises the error interrupt.
+
+Writes are answered only so that the error bit has a way back. A read whose
+bytes overlap a store burst still waiting for write responses is sent only
+after the last of them.
+
+The TCM window covers 0x8000_0000 to 0x801F_FFFF (2 MiB) and allows reads and
+writes. It is set by the parameters ``TCM_BASE`` and ``TCM_BYTES`` of
+``pv_vpu_e``, both multiples of 4 KiB. An element with a byte at or above
+4 GiB always faults, because the TCM port carries 32-bit addresses.
 
 Instruction behaviour
 ---------------------
@@ -423,6 +444,13 @@ granules). pvrgnb_i holds the base in bits 63 to 12. An element is allowed
 if every byte lies in the TCM window with the right permission or in an
 enabled region that allows the access.
 
+Only bits 31 to 12 of a base and bits 32 to 12 of a limit are kept, because
+TCM addresses are 32 bits wide. The other bits are ignored on a write and
+read as zero. Reset clears every region register, so every region starts
+disabled. The window and the regions are made of whole 4 KiB granules, so an
+element that crosses a region boundary also crosses a page. It faults if
+either part fails, and tval is the element's own address.
+
 Ordering where requests meet
 ----------------------------
 
@@ -452,7 +480,8 @@ Verification monitor
 --------------------
 
 Register writes are observed at the instance ``vrf_wr`` of
-``pv_vrf_wr_if`` inside ``pv_vpu_a``, one cycle after their grant. Each bank
+``pv_vrf_wr_if`` inside ``pv_vpu_a`` or ``pv_vpu_e``, one cycle after their
+grant. Each bank
 ``b`` presents at most one write per cycle: ``row`` selects the group
 ``2 * row + b``. A normal write replaces the bytes of the group whose bit in
 ``be`` is set. Lane word ``l`` is then poisoned when ``poison[l]`` is set,

@@ -20,13 +20,12 @@ Features not built
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
        written and pass on Spike but are left out of the lists until then.
-   * - PV-E (``pv_vpu_e``, ``pv_range``, ``pv_tcm``).
-     - Ports are specified in ``interface.rst``. Lint, tests and elaboration
-       cover PV-A only. The unit testbenches of issue, seq, vrf and alu also
-       pass with ``PV_BUILD_E`` defined.
-   * - PV-E range-region CSRs.
-     - The issue unit has no CSR port that reaches them, so they decode as
-       illegal.
+   * - PV-E top-level harness.
+     - ``pv_vpu_e`` passes ``make lint-e`` and ``make elab-e``, and
+       ``make test-range`` and ``make test-tcm`` pass. No harness with a TCM
+       model drives the top yet, and Spike is not set up for Zve32f, so no
+       program has run on PV-E, and ``pv_lsu`` has not yet run with 8-byte
+       beats in any testbench.
    * - Synthesis, layout, formal proofs and coverage.
      - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
        coverage target do not exist yet. No timing or area is claimed.
@@ -115,8 +114,8 @@ Weaknesses
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.
      - Memory-path debugging of a random memory program.
-   * - The unit testbenches of issue, seq, commit, vrf, alu and lsu were
-       written by the designers of those units, so a shared misreading of the
+   * - The unit testbenches of issue, seq, commit, vrf, alu, lsu, range and
+       tcm were written by the designers of those units, so a shared misreading of the
        specification would pass there. The top-level harness and reference
        model were written separately from the specification.
      - Review of how the tests were written.
@@ -125,6 +124,25 @@ Weaknesses
        held by a live younger store are covered by the unit testbenches and
        the Murphi models only.
      - Top-level directed tests.
+   * - ``pv_tcm`` takes a read burst no earlier than its second cycle and only
+       after the previous burst has sent its last beat. Four-beat bursts keep
+       the port busy in four of five cycles and single-beat bursts in one of
+       two, below the one beat per cycle the port allows.
+     - TCM interface design.
+   * - Write beats of released stores go out only in cycles with no read burst
+       waiting, and nothing bounds that wait under a long run of loads.
+     - TCM interface design.
+   * - The TCM answers writes as well as reads (``interface.rst``, Port
+       summary PV-E), which the earlier text of that section did not say. A
+       TCM model that answers reads only will leave the unit waiting.
+     - TCM interface design.
+   * - A region register keeps only the address bits below 4 GiB. Software
+       that uses ``PV_RGN_ADDR_MASK`` from ``include/pv_vpu_regs.h`` with a
+       larger address reads back a different value.
+     - Range checker design.
+   * - The drain logic of ``pv_tcm`` is never started in PV-E, which has no
+       shootdown, and its unit testbench holds the drain request low.
+     - TCM interface design.
    * - This Spike build traps on misaligned vector elements and on arithmetic
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.

@@ -3,9 +3,11 @@
 Pilcomayo-VPU is a RISC-V Vector 1.0 coprocessor in SystemVerilog for an RV64
 core. The PV-A build has VLEN 512 with four 64-bit lanes. It keeps up to eight
 vector instructions in flight with chaining, takes precise traps on any
-element of a memory access and protects its registers with SECDED. PV-E, a
-Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
-`doc/interface.rst` but not yet built.
+element of a memory access and protects its registers with SECDED. PV-E is a
+Zve32f build of the same units with VLEN 256 and two 32-bit lanes. It checks
+physical addresses against a TCM window and four range regions instead of
+translating them, and it has a 64-bit tightly coupled memory port instead of
+AXI.
 
 ```
              issue, commit, kill           response, flags, fence ack
@@ -16,14 +18,14 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                │ queue 4  │       └─────┬─────┘
                └────┬─────┘             │ squash, store release
                     │ dispatch          ▼
-               ┌──────────┐       ┌──────────┐      ┌──────────┐
-               │  pv_seq  │──────▶│  pv_lsu  │─────▶│ pv_xlate │◀──▶ MMU
-               │ window 8 │       └────┬─────┘      │ uTLB 16  │
-               └─┬──────┬─┘            ▼            └──────────┘
-   operands and  │      │         ┌──────────┐
-   write-back    ▼      ▼         │  pv_axi  │◀──▶ AXI4 256-bit
-          ┌──────────┐ ┌────────┐ └──────────┘
-          │  pv_vrf  │ │ pv_alu │
+               ┌──────────┐       ┌──────────┐      ┌───────────────┐
+               │  pv_seq  │──────▶│  pv_lsu  │─────▶│ A: pv_xlate   │◀──▶ MMU (PV-A)
+               │ window 8 │       └────┬─────┘      │ E: pv_range   │
+               └─┬──────┬─┘            ▼            └───────────────┘
+   operands and  │      │         ┌───────────────┐
+   write-back    ▼      ▼         │ A: pv_axi     │◀──▶ AXI4 256-bit (PV-A)
+          ┌──────────┐ ┌────────┐ │ E: pv_tcm     │◀──▶ TCM 64-bit (PV-E)
+          │  pv_vrf  │ │ pv_alu │ └───────────────┘
           │  SECDED  │ └────────┘
           └────┬─────┘
                ▼ error log ──▶ err_irq
@@ -31,7 +33,11 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
 
 Multiply and divide, floating point and permute are not built yet. Their
 instructions, and indexed, segment, fault-only-first and mask accesses, raise
-an illegal-instruction trap in this build.
+an illegal-instruction trap in both builds.
+
+PV-E (`pv_vpu_e`) passes lint, elaboration and the unit testbenches of its
+range checker and TCM interface. No top-level harness drives it yet, so no
+program has run on it. The measured results below are PV-A figures.
 
 ## Features
 
@@ -51,6 +57,10 @@ an illegal-instruction trap in this build.
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
+- PV-E: the same units at ELEN 32, with physical addresses checked against a
+  2 MiB TCM window and four range regions with read and write permission held
+  in custom CSRs, and a TCM port that moves one 64-bit beat per cycle, answers
+  in order and reports read errors as precise access faults.
 
 ## Running
 
@@ -64,7 +74,8 @@ mutants`. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, lsu, range, tcm |
+| `make lint-a`, `make lint-e`, `make elab-a`, `make elab-e` | lint or elaboration of one build; `make lint` and `make elab` run both |
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, part of `make test` |
