@@ -124,10 +124,14 @@ Weaknesses
        held by a live younger store are covered by the unit testbenches and
        the Murphi models only.
      - Top-level directed tests.
-   * - ``pv_tcm`` takes a read burst no earlier than its second cycle and only
-       after the previous burst has sent its last beat. Four-beat bursts keep
-       the port busy in four of five cycles and single-beat bursts in one of
-       two, below the one beat per cycle the port allows.
+   * - ``pv_tcm`` takes a read burst no earlier than its second cycle, so a
+       stream of single-beat bursts (strided loads) uses the port in only one
+       cycle of two. Four-beat bursts fill it (1000 beats in 1000 cycles with
+       a TCM that answers within two cycles, ``make test-tcm``).
+     - TCM interface design.
+   * - The read buffer holds eight beats and every read beat in flight holds
+       a place in it, so reads cannot keep the port busy when the TCM takes
+       more than about six cycles to answer.
      - TCM interface design.
    * - Write beats of released stores go out only in cycles with no read burst
        waiting, and nothing bounds that wait under a long run of loads.

@@ -168,7 +168,9 @@ module pv_tcm
     end
   end
 
-  assign mem.rd_ready = rd_seen && !rd_overlap && !rq_valid && !rst_i;
+  // The next burst is taken in the cycle the current one sends its last beat.
+  assign mem.rd_ready = rd_seen && !rd_overlap && (!rq_valid || (rq_send && rq_left == 3'd1))
+                     && !rst_i;
   assign rd_fire = mem.rd_valid && mem.rd_ready;
 
   always_ff @(posedge clk_i) begin

@@ -7,7 +7,8 @@ module tb_pv_tcm;
   localparam int MAX_LATENCY = 6;
 
   logic clk = 1'b0;
-  logic rst;
+  logic rst = 1'b1;
+  bit   rst_req;  // applied by the next cycle at its falling edge
 
   always #5 clk = !clk;
 
@@ -130,7 +131,7 @@ module tb_pv_tcm;
     beat_t data;
     bit    err;
   } tcm_rsp_t;
-  tcm_rsp_t        tcm_pending       [$];
+  tcm_rsp_t        tcm_pending                                    [$];
 
   // Offers
   bit              rd_offer;
@@ -152,6 +153,9 @@ module tb_pv_tcm;
   int              ready_pct = 70;
   int              err_pct = 3;
   bit              traffic_on = 1'b0;
+  bit              stream = 1'b0;  // back-to-back four-beat reads
+  int              stream_beats = 0;
+  int              max_latency = MAX_LATENCY;
 
   task automatic fail(input string msg);
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
@@ -178,15 +182,15 @@ module tb_pv_tcm;
   task automatic new_offers();
     int s;
     if (!traffic_on) return;
-    if (!rd_offer && !sa_offer && $urandom_range(0, 99) < 60) begin
+    if (!rd_offer && !sa_offer && (stream || $urandom_range(0, 99) < 60)) begin
       s = free_slot();
       if (s < 0) return;
-      if ($urandom_range(0, 1) == 0) begin
+      if (stream || $urandom_range(0, 1) == 0) begin
         rd_offer        = 1'b1;
-        rd_offer_beats  = $urandom_range(1, AXI_MAX_BEATS);
+        rd_offer_beats  = stream ? AXI_MAX_BEATS : $urandom_range(1, AXI_MAX_BEATS);
         rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, MEM_BEATS - rd_offer_beats));
         rd_offer_slot   = s;
-        rd_offer_squash = $urandom_range(0, 9) == 0;
+        rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
         slots[s].kind   = SLOT_READ;
         slots[s].squash = 1'b0;
         slots[s].due    = -1;
@@ -229,6 +233,7 @@ module tb_pv_tcm;
     bit rsp_now;
 
     @(negedge clk);
+    rst = rst_req;
 
     // TCM response
     rsp_now = !rst && tcm_pending.size() != 0 && tcm_pending[0].ready_at <= cycle;
@@ -303,6 +308,7 @@ module tb_pv_tcm;
       end
     end
     if (tcm_req_valid && tcm_req_ready) tcm_serve();
+    if (stream && tcm_req_valid && tcm_req_ready && !tcm_req_we) stream_beats++;
     if (rsp_now) void'(tcm_pending.pop_front());
 
     // READ DATA
@@ -464,7 +470,7 @@ module tb_pv_tcm;
     int last_ready;
     index = beat_index(tcm_req_addr);
     last_ready = tcm_pending.size() != 0 ? tcm_pending[$].ready_at : cycle;
-    rsp.ready_at = cycle + $urandom_range(1, MAX_LATENCY);
+    rsp.ready_at = cycle + $urandom_range(1, max_latency);
     if (rsp.ready_at <= last_ready) rsp.ready_at = last_ready + 1;
     rsp.write = tcm_req_we;
     rsp.err   = $urandom_range(0, 99) < err_pct;
@@ -554,10 +560,10 @@ module tb_pv_tcm;
   endtask
 
   task automatic do_reset(input int cycles);
-    rst = 1'b1;
+    rst_req = 1'b1;
     for (int i = 0; i < cycles; i++) step();
     clear_state();
-    rst = 1'b0;
+    rst_req = 1'b0;
   endtask
 
   // A read squashed by mistake in the reference would leave its slot busy, so
@@ -596,11 +602,11 @@ module tb_pv_tcm;
   // A burst offered in the first cycle after reset is served normally.
   task automatic first_cycle_access();
     int s;
-    rst = 1'b1;
+    rst_req = 1'b1;
     step();
     step();
     clear_state();
-    rst             = 1'b0;
+    rst_req         = 1'b0;
     s               = free_slot();
     rd_offer        = 1'b1;
     rd_offer_beats  = 2;
@@ -611,10 +617,10 @@ module tb_pv_tcm;
     drain("read in the first cycle after reset");
     if (reads_done == 0) fail("first read after reset not completed");
 
-    rst = 1'b1;
+    rst_req = 1'b1;
     step();
     clear_state();
-    rst = 1'b0;
+    rst_req = 1'b0;
     traffic_on = 1'b1;
     while (!sa_offer) begin
       rd_offer = 1'b0;
@@ -661,7 +667,7 @@ module tb_pv_tcm;
     ctl.committed = '0;
     sdrain.mem_req = 1'b0;
     tcm_rsp_valid = 1'b0;
-    rst = 1'b1;
+    rst_req = 1'b1;
     clear_state();
     do_reset(4);
 
@@ -671,6 +677,21 @@ module tb_pv_tcm;
       run(1500);
       drain($sformatf("traffic at %0d%% ready", ready_pct));
     end
+
+    // A stream of four-beat reads must fill the port when the TCM is always
+    // ready and answers within two cycles.
+    ready_pct = 100;
+    max_latency = 2;
+    stream = 1'b1;
+    run(50);
+    stream_beats = 0;
+    run(1000);
+    stream = 1'b0;
+    drain("read stream");
+    $display("read stream: %0d beats in 1000 cycles", stream_beats);
+    max_latency = MAX_LATENCY;
+    if (stream_beats < 990)
+      fail($sformatf("read stream carried %0d beats in 1000 cycles", stream_beats));
 
     // Error-heavy traffic
     err_pct = 30;
