@@ -265,7 +265,9 @@ read buffer has room for it and every read beat already in flight.
 
 A read burst that has been taken sends all its beats before any write beat.
 This keeps a load that was taken before a younger store was released from
-seeing that store's data. Write beats use the cycles in between.
+seeing that store's data. The next read burst can be taken in the cycle of
+the last beat, so four-beat bursts follow each other without a gap. Write
+beats use the cycles in which no read burst is waiting.
 
 Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
 feeds the registered overlap check for reads, data goes into a 16-beat

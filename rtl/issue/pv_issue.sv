@@ -357,7 +357,8 @@ module pv_issue
   assign csr_err.wen      = csr_wen;
   assign csr_err.wdata    = csr_wdata;
 
-  // The range regions have a port only in PV-E, where RANGE_CSR makes them legal.
+  // The range regions use flat ports that exist only in PV-E, so that PV-A and
+  // the issue testbench connect nothing new. RANGE_CSR makes their addresses legal.
 `ifdef PV_BUILD_E
   assign csr_range_valid_o = csr_range_valid;
   assign csr_range_addr_o  = csr_addr;
