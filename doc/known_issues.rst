@@ -115,9 +115,10 @@ Weaknesses
        elements into one beat.
      - Memory-path debugging of a random memory program.
    * - The unit testbenches of issue, seq, commit, vrf, alu, lsu, range and
-       tcm were written by the designers of those units, so a shared misreading of the
-       specification would pass there. The top-level harness and reference
-       model were written separately from the specification.
+       tcm were written by the designers of those units, so a shared
+       misreading of the specification would pass there. The top-level
+       harness and reference model were written separately from the
+       specification.
      - Review of how the tests were written.
    * - The core model raises fences and shootdowns only with an empty window,
        so a fence with a speculative younger load and a shootdown of a page
@@ -136,9 +137,10 @@ Weaknesses
    * - Write beats of released stores go out only in cycles with no read burst
        waiting, and nothing bounds that wait under a long run of loads.
      - TCM interface design.
-   * - The TCM answers writes as well as reads (``interface.rst``, Port
-       summary PV-E), which the earlier text of that section did not say. A
-       TCM model that answers reads only will leave the unit waiting.
+   * - The TCM must answer writes as well as reads (interface
+       specification, Port summary (PV-E)), because a write error needs a way
+       back. A TCM model that answers only reads leaves the unit waiting for
+       its write responses.
      - TCM interface design.
    * - A region register keeps only the address bits below 4 GiB. Software
        that uses ``PV_RGN_ADDR_MASK`` from ``include/pv_vpu_regs.h`` with a
