@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/pv_csr_if.sv" -match "*'wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"
 // The FPU package serves the unit, its lanes and the permute unit's adders.
 lint_off -rule UNUSEDPARAM -file "*/fpu/pv_fpu_pkg.sv"
+// PV-E reductions are 32 bits wide, so the upper half of an element word goes unused there.
+lint_off -rule UNUSEDSIGNAL -file "*/perm/pv_perm_red.sv" -match "*'raw'*"

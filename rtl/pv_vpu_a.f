@@ -29,7 +29,6 @@ rtl/common/pv_common_secded_enc.sv
 rtl/common/pv_common_secded_dec.sv
 rtl/common/pv_common_ram_1r1w.sv
 rtl/common/pv_common_ram_regs.sv
-rtl/common/pv_fu_absent.sv
 rtl/issue/pv_issue_decode.sv
 rtl/issue/pv_issue_legal.sv
 rtl/issue/pv_issue_csr.sv

@@ -50,6 +50,10 @@ module pv_fpu_lane
   assign y         = 64'(y_i);
   assign fma_valid = valid_i && (cls_i == CLS_FMA);
 
+  // PV-E lanes carry FP32 only, so the upper operand halves are unused there
+  logic unused_upper;
+  assign unused_upper = ^{a[63:32], b[63:32], c[63:32]};
+
   // SINGLE PRECISION
   for (genvar h = 0; h < HALVES; h++) begin : g_single
     logic unused_valid;
