@@ -29,7 +29,7 @@ UNIT_TESTS := issue seq commit vrf alu mul lsu range tcm
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
-.PHONY: harness test-soak test-units
+.PHONY: harness test-soak test-units test-top-e
 
 all: lint test elab
 
@@ -96,6 +96,14 @@ test: test-units
 
 test-directed:
 	dv/run_top.sh dv/tests/cases/top_directed.list
+
+# PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against
+# the model. Spike results go to a folder of their own, because the PV-A flow
+# names its generated programs the same way.
+test-top-e:
+	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list
+	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_short.list
+	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_directed.list
 
 # IMDCT programs held to the RMS limit on Spike and on the reference model
 test-imdct:

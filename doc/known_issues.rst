@@ -20,12 +20,16 @@ Features not built
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
        written and pass on Spike but are left out of the lists until then.
-   * - PV-E top-level harness.
-     - ``pv_vpu_e`` passes ``make lint-e`` and ``make elab-e``, and
-       ``make test-range`` and ``make test-tcm`` pass. No harness with a TCM
-       model drives the top yet, and Spike is not set up for Zve32f, so no
-       program has run on PV-E, and ``pv_lsu`` has not yet run with 8-byte
-       beats in any testbench.
+   * - PV-E multiply and divide.
+     - ``pv_vpu_e`` places ``pv_fu_absent`` for the multiply unit, but
+       ``FU_PRESENT`` in ``pv_pkg`` marks it present in both builds, so a
+       multiply is dispatched and never completes. ``known gen mul 1`` in
+       ``top_e_directed.list`` hangs on its first vsmul.
+   * - PV-E harness parts that PV-A has.
+     - The bit-flip soak and the trap latency, read channel and chained store
+       measurements run on PV-A only, and ``make test-top-e`` is not part of
+       ``make test``. The soak addresses the register-file copies of four
+       64-bit lanes.
    * - Synthesis, layout, formal proofs and coverage.
      - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
        coverage target do not exist yet. No timing or area is claimed.
@@ -87,6 +91,14 @@ Failing tests
 
    * - test
      - reason
+   * - ``make test-top-e``, ``known gen mul 1`` (PV-E).
+     - The first multiply never completes (see Features not built).
+   * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
+       ``known gen mem 5`` (64 read error beats) and ``known gen mix 2``
+       (write errors and fences) in ``top_e_directed.list`` (PV-E).
+     - PV-E stops responding with every TCM request answered and no request
+       offered. In all three a whole-register load or store (vl2r.v, vs2r.v,
+       vs8r.v) is among the committed instructions still waiting.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - A masked instruction reads the flipped v0 word through the mask port,
@@ -103,6 +115,26 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The PV-E harness checks the rule that a read waits for the write
+       responses of an overlapping store burst only per 8-byte beat. A read
+       that overlaps an answered beat of a burst whose other beats are still
+       pending is not flagged, because the TCM port does not mark bursts.
+     - PV-E harness design.
+   * - The hart of the harness does not know the range CSRs. The core model
+       sends a range CSR access to the unit as a vector instruction, applies
+       it to its own copy of the regions at retirement and then moves the
+       hart past it, so the reference model never decodes these CSRs.
+     - PV-E harness design.
+   * - ``e_range_fault`` uses custom CSRs and misaligned elements, so it runs
+       in the harness only. Its expected cause, tval and vstart are written
+       in the program and checked there, as well as against the model.
+     - PV-E directed tests.
+   * - Reset cannot be followed by a TCM request in its first cycle, because
+       ``issue_ready_o`` stays low for the register clear walk.
+       ``e_first_access`` offers the reset probe in the first cycle and its
+       first load right behind it, with the TCM ready every cycle, so the
+       first request is sent as early as the unit allows.
+     - PV-E reset tests.
    * - The read grant path of the sequencer is about 74 generic gate levels
        deep and the write grant path about 51, too deep for 2.5 ns without
        restructuring.

@@ -4,9 +4,16 @@ set -uo pipefail
 REPO="$(cd "$(dirname "$0")/.." && pwd)"
 DV_DIR="$REPO/dv"
 BUILD_DIR="${BUILD_DIR:-$REPO/build}"
-WORK="$BUILD_DIR/top"
+
+# BUILD SELECTION
+# PV-E gets its own work folder, so both harnesses can stay built.
+case "${PV_BUILD:-a}" in
+  a) TOP=pv_vpu_a; LIST_PREFIX=top_; WORK="$BUILD_DIR/top"; DEFINES=(); GEN_SHAPE=() ;;
+  e) TOP=pv_vpu_e; LIST_PREFIX=top_e_; WORK="$BUILD_DIR/top_e"; DEFINES=(-DPV_BUILD_E); GEN_SHAPE=(--vlen 256 --elen 32) ;;
+  *) echo "run_top.sh: unknown PV_BUILD '${PV_BUILD}' (a or e)" >&2; exit 2 ;;
+esac
 OBJ="$WORK/obj"
-RTL_F="${RTL_F:-$REPO/rtl/pv_vpu_a.f}"
+RTL_F="${RTL_F:-$REPO/rtl/$TOP.f}"
 TIMEOUT="${TOP_TIMEOUT:-600}"
 JOBS="${JOBS:-2}"
 
@@ -20,6 +27,7 @@ for tool in verilator riscv64-unknown-elf-as riscv64-unknown-elf-ld python3 time
   command -v "$tool" >/dev/null || { echo "run_top.sh: $tool not found (run dv/spike/setup.sh)" >&2; exit 2; }
 done
 [ -f "$RTL_F" ] || { echo "run_top.sh: RTL file list $RTL_F not found" >&2; exit 2; }
+[ -f "$REPO/rtl/top/$TOP.sv" ] || { echo "run_top.sh: top $TOP (rtl/top/$TOP.sv) not found, no harness to build" >&2; exit 2; }
 mkdir -p "$WORK"
 
 # HARNESS BUILD
@@ -27,6 +35,12 @@ mkdir -p "$WORK"
 harness_sources=("$DV_DIR"/tb/*.cpp "$DV_DIR"/tb/*.h "$DV_DIR"/tb/*.sv "$DV_DIR"/refmodel/*.cpp "$DV_DIR"/refmodel/*.h
   "$DV_DIR"/checkers/*.sv "$DV_DIR/run_top.sh")
 rtl_sources=($(cd "$REPO" && sed -e 's/#.*//' -e '/^[[:space:]]*-/d' "$RTL_F" | tr -s ' \t' '\n' | sed '/^$/d'))
+# A checker is compiled only when the module it binds to is in this build.
+checkers=()
+for checker in "$DV_DIR"/checkers/*.sv; do
+  bound=$(sed -n 's/^bind[[:space:]]\{1,\}\([A-Za-z0-9_]*\).*/\1/p' "$checker" | head -1)
+  if [ -z "$bound" ] || printf "%s\n" "${rtl_sources[@]}" | grep -q "/$bound\.sv\$"; then checkers+=("$checker"); fi
+done
 # Two lists run at once share one harness build
 exec 9>"$WORK/build.lock"
 flock 9
@@ -38,12 +52,12 @@ if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "
   compile_jobs=(-j "$JOBS")
   [[ " ${MAKEFLAGS:-} " == *" --jobserver-auth="* ]] && compile_jobs=()
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style --top-module pv_vpu_a -Mdir "$OBJ" -o pv_tb \
-      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "$DV_DIR"/checkers/*.sv \
-      -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb" \
+      -Wno-fatal -Wno-lint -Wno-style --top-module "$TOP" -Mdir "$OBJ" -o pv_tb "${DEFINES[@]/#-D/+define+}" \
+      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "${checkers[@]}" \
+      -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp" &&
-      make -C "$OBJ" -f Vpv_vpu_a.mk "${compile_jobs[@]}" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
+      make -C "$OBJ" -f "V$TOP.mk" "${compile_jobs[@]}" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
 fi
 
@@ -111,7 +125,7 @@ run_line() {
       shift 3
       local name="gen_${first}_${second}"
       # Forms this build does not take would only add illegal-instruction traps
-      local options=()
+      local options=("${GEN_SHAPE[@]}")
       [[ " $* " == *" +mem_forms=1 "* ]] || options+=(--built-forms)
       # +spike_program=1 keeps the program exactly as the Spike flow generates it
       [[ " $* " == *" +spike_program=1 "* ]] || options+=(--arith-restart)
@@ -129,8 +143,8 @@ run_line() {
 }
 
 case "$target" in
-  short) lists=("$DV_DIR/tests/cases/top_short.list") ;;
-  long) lists=("$DV_DIR/tests/cases/top_long.list") ;;
+  short) lists=("$DV_DIR/tests/cases/${LIST_PREFIX}short.list") ;;
+  long) lists=("$DV_DIR/tests/cases/${LIST_PREFIX}long.list") ;;
   case:*) run_line case "${target#case:}"; lists=() ;;
   gen:*) IFS=: read -r _ kind seed <<< "$target"; run_line gen "$kind" "$seed"; lists=() ;;
   *) lists=("$target") ;;

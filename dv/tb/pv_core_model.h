@@ -155,6 +155,11 @@ class CoreModel {
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
+  // CSRs of the unit that the reference model does not hold (the PV-E range
+  // regions). owns_csr picks them and csr_access applies a retired access to
+  // the harness copy and returns the old value.
+  std::function<bool(unsigned csr)> owns_csr;
+  std::function<uint64_t(uint32_t insn, uint64_t rs1_value)> csr_access;
 
   void reset() {
     window_.clear();
@@ -237,15 +242,17 @@ class CoreModel {
     top_.irq_req_i = irq_;
 
     // Fence and shootdown
-    if (sfence_state_ == 0 && !remote_sfence_ && knobs_.shootdown > 0 && random_.chance(knobs_.shootdown))
-      raise_remote_shootdown();
     top_.fence_req_i = fence_;
     top_.fence_has_tag_i = fence_ && fence_has_tag_;
     top_.fence_tag_i = fence_ && fence_has_tag_ ? fence_tag_ : 0;
+#ifndef PV_BUILD_E
+    if (sfence_state_ == 0 && !remote_sfence_ && knobs_.shootdown > 0 && random_.chance(knobs_.shootdown))
+      raise_remote_shootdown();
     top_.sfence_req_i = sfence_state_ == 2 || remote_sfence_;
     top_.sfence_kind_i = remote_sfence_ ? sfence_kind_ : 0;
     top_.sfence_asid_i = remote_sfence_ ? sfence_asid_ : 0;
     top_.sfence_vpn_i = remote_sfence_ ? sfence_vpn_ : 0;
+#endif
   }
 
   // SAMPLE
@@ -266,6 +273,7 @@ class CoreModel {
     } else if (top_.fence_ack_o) {
       report_.error(cycle_, "fence ack without a request");
     }
+#ifndef PV_BUILD_E
     if (remote_sfence_ && top_.sfence_ack_o) {
       remote_sfence_ = false;
       remote_seen_ = false;
@@ -277,6 +285,7 @@ class CoreModel {
     } else if (top_.sfence_ack_o) {
       report_.error(cycle_, "shootdown ack without a request");
     }
+#endif
     if (top_.rsp_valid_o && top_.rsp_ready_i) on_response();
     if (!flags_expected_.empty() && !top_.flags_pending_o)
       report_.error(cycle_, "flags_pending_o low while tag " + std::to_string(flags_expected_.front().first) +
@@ -427,6 +436,7 @@ class CoreModel {
   bool on_system(uint32_t insn) {
     const unsigned csr = insn >> 20;
     const unsigned f3 = (insn >> 12) & 7;
+    if (f3 != 0 && f3 != 4 && owns_csr && owns_csr(csr)) return issue_unit_csr(insn);
     const bool fp_csr = f3 != 0 && (csr == 0x001 || csr == 0x003);
     if (fp_csr && (!flags_expected_.empty() || top_.flags_pending_o)) return false;
     if (!quiet(false)) return false;
@@ -435,12 +445,60 @@ class CoreModel {
     return true;
   }
 
+  // The hart does not know these CSRs, so the access is sent to the unit as a
+  // vector instruction and finished here. The hart is always told to stall,
+  // and it moves past the instruction once the result is in.
+  bool issue_unit_csr(uint32_t insn) {
+    Operands ops;
+    ops.rs1 = (insn >> 12) & 4 ? 0 : hart_.x[(insn >> 15) & 31];
+    const VectorReply reply = on_vector(insn, ops);
+    if (reply.stall) return false;
+    const unsigned rd = (insn >> 7) & 31;
+    if (reply.has_scalar && rd) hart_.x[rd] = reply.scalar;
+    hart_.pc += 4;
+    ++hart_.retired;
+    return false;
+  }
+
+  void retire_unit_csr(Entry &entry) {
+    const unsigned status = top_.rsp_status_o;
+    const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
+    if (status == 2) {
+      ++interrupts;
+      irq_ = false;
+      check_csr_state(top_.rsp_vl_o, where);
+      squash_after(entry);
+      restore_hart(entry.snapshot);
+      return;
+    }
+    if (status != 0) {
+      report_.error(cycle_, "trap (cause " + std::to_string(top_.rsp_cause_o) + ") on " + where);
+      squash_after(entry);
+      restore_hart(entry.snapshot);
+      hart_.take_trap(top_.rsp_cause_o, top_.rsp_tval_o);
+      return;
+    }
+    const uint64_t old_value = csr_access(entry.insn, entry.ops.rs1);
+    const uint64_t rsp_scalar = top_.rsp_scalar_o;
+    if (((entry.insn >> 7) & 31) && rsp_scalar != old_value)
+      report_.error(cycle_, "CSR read " + hex(rsp_scalar) + ", expected " + hex(old_value) + " at " + where);
+    check_csr_state(top_.rsp_vl_o, where);
+    if (entry.waited && wait_active_ && entry.tag == wait_tag_ && !wait_ready_) {
+      wait_ready_ = true;
+      wait_value_ = rsp_scalar;
+    }
+  }
+
   void restore_hart(const Hart::Snapshot &snapshot) {
     hart_.restore(snapshot);
     hart_.fcsr |= accrued_;
   }
 
+  // PV-E has no shootdown port, so sfence.vma only waits for the unit to go quiet.
   bool on_sfence() {
+#ifdef PV_BUILD_E
+    return quiet(true);
+#else
     if (remote_sfence_ || !quiet(true)) return false;
     if (sfence_state_ == 3) {
       sfence_state_ = 0;
@@ -448,6 +506,7 @@ class CoreModel {
     }
     sfence_state_ = 2;
     return false;
+#endif
   }
 
   void push_probe(bool check_reset_state) {
@@ -740,6 +799,10 @@ class CoreModel {
   void retire(Entry &entry) {
     if (entry.log_csr) {
       retire_log(entry);
+      return;
+    }
+    if (owns_csr && (entry.insn & 0x7f) == 0x73 && owns_csr(entry.insn >> 20)) {
+      retire_unit_csr(entry);
       return;
     }
     const unsigned status = top_.rsp_status_o;

@@ -7,6 +7,10 @@
 
 #ifdef PV_TB_TOP_HEADER
 #include PV_TB_TOP_HEADER
+#elif defined(PV_BUILD_E)
+#include "Vpv_vpu_e.h"
+#include "Vpv_vpu_e__Dpi.h"
+using Vtop = Vpv_vpu_e;
 #else
 #include "Vpv_vpu_a.h"
 #include "Vpv_vpu_a__Dpi.h"
@@ -20,6 +24,7 @@ using Vtop = Vpv_vpu_a;
 #include "pv_retire_check.h"
 #include "pv_soak.h"
 #include "pv_tb_util.h"
+#include "pv_tcm_model.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -27,9 +32,19 @@ using namespace pv;
 
 namespace {
 
+#ifdef PV_BUILD_E
+constexpr unsigned VLENB = 32;
+constexpr unsigned DLEN_BYTES = 8;
+constexpr unsigned LANE_BYTES = 4;
+constexpr const char *TOP_SCOPE = "TOP.pv_vpu_e";
+#else
 constexpr unsigned VLENB = 64;
 constexpr unsigned DLEN_BYTES = 32;
+constexpr unsigned LANE_BYTES = 8;
+constexpr const char *TOP_SCOPE = "TOP.pv_vpu_a";
+#endif
 constexpr unsigned CLEAR_WALK_LIMIT = 256;
+constexpr uint64_t MSTATUS_FS_VS = 0x2200;
 
 std::vector<uint8_t> shadow(32 * VLENB, 0);
 std::vector<uint8_t> shadow_poison(32 * VLENB / 8, 0);
@@ -65,7 +80,9 @@ extern "C" void pv_vrf_mon_group(int grp, const svBitVecVal *data, const svBitVe
   const unsigned offset = unsigned(grp) * DLEN_BYTES;
   if (offset + DLEN_BYTES > shadow.size()) return;
   for (unsigned b = 0; b < DLEN_BYTES; ++b) shadow[offset + b] = uint8_t(data[b / 4] >> (8 * (b % 4)));
-  for (unsigned l = 0; l < DLEN_BYTES / 8; ++l) shadow_poison[offset / 8 + l] = (poison[0] >> l) & 1;
+  for (unsigned word = 0; word < DLEN_BYTES / 8; ++word) shadow_poison[offset / 8 + word] = 0;
+  for (unsigned l = 0; l < DLEN_BYTES / LANE_BYTES; ++l)
+    if ((poison[0] >> l) & 1) shadow_poison[(offset + l * LANE_BYTES) / 8] = 1;
   ++monitor_writes;
   if (retire_check) retire_check->observe(unsigned(grp), &shadow[offset], poison[0]);
   if (soak) {
@@ -96,7 +113,7 @@ svScope copy_scope(unsigned bank, unsigned copy, unsigned lane) {
   const unsigned key = (bank * Soak::COPIES + copy) * Soak::LANES + lane;
   const auto found = scopes.find(key);
   if (found != scopes.end()) return found->second;
-  std::string path = "TOP.pv_vpu_a.u_vrf.g_bank[" + std::to_string(bank) + "].u_bank";
+  std::string path = std::string(TOP_SCOPE) + ".u_vrf.g_bank[" + std::to_string(bank) + "].u_bank";
   if (copy == Soak::V0_COPY) path += ".u_v0_copy";
   else path += ".g_copy[" + std::to_string(copy) + "].g_lane[" + std::to_string(lane) + "].u_ram";
   return scopes[key] = svGetScopeFromName(path.c_str());
@@ -128,9 +145,22 @@ class Testbench {
         image_(image),
         hart_(memory_),
         model_(make_config(has_units, has_mem_forms), memory_),
+#ifdef PV_BUILD_E
+        tcm_(top, knobs_, random_, report, cycle),
+#else
         axi_(top, knobs_, random_, report, cycle),
         mmu_(top, memory_, knobs_, random_, report, cycle),
+#endif
         core_(top, hart_, model_, knobs_, random_, report, writes_, cycle) {
+#ifdef PV_BUILD_E
+    tcm_.on_write_byte = [this](uint64_t pa, uint8_t value) { writes_.observe(pa, value, report, cycle); };
+    hart_.store_hook = [this](uint64_t pa, unsigned size, uint64_t value) {
+      for (unsigned b = 0; b < size; ++b)
+        if (uint8_t *target = tcm_.byte(pa + b)) *target = uint8_t(value >> (8 * b));
+    };
+    core_.owns_csr = RangeRegions::owns;
+    core_.csr_access = [this](uint32_t insn, uint64_t rs1_value) { return memory_.regions.access(insn, rs1_value); };
+#else
     axi_.on_write_byte = [this](uint64_t pa, uint8_t value) { writes_.observe(pa, value, report, cycle); };
     hart_.store_hook = [this](uint64_t pa, unsigned size, uint64_t value) {
       for (unsigned b = 0; b < size; ++b)
@@ -138,6 +168,7 @@ class Testbench {
     };
     memory_.bad_read_beats = &axi_.bad_beats;
     attach_backdoor(top, axi_.memory, memory_, axi_.bad_beats);
+#endif
     retire_check = &write_check;
     soak = &soak_;
     soak_.flip_bit = flip_register_bit;
@@ -158,8 +189,9 @@ class Testbench {
   Report report;
   uint64_t cycle = 0;
   uint64_t trap_latency_max = 0;
-  RetireCheck write_check{VLENB, DLEN_BYTES, 8};
+  RetireCheck write_check{VLENB, DLEN_BYTES, LANE_BYTES};
   uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
+  bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
 
   void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
@@ -178,8 +210,12 @@ class Testbench {
   void reset(unsigned cycles) {
     load_program();
     core_.reset();
+#ifdef PV_BUILD_E
+    tcm_.reset();
+#else
     axi_.reset();
     mmu_.reset();
+#endif
     writes_.reset();
     soak_.reset();
     pv_vrf_mon_clear();
@@ -245,6 +281,9 @@ class Testbench {
       if (cycle - core_.last_progress > watchdog && (!core_.window_empty() || !hart_.exited)) {
         report.error(cycle, "no response for " + std::to_string(watchdog) + " cycles (hang), hart pc " + hex(hart_.pc));
         core_.describe();
+#ifdef PV_BUILD_E
+        tcm_.describe();
+#endif
         return false;
       }
       if (report.errors() > 50) return false;
@@ -254,6 +293,20 @@ class Testbench {
   }
 
   void summary() const {
+#ifdef PV_BUILD_E
+    std::printf(
+        "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
+        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), TCM read beats %llu (errors %llu), "
+        "write beats %llu (errors %llu), most requests pending %u, register writes %llu, "
+        "retired group values checked %llu\n",
+        (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
+        (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
+        (unsigned long long)core_.wrong_path, (unsigned long long)core_.early, (unsigned long long)core_.fences,
+        (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
+        (unsigned long long)tcm_.read_beats, (unsigned long long)tcm_.read_errors,
+        (unsigned long long)tcm_.write_beats, (unsigned long long)tcm_.write_errors, tcm_.most_pending,
+        (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
+#else
     std::printf(
         "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
         "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), shootdowns %llu (remote %llu), "
@@ -267,11 +320,16 @@ class Testbench {
         (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults, (unsigned long long)axi_.read_beats,
         (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
         (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
+#endif
   }
 
   // Targets: trap report latency, read channel use and the gap from the last
   // read beat to the last write beat, checked when asked for.
   void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
+#ifdef PV_BUILD_E
+    if (latency_limit || read_use_min > 0 || chain_gap_max)
+      report.error(cycle, "trap latency, read use and chain gap targets are measured on PV-A only");
+#else
     const uint64_t span = axi_.last_read_cycle - axi_.first_read_cycle + 1;
     const double read_use = axi_.read_beats ? double(axi_.read_beats) / double(span) : 0.0;
     std::printf("INFO trap report latency max %llu cycles, read channel carried data in %.1f%% of %llu cycles\n",
@@ -290,22 +348,41 @@ class Testbench {
         report.error(cycle, "last write beat " + std::to_string(gap) + " cycles after the last read beat, over " +
                                 std::to_string(chain_gap_max));
     }
+#endif
   }
 
   void choose_bad_beats(unsigned count, uint64_t base, uint64_t size) {
-    for (unsigned i = 0; i < count; ++i) axi_.bad_beats.insert((base + random_.next() % size) & ~31ull);
+    for (unsigned i = 0; i < count; ++i) add_bad_beat(base + random_.next() % size);
+  }
+
+  void add_bad_beat(uint64_t address) {
+#ifdef PV_BUILD_E
+    const uint64_t beat = address & ~uint64_t(TCM_BEAT_BYTES - 1);
+    tcm_.bad_beats.insert(beat);
+    memory_.bad_beats.insert(beat);
+#else
+    axi_.bad_beats.insert(address & ~31ull);
+#endif
   }
 
  private:
   Knobs knobs_;
   Random random_;
   const ElfImage &image_;
+#ifdef PV_BUILD_E
+  TcmMemory memory_;
+#else
   Memory memory_;
+#endif
   Hart hart_;
   RefModel model_;
   WriteTracker writes_;
+#ifdef PV_BUILD_E
+  TcmModel<Vtop> tcm_;
+#else
   AxiSlave<Vtop> axi_;
   MmuModel<Vtop> mmu_;
+#endif
   CoreModel<Vtop> core_;
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
@@ -315,7 +392,11 @@ class Testbench {
   uint64_t shootdown_mmu_requests_ = 0;
 
   static Config make_config(bool has_units, bool has_mem_forms) {
+#ifdef PV_BUILD_E
+    Config config = config_pv_e();
+#else
     Config config = config_pv_a();
+#endif
     config.has_perm = has_units;
     config.has_mul = true;
     config.has_fp = has_units;
@@ -327,9 +408,17 @@ class Testbench {
     std::fill(memory_.bytes.begin(), memory_.bytes.end(), 0);
     for (const auto &segment : image_.segments)
       for (size_t b = 0; b < segment.second.size(); ++b) memory_.write(segment.first + b, segment.second[b]);
+#ifdef PV_BUILD_E
+    std::fill(memory_.outer.begin(), memory_.outer.end(), 0);
+    memory_.regions.reset();
+    tcm_.memory = memory_.bytes;
+    tcm_.outer = memory_.outer;
+#else
     axi_.memory = memory_.bytes;
+#endif
     Hart::Snapshot blank = {};
     blank.pc = image_.entry;
+    if (vector_on_reset) blank.mstatus = MSTATUS_FS_VS;
     hart_.restore(blank);
     hart_.tohost = image_.symbols.at("tohost");
     hart_.exited = false;
@@ -343,6 +432,11 @@ class Testbench {
     top.rsp_ready_i = 0;
     top.irq_req_i = 0;
     top.fence_req_i = 0;
+#ifdef PV_BUILD_E
+    top.tcm_req_ready_i = 0;
+    top.tcm_rsp_valid_i = 0;
+    top.tcm_rsp_err_i = 0;
+#else
     top.sfence_req_i = 0;
     top.mmu_req_ready_i = 0;
     top.mmu_rsp_valid_i = 0;
@@ -351,12 +445,22 @@ class Testbench {
     top.m_axi_wready_i = 0;
     top.m_axi_rvalid_i = 0;
     top.m_axi_bvalid_i = 0;
+#endif
   }
 
   void tick(bool in_reset) {
     top.clk_i = 0;
     top.eval();
     if (!in_reset) {
+#ifdef PV_BUILD_E
+      core_.drive();
+      tcm_.drive();
+      top.eval();
+      const bool writes_idle = tcm_.writes_idle();
+      core_.sample();
+      tcm_.sample();
+      if (core_.fence_acked_now && !writes_idle) report.error(cycle, "fence ack while a TCM write awaits its response");
+#else
       core_.drive();
       axi_.drive();
       mmu_.drive();
@@ -368,12 +472,14 @@ class Testbench {
       mmu_.sample();
       measure_trap();
       check_fence_and_shootdown(write_bursts, mmu_requests);
+#endif
     }
     top.clk_i = 1;
     top.eval();
     ++cycle;
   }
 
+#ifndef PV_BUILD_E
   // Trap report latency, from the later of the last faulting translation and
   // the last read beat to the trap response.
   void measure_trap() {
@@ -385,6 +491,7 @@ class Testbench {
     trap_latency_max = std::max(trap_latency_max, cycle - start);
     last_trap_cycle_ = cycle;
   }
+#endif
 
   // BIT-FLIP SOAK
   // The log is drained whenever a record needs service and, while a flip is
@@ -437,6 +544,7 @@ class Testbench {
     writes_.excused.push_back({pa, std::min(pa + 4 * BEAT_BYTES, (pa | 0xfff) + 1)});
   }
 
+#ifndef PV_BUILD_E
   // A fence ack leaves no write without its B response. A shootdown ack
   // leaves no MMU request and no write burst from before the request open.
   void check_fence_and_shootdown(uint64_t write_bursts, uint64_t mmu_requests) {
@@ -453,12 +561,18 @@ class Testbench {
         report.error(cycle, "shootdown ack before an older write burst got its B response");
     }
   }
+#endif
 
   void check_reset_outputs() {
+#ifdef PV_BUILD_E
+    if (top.issue_ready_o || top.rsp_valid_o || top.fence_ack_o || top.tcm_req_valid_o)
+      report.error(cycle, "a valid, ready or ack output is high during reset");
+#else
     if (top.issue_ready_o || top.rsp_valid_o || top.fence_ack_o || top.mmu_req_valid_o || top.sfence_ack_o ||
         top.m_axi_arvalid_o || top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_rready_o ||
         top.m_axi_bready_o)
       report.error(cycle, "a valid, ready or ack output is high during reset");
+#endif
   }
 
   void compare_registers(const char *when) {
@@ -482,8 +596,12 @@ class Testbench {
 
   // A run of reset alone checks the ports and the state after the clear walk.
   void final_reset_checks() {
+#ifdef PV_BUILD_E
+    if (!tcm_.idle()) report.error(cycle, "TCM requests after reset alone");
+#else
     if (!axi_.idle()) report.error(cycle, "AXI transactions after reset alone");
     if (!mmu_.idle()) report.error(cycle, "MMU requests after reset alone");
+#endif
   }
 
   void finish() {
@@ -491,22 +609,34 @@ class Testbench {
     if (soak_.enabled())
       std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements\n",
                   (unsigned long long)writes_.excused_bytes);
+#ifdef PV_BUILD_E
+    if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
+    const std::vector<uint8_t> &unit_memory = tcm_.memory;
+    const uint64_t write_errors = tcm_.write_errors;
+    for (size_t b = 0, shown = 0; b < memory_.outer.size(); ++b)
+      if (memory_.outer[b] != tcm_.outer[b] && shown++ < 4)
+        report.error(cycle, "memory byte " + hex(OUTER_BASE + b) + " holds " + hex(tcm_.outer[b]) + ", model " +
+                                hex(memory_.outer[b]));
+#else
     if (!axi_.idle()) report.error(cycle, "AXI transactions outstanding at the end");
     if (!mmu_.idle()) report.error(cycle, "MMU requests outstanding at the end");
+    const std::vector<uint8_t> &unit_memory = axi_.memory;
+    const uint64_t write_errors = axi_.write_errors;
+#endif
     if (core_.flags_outstanding()) report.error(cycle, "flags updates still owed at the end");
     unsigned shown = 0;
     for (size_t b = 0; b < memory_.bytes.size(); ++b) {
       if (soak_.enabled() && writes_.excused_at(RAM_BASE + b)) continue;
-      if (memory_.bytes[b] != axi_.memory[b] && shown++ < 4)
-        report.error(cycle, "memory byte " + hex(RAM_BASE + b) + " holds " + hex(axi_.memory[b]) + ", model " +
+      if (memory_.bytes[b] != unit_memory[b] && shown++ < 4)
+        report.error(cycle, "memory byte " + hex(RAM_BASE + b) + " holds " + hex(unit_memory[b]) + ", model " +
                                 hex(memory_.bytes[b]));
     }
     if (hart_.exit_code != 0) report.error(cycle, "program reported failure code " + std::to_string(hart_.exit_code));
 
     // Write response errors are logged and never popped by these programs.
-    if (axi_.write_errors && !top.err_irq_o && !soak_.enabled())
+    if (write_errors && !top.err_irq_o && !soak_.enabled())
       report.error(cycle, "no error interrupt after a write response error");
-    if (!axi_.write_errors && top.err_irq_o) report.error(cycle, "error interrupt with no error injected");
+    if (!write_errors && top.err_irq_o) report.error(cycle, "error interrupt with no error injected");
   }
 };
 
@@ -548,6 +678,9 @@ int main(int argc, char **argv) {
   knobs.fence_early = plusarg_int("fence_early", knobs.fence_early) != 0;
   knobs.fence_speculative = plusarg_real("fence_speculative", knobs.fence_speculative);
   knobs.shootdown = plusarg_real("shootdown", knobs.shootdown);
+  knobs.tcm_ready = plusarg_real("tcm_ready", knobs.tcm_ready);
+  knobs.tcm_latency_min = unsigned(plusarg_int("tcm_latency_min", knobs.tcm_latency_min));
+  knobs.tcm_latency_max = unsigned(plusarg_int("tcm_latency_max", knobs.tcm_latency_max));
   const uint64_t seed = plusarg_int("seed", 1);
   const uint64_t max_cycles = plusarg_int("max_cycles", 3000000);
   const uint64_t watchdog = plusarg_int("watchdog", 20000);
@@ -566,10 +699,13 @@ int main(int argc, char **argv) {
   Testbench bench(*context, image, seed, knobs, has_units, has_mem_forms);
   bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
   bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
+  bench.vector_on_reset = plusarg_int("vector_on", 0) != 0;
   bench.start_soak(plusarg_int("flip_interval", 0), unsigned(plusarg_int("flip_double", 0)));
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
+  const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
+  if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);

@@ -56,6 +56,9 @@ struct Knobs {
   double fence_speculative = 0.5;   // chance of a speculative load behind such a fence
   double shootdown = 0.0;           // chance per cycle of a shootdown not raised by the program
   unsigned scalar_per_cycle = 64;
+  double tcm_ready = 0.7;
+  unsigned tcm_latency_min = 1;
+  unsigned tcm_latency_max = 3;
 };
 
 }  // namespace pv

@@ -75,8 +75,16 @@ module pv_vrf_mon
 
 endmodule
 
+`ifdef PV_BUILD_E
+bind pv_vpu_e pv_vrf_mon u_pv_vrf_mon (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .wr   (vrf_wr)
+);
+`else
 bind pv_vpu_a pv_vrf_mon u_pv_vrf_mon (
     .clk_i(clk_i),
     .rst_i(rst_i),
     .wr   (vrf_wr)
 );
+`endif

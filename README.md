@@ -92,6 +92,7 @@ and the end of the program. Other targets:
 | `make test-spike` | reference model against Spike on the short program list |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
+| `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
