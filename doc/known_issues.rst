@@ -95,10 +95,14 @@ Failing tests
      - The first multiply never completes (see Features not built).
    * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
        ``known gen mem 5`` (64 read error beats) and ``known gen mix 2``
-       (write errors and fences) in ``top_e_directed.list`` (PV-E).
+       (write errors and fences) in ``top_e_directed.list``, and ``known gen
+       mix 2 +spike_program=1`` in ``top_e_short.list`` (PV-E).
      - PV-E stops responding with every TCM request answered and no request
-       offered. In all three a whole-register load or store (vl2r.v, vs2r.v,
-       vs8r.v) is among the committed instructions still waiting.
+       offered. In all of them a whole-register load or store (vl2r.v,
+       vs2r.v, vs8r.v) is among the committed instructions still waiting.
+       ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
+       the next read burst while the current one sends its last beat, so the
+       hang depends on timing.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - A masked instruction reads the flipped v0 word through the mask port,

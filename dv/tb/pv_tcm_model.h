@@ -115,9 +115,6 @@ class TcmModel {
   uint64_t write_beats = 0;
   uint64_t read_errors = 0;
   uint64_t write_errors = 0;
-  uint64_t first_read_cycle = 0;
-  uint64_t last_read_cycle = 0;
-  uint64_t last_write_cycle = 0;
   uint64_t requests = 0;
   uint64_t responses = 0;
   unsigned most_pending = 0;
@@ -219,7 +216,6 @@ class TcmModel {
       request.error = true;
     } else if (write) {
       ++write_beats;
-      last_write_cycle = cycle_;
       for (unsigned b = 0; b < TCM_BEAT_BYTES; ++b) {
         if (!((strobe >> b) & 1)) continue;
         base[b] = uint8_t(data >> (8 * b));
@@ -229,8 +225,6 @@ class TcmModel {
       if (request.error) ++write_errors;
     } else {
       ++read_beats;
-      if (!first_read_cycle) first_read_cycle = cycle_;
-      last_read_cycle = cycle_;
       for (unsigned b = 0; b < TCM_BEAT_BYTES; ++b) request.data |= uint64_t(base[b]) << (8 * b);
       request.error = bad_beats.count(address) != 0;
       if (request.error) ++read_errors;
