@@ -2,9 +2,11 @@ Pilcomayo-VPU microarchitecture
 ===============================
 
 Pilcomayo-VPU issues vector instructions in order and chains them. Each
-instruction waits in a four-entry queue until the core commits it, then takes
-a slot in an eight-entry in-flight window and goes to one of six functional
-units: ALU, MUL/DIV, FPU, PERM, LOAD and STORE. A unit works on one element
+instruction waits in a four-entry queue until the core commits it, then in an
+eight-entry dispatch queue until it takes a slot in an eight-entry in-flight
+window, and goes to one of six functional units: ALU, MUL/DIV, FPU, PERM,
+LOAD and STORE. Memory instructions start their address generation from the
+dispatch queue, ahead of their slot. A unit works on one element
 group per cycle and writes each group back as soon as it is done, so a
 consumer starts on its producer's first group. Only memory instructions,
 scalar-returning instructions and illegal instructions can trap. Traps stay
@@ -20,15 +22,17 @@ module          job
 ==============  =================================================================
 pv_issue        speculative queue of 4, pre-decode, vtype-dependent legality at
                 dispatch, vsetvl family, vector and custom CSRs
-pv_seq          window ring of 8, per-unit queues, pending-read and pending-write
-                masks per element group, operand and write-back arbitration
+pv_seq          dispatch queue of 8, window ring of 8, per-unit queues,
+                pending-read and pending-write masks per element group, operand
+                and write-back arbitration
 pv_vrf          4 lane slices of 2 banks, SECDED with poison, v0 mask copy, clear
                 walk, ECC write-back, scrubber
 pv_errlog       error record FIFO, overflow count, error interrupt
 pv_alu          integer and fixed-point lanes with spread and compact networks
 pv_lsu          address pipeline, load reassembly and write-back, store packing
 pv_xlate        16-entry micro-TLB, MMU requests, shootdown
-pv_axi          read and write trackers, store address queue and data buffer
+pv_axi          read and write trackers, 64-beat load data buffer, store address
+                queue and data buffer
 pv_commit       commit, responses, traps and interrupts, undo log, fence
 ==============  =================================================================
 
@@ -45,7 +49,9 @@ are what the unit testbenches hold each side to.
 ======================================  ==================================================
 interface                               between
 ======================================  ==================================================
-pv_dispatch_if                          issue to sequencer, watched by commit
+pv_dispatch_if                          issue to the dispatch queue, watched by commit
+pv_enter_if                             dispatch-queue head taking its slot, to commit
+pv_mdisp_if                             memory instructions at dispatch, to load-store
 pv_fu_if                                sequencer to one functional unit
 pv_opreq_if                             one functional unit to the sequencer's read ports
 pv_wb_if                                one functional unit to the sequencer's write ports
@@ -63,7 +69,12 @@ pv_err_if                               each error source to the error log
 - Dispatch. A transfer with ``valid`` and ``ready`` is a dispatch. The uop
   carries vtype, vl, vstart and vxrm bound at dispatch and the register
   ranges the scoreboard needs. vsetvl-family instructions, CSR accesses and
-  dispatch-time interrupt stops take no slot and carry their scalar result.
+  dispatch-time interrupt stops take no slot and no queue entry and carry
+  their scalar result. A memory instruction is handed to the load-store unit
+  on ``pv_mdisp_if`` in the same cycle, and dispatch waits while that unit is
+  not ready.
+- Window entry. ``pv_enter_if`` carries the dispatch-queue head as it takes
+  its slot, at most one per cycle and never in a squash cycle.
   An illegal instruction takes a slot, goes to no unit and traps at the commit
   point.
 - Unit handoff. Each unit gets its instructions in program order. Loads and
@@ -128,13 +139,25 @@ The issue queue releases its head once the core has committed it. At that
 point the instruction binds vtype, vl, vstart and vxrm from the dispatch-time
 copies, and the vtype-dependent checks run. A vsetvl-family instruction
 updates the dispatch-time vtype and vl and sends its new vl to the core as an
-early result. It takes no window slot, and neither does a CSR access, which
-waits for an empty window. Dispatch holds behind a fault-only-first load until
-its final vl is known.
+early result. It takes no queue entry and no window slot, and neither does a
+CSR access, which waits until the dispatch queue and the window are empty.
+Dispatch holds behind a fault-only-first load until its final vl is known.
+
+Dispatched instructions wait in program order in the dispatch queue. The
+queue head takes a window slot when one is free, one instruction per cycle.
+The last free slot goes to the head only when no instruction in the window is
+uncommitted, so the oldest uncommitted instruction always has a slot. A window
+full of committed instructions that still run (an ordered reduction, an FP64
+divide) therefore never holds back a trap found ahead of the window.
 
 Slots are allocated from a ring in program order, so an instruction's age is
-its distance from the ring head. An illegal instruction takes a slot and goes
-to no unit. It traps when it reaches the commit point.
+its distance from the ring head. Every queued or slotted instruction also has
+a memory id, the ring pointer with its wrap bit, which it gets at dispatch.
+Ids run on from the window tail through the dispatch queue, so the low bits of
+an id are the slot the instruction takes later, and at most 16 ids are live.
+The memory path keys all its per-instruction state by id. An illegal
+instruction takes a slot and goes to no unit. It traps when it reaches the
+commit point.
 
 Scoreboard and chaining
 -----------------------
@@ -162,7 +185,9 @@ Commit and responses
 --------------------
 
 An instruction commits once the core has committed it, every older
-instruction has committed and it can no longer trap:
+instruction has committed, it holds a window slot and it can no longer trap.
+Nothing in the dispatch queue commits, so a squash never removes committed
+work. The conditions are:
 
 - arithmetic, permute and vsetvl-family instructions at once,
 - scalar-returning instructions once their sources have been read and decoded,
@@ -186,6 +211,8 @@ freed when its writer becomes the oldest uncommitted instruction or commits.
 
 When the oldest uncommitted instruction traps, commit holds dispatch, flushes
 the issue queue and squashes that slot and every younger one in every unit.
+The squash also empties the dispatch queue and removes the load-store state
+of every queued instruction.
 Three cycles later, once writes already granted have landed, it restores the
 undo entries of squashed writers youngest first, reloads the dispatch-time
 vtype, vl and vstart from the architectural copies and sends the trap
@@ -194,8 +221,50 @@ response.
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load stops issuing requests and waits for those
 already issued. It then completes as if it had trapped at the first element
-not completed, with status interrupted. Scalar-returning instructions finish
-first and are never stopped.
+not completed, with status interrupted. A load or store whose requests have
+all been issued ahead of its slot runs to completion, and the stop moves on
+to the next instruction. Scalar-returning instructions finish first and are
+never stopped. If the window has no uncommitted instruction, the dispatch
+queue head takes its slot and becomes the oldest uncommitted instruction, and
+with an empty dispatch queue the next instruction to dispatch is stopped
+before it starts.
+
+Memory run-ahead
+----------------
+
+An eight-slot window cannot cover the read latency by itself. In the LMUL 8
+AXPY loop each iteration takes four slots, so a load could take its slot only
+when the load two iterations earlier freed its own, and its reads went out
+one read latency before their data was needed. We therefore let the memory
+side run ahead of the window instead of growing it.
+
+- Every memory instruction enters the load-store unit's entry queue at
+  dispatch, in program order. Address generation, translation, fault
+  detection, store address queue entries and read requests start while the
+  instruction waits in the dispatch queue, up to eight instructions ahead of
+  the window.
+- Masked accesses (and indexed accesses once built) need v0 or an index
+  register, which only the scoreboard may release, so they start address
+  generation only once they hold a slot. Younger memory instructions wait
+  behind them, because the address pipeline is in order.
+- Read data goes into a 64-beat load data buffer (16 bursts of 4) behind a RAM
+  wrapper. A read burst is sent only with buffer space reserved for all its
+  beats, so RREADY is always high. A load moves beats out of the buffer
+  (reassembly, write-back, chaining, undo log) only while it holds a slot.
+  A beat that finds the buffer empty skips the RAM, so a load that already
+  holds its slot sees no added cycle.
+- Store data is read, and loads and stores complete, only while they hold a
+  slot. Store elements commit as before once the store is the oldest
+  uncommitted instruction.
+- A fault found ahead of the window stays with the instruction's end token
+  and is reported once the instruction is the oldest uncommitted one.
+- A squash frees the buffer space of squashed loads at once. The reservation
+  falls back to the first beat of the oldest squashed load not yet written,
+  and beats of squashed reads that arrive later are dropped without taking
+  space.
+- The fence and the shootdown drain cover the dispatch queue like the window,
+  because queued instructions are in the response queue and their reads and
+  writes are in the trackers.
 
 Memory path
 -----------
@@ -247,11 +316,14 @@ last W beat                                      R15+18
 The target is 20 cycles from the last read beat to the last write beat.
 
 FP32 AXPY over 64 KiB with 40 to 60 cycles of read latency must keep the read
-channel carrying data in at least 85 percent of cycles. Two iterations of the
-LMUL 8 loop fit in the window because vsetvli takes no slot, and the early vl
-result lets the core's pointer arithmetic run ahead of older loads. The
-integrated design shows that this is not enough: with four loads in flight
-the read channel is busy about 71 percent of cycles (design review row 20).
+channel carrying data in at least 85 percent of cycles, an iteration period of
+at most 37.6 cycles for 32 read beats. Loads two iterations ahead issue their
+reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
+bursts, so reads in flight cover 60 cycles of latency. The store address
+queue (16 bursts, held until B) covers about four stores, which bounds the
+run-ahead to about two iterations at 60 cycles of write latency. The integer
+stand-in of the loop (``axpy_int`` in ``make test-top``) measures 88.7
+percent.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

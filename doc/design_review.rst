@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through it and
 recomputed its budgets. Each row below is a fault they could show, with the
 change made and the test or run that covers it. Rows 14 to 19 come from a
 second reading of the plan, and row 20 from a measurement on the integrated
-design. Tests that do not run yet are listed in ``known_issues.rst``.
+design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that do not run yet are listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -194,7 +194,65 @@ design. Tests that do not run yet are listed in ``known_issues.rst``.
        16-beat load, or 71 percent of read cycles. The plan counted four
        outstanding loads as enough.
      - high
-     - Not fixed yet. More loads must be in flight: a larger window, or a
-       load slot freed once its data has returned instead of at commit and
-       completion. The target stays at 85 percent.
-     - ``axpy_int`` in ``make test-top`` (fails at 70.3 percent)
+     - The window stays at eight. A dispatch queue of eight sits in front of
+       it, and memory instructions generate addresses, translate and send
+       reads from the queue into a 64-beat load data buffer (architecture,
+       Memory run-ahead). The change was reviewed again, below.
+     - ``axpy_int`` in ``make test-top`` (88.7 percent)
+
+Review of the memory run-ahead change
+-------------------------------------
+
+One reviewer who had no part in the change read the requirements and the
+revised plan. Both budgets were recomputed and hold: the AXPY store address
+queue needs an iteration period of at least 35.4 cycles against 37.6 allowed,
+and the chained case still ends at R15+18 with all eight undo entries in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - RA1
+     - A load in the dispatch queue met its commit condition (all translated,
+       all beats returned), committed and responded without a slot. A younger
+       queued load then trapped, the squash emptied the queue, and the
+       committed load's data was never written. A queued store likewise
+       committed elements 0 to 63 and was then deleted by an interrupt.
+     - high
+     - Nothing commits outside the window. Loads, stores and store elements
+       commit only while the instruction holds a slot, so the dispatch queue
+       holds only uncommitted work.
+     - checker ``a_commit_in_window`` in every top-level run; commit unit
+       tests; directed test with the window full of committed long-running
+       instructions and two queued loads, the second faulting at element 0
+       (not yet written)
+   * - RA2
+     - With the window full of committed but still running instructions
+       (an LMUL 8 vfredosum and its consumers), a queued load whose element 16
+       faulted during run-ahead could neither write elements 0 to 15 nor trap
+       until a slot freed, about 500 cycles later.
+     - high
+     - The last free slot goes only to the dispatch-queue head when it is the
+       oldest uncommitted instruction.
+     - checker ``a_last_slot`` and the sequencer unit tests; trap-latency test
+       with the window full of committed long-running instructions and a
+       fault at element 16 of a queued load (not yet written, needs a
+       long-running unit)
+   * - RA3
+     - Four queued LMUL 8 loads reserved and received all 64 buffer beats and
+       an interrupt squashed them. Space was freed only for beats still in
+       flight, so the returned beats kept the buffer full and no read was
+       ever sent again.
+     - high
+     - A squash frees every buffer position of the squashed loads at once.
+       Squashed beats that arrive later are dropped without taking space.
+     - top-level ``ldbuf_squash`` (interrupts while queued LMUL 8 loads
+       hold buffer space, then an LMUL 8 load), ``reset_traffic`` and
+       ``irq_long_access`` with interrupts; a squash with exactly 64 beats
+       held is not forced
+

@@ -23,8 +23,9 @@ PV-E       256    2 x 32 bit     32     FP32        range checks, 64-bit TCM
 =========  =====  =============  =====  ==========  ==========================
 
 vlenb reads 64 in PV-A and 32 in PV-E. Tags are five bits wide. The unit keeps
-up to 4 instructions in its issue queue and up to 12 awaiting their retirement
-responses, and it holds dispatch while 12 are waiting.
+up to 4 instructions in its issue queue and up to 20 awaiting their retirement
+responses (8 in a dispatch queue and 8 in flight), and it holds dispatch while
+20 are waiting.
 
 Clock and reset
 ---------------
@@ -160,7 +161,9 @@ Interrupt request
 interrupt. While it is high, the oldest uncommitted load or store stops at its
 next element-group boundary (segment boundary for segment accesses) and
 retires with status interrupted and vstart set to the first element not
-completed. Younger instructions are dead as after a trap. If no instruction is
+completed. A load or store that has already issued all its requests is not
+stopped and retires normally, and the stop passes to the next instruction.
+Younger instructions are dead as after a trap. If no instruction is
 uncommitted, the next instruction to leave the issue queue retires as
 interrupted at its own vstart without executing. Committed instructions keep
 running. vcpop.m, vfirst.m and the other scalar-returning instructions are
@@ -259,14 +262,19 @@ The unit is an AXI4 master with 256-bit data and 56-bit addresses.
 - Bursts are INCR with 1 to 4 beats of 32 bytes (size 5), start on a beat
   boundary and never cross a 4 KiB boundary.
 - At most 16 read bursts and 16 write bursts are outstanding.
-- The unit may hold ``m_axi_rready_o`` and ``m_axi_bready_o`` low. W beats of a
-  burst never precede its AW.
+- ``m_axi_rready_o`` is high whenever the unit is out of reset, because a read
+  is sent only with load-buffer space for all its beats. The unit may hold
+  ``m_axi_bready_o`` low. W beats of a burst never precede its AW.
 - A write beat carries only bytes of committed store elements. A store's
   bytes are written in element order, and repeated addresses are written in
   element order.
 - A read may be issued for a load that is later squashed, and its data is
-  then discarded. Memory that vector loads can reach must therefore be
-  idempotent.
+  then discarded. Loads send reads up to eight instructions ahead of their
+  commit, while older instructions have not yet committed. Memory that vector
+  loads can reach must therefore be idempotent.
+- A store's address is translated, and its bursts enter the write tracker,
+  before the store commits. No AW or W leaves for an element before that
+  element commits.
 - A read whose bytes overlap a write burst still waiting for its B response
   is issued only after that response.
 - SLVERR or DECERR on a read beat is a precise load access fault (cause 5) at

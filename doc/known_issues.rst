@@ -27,6 +27,19 @@ Features not built
    * - PV-E range-region CSRs.
      - The issue unit has no CSR port that reaches them, so they decode as
        illegal.
+   * - Directed tests of review rows RA1 to RA3.
+     - Not yet written. RA1 and RA2 need a window full of committed
+       long-running instructions, which needs the FPU, divider or permute
+       unit. RA1 and RA2 are checked by the bound assertions
+       ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
+       ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
+       but does not force a squash with all 64 beats held.
+   * - Murphi pipeline model of the run-ahead.
+     - ``dv/murphi`` still models the window without the dispatch queue. A
+       store translated before its slot and a squash with run-ahead reads
+       outstanding are not modelled, so ``make model`` does not cover them.
+   * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
+     - Both are still past the size a file should have.
    * - Synthesis, layout, formal proofs and coverage.
      - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
        coverage target do not exist yet. No timing or area is claimed.
@@ -41,11 +54,9 @@ Targets
    * - target
      - status
    * - AXPY read channel use of at least 85 percent.
-     - Missed. The integer stand-in ``axpy_int`` in ``make test-top``, the
-       same loop shape with vadd in place of vfmacc, reaches 70.3 percent
-       after two attempts and its test fails. The eight-slot window holds only
-       four loads of the loop (design review row 20). The FP32 loop itself
-       needs the FPU.
+     - Met by the integer stand-in ``axpy_int`` in ``make test-top``, the
+       same loop shape with vadd in place of vfmacc, at 88.7 percent with
+       memory run-ahead. The FP32 loop itself needs the FPU.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Not measurable without the FPU.
    * - IMDCT RMS error at most 8.810e-06.
@@ -102,10 +113,23 @@ Weaknesses
        other access type, so that a squashed store's fault never reaches a
        live load. No directed test shows the original fault yet.
      - Memory-path review during integration.
-   * - Dispatch now holds while 12 instructions await their retirement
-       responses. No test fills the response queue that far on purpose; the
-       overflow was seen once in a random memory program before the fix.
+   * - Dispatch now holds while 20 instructions (4 queued, 8 in the
+       dispatch queue and 8 in flight) await their retirement responses. No
+       test fills the response queue that far on purpose; the overflow was
+       seen once in a random memory program before the fix.
      - Bound checker in a top-level random program.
+   * - A memory instruction whose requests have all been issued ahead of its
+       slot is not stopped by an interrupt and runs to completion, so a run of
+       queued loads that have all issued their reads delays the interrupt by
+       up to their completion.
+     - Memory-path design of the run-ahead.
+   * - The load data buffer falls back on a squash to the next unwritten beat
+       of the oldest squashed load. The position is refreshed at every beat a
+       load writes, because a long strided load can reserve more than a lap of
+       buffer positions before it is stopped. The fallback and the last-slot
+       rule are checked by assertions and random runs, not by a directed test
+       of a full buffer.
+     - Top-level run ``reset_traffic`` with interrupts.
    * - A strided store with a stride smaller than its element, zero included,
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.

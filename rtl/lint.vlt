@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/pkg/pv_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_csr_if.sv" -match "*'wdata'*"
 // The fence needs only the write status; the read status serves testbenches of the memory path.
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"
+// Window entry and the load-store handoff carry the whole instruction, and each receiver takes its own fields.
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_enter_if.sv" -match "*'uop'*"
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_mdisp_if.sv" -match "*'uop'*"

@@ -3,6 +3,8 @@ rtl/issue/pv_issue_pkg.sv
 rtl/alu/pv_alu_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
 rtl/if/pv_dispatch_if.sv
+rtl/if/pv_enter_if.sv
+rtl/if/pv_mdisp_if.sv
 rtl/if/pv_fu_if.sv
 rtl/if/pv_opreq_if.sv
 rtl/if/pv_wb_if.sv
@@ -49,6 +51,7 @@ rtl/lsu/pv_lsu_ldwb.sv
 rtl/lsu/pv_lsu_stpk.sv
 rtl/lsu/pv_lsu.sv
 rtl/xlate/pv_xlate.sv
+rtl/axi/pv_axi_ldbuf.sv
 rtl/axi/pv_axi.sv
 rtl/commit/pv_commit_undo.sv
 rtl/commit/pv_commit_fence.sv

@@ -2,38 +2,39 @@
 module pv_axi_chk
   import pv_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_i,
-    input logic              m_axi_arvalid_o,
-    input logic              m_axi_arready_i,
-    input logic [  PA_W-1:0] m_axi_araddr_o,
-    input logic [       7:0] m_axi_arlen_o,
-    input logic              m_axi_awvalid_o,
-    input logic              m_axi_awready_i,
-    input logic [  PA_W-1:0] m_axi_awaddr_o,
-    input logic [       7:0] m_axi_awlen_o,
-    input logic              m_axi_wvalid_o,
-    input logic              m_axi_wready_i,
-    input logic [MEM_DW-1:0] m_axi_wdata_o,
-    input logic [MEM_DB-1:0] m_axi_wstrb_o,
-    input logic              m_axi_wlast_o,
-    input logic              m_axi_bvalid_i,
-    input logic              m_axi_bready_o,
-    input logic              m_axi_rvalid_i,
-    input logic              m_axi_rready_o,
-    input logic [       4:0] rt_count,
-    input logic [       4:0] aq_count,
-    input logic [       4:0] db_count,
-    input logic              rd_fire,
-    input logic              sa_fire,
-    input logic              sd_fire,
-    input logic              aw_load,
-    input logic              aw_released,
-    input logic              aw_complete,
-    input logic              aw_dead,
-    input logic [       4:0] aw_dist,
-    input logic [       4:0] w_dist,
-    input logic [       4:0] fill_dist
+    input logic                         clk_i,
+    input logic                         rst_i,
+    input logic [$clog2(LDBUF_BEATS):0] lb_space,
+    input logic                         m_axi_arvalid_o,
+    input logic                         m_axi_arready_i,
+    input logic [             PA_W-1:0] m_axi_araddr_o,
+    input logic [                  7:0] m_axi_arlen_o,
+    input logic                         m_axi_awvalid_o,
+    input logic                         m_axi_awready_i,
+    input logic [             PA_W-1:0] m_axi_awaddr_o,
+    input logic [                  7:0] m_axi_awlen_o,
+    input logic                         m_axi_wvalid_o,
+    input logic                         m_axi_wready_i,
+    input logic [           MEM_DW-1:0] m_axi_wdata_o,
+    input logic [           MEM_DB-1:0] m_axi_wstrb_o,
+    input logic                         m_axi_wlast_o,
+    input logic                         m_axi_bvalid_i,
+    input logic                         m_axi_bready_o,
+    input logic                         m_axi_rvalid_i,
+    input logic                         m_axi_rready_o,
+    input logic [                  4:0] rt_count,
+    input logic [                  4:0] aq_count,
+    input logic [                  4:0] db_count,
+    input logic                         rd_fire,
+    input logic                         sa_fire,
+    input logic                         sd_fire,
+    input logic                         aw_load,
+    input logic                         aw_released,
+    input logic                         aw_complete,
+    input logic                         aw_dead,
+    input logic [                  4:0] aw_dist,
+    input logic [                  4:0] w_dist,
+    input logic [                  4:0] fill_dist
 );
 
   function automatic logic in_page(input logic [PA_W-1:0] addr, input logic [7:0] len);
@@ -103,6 +104,15 @@ module pv_axi_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       w_dist <= aw_dist && aw_dist <= aq_count && fill_dist <= aq_count);
 
+  // LOAD DATA BUFFER
+  // Space is reserved before a read leaves, so read data is never refused.
+  rready_high :
+  assert property (@(posedge clk_i) !rst_i |-> m_axi_rready_o);
+  ldbuf_bound :
+  assert property (@(posedge clk_i) disable iff (rst_i) lb_space <= ($clog2(
+      LDBUF_BEATS
+  ) + 1)'(LDBUF_BEATS));
+
   reset_quiet :
   assert property (@(posedge clk_i)
       rst_i |-> !m_axi_rready_o && !m_axi_bready_o && !rd_fire && !sa_fire && !sd_fire);
@@ -110,6 +120,7 @@ module pv_axi_chk
 endmodule
 
 bind pv_axi pv_axi_chk u_pv_axi_chk (
+    .lb_space       (lb_space),
     .clk_i          (clk_i),
     .rst_i          (rst_i),
     .m_axi_arvalid_o(m_axi_arvalid_o),

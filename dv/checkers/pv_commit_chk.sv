@@ -2,7 +2,7 @@
 module pv_commit_chk
   import pv_pkg::*;
 #(
-    parameter int RQ_DEPTH = IQ_DEPTH + SLOTS
+    parameter int RQ_DEPTH = IQ_DEPTH + DQ_DEPTH + SLOTS
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -23,9 +23,9 @@ module pv_commit_chk
     // DISPATCH
     input logic              disp_fire,
     input logic              disp_vset,
-    input logic              disp_no_slot,
     input logic [ TAG_W-1:0] disp_tag,
-    input logic [SLOT_W-1:0] disp_slot,
+    input logic              enter_valid,
+    input logic [SLOT_W-1:0] enter_slot,
 
     // WINDOW AND STORE RELEASE
     input logic [ SLOTS-1:0] committed,
@@ -52,9 +52,15 @@ module pv_commit_chk
     input logic                              restoring,
 
     // QUEUE AND FENCE
-    input logic [$clog2(RQ_DEPTH+1)-1:0] rq_count,
-    input logic                          fence_req_i,
-    input logic                          fence_ack_o
+    input logic [$clog2(RQ_DEPTH+1)-1:0]                       rq_count,
+    input logic                                                fence_req_i,
+    input logic                                                fence_ack_o,
+    input logic [          RQ_DEPTH-1:0]                       commit_now,   // by age
+    input logic [          RQ_DEPTH-1:0][$clog2(RQ_DEPTH)-1:0] order_index,
+    input logic [          RQ_DEPTH-1:0]                       rq_slotted,
+    input logic [          RQ_DEPTH-1:0][           MID_W-1:0] rq_mid,
+    input logic [             MID_W-1:0]                       head_ptr,
+    input logic [             MID_W-1:0]                       tail_ptr
 );
 
   // RESPONSE HANDSHAKE
@@ -129,7 +135,7 @@ module pv_commit_chk
         prog_max[st_prog_slot] <= st_prog_count;
       if (cpl_st_valid && cpl_st_end && VL_W'(cpl_st_vstart) > prog_max[cpl_st_slot])
         prog_max[cpl_st_slot] <= VL_W'(cpl_st_vstart);
-      if (disp_fire && !disp_no_slot) prog_max[disp_slot] <= '0;
+      if (enter_valid) prog_max[enter_slot] <= '0;
     end
   end
 
@@ -190,9 +196,32 @@ module pv_commit_chk
     end
   end
 
+  // NOTHING COMMITS OUTSIDE THE WINDOW
+  logic commit_in_window;
+
+  always_comb begin
+    commit_in_window = 1'b1;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      if (commit_now[k] && rq_slotted[order_index[k]] &&
+          MID_W'(rq_mid[order_index[k]] - head_ptr) >= MID_W'(tail_ptr - head_ptr)) begin
+        commit_in_window = 1'b0;
+      end
+    end
+  end
+
+  a_commit_in_window :
+  assert property (@(posedge clk_i) disable iff (rst_i) commit_in_window)
+  else $error("an instruction committed without a window slot");
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
+    .commit_now      (commit_now),
+    .order_index     (order_index),
+    .rq_slotted      (rq_slotted),
+    .rq_mid          (rq_mid),
+    .head_ptr        (head_ptr),
+    .tail_ptr        (ctl.tail_ptr),
     .clk_i           (clk_i),
     .rst_i           (rst_i),
     .rsp_valid_o     (rsp_valid_o),
@@ -208,9 +237,9 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .rsp_fflags_o    (rsp_fflags_o),
     .disp_fire       (disp_fire),
     .disp_vset       (disp_vset),
-    .disp_no_slot    (disp.uop.no_slot),
     .disp_tag        (disp.uop.tag),
-    .disp_slot       (disp.uop.slot),
+    .enter_valid     (enter.valid),
+    .enter_slot      (enter.uop.slot),
     .committed       (ctl.committed),
     .squash_valid    (ctl.squash_valid),
     .st_prog_valid   (mctl.st_prog_valid),

@@ -12,6 +12,9 @@ module pv_seq_chk
     input logic                                                            squash_valid,
     input logic        [              SLOT_W-1:0]                          squash_slot,
     input logic        [               SLOTS-1:0]                          squash_mask,
+    input logic                                                            issue_valid,
+    input logic                                                            issue_ready,
+    input logic                                                            issue_no_slot,
     input logic                                                            disp_valid,
     input logic                                                            disp_ready,
     input logic        [              SLOT_W-1:0]                          alloc_slot,
@@ -382,8 +385,14 @@ module pv_seq_chk
 
   a_noslot_ready :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      disp_valid && disp_no_slot && !squash_valid |-> disp_ready)
+      issue_valid && issue_no_slot && !squash_valid |-> issue_ready)
   else $error("slotless instruction not accepted");
+
+  // The last free slot only goes to the oldest uncommitted instruction.
+  a_last_slot :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dispatch && occupancy == (SLOT_W + 1)'(SLOTS - 1) |-> !oldest_uc_valid)
+  else $error("last free slot given while an older instruction is uncommitted");
 
   // INPUT RULES
   logic one_reader_per_slot;
@@ -445,17 +454,20 @@ bind pv_seq pv_seq_chk u_seq_chk (
     .squash_valid   (ctl.squash_valid),
     .squash_slot    (ctl.squash_slot),
     .squash_mask    (ctl.squash_mask),
-    .disp_valid     (disp.valid),
-    .disp_ready     (disp.ready),
-    .alloc_slot     (disp.alloc_slot),
-    .disp_no_slot   (disp.uop.no_slot),
-    .disp_slot      (disp.uop.slot),
-    .disp_fu        (disp.uop.fu),
-    .disp_rd_vd     (disp.uop.rd_vd),
-    .disp_rs_vd     (disp.uop.rs_vd),
-    .disp_rs_vs1    (disp.uop.rs_vs1),
-    .disp_rs_vs2    (disp.uop.rs_vs2),
-    .disp_rs_v0     (disp.uop.rs_v0),
+    .issue_valid    (disp.valid),
+    .issue_ready    (disp.ready),
+    .issue_no_slot  (disp.uop.no_slot),
+    .disp_valid     (enter.valid),
+    .disp_ready     (1'b1),
+    .alloc_slot     (ctl.tail_ptr[SLOT_W-1:0]),
+    .disp_no_slot   (1'b0),
+    .disp_slot      (enter.uop.slot),
+    .disp_fu        (enter.uop.fu),
+    .disp_rd_vd     (enter.uop.rd_vd),
+    .disp_rs_vd     (enter.uop.rs_vd),
+    .disp_rs_vs1    (enter.uop.rs_vs1),
+    .disp_rs_vs2    (enter.uop.rs_vs2),
+    .disp_rs_v0     (enter.uop.rs_v0),
     .fu_valid       (fu_valid),
     .fu_ready       (fu_ready),
     .fu_slot        ({fu_uop[5].slot, fu_uop[4].slot, fu_uop[3].slot, fu_uop[2].slot, fu_uop[1].slot,

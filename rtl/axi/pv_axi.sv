@@ -64,107 +64,119 @@ module pv_axi
   endfunction
 
   // ================================================================
+  // MEMORY IDS
+  // ================================================================
+
+  logic [ MIDS-1:0] mid_live;
+  logic [ MIDS-1:0] mid_dead;
+  logic [ MIDS-1:0] mid_committed;
+  logic [MID_W-1:0] rel_mid;
+
+  assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
+  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
+  assign rel_mid  = slot_mid(mctl.rel_slot, ctl.head_ptr);
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mid_committed[m] = mid_live[m] && ctl.committed[m%SLOTS];
+    end
+  end
+
+  // ================================================================
   // READ SIDE
   // ================================================================
 
-  logic                            rd_seen;
-  logic                            rd_overlap;
-  logic                            rd_fire;
+  logic rd_seen;
+  logic rd_overlap;
+  logic rd_fire;
 
-  logic                            ar_valid;
-  logic [    PA_W-1:0]             ar_addr;
-  logic [         2:0]             ar_beats;
+  logic ar_valid;
+  logic [PA_W-1:0] ar_addr;
+  logic [2:0] ar_beats;
 
-  logic [  BURSTS-1:0][SLOT_W-1:0] rt_slot;
-  logic [  BURSTS-1:0]             rt_dead;
-  logic [ BURST_W-1:0]             rt_wr;
-  logic [ BURST_W-1:0]             rt_rd;
-  logic [   BURST_W:0]             rt_count;
-  logic [   BURST_W:0]             rt_count_next;
-  logic                            r_fire;
-  logic                            r_pop;
+  logic [BURSTS-1:0][MID_W-1:0] rt_mid;
+  logic [BURSTS-1:0] rt_dead;
+  logic [BURST_W-1:0] rt_wr;
+  logic [BURST_W-1:0] rt_rd;
+  logic [BURST_W:0] rt_count;
+  logic [BURST_W:0] rt_count_next;
+  logic r_fire;
+  logic r_pop;
 
-  // Two-entry buffer in front of the address pipeline
-  logic [         1:0][MEM_DW-1:0] rb_data;
-  logic [         1:0]             rb_err;
-  logic [         1:0]             rb_last;
-  logic [         1:0][SLOT_W-1:0] rb_slot;
-  logic [         1:0]             rb_dead;
-  logic                            rb_wr;
-  logic                            rb_rd;
-  logic [         1:0]             rb_count;
-  logic                            rb_push;
-  logic                            rb_pop;
+  // Load data buffer
+  logic rb_push;
+  logic [$clog2(LDBUF_BEATS):0] lb_space;
+  logic lb_empty;
 
   // ================================================================
   // WRITE SIDE
   // ================================================================
 
-  logic [  BURSTS-1:0][  PA_W-1:0] aq_addr;
-  logic [  BURSTS-1:0][       2:0] aq_beats;
-  logic [  BURSTS-1:0][SLOT_W-1:0] aq_slot;
-  logic [  BURSTS-1:0][ TAG_W-1:0] aq_tag;
-  logic [  BURSTS-1:0][  VA_W-1:0] aq_vaddr;
-  logic [  BURSTS-1:0][       2:0] aq_filled;
-  logic [  BURSTS-1:0][ELEM_W-1:0] aq_elem_last;
-  logic [  BURSTS-1:0]             aq_complete;
-  logic [  BURSTS-1:0]             aq_released;
-  logic [  BURSTS-1:0]             aq_dead;
-  logic [  BURSTS-1:0]             aq_bdone;  // B received, waiting to reach the head
-  logic [  BURSTS-1:0]             aq_live;  // between head and tail
-  logic [  BURSTS-1:0]             aq_rel_now;
-  logic [   BURST_W:0]             aq_head_ptr;  // pointers carry a wrap bit
-  logic [   BURST_W:0]             aq_tail_ptr;
-  logic [   BURST_W:0]             aq_fill_ptr;
-  logic [   BURST_W:0]             aq_aw_ptr;
-  logic [   BURST_W:0]             aq_w_ptr;
-  logic [ BURST_W-1:0]             aq_head;
-  logic [ BURST_W-1:0]             aq_tail;
-  logic [ BURST_W-1:0]             aq_fill;
-  logic [ BURST_W-1:0]             aq_aw;
-  logic [ BURST_W-1:0]             aq_w;
-  logic [   BURST_W:0]             aq_count;
-  logic [   BURST_W:0]             aq_count_next;
-  logic [   BURST_W:0]             fill_dist;  // entries from head to the fill pointer
-  logic [   BURST_W:0]             aw_dist;
-  logic [   BURST_W:0]             w_dist;
-  logic                            sa_fire;
-  logic                            sd_fire;
-  logic                            sd_keep;
-  logic                            fill_skip;
-  logic                            aw_step;
-  logic                            aw_load;
-  logic                            head_pop;
-  logic                            b_fire;
-  logic [ BURST_W-1:0]             b_idx;  // entry the next B belongs to
-  logic                            unused_bq_full;
-  logic                            unused_bq_empty;
-  logic [   BURST_W:0]             unused_bq_count;
+  logic [BURSTS-1:0][PA_W-1:0] aq_addr;
+  logic [BURSTS-1:0][2:0] aq_beats;
+  logic [BURSTS-1:0][MID_W-1:0] aq_mid;
+  logic [BURSTS-1:0][TAG_W-1:0] aq_tag;
+  logic [BURSTS-1:0][VA_W-1:0] aq_vaddr;
+  logic [BURSTS-1:0][2:0] aq_filled;
+  logic [BURSTS-1:0][ELEM_W-1:0] aq_elem_last;
+  logic [BURSTS-1:0] aq_complete;
+  logic [BURSTS-1:0] aq_released;
+  logic [BURSTS-1:0] aq_dead;
+  logic [BURSTS-1:0] aq_bdone;  // B received, waiting to reach the head
+  logic [BURSTS-1:0] aq_live;  // between head and tail
+  logic [BURSTS-1:0] aq_rel_now;
+  logic [BURST_W:0] aq_head_ptr;  // pointers carry a wrap bit
+  logic [BURST_W:0] aq_tail_ptr;
+  logic [BURST_W:0] aq_fill_ptr;
+  logic [BURST_W:0] aq_aw_ptr;
+  logic [BURST_W:0] aq_w_ptr;
+  logic [BURST_W-1:0] aq_head;
+  logic [BURST_W-1:0] aq_tail;
+  logic [BURST_W-1:0] aq_fill;
+  logic [BURST_W-1:0] aq_aw;
+  logic [BURST_W-1:0] aq_w;
+  logic [BURST_W:0] aq_count;
+  logic [BURST_W:0] aq_count_next;
+  logic [BURST_W:0] fill_dist;  // entries from head to the fill pointer
+  logic [BURST_W:0] aw_dist;
+  logic [BURST_W:0] w_dist;
+  logic sa_fire;
+  logic sd_fire;
+  logic sd_keep;
+  logic fill_skip;
+  logic aw_step;
+  logic aw_load;
+  logic head_pop;
+  logic b_fire;
+  logic [BURST_W-1:0] b_idx;  // entry the next B belongs to
+  logic unused_bq_full;
+  logic unused_bq_empty;
+  logic [BURST_W:0] unused_bq_count;
 
   logic [DB_DEPTH-1:0][MEM_DW-1:0] db_data;
   logic [DB_DEPTH-1:0][MEM_DB-1:0] db_strb;
-  logic [    DB_W-1:0]             db_wr;
-  logic [    DB_W-1:0]             db_rd;
-  logic [      DB_W:0]             db_count;
-  logic                            db_pop;
+  logic [DB_W-1:0] db_wr;
+  logic [DB_W-1:0] db_rd;
+  logic [DB_W:0] db_count;
+  logic db_pop;
 
-  logic                            aw_valid;
-  logic [    PA_W-1:0]             aw_addr;
-  logic [         2:0]             aw_beats;
+  logic aw_valid;
+  logic [PA_W-1:0] aw_addr;
+  logic [2:0] aw_beats;
 
-  logic                            w_valid;
-  logic [  MEM_DW-1:0]             w_data;
-  logic [  MEM_DB-1:0]             w_strb;
-  logic                            w_last;
-  logic [         2:0]             w_sent;  // beats of the current burst moved to the W register
-  logic                            w_load;
-  logic                            w_discard;
-  logic                            w_done;
+  logic w_valid;
+  logic [MEM_DW-1:0] w_data;
+  logic [MEM_DB-1:0] w_strb;
+  logic w_last;
+  logic [2:0] w_sent;  // beats of the current burst moved to the W register
+  logic w_load;
+  logic w_discard;
+  logic w_done;
 
-  logic                            err_pend;
+  logic err_pend;
 
-  logic [   BURST_W:0]             old_rd_count;
-  logic [   BURST_W:0]             old_wr_count;
+  logic [BURST_W:0] old_rd_count;
+  logic [BURST_W:0] old_wr_count;
 
   // ================================================================
   // READ REQUESTS
@@ -188,8 +200,12 @@ module pv_axi
     end
   end
 
-  assign mem.rd_ready = rd_seen && !rd_overlap && !ar_valid
-                     && rt_count < (BURST_W + 1)'(BURSTS) && !rst_i;
+  // A read leaves only with buffer space for all its beats, so RREADY never drops.
+  assign mem.rd_ready = rd_seen && !rd_overlap && !ar_valid && !ctl.squash_valid
+                     && rt_count < (BURST_W + 1)'(BURSTS)
+                     && lb_space >= ($clog2(
+      LDBUF_BEATS
+  ) + 1)'(mem.rd_beats) && !rst_i;
   assign rd_fire = mem.rd_valid && mem.rd_ready;
 
   always_ff @(posedge clk_i) begin
@@ -232,62 +248,52 @@ module pv_axi
       if (r_pop) rt_rd <= rt_rd + 1'b1;
       rt_count <= rt_count_next;
       for (int i = 0; i < BURSTS; i++) begin
-        if (ctl.squash_valid && ctl.squash_mask[rt_slot[i]]) rt_dead[i] <= 1'b1;
+        if (mid_dead[rt_mid[i]]) rt_dead[i] <= 1'b1;
       end
-      if (rd_fire) rt_dead[rt_wr] <= ctl.squash_valid && ctl.squash_mask[mem.rd_slot];
+      if (rd_fire) rt_dead[rt_wr] <= mid_dead[mem.rd_mid];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_fire) rt_slot[rt_wr] <= mem.rd_slot;
+    if (rd_fire) rt_mid[rt_wr] <= mem.rd_mid;
   end
 
   // READ DATA
   // Beats of squashed loads are taken from AXI and dropped here.
-  assign m_axi_rready_o = (rb_count != 2'd2) && !rst_i;
-  assign rb_push        = r_fire && !rt_dead[rt_rd]
-                       && !(ctl.squash_valid && ctl.squash_mask[rt_slot[rt_rd]]);
-  assign rb_pop = (rb_count != 2'd0) && (rb_dead[rb_rd] || mem.rdat_ready);
+  assign m_axi_rready_o = !rst_i;
+  assign rb_push = r_fire && !rt_dead[rt_rd] && !mid_dead[rt_mid[rt_rd]];
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rb_wr    <= 1'b0;
-      rb_rd    <= 1'b0;
-      rb_count <= '0;
-      rb_dead  <= '0;
-    end else begin
-      if (rb_push) rb_wr <= !rb_wr;
-      if (rb_pop) rb_rd <= !rb_rd;
-      rb_count <= rb_count + 2'(rb_push) - 2'(rb_pop);
-      for (int i = 0; i < 2; i++) begin
-        if (ctl.squash_valid && ctl.squash_mask[rb_slot[i]]) rb_dead[i] <= 1'b1;
-      end
-      if (rb_push) rb_dead[rb_wr] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rb_push) begin
-      rb_data[rb_wr] <= m_axi_rdata_i;
-      rb_err[rb_wr]  <= m_axi_rresp_i[1];
-      rb_last[rb_wr] <= m_axi_rlast_i;
-      rb_slot[rb_wr] <= rt_slot[rt_rd];
-    end
-  end
-
-  assign mem.rdat_valid = (rb_count != 2'd0) && !rb_dead[rb_rd];
-  assign mem.rdat_data  = rb_data[rb_rd];
-  assign mem.rdat_err   = rb_err[rb_rd];
-  assign mem.rdat_last  = rb_last[rb_rd];
-  assign mem.rdat_slot  = rb_slot[rb_rd];
+  pv_axi_ldbuf u_ldbuf (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .res_valid_i   (rd_fire),
+      .res_beats_i   (mem.rd_beats),
+      .res_mid_i     (mem.rd_mid),
+      .space_o       (lb_space),
+      .squash_valid_i(ctl.squash_valid),
+      .mid_dead_i    (mid_dead),
+      .head_ptr_i    (ctl.head_ptr),
+      .wr_valid_i    (rb_push),
+      .wr_data_i     (m_axi_rdata_i),
+      .wr_err_i      (m_axi_rresp_i[1]),
+      .wr_last_i     (m_axi_rlast_i),
+      .wr_mid_i      (rt_mid[rt_rd]),
+      .rdat_valid_o  (mem.rdat_valid),
+      .rdat_data_o   (mem.rdat_data),
+      .rdat_err_o    (mem.rdat_err),
+      .rdat_last_o   (mem.rdat_last),
+      .rdat_mid_o    (mem.rdat_mid),
+      .rdat_ready_i  (mem.rdat_ready),
+      .empty_o       (lb_empty)
+  );
 
   // ================================================================
   // STORE ADDRESS QUEUE
   // ================================================================
 
-  assign mem.sa_ready   = aq_count < (BURST_W + 1)'(BURSTS) && !rst_i;
-  assign sa_fire        = mem.sa_valid && mem.sa_ready;
-  assign aq_count_next  = aq_count + (BURST_W + 1)'(sa_fire) - (BURST_W + 1)'(head_pop);
+  assign mem.sa_ready  = aq_count < (BURST_W + 1)'(BURSTS) && !rst_i;
+  assign sa_fire       = mem.sa_valid && mem.sa_ready;
+  assign aq_count_next = aq_count + (BURST_W + 1)'(sa_fire) - (BURST_W + 1)'(head_pop);
 
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
@@ -306,13 +312,13 @@ module pv_axi
   assign aw_dist   = aq_aw_ptr - aq_head_ptr;
   assign w_dist    = aq_w_ptr - aq_head_ptr;
 
-  // Release is latched per burst because the slot can be reused once the store completes.
+  // Release is latched per burst because the id can be reused once the store completes.
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
       aq_rel_now[i] = aq_released[i]
                    || (aq_complete[i] && !aq_dead[i]
-                       && (ctl.committed[aq_slot[i]]
-                           || (mctl.rel_valid && mctl.rel_slot == aq_slot[i]
+                       && (mid_committed[aq_mid[i]]
+                           || (mctl.rel_valid && rel_mid == aq_mid[i]
                                && mctl.rel_count > VL_W'(aq_elem_last[i]))));
     end
   end
@@ -322,7 +328,7 @@ module pv_axi
   assign mem.sd_ready = fill_dist < aq_count && !aq_dead[aq_fill] && !aq_complete[aq_fill]
                      && db_count < (DB_W + 1)'(DB_DEPTH) && !rst_i;
   assign sd_fire = mem.sd_valid && mem.sd_ready;
-  assign sd_keep = sd_fire && !(ctl.squash_valid && ctl.squash_mask[mem.sd_slot]);
+  assign sd_keep = sd_fire && !mid_dead[mem.sd_mid];
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -347,7 +353,7 @@ module pv_axi
 
       for (int i = 0; i < BURSTS; i++) begin
         if (aq_rel_now[i]) aq_released[i] <= 1'b1;
-        if (ctl.squash_valid && ctl.squash_mask[aq_slot[i]] && !aq_rel_now[i]) begin
+        if (mid_dead[aq_mid[i]] && !aq_rel_now[i]) begin
           aq_dead[i] <= 1'b1;
         end
       end
@@ -364,7 +370,7 @@ module pv_axi
         aq_complete[aq_tail] <= 1'b0;
         aq_released[aq_tail] <= 1'b0;
         aq_bdone[aq_tail]    <= 1'b0;
-        aq_dead[aq_tail]     <= ctl.squash_valid && ctl.squash_mask[mem.sa_slot];
+        aq_dead[aq_tail]     <= mid_dead[mem.sa_mid];
       end
     end
   end
@@ -373,7 +379,7 @@ module pv_axi
     if (sa_fire) begin
       aq_addr[aq_tail]  <= mem.sa_addr;
       aq_beats[aq_tail] <= mem.sa_beats;
-      aq_slot[aq_tail]  <= mem.sa_slot;
+      aq_mid[aq_tail]   <= mem.sa_mid;
       aq_tag[aq_tail]   <= mem.sa_tag;
       aq_vaddr[aq_tail] <= mem.sa_vaddr;
     end
@@ -529,7 +535,7 @@ module pv_axi
   // ================================================================
 
   assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
-  assign mctl.rd_idle = (rt_count == '0) && (rb_count == '0);
+  assign mctl.rd_idle = (rt_count == '0) && lb_empty;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

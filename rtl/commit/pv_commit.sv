@@ -27,6 +27,7 @@ module pv_commit
     output logic             fence_ack_o,
 
     pv_dispatch_if.mon     disp,
+    pv_enter_if.mon        enter,
     pv_ctl_if.commit       ctl,
     pv_issue_ctl_if.commit ictl,
     pv_cpl_if.sink         cpl_alu,
@@ -40,7 +41,7 @@ module pv_commit
     pv_csr_if.slave        csr
 );
 
-  localparam int RQ_DEPTH = IQ_DEPTH + SLOTS;  // most instructions the core can have outstanding
+  localparam int RQ_DEPTH = IQ_DEPTH + DQ_DEPTH + SLOTS;  // most instructions the core can have outstanding
   localparam int RQ_W = $clog2(RQ_DEPTH);
   localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int NUM_CPL = 6;
@@ -101,7 +102,10 @@ module pv_commit
   logic [RQ_DEPTH-1:0] rq_vset;
   logic [RQ_DEPTH-1:0] rq_csr;
   logic [RQ_DEPTH-1:0] rq_irq;
+  logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid;
   logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot;
+  logic [MIDS-1:0][RQ_W-1:0] mid_rq_index;
+  logic [MIDS-1:0] mid_entered;  // holds a window slot
   logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag;
   logic [RQ_DEPTH-1:0][XLEN-1:0] rq_result;
   logic [RQ_DEPTH-1:0][VL_W-1:0] rq_vl;
@@ -195,6 +199,14 @@ module pv_commit
   logic [RQ_DEPTH-1:0] age_committed;  // by age
   logic [   SLOTS-1:0] store_translated;
 
+  assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
+
+  always_comb begin
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_slot[e] = rq_mid[e][SLOT_W-1:0];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       store_translated[s] = slot_prog_done[s] ||
@@ -208,6 +220,10 @@ module pv_commit
       if (!rq_slotted[e]) begin
         entry_can[e]  = !rq_irq[e];
         entry_trap[e] = rq_irq[e];
+      end else if (!mid_entered[rq_mid[e]]) begin
+        // nothing commits or traps from the dispatch queue
+        entry_can[e]  = 1'b0;
+        entry_trap[e] = 1'b0;
       end else if (slot_illegal[s]) begin
         entry_can[e]  = 1'b0;
         entry_trap[e] = 1'b1;
@@ -570,17 +586,17 @@ module pv_commit
       end
 
       // new slot
-      if (disp_fire && !disp.uop.no_slot) begin
-        slot_valid[disp.uop.slot]      <= 1'b1;
-        slot_committed[disp.uop.slot]  <= 1'b0;
-        slot_completed[disp.uop.slot]  <= 1'b0;
-        slot_responded[disp.uop.slot]  <= 1'b0;
-        slot_dead[disp.uop.slot]       <= 1'b0;
-        slot_prog_done[disp.uop.slot]  <= 1'b0;
-        slot_prog_count[disp.uop.slot] <= '0;
-        slot_trap[disp.uop.slot]       <= 1'b0;
-        slot_stopped[disp.uop.slot]    <= 1'b0;
-        slot_trim[disp.uop.slot]       <= 1'b0;
+      if (enter.valid) begin
+        slot_valid[enter.uop.slot]      <= 1'b1;
+        slot_committed[enter.uop.slot]  <= 1'b0;
+        slot_completed[enter.uop.slot]  <= 1'b0;
+        slot_responded[enter.uop.slot]  <= 1'b0;
+        slot_dead[enter.uop.slot]       <= 1'b0;
+        slot_prog_done[enter.uop.slot]  <= 1'b0;
+        slot_prog_count[enter.uop.slot] <= '0;
+        slot_trap[enter.uop.slot]       <= 1'b0;
+        slot_stopped[enter.uop.slot]    <= 1'b0;
+        slot_trim[enter.uop.slot]       <= 1'b0;
       end
     end
   end
@@ -598,15 +614,23 @@ module pv_commit
       end
     end
     if (disp_fire && !disp.uop.no_slot) begin
-      slot_tag[disp.uop.slot]        <= disp.uop.tag;
-      slot_rq_index[disp.uop.slot]   <= rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
-      slot_insn[disp.uop.slot]       <= disp.uop.insn;
-      slot_load[disp.uop.slot]       <= disp.uop.is_load && !disp.uop.illegal;
-      slot_store[disp.uop.slot]      <= disp.uop.is_store && !disp.uop.illegal;
-      slot_scalar_ret[disp.uop.slot] <= disp.uop.scalar_ret && !disp.uop.illegal;
-      slot_fp[disp.uop.slot]         <= disp.uop.is_fp && !disp.uop.illegal;
-      slot_illegal[disp.uop.slot]    <= disp.uop.illegal;
-      slot_vxsat[disp.uop.slot]      <= 1'b0;
+      mid_rq_index[disp.alloc_mid] <= rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
+    end
+    if (enter.valid) begin
+      slot_tag[enter.uop.slot] <= enter.uop.tag;
+      // An instruction can take its slot in the cycle it is dispatched
+      if (disp_fire && !disp.uop.no_slot && disp.alloc_mid == enter.mid) begin
+        slot_rq_index[enter.uop.slot] <= rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
+      end else begin
+        slot_rq_index[enter.uop.slot] <= mid_rq_index[enter.mid];
+      end
+      slot_insn[enter.uop.slot]       <= enter.uop.insn;
+      slot_load[enter.uop.slot]       <= enter.uop.is_load && !enter.uop.illegal;
+      slot_store[enter.uop.slot]      <= enter.uop.is_store && !enter.uop.illegal;
+      slot_scalar_ret[enter.uop.slot] <= enter.uop.scalar_ret && !enter.uop.illegal;
+      slot_fp[enter.uop.slot]         <= enter.uop.is_fp && !enter.uop.illegal;
+      slot_illegal[enter.uop.slot]    <= enter.uop.illegal;
+      slot_vxsat[enter.uop.slot]      <= 1'b0;
     end
   end
 
@@ -650,7 +674,7 @@ module pv_commit
       rq_vset[rq_tail]    <= disp_vset;
       rq_csr[rq_tail]     <= disp_csr;
       rq_irq[rq_tail]     <= disp_irq;
-      rq_slot[rq_tail]    <= disp.uop.slot;
+      rq_mid[rq_tail]     <= disp.alloc_mid;
       rq_tag[rq_tail]     <= disp.uop.tag;
       rq_result[rq_tail]  <= disp.uop.result;
       rq_vl[rq_tail]      <= disp.uop.vl;

@@ -6,8 +6,7 @@ module pv_lsu
     input logic clk_i,
     input logic rst_i,
 
-    pv_fu_if.fu      fu_ld,
-    pv_fu_if.fu      fu_st,
+    pv_mdisp_if.lsu  mdisp,
     pv_opreq_if.fu   op_ld,
     pv_opreq_if.fu   op_st,
     pv_wb_if.fu      wb_ld,
@@ -21,8 +20,9 @@ module pv_lsu
     pv_err_if.src    err
 );
 
+  localparam int EQ_DEPTH = MIDS;  // every memory instruction in the window and dispatch queue
   localparam int TQ_DEPTH = 8;
-  localparam int DQ_DEPTH = 16;
+  localparam int WQ_DEPTH = 16;
   localparam int LDQ_DEPTH = 24;  // 16 bursts in flight plus end tokens
   localparam int MCHUNK_W = $clog2(VLMAX_MAX / MASK_W);
 
@@ -39,13 +39,26 @@ module pv_lsu
   // DECLARATIONS
   // ================================================================
 
+  // Memory ids
+  logic [MIDS-1:0] mid_live;  // holds a window slot
+  logic [MIDS-1:0] mid_dead;  // squashed this cycle
+  logic [MID_W-1:0] stop_mid;
+  logic [MID_W-1:0] uc_mid;
+
+  // Entry queue
+  lsu_entry_t eq_in;
+  logic eq_full;
+  logic eq_empty;
+  logic eq_dead;
+  logic eq_pop;
+  logic [MID_W-1:0] unused_eq_mid;
+  logic [$clog2(EQ_DEPTH+1)-1:0] unused_eq_count;
+
   // Instruction select
-  logic ld_ok;
-  logic st_ok;
   logic take_st;
-  logic take_ld;
+  logic take;
   logic accept;
-  uop_t nu;
+  lsu_entry_t nu;
   logic [1:0] nu_eew;
   logic nu_overlap;
   logic [VL_W-1:0] nu_evl;
@@ -58,7 +71,7 @@ module pv_lsu
 
   // Current instruction
   ag_state_e ag_state;
-  logic [SLOT_W-1:0] cur_slot;
+  logic [MID_W-1:0] cur_mid;
   logic [TAG_W-1:0] cur_tag;
   logic cur_store;
   logic cur_contig;
@@ -76,16 +89,16 @@ module pv_lsu
   logic end_stopped;
   logic [3:0] elem_bytes;
 
-  // Per-slot context
-  logic [SLOTS-1:0][VA_W-1:0] ctx_base;
-  logic [SLOTS-1:0][VA_W-1:0] ctx_stride;
-  logic [SLOTS-1:0][VL_W-1:0] st_front;
-  logic [SLOTS-1:0] st_final;
-  logic [SLOTS-1:0] st_clean;  // every element translated without fault
-  logic [SLOTS-1:0] st_known;
-  logic [SLOT_W:0] seen_head;
-  logic [SLOTS-1:0] slot_freed;
-  logic [SLOTS-1:0] st_known_next;
+  // Per-instruction context
+  logic [MIDS-1:0][VA_W-1:0] ctx_base;
+  logic [MIDS-1:0][VA_W-1:0] ctx_stride;
+  logic [MIDS-1:0][VL_W-1:0] st_front;
+  logic [MIDS-1:0] st_final;
+  logic [MIDS-1:0] st_clean;  // every element translated without fault
+  logic [MIDS-1:0] st_known;
+  logic [MID_W-1:0] seen_head;
+  logic [MIDS-1:0] mid_freed;
+  logic [MIDS-1:0] st_known_next;
 
   // Mask
   logic [VLMAX_MAX-1:0] mask_bits;
@@ -161,7 +174,7 @@ module pv_lsu
   logic tq_empty;
   logic tq_pop;
   lsu_desc_t tq_head;
-  logic [SLOT_W-1:0] unused_tq_slot;
+  logic [MID_W-1:0] unused_tq_mid;
   logic tq_dead;
   logic [$clog2(TQ_DEPTH+1)-1:0] unused_tq_count;
 
@@ -179,7 +192,7 @@ module pv_lsu
   logic s3_issue;
   lsu_desc_t s3_end;
   logic drop_valid;
-  logic [SLOT_W-1:0] drop_slot;
+  logic [MID_W-1:0] drop_mid;
   logic [ELEM_W-1:0] drop_elem;
   logic [5:0] drop_cause;
   logic [VA_W-1:0] drop_tval;
@@ -191,7 +204,7 @@ module pv_lsu
   logic ldq_dead;
   logic ldq_pop;
   lsu_desc_t ldq_head;
-  logic [SLOT_W-1:0] unused_ldq_slot;
+  logic [MID_W-1:0] unused_ldq_mid;
   logic [$clog2(LDQ_DEPTH+1)-1:0] unused_ldq_count;
   logic stq_push;
   logic stq_full;
@@ -199,21 +212,21 @@ module pv_lsu
   logic stq_dead;
   logic stq_pop;
   lsu_desc_t stq_head;
-  logic [SLOT_W-1:0] unused_stq_slot;
-  logic [$clog2(DQ_DEPTH+1)-1:0] unused_stq_count;
+  logic [MID_W-1:0] unused_stq_mid;
+  logic [$clog2(WQ_DEPTH+1)-1:0] unused_stq_count;
   logic rgq_full;
   logic rgq_empty;
   logic rgq_dead;
   logic rgq_pop;
   lsu_grange_t rgq_in;
   lsu_grange_t rgq_head;
-  logic [SLOT_W-1:0] unused_rgq_slot;
-  logic [$clog2(DQ_DEPTH+1)-1:0] unused_rgq_count;
+  logic [MID_W-1:0] unused_rgq_mid;
+  logic [$clog2(WQ_DEPTH+1)-1:0] unused_rgq_count;
   lsu_desc_t s3_walk;
 
   // Store data reads
   logic sr_valid;
-  logic [SLOT_W-1:0] sr_slot;
+  logic [MID_W-1:0] sr_mid;
   logic [GRP_W-1:0] sr_grp;
   logic sr_grant;
   logic sr_rsp;
@@ -232,20 +245,60 @@ module pv_lsu
   // INSTRUCTION SELECT
   // ================================================================
 
-  assign ld_ok = fu_ld.valid && !(ctl.squash_valid && ctl.squash_mask[fu_ld.uop.slot]);
-  assign st_ok = fu_st.valid && !(ctl.squash_valid && ctl.squash_mask[fu_st.uop.slot]);
-  assign take_st = st_ok && (!ld_ok || slot_age(
-      fu_st.uop.slot, ctl.head_ptr[SLOT_W-1:0]
-  ) < slot_age(
-      fu_ld.uop.slot, ctl.head_ptr[SLOT_W-1:0]
-  ));
-  assign take_ld = ld_ok && !take_st;
-  assign accept = (ag_state == AG_IDLE) && (take_ld || take_st) && !rst_i;
+  assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
+  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
+  assign stop_mid = slot_mid(ctl.stop_slot, ctl.head_ptr);
+  assign uc_mid   = slot_mid(ctl.oldest_uc_slot, ctl.head_ptr);
 
-  assign fu_ld.ready = (ag_state == AG_IDLE) && take_ld && !rst_i;
-  assign fu_st.ready = (ag_state == AG_IDLE) && take_st && !rst_i;
+  // ENTRY QUEUE
+  // Every memory instruction is entered at dispatch, in program order, and
+  // the address pipeline takes it from here while it waits for its slot.
+  always_comb begin
+    eq_in         = '0;
+    eq_in.mid     = mdisp.mid;
+    eq_in.tag     = mdisp.uop.tag;
+    eq_in.store   = mdisp.uop.fu == FU_ST;
+    eq_in.mop     = mdisp.uop.mop;
+    eq_in.umop    = mdisp.uop.umop;
+    eq_in.vm      = mdisp.uop.vm;
+    eq_in.vd      = mdisp.uop.vd;
+    eq_in.nf      = mdisp.uop.nf;
+    eq_in.eew     = mdisp.uop.eew;
+    eq_in.vl      = mdisp.uop.vl;
+    eq_in.vstart  = mdisp.uop.vstart;
+    eq_in.rs1_val = mdisp.uop.rs1_val;
+    eq_in.rs2_val = mdisp.uop.rs2_val;
+  end
 
-  assign nu = take_st ? fu_st.uop : fu_ld.uop;
+  assign mdisp.ready = !eq_full && !ctl.squash_valid && !rst_i;
+
+  pv_lsu_qfifo #(
+      .WIDTH($bits(lsu_entry_t)),
+      .DEPTH(EQ_DEPTH)
+  ) u_eq (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (mid_dead),
+      .push_i        (mdisp.valid && mdisp.ready),
+      .push_mid_i    (mdisp.mid),
+      .push_data_i   (eq_in),
+      .full_o        (eq_full),
+      .pop_i         (eq_pop),
+      .head_data_o   (nu),
+      .head_mid_o    (unused_eq_mid),
+      .head_dead_o   (eq_dead),
+      .empty_o       (eq_empty),
+      .count_o       (unused_eq_count)
+  );
+
+  // Masked accesses need v0, which only the scoreboard releases, so they
+  // start once they hold a window slot.
+  assign take_st = nu.store;
+  assign take = !eq_empty && !eq_dead && (!nu_masked || mid_live[nu.mid]);
+  assign accept = (ag_state == AG_IDLE) && take && !rst_i;
+  assign eq_pop = accept || (!eq_empty && eq_dead);
+
   assign nu_whole = nu.mop == MOP_UNIT && nu.umop == LUMOP_WHOLE;
   assign nu_maskls = nu.mop == MOP_UNIT && nu.umop == LUMOP_MASK;
   assign nu_eew = nu_maskls ? 2'd0 : nu.eew[1:0];
@@ -264,10 +317,10 @@ module pv_lsu
 
   // Indexed accesses make no access yet and complete at once.
   assign nu_empty = VL_W'(nu.vstart) >= nu_evl || nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
-  assign nu_stop = ctl.stop_valid && ctl.stop_slot == nu.slot;
+  assign nu_stop = ctl.stop_valid && stop_mid == nu.mid;
 
-  assign stop_hit = ctl.stop_valid && ctl.stop_slot == cur_slot;
-  assign cur_kill = ctl.squash_valid && ctl.squash_mask[cur_slot] && ag_state != AG_IDLE;
+  assign stop_hit = ctl.stop_valid && stop_mid == cur_mid;
+  assign cur_kill = mid_dead[cur_mid] && ag_state != AG_IDLE;
   assign elem_bytes = 4'd1 << cur_eew;
 
   // A stride below the element size in magnitude (zero included) makes
@@ -317,7 +370,7 @@ module pv_lsu
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      cur_slot    <= nu.slot;
+      cur_mid     <= nu.mid;
       cur_tag     <= nu.tag;
       cur_store   <= take_st;
       cur_contig  <= nu_contig;
@@ -340,8 +393,8 @@ module pv_lsu
   // PER-SLOT CONTEXT
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      ctx_base[nu.slot]   <= nu.rs1_val;
-      ctx_stride[nu.slot] <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      ctx_base[nu.mid]   <= nu.rs1_val;
+      ctx_stride[nu.mid] <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
     end
   end
 
@@ -380,7 +433,7 @@ module pv_lsu
   // OPERAND PORTS
   // Store data reads go first, since they belong to an older or the same store.
   assign op_ld.req_valid = m_req && !cur_store;
-  assign op_ld.req_slot = cur_slot;
+  assign op_ld.req_slot = SLOT_W'(cur_mid);
   assign op_ld.req_en = '0;
   assign op_ld.req_grp = '0;
   assign op_ld.req_last = '0;
@@ -388,7 +441,7 @@ module pv_lsu
   assign op_ld.req_mask_elem = ELEM_W'(m_idx) << $clog2(MASK_W);
 
   assign op_st.req_valid = sr_valid || (m_req && cur_store);
-  assign op_st.req_slot = sr_valid ? sr_slot : cur_slot;
+  assign op_st.req_slot = SLOT_W'(sr_valid ? sr_mid : cur_mid);
   assign op_st.req_en = sr_valid ? 3'b100 : 3'b000;
   assign op_st.req_grp = {sr_grp, {GRP_W{1'b0}}, {GRP_W{1'b0}}};
   assign op_st.req_last = sr_valid ? 3'b100 : 3'b000;
@@ -463,7 +516,7 @@ module pv_lsu
 
   always_comb begin
     c_desc          = '0;
-    c_desc.slot     = cur_slot;
+    c_desc.mid      = cur_mid;
     c_desc.tag      = cur_tag;
     c_desc.store    = cur_store;
     c_desc.contig   = 1'b1;
@@ -507,7 +560,7 @@ module pv_lsu
 
   always_comb begin
     o_desc          = '0;
-    o_desc.slot     = cur_slot;
+    o_desc.mid      = cur_mid;
     o_desc.tag      = cur_tag;
     o_desc.store    = cur_store;
     o_desc.contig   = 1'b0;
@@ -651,7 +704,7 @@ module pv_lsu
     lsu_desc_t token;
     token         = '0;
     token.is_end  = 1'b1;
-    token.slot    = cur_slot;
+    token.mid     = cur_mid;
     token.tag     = cur_tag;
     token.store   = cur_store;
     token.contig  = cur_contig;
@@ -667,7 +720,7 @@ module pv_lsu
   assign xl.req_vaddr = cur_contig ? cur_va : o_pva;
   assign xl.req_bytes = cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
   assign xl.req_store = cur_store;
-  assign xl.req_slot  = cur_slot;
+  assign xl.req_slot  = SLOT_W'(cur_mid);
 
   pv_lsu_qfifo #(
       .WIDTH($bits(lsu_desc_t)),
@@ -676,14 +729,14 @@ module pv_lsu
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
       .push_i        (emit_fire),
-      .push_slot_i   (cur_slot),
+      .push_mid_i    (cur_mid),
       .push_data_i   (emit_desc),
       .full_o        (tq_full),
       .pop_i         (tq_pop),
       .head_data_o   (tq_head),
-      .head_slot_o   (unused_tq_slot),
+      .head_mid_o    (unused_tq_mid),
       .head_dead_o   (tq_dead),
       .empty_o       (tq_empty),
       .count_o       (unused_tq_count)
@@ -699,14 +752,14 @@ module pv_lsu
                      && (!s3_valid || s3_leave);
   assign tq_pop = !tq_empty && (tq_dead ? (tq_head.is_end || xl.rsp_valid) : s3_load);
 
-  assign s3_dead = ctl.squash_valid && ctl.squash_mask[s3_desc.slot];
-  assign s3_dropped = drop_valid && drop_slot == s3_desc.slot && !s3_desc.is_end;
+  assign s3_dead = mid_dead[s3_desc.mid];
+  assign s3_dropped = drop_valid && drop_mid == s3_desc.mid && !s3_desc.is_end;
   assign s3_faults = !s3_desc.is_end && s3_fault != MMU_OK;
   assign s3_issue = s3_valid && !s3_dead && !s3_dropped && !s3_faults;
 
   always_comb begin
     s3_end = s3_desc;
-    if (drop_valid && drop_slot == s3_desc.slot) begin
+    if (drop_valid && drop_mid == s3_desc.mid) begin
       s3_end.trap    = 1'b1;
       s3_end.limit   = VL_W'(drop_elem);
       s3_end.cause   = drop_cause;
@@ -750,7 +803,7 @@ module pv_lsu
 
   // FIRST FAULT
   // Requests of a faulting instruction behind the fault are dropped up to its end token.
-  assign ag_abort = s3_valid && !s3_dead && !s3_dropped && s3_faults && s3_desc.slot == cur_slot
+  assign ag_abort = s3_valid && !s3_dead && !s3_dropped && s3_faults && s3_desc.mid == cur_mid
                  && (ag_state == AG_MASK || ag_state == AG_GEN);
 
   always_ff @(posedge clk_i) begin
@@ -758,15 +811,15 @@ module pv_lsu
       drop_valid <= 1'b0;
     end else if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
       drop_valid <= 1'b1;
-    end else if ((s3_valid && s3_desc.is_end && s3_leave && drop_slot == s3_desc.slot)
-                 || (ctl.squash_valid && ctl.squash_mask[drop_slot])) begin
+    end else if ((s3_valid && s3_desc.is_end && s3_leave && drop_mid == s3_desc.mid)
+                 || mid_dead[drop_mid]) begin
       drop_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
-      drop_slot <= s3_desc.slot;
+      drop_mid <= s3_desc.mid;
       drop_elem <= s3_desc.e_first;
       drop_tval <= s3_desc.tval;
       drop_cause <= (s3_fault == MMU_PAGE_FAULT)
@@ -779,12 +832,12 @@ module pv_lsu
   assign mem.rd_valid = s3_issue && !s3_desc.is_end && !s3_desc.store && !ldq_full;
   assign mem.rd_addr = {s3_paddr[PA_W-1:MEM_BEAT_OFS_W], {MEM_BEAT_OFS_W{1'b0}}};
   assign mem.rd_beats = s3_desc.beats;
-  assign mem.rd_slot = s3_desc.slot;
+  assign mem.rd_mid = s3_desc.mid;
 
   assign mem.sa_valid = s3_issue && !s3_desc.is_end && s3_desc.store && !stq_full && !rgq_full;
   assign mem.sa_addr = {s3_paddr[PA_W-1:MEM_BEAT_OFS_W], {MEM_BEAT_OFS_W{1'b0}}};
   assign mem.sa_beats = s3_desc.beats;
-  assign mem.sa_slot = s3_desc.slot;
+  assign mem.sa_mid = s3_desc.mid;
   assign mem.sa_tag = s3_desc.tag;
   assign mem.sa_vaddr = s3_desc.tval;
 
@@ -794,19 +847,18 @@ module pv_lsu
   always_comb begin
     rgq_in        = '0;
     rgq_in.is_end = s3_desc.is_end;
-    rgq_in.slot   = s3_desc.slot;
+    rgq_in.mid    = s3_desc.mid;
     rgq_in.vd     = s3_desc.vd;
     rgq_in.grp_lo = LGRP_W'(s3_desc.ro_lo >> BEAT_W);
     rgq_in.grp_hi = LGRP_W'((s3_desc.ro_hi - 1'b1) >> BEAT_W);
   end
 
   // STORE PROGRESS
-  // A freed slot can be dispatched again before this unit accepts the new
-  // store, so its progress is withdrawn as the head passes it.
+  // An id can be dispatched again before this unit accepts the new store, so
+  // its progress is withdrawn as the head passes it.
   always_comb begin
-    st_known_next = st_known & ~slot_freed;
-    if (ctl.squash_valid) st_known_next = st_known_next & ~ctl.squash_mask;
-    if (accept) st_known_next[nu.slot] = take_st;
+    st_known_next = st_known & ~mid_freed & ~mid_dead;
+    if (accept) st_known_next[nu.mid] = take_st;
   end
 
   always_ff @(posedge clk_i) begin
@@ -817,23 +869,23 @@ module pv_lsu
     end else begin
       st_known <= st_known_next;
       if (accept) begin
-        st_final[nu.slot] <= 1'b0;
-        st_clean[nu.slot] <= 1'b0;
+        st_final[nu.mid] <= 1'b0;
+        st_clean[nu.mid] <= 1'b0;
       end
       if (stq_push && s3_desc.is_end) begin
-        st_final[s3_desc.slot] <= 1'b1;
-        st_clean[s3_desc.slot] <= !s3_end.trap && !s3_end.stopped;
+        st_final[s3_desc.mid] <= 1'b1;
+        st_clean[s3_desc.mid] <= !s3_end.trap && !s3_end.stopped;
       end
     end
   end
 
-  // A push and an accept in one cycle name different slots, so both are kept
+  // A push and an accept in one cycle name different ids, so both are kept
   always_ff @(posedge clk_i) begin
     if (stq_push) begin
-      st_front[s3_desc.slot] <= s3_desc.is_end ? s3_end.limit : s3_desc.front;
+      st_front[s3_desc.mid] <= s3_desc.is_end ? s3_end.limit : s3_desc.front;
     end
     if (accept) begin
-      st_front[nu.slot] <= VL_W'(nu.vstart);
+      st_front[nu.mid] <= VL_W'(nu.vstart);
     end
   end
 
@@ -846,15 +898,15 @@ module pv_lsu
   end
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_freed[s] = {1'b0, SLOT_W'(s) - seen_head[SLOT_W-1:0]} < ctl.head_ptr - seen_head;
+    for (int m = 0; m < MIDS; m++) begin
+      mid_freed[m] = MID_W'(MID_W'(m) - seen_head) < MID_W'(ctl.head_ptr - seen_head);
     end
   end
 
-  assign mctl.st_prog_valid = ctl.oldest_uc_valid && st_known[ctl.oldest_uc_slot];
+  assign mctl.st_prog_valid = ctl.oldest_uc_valid && st_known[uc_mid];
   assign mctl.st_prog_slot  = ctl.oldest_uc_slot;
-  assign mctl.st_prog_count = st_front[ctl.oldest_uc_slot];
-  assign mctl.st_prog_done  = st_final[ctl.oldest_uc_slot] && st_clean[ctl.oldest_uc_slot];
+  assign mctl.st_prog_count = st_front[uc_mid];
+  assign mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
 
   // ================================================================
   // WALKER QUEUES
@@ -867,14 +919,14 @@ module pv_lsu
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
       .push_i        (ldq_push),
-      .push_slot_i   (s3_desc.slot),
+      .push_mid_i    (s3_desc.mid),
       .push_data_i   (s3_walk),
       .full_o        (ldq_full),
       .pop_i         (ldq_pop),
       .head_data_o   (ldq_head),
-      .head_slot_o   (unused_ldq_slot),
+      .head_mid_o    (unused_ldq_mid),
       .head_dead_o   (ldq_dead),
       .empty_o       (ldq_empty),
       .count_o       (unused_ldq_count)
@@ -882,19 +934,19 @@ module pv_lsu
 
   pv_lsu_qfifo #(
       .WIDTH($bits(lsu_desc_t)),
-      .DEPTH(DQ_DEPTH)
+      .DEPTH(WQ_DEPTH)
   ) u_stq (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
       .push_i        (stq_push),
-      .push_slot_i   (s3_desc.slot),
+      .push_mid_i    (s3_desc.mid),
       .push_data_i   (s3_walk),
       .full_o        (stq_full),
       .pop_i         (stq_pop),
       .head_data_o   (stq_head),
-      .head_slot_o   (unused_stq_slot),
+      .head_mid_o    (unused_stq_mid),
       .head_dead_o   (stq_dead),
       .empty_o       (stq_empty),
       .count_o       (unused_stq_count)
@@ -902,19 +954,19 @@ module pv_lsu
 
   pv_lsu_qfifo #(
       .WIDTH($bits(lsu_grange_t)),
-      .DEPTH(DQ_DEPTH)
+      .DEPTH(WQ_DEPTH)
   ) u_rgq (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
       .push_i        (stq_push),
-      .push_slot_i   (s3_desc.slot),
+      .push_mid_i    (s3_desc.mid),
       .push_data_i   (rgq_in),
       .full_o        (rgq_full),
       .pop_i         (rgq_pop),
       .head_data_o   (rgq_head),
-      .head_slot_o   (unused_rgq_slot),
+      .head_mid_o    (unused_rgq_mid),
       .head_dead_o   (rgq_dead),
       .empty_o       (rgq_empty),
       .count_o       (unused_rgq_count)
@@ -928,7 +980,8 @@ module pv_lsu
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
+      .live_i        (mid_live),
       .desc_valid_i  (!ldq_empty),
       .desc_dead_i   (ldq_dead),
       .desc_i        (ldq_head),
@@ -951,7 +1004,8 @@ module pv_lsu
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
+      .squash_mask_i (mid_dead),
+      .live_i        (mid_live),
       .desc_valid_i  (!stq_empty),
       .desc_dead_i   (stq_dead),
       .desc_i        (stq_head),
@@ -964,7 +1018,7 @@ module pv_lsu
       .front_i       (st_front),
       .final_i       (st_final),
       .rd_valid_o    (sr_valid),
-      .rd_slot_o     (sr_slot),
+      .rd_mid_o      (sr_mid),
       .rd_grp_o      (sr_grp),
       .rd_grant_i    (sr_grant),
       .rsp_valid_i   (sr_rsp),
@@ -976,7 +1030,7 @@ module pv_lsu
       .sd_strb_o     (mem.sd_strb),
       .sd_elem_last_o(mem.sd_elem_last),
       .sd_last_o     (mem.sd_last),
-      .sd_slot_o     (mem.sd_slot),
+      .sd_mid_o      (mem.sd_mid),
       .cpl           (cpl_st),
       .err_valid_o   (sp_err_valid),
       .err_rec_o     (sp_err_rec),
@@ -1010,9 +1064,9 @@ module pv_lsu
   assign sdrain.lsu_done = !drain_pend;
 
   logic unused_lsu;
-  assign unused_lsu = ^{tq_head.store, mem.rdat_last, mem.rdat_slot, ctl.tail_ptr,
-                        ctl.committed, ctl.squash_slot, op_ld.rsp_data,
-                        op_ld.rsp_poison, op_st.rsp_data[1:0], op_st.rsp_poison[1:0],
-                        nu, s3_paddr[MEM_BEAT_OFS_W-1:0], e_off};
+  assign unused_lsu = ^{tq_head.store, mem.rdat_last, mem.rdat_mid, ctl.committed,
+                        ctl.squash_slot, op_ld.rsp_data, op_ld.rsp_poison,
+                        op_st.rsp_data[1:0], op_st.rsp_poison[1:0], nu,
+                        s3_paddr[MEM_BEAT_OFS_W-1:0], e_off, unused_eq_mid, unused_eq_count};
 
 endmodule

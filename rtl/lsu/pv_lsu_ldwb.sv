@@ -3,18 +3,19 @@ module pv_lsu_ldwb
   import pv_pkg::*;
   import pv_lsu_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_i,
-    input logic             squash_valid_i,
-    input logic [SLOTS-1:0] squash_mask_i,
+    input logic            clk_i,
+    input logic            rst_i,
+    input logic            squash_valid_i,
+    input logic [MIDS-1:0] squash_mask_i,
+    input logic [MIDS-1:0] live_i,          // id holds a window slot
 
     // DESCRIPTORS
-    input  logic                            desc_valid_i,
-    input  logic                            desc_dead_i,
-    input  lsu_desc_t                       desc_i,
-    output logic                            desc_pop_o,
-    input  logic      [SLOTS-1:0][VA_W-1:0] ctx_base_i,
-    input  logic      [SLOTS-1:0][VA_W-1:0] ctx_stride_i,
+    input  logic                           desc_valid_i,
+    input  logic                           desc_dead_i,
+    input  lsu_desc_t                      desc_i,
+    output logic                           desc_pop_o,
+    input  logic      [MIDS-1:0][VA_W-1:0] ctx_base_i,
+    input  logic      [MIDS-1:0][VA_W-1:0] ctx_stride_i,
 
     // READ DATA
     input  logic              rdat_valid_i,
@@ -41,7 +42,7 @@ module pv_lsu_ldwb
 
   // Instruction in progress
   logic                    ip_valid;
-  logic       [SLOT_W-1:0] ip_slot;
+  logic       [ MID_W-1:0] ip_mid;
   logic                    ip_kill;
 
   // Accumulated group
@@ -74,10 +75,11 @@ module pv_lsu_ldwb
   logic                    wb_empty;
   logic                    wb_dead;
   logic                    wb_pop;
-  logic       [SLOT_W-1:0] wb_slot;
+  logic       [ MID_W-1:0] wb_mid;
   logic       [       1:0] wb_count;
 
   logic                    cpl_pend;
+  logic       [ MID_W-1:0] cpl_mid;
   logic       [       1:0] cpl_ahead;  // write-backs of the completing load still queued
   logic                    end_flush;
   logic                    end_cpl;
@@ -89,7 +91,7 @@ module pv_lsu_ldwb
       .clk_i       (clk_i),
       .rst_i       (rst_i),
       .desc_i      (desc_i),
-      .stride_i    (ctx_stride_i[desc_i.slot]),
+      .stride_i    (ctx_stride_i[desc_i.mid]),
       .restart_i   (restart),
       .advance_i   (advance),
       .piece_o     (piece),
@@ -102,11 +104,14 @@ module pv_lsu_ldwb
   // PIECE MERGE
   // ================================================================
 
-  assign is_req    = desc_valid_i && !desc_dead_i && !desc_i.is_end && !squash_valid_i;
-  assign is_end    = desc_valid_i && !desc_dead_i && desc_i.is_end && !squash_valid_i;
+  // Nothing is written or completed before the instruction holds its slot
+  assign is_req = desc_valid_i && !desc_dead_i && !desc_i.is_end && !squash_valid_i &&
+      live_i[desc_i.mid];
+  assign is_end = desc_valid_i && !desc_dead_i && desc_i.is_end && !squash_valid_i &&
+      live_i[desc_i.mid];
   assign piece_grp = LGRP_W'(piece.ro >> BEAT_W);
   assign piece_pos = piece.ro[BEAT_W-1:0];
-  assign rot       = rotate_bytes(rdat_data_i, piece.bo - piece_pos);
+  assign rot = rotate_bytes(rdat_data_i, piece.bo - piece_pos);
 
   always_comb begin
     for (int j = 0; j < DLEN_B; j++) begin
@@ -123,7 +128,7 @@ module pv_lsu_ldwb
   assign rdat_ready_o = advance && piece.beat_end && !rst_i;
   assign restart = ip_kill || (desc_valid_i && desc_dead_i);
 
-  assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_slot];
+  assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_mid];
 
   // ================================================================
   // END OF INSTRUCTION
@@ -172,10 +177,10 @@ module pv_lsu_ldwb
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      ip_slot <= desc_i.slot;
+      ip_mid <= desc_i.mid;
       if (beat_err && !err_seen) begin
         err_elem <= desc_i.contig ? ELEM_W'(piece.ro >> desc_i.eew) : piece_elem;
-        err_tval <= desc_i.contig ? ctx_base_i[desc_i.slot] + VA_W'(elem_start(
+        err_tval <= desc_i.contig ? ctx_base_i[desc_i.mid] + VA_W'(elem_start(
             piece.ro, desc_i.eew
         )) : piece_va;
       end
@@ -228,25 +233,28 @@ module pv_lsu_ldwb
       .squash_valid_i(squash_valid_i),
       .squash_mask_i (squash_mask_i),
       .push_i        (wb_push && (wb_in.be != '0)),
-      .push_slot_i   (desc_i.slot),
+      .push_mid_i    (desc_i.mid),
       .push_data_i   (wb_in),
       .full_o        (wb_full),
       .pop_i         (wb_pop),
       .head_data_o   (wb_head),
-      .head_slot_o   (wb_slot),
+      .head_mid_o    (wb_mid),
       .head_dead_o   (wb_dead),
       .empty_o       (wb_empty),
       .count_o       (wb_count)
   );
 
   assign wb.valid  = !wb_empty && !wb_dead;
-  assign wb.slot   = wb_slot;
+  assign wb.slot   = SLOT_W'(wb_mid);
   assign wb.grp    = wb_head.grp;
   assign wb.data   = wb_head.data;
   assign wb.be     = wb_head.be;
   assign wb.poison = '0;
   assign wb.last   = 1'b1;
   assign wb_pop    = !wb_empty && (wb_dead || wb.grant);
+
+  logic unused_wb_mid;
+  assign unused_wb_mid = wb_mid[MID_W-1];
 
   // ================================================================
   // COMPLETION
@@ -261,20 +269,20 @@ module pv_lsu_ldwb
       cpl_pend  <= 1'b1;
       cpl_ahead <= wb_count - 2'(wb_pop);
     end else if (cpl_pend) begin
-      if (cpl_ahead == '0 || (squash_valid_i && squash_mask_i[cpl.cpl.slot])) begin
+      if (cpl_ahead == '0 || (squash_valid_i && squash_mask_i[cpl_mid])) begin
         cpl_pend <= 1'b0;
       end
       if (cpl_ahead != '0 && wb_pop) cpl_ahead <= cpl_ahead - 1'b1;
     end
   end
 
-  assign cpl.valid = cpl_pend && cpl_ahead == '0
-                  && !(squash_valid_i && squash_mask_i[cpl.cpl.slot]);
+  assign cpl.valid = cpl_pend && cpl_ahead == '0 && !(squash_valid_i && squash_mask_i[cpl_mid]);
 
   always_ff @(posedge clk_i) begin
     if (end_cpl) begin
       cpl.cpl         <= '0;
-      cpl.cpl.slot    <= desc_i.slot;
+      cpl.cpl.slot    <= SLOT_W'(desc_i.mid);
+      cpl_mid         <= desc_i.mid;
       cpl.cpl.trap    <= err_seen || desc_i.trap;
       cpl.cpl.stopped <= !err_seen && !desc_i.trap && desc_i.stopped;
       cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : desc_i.cause;

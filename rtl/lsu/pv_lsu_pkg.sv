@@ -10,12 +10,29 @@ package pv_lsu_pkg;
   localparam int CHUNK_B = AXI_MAX_BEATS * MEM_DB;  // longest burst
   localparam int CHUNK_W = $clog2(CHUNK_B);
 
+  // Memory instruction taken at dispatch
+  typedef struct packed {
+    logic [MID_W-1:0]  mid;
+    logic [TAG_W-1:0]  tag;
+    logic              store;
+    mop_e              mop;
+    logic [4:0]        umop;
+    logic              vm;
+    logic [4:0]        vd;
+    logic [2:0]        nf;
+    logic [2:0]        eew;
+    logic [VL_W-1:0]   vl;
+    logic [ELEM_W-1:0] vstart;
+    logic [XLEN-1:0]   rs1_val;
+    logic [XLEN-1:0]   rs2_val;
+  } lsu_entry_t;
+
   // A request covers beats of one page. It is either a contiguous run of body
   // bytes (unit-stride, whole-register) or a run of consecutive elements that
   // share one beat. An end token closes an instruction.
   typedef struct packed {
     logic              is_end;
-    logic [SLOT_W-1:0] slot;
+    logic [MID_W-1:0]  mid;
     logic [TAG_W-1:0]  tag;
     logic              store;
     logic              contig;
@@ -44,7 +61,7 @@ package pv_lsu_pkg;
   // Groups of store data a request needs
   typedef struct packed {
     logic              is_end;
-    logic [SLOT_W-1:0] slot;
+    logic [MID_W-1:0]  mid;
     logic [4:0]        vd;
     logic [LGRP_W-1:0] grp_lo;
     logic [LGRP_W-1:0] grp_hi;

@@ -1,4 +1,4 @@
-// FIFO whose entries carry a window slot and die when that slot is squashed.
+// FIFO whose entries carry a memory id and die when that id is squashed.
 module pv_lsu_qfifo
   import pv_pkg::*;
 #(
@@ -6,32 +6,32 @@ module pv_lsu_qfifo
     parameter  int DEPTH = 4,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic              clk_i,
-    input  logic              rst_i,
-    input  logic              squash_valid_i,
-    input  logic [ SLOTS-1:0] squash_mask_i,
-    input  logic              push_i,
-    input  logic [SLOT_W-1:0] push_slot_i,
-    input  logic [ WIDTH-1:0] push_data_i,
-    output logic              full_o,
-    input  logic              pop_i,
-    output logic [ WIDTH-1:0] head_data_o,
-    output logic [SLOT_W-1:0] head_slot_o,
-    output logic              head_dead_o,
-    output logic              empty_o,
-    output logic [ CNT_W-1:0] count_o
+    input  logic             clk_i,
+    input  logic             rst_i,
+    input  logic             squash_valid_i,
+    input  logic [ MIDS-1:0] squash_mask_i,
+    input  logic             push_i,
+    input  logic [MID_W-1:0] push_mid_i,
+    input  logic [WIDTH-1:0] push_data_i,
+    output logic             full_o,
+    input  logic             pop_i,
+    output logic [WIDTH-1:0] head_data_o,
+    output logic [MID_W-1:0] head_mid_o,
+    output logic             head_dead_o,
+    output logic             empty_o,
+    output logic [CNT_W-1:0] count_o
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [DEPTH-1:0][ WIDTH-1:0] storage;
-  logic [DEPTH-1:0][SLOT_W-1:0] slot;
-  logic [DEPTH-1:0]             dead;
-  logic [PTR_W-1:0]             wr_ptr;
-  logic [PTR_W-1:0]             rd_ptr;
-  logic [CNT_W-1:0]             count;
-  logic                         do_push;
-  logic                         do_pop;
+  logic [DEPTH-1:0][WIDTH-1:0] storage;
+  logic [DEPTH-1:0][MID_W-1:0] mid;
+  logic [DEPTH-1:0]            dead;
+  logic [PTR_W-1:0]            wr_ptr;
+  logic [PTR_W-1:0]            rd_ptr;
+  logic [CNT_W-1:0]            count;
+  logic                        do_push;
+  logic                        do_pop;
 
   assign do_push     = push_i && !full_o;
   assign do_pop      = pop_i && !empty_o;
@@ -39,8 +39,8 @@ module pv_lsu_qfifo
   assign empty_o     = (count == '0);
   assign count_o     = count;
   assign head_data_o = storage[rd_ptr];
-  assign head_slot_o = slot[rd_ptr];
-  assign head_dead_o = dead[rd_ptr] || (squash_valid_i && squash_mask_i[slot[rd_ptr]]);
+  assign head_mid_o  = mid[rd_ptr];
+  assign head_dead_o = dead[rd_ptr] || (squash_valid_i && squash_mask_i[mid[rd_ptr]]);
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -58,9 +58,9 @@ module pv_lsu_qfifo
       if (do_pop) rd_ptr <= next_ptr(rd_ptr);
       count <= count + CNT_W'(do_push) - CNT_W'(do_pop);
       for (int i = 0; i < DEPTH; i++) begin
-        if (squash_valid_i && squash_mask_i[slot[i]]) dead[i] <= 1'b1;
+        if (squash_valid_i && squash_mask_i[mid[i]]) dead[i] <= 1'b1;
       end
-      if (do_push) dead[wr_ptr] <= squash_valid_i && squash_mask_i[push_slot_i];
+      if (do_push) dead[wr_ptr] <= squash_valid_i && squash_mask_i[push_mid_i];
     end
   end
 
@@ -68,7 +68,7 @@ module pv_lsu_qfifo
   always_ff @(posedge clk_i) begin
     if (do_push) begin
       storage[wr_ptr] <= push_data_i;
-      slot[wr_ptr]    <= push_slot_i;
+      mid[wr_ptr]     <= push_mid_i;
     end
   end
 

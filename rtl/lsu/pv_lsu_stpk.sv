@@ -3,17 +3,18 @@ module pv_lsu_stpk
   import pv_pkg::*;
   import pv_lsu_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_i,
-    input logic             squash_valid_i,
-    input logic [SLOTS-1:0] squash_mask_i,
+    input logic            clk_i,
+    input logic            rst_i,
+    input logic            squash_valid_i,
+    input logic [MIDS-1:0] squash_mask_i,
+    input logic [MIDS-1:0] live_i,          // id holds a window slot
 
     // REQUEST DESCRIPTORS
-    input  logic                            desc_valid_i,
-    input  logic                            desc_dead_i,
-    input  lsu_desc_t                       desc_i,
-    output logic                            desc_pop_o,
-    input  logic      [SLOTS-1:0][VA_W-1:0] ctx_stride_i,
+    input  logic                           desc_valid_i,
+    input  logic                           desc_dead_i,
+    input  lsu_desc_t                      desc_i,
+    output logic                           desc_pop_o,
+    input  logic      [MIDS-1:0][VA_W-1:0] ctx_stride_i,
 
     // GROUPS TO READ
     input  logic        range_valid_i,
@@ -22,17 +23,17 @@ module pv_lsu_stpk
     output logic        range_pop_o,
 
     // TRANSLATION PROGRESS
-    input logic [SLOTS-1:0][VL_W-1:0] front_i,
-    input logic [SLOTS-1:0]           final_i,
+    input logic [MIDS-1:0][VL_W-1:0] front_i,
+    input logic [MIDS-1:0]           final_i,
 
     // OPERAND READS
-    output logic              rd_valid_o,
-    output logic [SLOT_W-1:0] rd_slot_o,
-    output logic [ GRP_W-1:0] rd_grp_o,
-    input  logic              rd_grant_i,
-    input  logic              rsp_valid_i,
-    input  logic [  DLEN-1:0] rsp_data_i,
-    input  logic [ LANES-1:0] rsp_poison_i,
+    output logic             rd_valid_o,
+    output logic [MID_W-1:0] rd_mid_o,
+    output logic [GRP_W-1:0] rd_grp_o,
+    input  logic             rd_grant_i,
+    input  logic             rsp_valid_i,
+    input  logic [ DLEN-1:0] rsp_data_i,
+    input  logic [LANES-1:0] rsp_poison_i,
 
     // STORE DATA
     output logic              sd_valid_o,
@@ -41,7 +42,7 @@ module pv_lsu_stpk
     output logic [MEM_DB-1:0] sd_strb_o,
     output logic [ELEM_W-1:0] sd_elem_last_o,
     output logic              sd_last_o,
-    output logic [SLOT_W-1:0] sd_slot_o,
+    output logic [ MID_W-1:0] sd_mid_o,
 
     pv_cpl_if.fu cpl,
 
@@ -89,13 +90,13 @@ module pv_lsu_stpk
   // ================================================================
 
   logic                              sr_active;
-  logic   [  SLOT_W-1:0]             sr_slot;
+  logic   [   MID_W-1:0]             sr_mid;
   logic   [    LGRP_W:0]             sr_next;
   logic   [    LGRP_W:0]             sr_from;
   logic   [GQ_CNT_W-1:0]             sr_inflight;
   logic   [  LGRP_W-1:0]             rd_lgrp;
   logic   [         1:0][LGRP_W-1:0] rsp_lgrp;  // read latency is RD_LAT cycles
-  logic   [         1:0][SLOT_W-1:0] rsp_slot;
+  logic   [         1:0][ MID_W-1:0] rsp_mid;
   logic   [         1:0]             rsp_live;  // granted and not squashed since
   logic                              rsp_take;
 
@@ -106,19 +107,19 @@ module pv_lsu_stpk
   logic                              gq_empty;
   logic                              gq_dead;
   logic                              gq_pop;
-  logic   [  SLOT_W-1:0]             gq_slot;
+  logic   [   MID_W-1:0]             gq_mid;
   logic   [GQ_CNT_W-1:0]             gq_count;
   logic                              unused_gq;
 
   logic                              range_req;
 
-  assign range_req = range_valid_i && !range_dead_i && !range_i.is_end;
+  assign range_req = range_valid_i && !range_dead_i && !range_i.is_end && live_i[range_i.mid];
   assign sr_from    = (sr_active && sr_next > {1'b0, range_i.grp_lo}) ? sr_next
                                                                       : {1'b0, range_i.grp_lo};
   assign rd_lgrp = sr_from[LGRP_W-1:0];
   assign rd_valid_o = range_req && sr_from <= {1'b0, range_i.grp_hi}
                    && (sr_inflight + gq_count) < GQ_CNT_W'(GQ_DEPTH) && !squash_valid_i;
-  assign rd_slot_o = range_i.slot;
+  assign rd_mid_o = range_i.mid;
   assign rd_grp_o = GRP_W'(GRP_W'(range_i.vd) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(rd_lgrp);
 
   assign range_pop_o = range_valid_i
@@ -132,7 +133,7 @@ module pv_lsu_stpk
       sr_inflight <= '0;
     end else begin
       if ((range_valid_i && (range_dead_i || range_i.is_end))
-          || (squash_valid_i && squash_mask_i[sr_slot])) begin
+          || (squash_valid_i && squash_mask_i[sr_mid])) begin
         sr_active <= 1'b0;
       end else if (rd_grant_i) begin
         sr_active <= 1'b1;
@@ -146,24 +147,24 @@ module pv_lsu_stpk
     if (rst_i) begin
       rsp_live <= '0;
     end else begin
-      rsp_live[0] <= rd_grant_i && !(squash_valid_i && squash_mask_i[range_i.slot]);
-      rsp_live[1] <= rsp_live[0] && !(squash_valid_i && squash_mask_i[rsp_slot[0]]);
+      rsp_live[0] <= rd_grant_i && !(squash_valid_i && squash_mask_i[range_i.mid]);
+      rsp_live[1] <= rsp_live[0] && !(squash_valid_i && squash_mask_i[rsp_mid[0]]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_grant_i) begin
       sr_next <= sr_from + 1'b1;
-      sr_slot <= range_i.slot;
+      sr_mid  <= range_i.mid;
     end
     rsp_lgrp[0] <= rd_lgrp;
     rsp_lgrp[1] <= rsp_lgrp[0];
-    rsp_slot[0] <= range_i.slot;
-    rsp_slot[1] <= rsp_slot[0];
+    rsp_mid[0]  <= range_i.mid;
+    rsp_mid[1]  <= rsp_mid[0];
   end
 
   assign unused_gq = gq_full;
-  assign rsp_take = rsp_valid_i && rsp_live[1] && !(squash_valid_i && squash_mask_i[rsp_slot[1]]);
+  assign rsp_take = rsp_valid_i && rsp_live[1] && !(squash_valid_i && squash_mask_i[rsp_mid[1]]);
   assign gq_push  = rsp_take;
   assign gq_in    = '{grp: rsp_lgrp[1], data: rsp_data_i, poison: rsp_poison_i};
 
@@ -176,12 +177,12 @@ module pv_lsu_stpk
       .squash_valid_i(squash_valid_i),
       .squash_mask_i (squash_mask_i),
       .push_i        (gq_push),
-      .push_slot_i   (rsp_slot[1]),
+      .push_mid_i    (rsp_mid[1]),
       .push_data_i   (gq_in),
       .full_o        (gq_full),
       .pop_i         (gq_pop),
       .head_data_o   (gq_head),
-      .head_slot_o   (gq_slot),
+      .head_mid_o    (gq_mid),
       .head_dead_o   (gq_dead),
       .empty_o       (gq_empty),
       .count_o       (gq_count)
@@ -199,9 +200,9 @@ module pv_lsu_stpk
   logic                      restart;
 
   logic                      ip_valid;
-  logic       [  SLOT_W-1:0] ip_slot;
+  logic       [   MID_W-1:0] ip_mid;
   logic                      ip_kill;
-  logic       [  SLOT_W-1:0] win_slot;
+  logic       [   MID_W-1:0] win_mid;
   logic                      win_kill;
 
   // Two-group window
@@ -255,12 +256,13 @@ module pv_lsu_stpk
 
   logic                      end_cpl;
   logic                      cpl_pend;
+  logic       [   MID_W-1:0] cpl_mid;
 
   pv_lsu_piece u_piece (
       .clk_i       (clk_i),
       .rst_i       (rst_i),
       .desc_i      (desc_i),
-      .stride_i    (ctx_stride_i[desc_i.slot]),
+      .stride_i    (ctx_stride_i[desc_i.mid]),
       .restart_i   (restart),
       .advance_i   (advance),
       .piece_o     (piece),
@@ -269,12 +271,15 @@ module pv_lsu_stpk
       .beat_first_o(beat_first)
   );
 
-  assign is_req    = desc_valid_i && !desc_dead_i && !desc_i.is_end && !squash_valid_i;
-  assign is_end    = desc_valid_i && !desc_dead_i && desc_i.is_end && !squash_valid_i;
+  // Nothing is written or completed before the instruction holds its slot
+  assign is_req = desc_valid_i && !desc_dead_i && !desc_i.is_end && !squash_valid_i &&
+      live_i[desc_i.mid];
+  assign is_end = desc_valid_i && !desc_dead_i && desc_i.is_end && !squash_valid_i &&
+      live_i[desc_i.mid];
   assign piece_grp = LGRP_W'(piece.ro >> BEAT_W);
   assign piece_pos = piece.ro[BEAT_W-1:0];
-  assign need_hi   = (7'(piece_pos) + 7'(piece.len)) > 7'(DLEN_B);
-  assign gq_ok     = !gq_empty && !gq_dead;
+  assign need_hi = (7'(piece_pos) + 7'(piece.len)) > 7'(DLEN_B);
+  assign gq_ok = !gq_empty && !gq_dead;
 
   // WINDOW
   // The queue head is used in the cycle it is needed, so aligned and misaligned
@@ -313,14 +318,14 @@ module pv_lsu_stpk
   // Only elements that are translated may be packed, because a later fault or
   // stop can still cut the beat.
   assign piece_last = ELEM_W'((piece.ro + RO_W'(piece.len) - 1'b1) >> desc_i.eew);
-  assign limit = front_i[desc_i.slot];
-  assign released = final_i[desc_i.slot] || VL_W'(piece_last) < limit;
+  assign limit = front_i[desc_i.mid];
+  assign released = final_i[desc_i.mid] || VL_W'(piece_last) < limit;
   assign clip_limit = (RO_W + 3)'(limit) << desc_i.eew;
 
   assign advance = is_req && win_ready && released && !(piece.beat_end && sdq_full);
   assign restart = ip_kill || (desc_valid_i && desc_dead_i);
-  assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_slot];
-  assign win_kill = squash_valid_i && (lo_valid || hi_valid) && squash_mask_i[win_slot];
+  assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_mid];
+  assign win_kill = squash_valid_i && (lo_valid || hi_valid) && squash_mask_i[win_mid];
 
   // BYTE SELECTION
   always_comb begin
@@ -355,7 +360,7 @@ module pv_lsu_stpk
       end
     end
     sdq_in.elem_last = piece_last;
-    if (final_i[desc_i.slot] && VL_W'(piece_last) >= limit) begin
+    if (final_i[desc_i.mid] && VL_W'(piece_last) >= limit) begin
       sdq_in.elem_last = (limit == '0) ? '0 : ELEM_W'(limit - 1'b1);
     end
     sdq_in.last = piece.req_end;
@@ -397,8 +402,8 @@ module pv_lsu_stpk
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) ip_slot <= desc_i.slot;
-    if (load_lo || (advance && (src_lo == SRC_GQ || src_hi == SRC_GQ))) win_slot <= gq_slot;
+    if (advance) ip_mid <= desc_i.mid;
+    if (load_lo || (advance && (src_lo == SRC_GQ || src_hi == SRC_GQ))) win_mid <= gq_mid;
     if (advance) begin
       lo_grp    <= eff_lo.grp;
       lo_data   <= eff_lo.data;
@@ -424,12 +429,12 @@ module pv_lsu_stpk
       .squash_valid_i(squash_valid_i),
       .squash_mask_i (squash_mask_i),
       .push_i        (sdq_push),
-      .push_slot_i   (desc_i.slot),
+      .push_mid_i    (desc_i.mid),
       .push_data_i   (sdq_in),
       .full_o        (sdq_full),
       .pop_i         (sdq_pop),
       .head_data_o   (sdq_head),
-      .head_slot_o   (sd_slot_o),
+      .head_mid_o    (sd_mid_o),
       .head_dead_o   (sdq_dead),
       .empty_o       (sdq_empty),
       .count_o       (unused_sdq_count)
@@ -483,12 +488,13 @@ module pv_lsu_stpk
     end
   end
 
-  assign cpl.valid = cpl_pend && !(squash_valid_i && squash_mask_i[cpl.cpl.slot]);
+  assign cpl.valid = cpl_pend && !(squash_valid_i && squash_mask_i[cpl_mid]);
 
   always_ff @(posedge clk_i) begin
     if (end_cpl) begin
       cpl.cpl         <= '0;
-      cpl.cpl.slot    <= desc_i.slot;
+      cpl.cpl.slot    <= SLOT_W'(desc_i.mid);
+      cpl_mid         <= desc_i.mid;
       cpl.cpl.trap    <= desc_i.trap;
       cpl.cpl.stopped <= !desc_i.trap && desc_i.stopped;
       cpl.cpl.cause   <= desc_i.cause;

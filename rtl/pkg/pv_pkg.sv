@@ -59,6 +59,15 @@ package pv_pkg;
   localparam int UNDO_DEPTH = 8;
   localparam int NUM_FU = 6;
 
+  // DISPATCH QUEUE AND MEMORY IDS
+  // A memory id is a window pointer with its wrap bit. Instructions in the
+  // window and the dispatch queue hold consecutive ids, so the low bits are
+  // the window slot an instruction has or will get.
+  localparam int DQ_DEPTH = SLOTS;
+  localparam int MID_W = SLOT_W + 1;
+  localparam int MIDS = 2 * SLOTS;
+  localparam int LDBUF_BEATS = 64;  // load data buffer
+
   // ADDRESSES
   localparam int VA_W = 64;
   localparam int PA_W = 56;
@@ -448,6 +457,35 @@ package pv_pkg;
   function automatic logic [SLOT_W-1:0] slot_age(input logic [SLOT_W-1:0] slot,
                                                  input logic [SLOT_W-1:0] head);
     return slot - head;
+  endfunction
+
+  // Memory id of a window slot
+  function automatic logic [MID_W-1:0] slot_mid(input logic [SLOT_W-1:0] slot,
+                                                input logic [MID_W-1:0] head);
+    return head + MID_W'(slot - head[SLOT_W-1:0]);
+  endfunction
+
+  // Ids that hold a window slot
+  function automatic logic [MIDS-1:0] mid_window(input logic [MID_W-1:0] head,
+                                                 input logic [MID_W-1:0] tail);
+    logic [MIDS-1:0] live;
+    for (int m = 0; m < MIDS; m++) begin
+      live[m] = MID_W'(MID_W'(m) - head) < MID_W'(tail - head);
+    end
+    return live;
+  endfunction
+
+  // Ids removed by a squash: the squashed slots and the whole dispatch queue
+  function automatic logic [MIDS-1:0] mid_squash(
+      input logic squash_valid, input logic [SLOTS-1:0] squash_mask, input logic [MID_W-1:0] head,
+      input logic [MID_W-1:0] tail);
+    logic [MIDS-1:0] live;
+    logic [MIDS-1:0] dead;
+    live = mid_window(head, tail);
+    for (int m = 0; m < MIDS; m++) begin
+      dead[m] = squash_valid && (!live[m] || squash_mask[m%SLOTS]);
+    end
+    return dead;
   endfunction
 
 endpackage

@@ -5,13 +5,13 @@ module pv_seq
     input logic              clk_i,
     input logic              rst_i,
           pv_dispatch_if.seq disp,
+          pv_enter_if.seq    enter,
+          pv_mdisp_if.seq    mdisp,
           pv_ctl_if.seq      ctl,
           pv_fu_if.seq       fu_alu,
           pv_fu_if.seq       fu_mul,
           pv_fu_if.seq       fu_fpu,
           pv_fu_if.seq       fu_perm,
-          pv_fu_if.seq       fu_ld,
-          pv_fu_if.seq       fu_st,
           pv_opreq_if.seq    op_alu,
           pv_opreq_if.seq    op_mul,
           pv_opreq_if.seq    op_fpu,
@@ -108,8 +108,14 @@ module pv_seq
   `PV_SEQ_FU(FU_MUL, fu_mul)
   `PV_SEQ_FU(FU_FPU, fu_fpu)
   `PV_SEQ_FU(FU_PERM, fu_perm)
-  `PV_SEQ_FU(FU_LD, fu_ld)
-  `PV_SEQ_FU(FU_ST, fu_st)
+
+  // Loads and stores reach the load-store unit from the dispatch queue, so
+  // their window queues stay empty.
+  assign fu_ready[FU_LD] = 1'b0;
+  assign fu_ready[FU_ST] = 1'b0;
+
+  logic unused_mem_queues;
+  assign unused_mem_queues = ^{fu_valid[FU_ST:FU_LD], fu_uop[FU_ST:FU_LD]};
 
   `PV_SEQ_OP(FU_ALU, op_alu)
   `PV_SEQ_OP(FU_MUL, op_mul)
@@ -161,24 +167,75 @@ module pv_seq
     end
   end
 
-  // DISPATCH
+  // DISPATCH QUEUE
+  // Entries hold consecutive memory ids from the window tail on, so an entry
+  // takes exactly the slot named by the low bits of its id.
+  localparam int DQ_CNT_W = $clog2(DQ_DEPTH + 1);
+
+  uop_t [DQ_DEPTH-1:0] dq_uop;
+  logic [DQ_CNT_W-1:0] dq_count;
+  logic [MID_W-1:0] dq_tail_ptr;
+  logic dq_full;
+  logic dq_push;
+  logic disp_mem;
+  logic [$clog2(DQ_DEPTH)-1:0] dq_wr_idx;
+  logic [$clog2(DQ_DEPTH)-1:0] dq_rd_idx;
+  uop_t head_uop;
+
+  assign dq_full = dq_count == DQ_CNT_W'(DQ_DEPTH);
+  assign dq_tail_ptr = tail_q + MID_W'(dq_count);
+  assign dq_wr_idx = dq_tail_ptr[SLOT_W-1:0];
+  assign dq_rd_idx = tail_q[SLOT_W-1:0];
+  assign disp_mem = disp.uop.fu == FU_LD || disp.uop.fu == FU_ST;
+
+  assign disp.alloc_slot = dq_tail_ptr[SLOT_W-1:0];
+  assign disp.alloc_mid = dq_tail_ptr;
+  assign disp.ready = !rst_i && !ctl.squash_valid &&
+      (disp.uop.no_slot || (!dq_full && (!disp_mem || mdisp.ready)));
+  assign dq_push = disp.valid && disp.ready && !disp.uop.no_slot;
+
+  // Memory instructions start their address generation here
+  assign mdisp.valid = disp.valid && !rst_i && !ctl.squash_valid && !disp.uop.no_slot &&
+      disp_mem && !dq_full;
+  assign mdisp.uop = disp.uop;
+  assign mdisp.mid = dq_tail_ptr;
+
+  always_ff @(posedge clk_i) begin
+    if (dq_push) begin
+      dq_uop[dq_wr_idx] <= disp.uop;
+    end
+  end
+
+  // WINDOW ENTRY
+  // The last free slot goes to the queue head only when nothing in the window
+  // is uncommitted, so a trap found ahead of the window is never kept waiting
+  // behind committed instructions that still run.
   logic            dispatch;
+  logic            last_slot;
   logic [SLOT_W:0] squash_tail;
 
-  assign disp.alloc_slot = tail_q[SLOT_W-1:0];
-  assign disp.ready      = !rst_i && !ctl.squash_valid && (disp.uop.no_slot || !window_full);
-  assign dispatch        = disp.valid && disp.ready && !disp.uop.no_slot;
+  assign head_uop = dq_uop[dq_rd_idx];
+  assign last_slot = used_count == (SLOT_W + 1)'(SLOTS - 1);
+  assign dispatch = dq_count != '0 && !window_full && !ctl.squash_valid && !rst_i &&
+      (!last_slot || !ctl.oldest_uc_valid);
+
+  assign enter.valid = dispatch;
+  assign enter.uop = head_uop;
+  assign enter.mid = tail_q;
 
   // The trapping slot stays allocated until commit frees it.
-  assign squash_tail     = ctl.head_ptr + (SLOT_W + 1)'(age[ctl.squash_slot]) + 1'b1;
+  assign squash_tail = ctl.head_ptr + (SLOT_W + 1)'(age[ctl.squash_slot]) + 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      tail_q <= '0;
+      tail_q   <= '0;
+      dq_count <= '0;
     end else if (ctl.squash_valid) begin
-      tail_q <= squash_tail;
-    end else if (dispatch) begin
-      tail_q <= tail_q + 1'b1;
+      tail_q   <= squash_tail;
+      dq_count <= '0;
+    end else begin
+      tail_q   <= tail_q + (SLOT_W + 1)'(dispatch);
+      dq_count <= dq_count + DQ_CNT_W'(dq_push) - DQ_CNT_W'(dispatch);
     end
   end
 
@@ -194,7 +251,7 @@ module pv_seq
 
   always_ff @(posedge clk_i) begin
     if (dispatch) begin
-      uop_q[tail_q[SLOT_W-1:0]] <= disp.uop;
+      uop_q[tail_q[SLOT_W-1:0]] <= head_uop;
     end
   end
 
@@ -227,7 +284,7 @@ module pv_seq
     end else begin
       for (int u = 0; u < NUM_FU; u++) begin
         queued_q[u] <= queued_q[u] & ~queue_pop[u] & ~kill;
-        if (dispatch && disp.uop.fu == fu_e'(u)) begin
+        if (dispatch && head_uop.fu == fu_e'(u) && fu_e'(u) != FU_LD && fu_e'(u) != FU_ST) begin
           queued_q[u][tail_q[SLOT_W-1:0]] <= 1'b1;
         end
       end
@@ -264,14 +321,14 @@ module pv_seq
   logic [     SLOTS-1:0]                 slot_done;
 
   assign v0_groups = NUM_GROUPS'((1 << GROUPS_PER_REG) - 1);
-  assign disp_wr_set = range_groups(disp.uop.rd_vd);
+  assign disp_wr_set = range_groups(head_uop.rd_vd);
   assign disp_rd_set = range_groups(
-      disp.uop.rs_vd
+      head_uop.rs_vd
   ) | range_groups(
-      disp.uop.rs_vs1
+      head_uop.rs_vs1
   ) | range_groups(
-      disp.uop.rs_vs2
-  ) | (disp.uop.rs_v0 ? v0_groups : '0);
+      head_uop.rs_vs2
+  ) | (head_uop.rs_v0 ? v0_groups : '0);
 
   always_comb begin
     slot_done = kill;
@@ -292,7 +349,7 @@ module pv_seq
         if (dispatch && tail_q[SLOT_W-1:0] == SLOT_W'(s)) begin
           pend_wr_q[s]   <= disp_wr_set;
           pend_rd_q[s]   <= disp_rd_set;
-          pend_mask_q[s] <= disp.uop.rs_v0;
+          pend_mask_q[s] <= head_uop.rs_v0;
         end else if (slot_done[s]) begin
           pend_wr_q[s]   <= '0;
           pend_rd_q[s]   <= '0;

@@ -14,6 +14,7 @@ module tb_commit;
 
   // INTERFACES
   pv_dispatch_if disp ();
+  pv_enter_if enter ();
   pv_ctl_if ctl ();
   pv_issue_ctl_if ictl ();
   pv_csr_if csr ();
@@ -66,6 +67,7 @@ module tb_commit;
       .fence_tag_i    (fence_tag),
       .fence_ack_o    (fence_ack),
       .disp           (disp),
+      .enter          (enter),
       .ctl            (ctl),
       .ictl           (ictl),
       .cpl_alu        (cpl_alu),
@@ -158,6 +160,8 @@ module tb_commit;
   int csr_phase;  // 0 idle, 1 access presented, 2 dispatch
   logic [63:0] csr_result;
   logic [SLOT_W:0] tail;
+
+  assign ctl.tail_ptr = tail;
   int last_tag;  // youngest dispatched tag, -1 after a trap killed it
   int last_rsp_cycle;
 
@@ -279,6 +283,11 @@ module tb_commit;
     disp.valid = cand_valid && !blocked;
     disp.ready = u.no_slot || slots_free;
     disp.alloc_slot = tail[SLOT_W-1:0];
+    disp.alloc_mid = tail;
+    // No dispatch queue here: a slotted instruction takes its slot as it is dispatched
+    enter.valid = disp.valid && disp.ready && !u.no_slot;
+    enter.uop = u;
+    enter.mid = tail;
     // A candidate held back by the fence is younger than it, so the core has not committed it
     ictl.queued_committed = cand_valid && !(fence_req && !allow_younger);
   end

@@ -42,8 +42,7 @@ module pv_lsu_tb;
   // DEVICE UNDER TEST
   // ================================================================
 
-  pv_fu_if fu_ld ();
-  pv_fu_if fu_st ();
+  pv_mdisp_if mdisp ();
   pv_opreq_if op_ld ();
   pv_opreq_if op_st ();
   pv_wb_if wb_ld ();
@@ -104,8 +103,7 @@ module pv_lsu_tb;
   pv_lsu u_lsu (
       .clk_i (clk),
       .rst_i (rst),
-      .fu_ld (fu_ld),
-      .fu_st (fu_st),
+      .mdisp (mdisp),
       .op_ld (op_ld),
       .op_st (op_st),
       .wb_ld (wb_ld),
@@ -493,31 +491,27 @@ module pv_lsu_tb;
     return int'(age);
   endfunction
 
-  // Oldest presentable slot of one kind
-  function automatic int first_of(bit store);
+  // Oldest slot not yet handed to the unit; memory instructions are handed over in program order
+  function automatic int first_waiting();
     for (int i = 0; i < win_count(); i++) begin
       int s;
       s = int'(3'(head[SLOT_W-1:0] + 3'(i)));
-      if (sl[s].valid && !sl[s].presented && sl[s].p.u.is_store == store) return s;
+      if (sl[s].valid && !sl[s].presented) return s;
     end
     return -1;
   endfunction
 
-  int pres_ld = -1;
-  int pres_st = -1;
+  int pres = -1;
 
   always_comb begin
-    fu_ld.valid = 1'b0;
-    fu_ld.uop   = '0;
-    fu_st.valid = 1'b0;
-    fu_st.uop   = '0;
-    if (pres_ld >= 0) begin
-      fu_ld.valid = 1'b1;
-      fu_ld.uop   = sl[pres_ld].p.u;
-    end
-    if (pres_st >= 0) begin
-      fu_st.valid = 1'b1;
-      fu_st.uop   = sl[pres_st].p.u;
+    mdisp.valid = 1'b0;
+    mdisp.uop   = '0;
+    mdisp.mid   = '0;
+    if (pres >= 0) begin
+      mdisp.valid = 1'b1;
+      mdisp.uop   = sl[pres].p.u;
+      mdisp.uop.fu = sl[pres].p.u.is_store ? FU_ST : FU_LD;
+      mdisp.mid   = head + MID_W'(older_first(pres));
     end
   end
 
@@ -726,8 +720,7 @@ module pv_lsu_tb;
       rel_valid_q <= 1'b0;
       ctl.stop_valid <= 1'b0;
       squash_wait = -1;
-      pres_ld = -1;
-      pres_st = -1;
+      pres = -1;
     end else begin
       int o;
 
@@ -760,13 +753,9 @@ module pv_lsu_tb;
       end
 
       // Presentation handshakes
-      if (pres_ld >= 0 && fu_ld.ready) begin
-        sl[pres_ld].presented = 1;
-        pres_ld = -1;
-      end
-      if (pres_st >= 0 && fu_st.ready) begin
-        sl[pres_st].presented = 1;
-        pres_st = -1;
+      if (pres >= 0 && mdisp.ready) begin
+        sl[pres].presented = 1;
+        pres = -1;
       end
 
       // Release follows translation progress of the oldest uncommitted store
@@ -833,8 +822,7 @@ module pv_lsu_tb;
           committed_mask[s] <= 1'b0;
         end
         tail = head + (SLOT_W + 1)'(older_first(squash_from));
-        if (pres_ld >= 0 && !sl[pres_ld].valid) pres_ld = -1;
-        if (pres_st >= 0 && !sl[pres_st].valid) pres_st = -1;
+        if (pres >= 0 && !sl[pres].valid) pres = -1;
         squash_wait = -1;
       end else if (o >= 0 && sl[o].completed) begin
         if (sl[o].c.trap || sl[o].c.stopped) begin
@@ -857,9 +845,9 @@ module pv_lsu_tb;
         end
       end
 
-      // Retire in order
+      // Retire in order, a cycle after the commit is visible, as the commit unit does
       if (squash_wait < 0 && win_count() > 0 && sl[head[SLOT_W-1:0]].committed
-          && sl[head[SLOT_W-1:0]].completed) begin
+          && committed_mask[head[SLOT_W-1:0]] && sl[head[SLOT_W-1:0]].completed) begin
         int s;
         s = int'(head[SLOT_W-1:0]);
         retire(sl[s]);
@@ -902,11 +890,8 @@ module pv_lsu_tb;
         tail = tail + 1'b1;
       end
 
-      // Present the oldest waiting load and store
-      if (squash_wait < 0) begin
-        if (pres_ld < 0) pres_ld = first_of(1'b0);
-        if (pres_st < 0) pres_st = first_of(1'b1);
-      end
+      // Present the oldest waiting instruction
+      if (squash_wait < 0 && pres < 0) pres = first_waiting();
     end
   end
 
@@ -1184,7 +1169,7 @@ module pv_lsu_tb;
       if (xl.rsp_valid && xl.rsp_ready)
         $display("%0d XR pa %h fault %0d", cycle, xl.rsp_paddr, xl.rsp_fault);
       if (mem.sa_valid && mem.sa_ready)
-        $display("%0d SA pa %h beats %0d slot %0d", cycle, mem.sa_addr, mem.sa_beats, mem.sa_slot);
+        $display("%0d SA pa %h beats %0d mid %0d", cycle, mem.sa_addr, mem.sa_beats, mem.sa_mid);
       if (mem.sd_valid && mem.sd_ready)
         $display(
             "%0d SD strb %h elast %0d last %0d slot %0d",
@@ -1192,10 +1177,10 @@ module pv_lsu_tb;
             mem.sd_strb,
             mem.sd_elem_last,
             mem.sd_last,
-            mem.sd_slot
+            mem.sd_mid
         );
       if (mem.rd_valid && mem.rd_ready)
-        $display("%0d RD pa %h beats %0d slot %0d", cycle, mem.rd_addr, mem.rd_beats, mem.rd_slot);
+        $display("%0d RD pa %h beats %0d mid %0d", cycle, mem.rd_addr, mem.rd_beats, mem.rd_mid);
       if (awvalid && awready) $display("%0d AW %h len %0d", cycle, awaddr, awlen);
       if (wvalid && wready) $display("%0d W strb %h last %0d", cycle, wstrb, wlast);
       if (bvalid && bready) $display("%0d B %0d", cycle, bresp);
@@ -1229,38 +1214,22 @@ module pv_lsu_tb;
             op_st.req_grp[2],
             op_st.req_mask_en
         );
-      if (fu_st.valid && fu_st.ready)
+      if (mdisp.valid && mdisp.ready)
         $display(
-            "%0d ACC_ST slot %0d vd %0d base %h stride %0d eew %0d vl %0d vstart %0d vm %0d",
+            "%0d ACC mid %0d store %0d mop %0d vd %0d base %h stride %0d eew %0d vl %0d vstart %0d vm %0d",
             cycle,
-            fu_st.uop.slot,
-            fu_st.uop.vd,
-            fu_st.uop.rs1_val,
+            mdisp.mid,
+            mdisp.uop.is_store,
+            mdisp.uop.mop,
+            mdisp.uop.vd,
+            mdisp.uop.rs1_val,
             $signed(
-                fu_st.uop.rs2_val
+                mdisp.uop.rs2_val
             ),
-            fu_st.uop.eew,
-            fu_st.uop.vl,
-            fu_st.uop.vstart,
-            fu_st.uop.vm
-        );
-      if (fu_ld.valid && fu_ld.ready)
-        $display(
-            "%0d ACC_LD slot %0d mop %0d umop %0d nf %0d vd %0d base %h stride %0d eew %0d vl %0d vstart %0d vm %0d",
-            cycle,
-            fu_ld.uop.slot,
-            fu_ld.uop.mop,
-            fu_ld.uop.umop,
-            fu_ld.uop.nf,
-            fu_ld.uop.vd,
-            fu_ld.uop.rs1_val,
-            $signed(
-                fu_ld.uop.rs2_val
-            ),
-            fu_ld.uop.eew,
-            fu_ld.uop.vl,
-            fu_ld.uop.vstart,
-            fu_ld.uop.vm
+            mdisp.uop.eew,
+            mdisp.uop.vl,
+            mdisp.uop.vstart,
+            mdisp.uop.vm
         );
       if (mctl.rel_valid)
         $display("%0d REL slot %0d count %0d", cycle, mctl.rel_slot, mctl.rel_count);

@@ -12,12 +12,14 @@ SRC=(
   "$ROOT/rtl/lsu/pv_lsu_pkg.sv"
   "$ROOT"/rtl/if/*.sv
   "$ROOT/rtl/common/pv_common_fifo.sv"
+  "$ROOT/rtl/common/pv_common_ram_1r1w.sv"
   "$ROOT/rtl/lsu/pv_lsu_qfifo.sv"
   "$ROOT/rtl/lsu/pv_lsu_piece.sv"
   "$ROOT/rtl/lsu/pv_lsu_ldwb.sv"
   "$ROOT/rtl/lsu/pv_lsu_stpk.sv"
   "$ROOT/rtl/lsu/pv_lsu.sv"
   "$ROOT/rtl/xlate/pv_xlate.sv"
+  "$ROOT/rtl/axi/pv_axi_ldbuf.sv"
   "$ROOT/rtl/axi/pv_axi.sv"
   "$ROOT/dv/checkers/pv_lsu_chk.sv"
   "$ROOT/dv/checkers/pv_xlate_chk.sv"
@@ -25,7 +27,7 @@ SRC=(
   "$HERE/pv_lsu_tb.sv"
 )
 
-verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module pv_lsu_tb -Mdir "$OBJ" -o pv_lsu_tb "${SRC[@]}" > "$BUILD/lsu_build.log" 2>&1 \
   || { tail -30 "$BUILD/lsu_build.log"; echo "FAIL build"; exit 1; }
 

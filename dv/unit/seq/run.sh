@@ -5,7 +5,7 @@ BUILD=${BUILD:-${BUILD_DIR:-$ROOT/build}/seq}
 DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
 
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   $DEFINES --top-module tb_seq -Mdir "$BUILD/obj" -o tb_seq \
   "$ROOT/rtl/pkg/pv_pkg.sv" "$ROOT"/rtl/if/*.sv "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/seq/*.sv \
   "$ROOT/dv/checkers/pv_seq_chk.sv" \

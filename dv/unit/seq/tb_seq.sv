@@ -14,6 +14,8 @@ module tb_seq;
 
   // INTERFACES
   pv_dispatch_if disp ();
+  pv_enter_if enter ();
+  pv_mdisp_if mdisp ();
   pv_ctl_if ctl ();
   pv_fu_if fu_if[NUM_FU] ();
   pv_opreq_if op_if[NUM_FU] ();
@@ -28,13 +30,13 @@ module tb_seq;
       .clk_i   (clk_i),
       .rst_i   (rst_i),
       .disp    (disp),
+      .enter   (enter),
+      .mdisp   (mdisp),
       .ctl     (ctl),
       .fu_alu  (fu_if[FU_ALU]),
       .fu_mul  (fu_if[FU_MUL]),
       .fu_fpu  (fu_if[FU_FPU]),
       .fu_perm (fu_if[FU_PERM]),
-      .fu_ld   (fu_if[FU_LD]),
-      .fu_st   (fu_if[FU_ST]),
       .op_alu  (op_if[FU_ALU]),
       .op_mul  (op_if[FU_MUL]),
       .op_fpu  (op_if[FU_FPU]),
@@ -83,6 +85,13 @@ module tb_seq;
   logic [NUM_FU-1:0]            u_wb_grant;
   logic [NUM_FU-1:0]            u_cpl_valid;
   cpl_t                         u_cpl         [NUM_FU];
+
+  // Loads and stores reach their unit at dispatch, through mdisp
+  assign fu_if[FU_LD].valid = 1'b0;
+  assign fu_if[FU_LD].uop   = '0;
+  assign fu_if[FU_ST].valid = 1'b0;
+  assign fu_if[FU_ST].uop   = '0;
+  assign mdisp.ready        = mdisp_ready_q;
 
   for (genvar u = 0; u < NUM_FU; u++) begin : g_unit_if
     assign u_fu_valid[u]          = fu_if[u].valid;
@@ -251,6 +260,7 @@ module tb_seq;
   end
 
   // DISPATCH DRIVER
+  logic mdisp_ready_q;
   logic disp_valid_q;
   uop_t disp_uop_q;
   bit   disp_filler_q;
@@ -752,64 +762,98 @@ module tb_seq;
   endtask
 
   // DISPATCH
+  // The sequencer queues up to DQ_DEPTH instructions before they take their
+  // slots, so the model keeps them in order until the window entry.
+  typedef struct {
+    int id;
+    int pc;
+  } queued_t;
+
+  queued_t dq_model[$];
+
   task automatic dispatch_accept();
     if (disp_valid_q && disp.ready) begin
       if (!disp_filler_q) begin
-        tb_inst inst;
-        int     slot;
-        slot = int'(disp.alloc_slot);
-        if (disp.alloc_slot != tb_tail[SLOT_W-1:0]) fail("alloc_slot is not the ring tail");
-        if (ctl.tail_ptr != tb_tail) fail("tail_ptr differs from the window model");
-        inst = new;
-        inst.id = next_inst_id++;
-        inst.slot = slot;
-        inst.insn = prog[pc];
-        inst.rd_next = 0;
-        inst.wr_next = 0;
-        inst.cpl_wait = int'(rnd(cpl_delay_max + 1)) + ((inst.insn.fu == FU_LD) ? ld_cpl_delay : 0);
-        foreach (inst.insn.writes[w]) inst.wr_lat.push_back(int'(rnd(wr_lat_max + 1)));
-        inst_tab[inst.id] = inst;
-        slot_inst[slot]   = inst.id;
-        slot_done[slot]   = (inst.insn.fu == FU_NONE);
-        slot_commit[slot] = 1'b0;
-        slot_trap[slot]   = (inst.insn.fu == FU_NONE) || inst.insn.trap_once;
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          rem_wr[slot][g] = 0;
-          rem_rd[slot][g] = 0;
+        logic [SLOT_W:0] dq_tail;
+        dq_tail = tb_tail + (SLOT_W + 1)'(dq_model.size());
+        if (disp.alloc_slot != dq_tail[SLOT_W-1:0]) fail("alloc_slot is not the queue tail");
+        if (disp.alloc_mid != dq_tail) fail("alloc_mid is not the queue tail");
+        if (dq_model.size() >= DQ_DEPTH) fail("dispatch into a full queue");
+        if ((prog[pc].fu == FU_LD || prog[pc].fu == FU_ST) != (mdisp.valid && mdisp.ready)) begin
+          fail("memory instruction not handed to the load-store unit at dispatch");
         end
-        rem_mask[slot] = 0;
-        foreach (inst.insn.writes[w]) begin
-          if (inst.insn.writes[w].last) rem_wr[slot][inst.insn.writes[w].grp]++;
-        end
-        foreach (inst.insn.reads[r]) begin
-          for (int i = 0; i < NOPS; i++) begin
-            if (inst.insn.reads[r].en[i] && inst.insn.reads[r].last[i]) begin
-              rem_rd[slot][inst.insn.reads[r].grp[i]]++;
-            end
-          end
-          if (inst.insn.reads[r].mask_en) rem_mask[slot]++;
-        end
-        ref_dispatch(inst);
-        last_progress = cycle;
-        if (verbose) begin
-          $display(
-              "@%0d dispatch inst %0d slot %0d fu %0d rd %0d/%0d rs_vd %0d/%0d vs1 %0d/%0d vs2 %0d/%0d v0 %0b reads %0d writes %0d",
-              cycle, inst.id, slot, inst.insn.fu, inst.insn.rd_vd.base,
-              inst.insn.rd_vd.en ? inst.insn.rd_vd.nregs : 0, inst.insn.rs_vd.base,
-              inst.insn.rs_vd.en ? inst.insn.rs_vd.nregs : 0, inst.insn.rs_vs1.base,
-              inst.insn.rs_vs1.en ? inst.insn.rs_vs1.nregs : 0, inst.insn.rs_vs2.base,
-              inst.insn.rs_vs2.en ? inst.insn.rs_vs2.nregs : 0, inst.insn.rs_v0,
-              inst.insn.reads.size(), inst.insn.writes.size());
-        end
-        tb_tail = tb_tail + 1'b1;
+        dq_model.push_back('{id: next_inst_id, pc: pc});
+        next_inst_id++;
         pc++;
       end
     end else if (disp_valid_q && disp_filler_q && !squash_q) begin
       fail("slotless instruction not accepted");
     end
+    mdisp_ready_q <= chance(90);
+
+    if (enter.valid) begin
+      tb_inst inst;
+      int     slot;
+      queued_t entry;
+      entry = dq_model.pop_front();
+      slot = int'(enter.uop.slot);
+      if (enter.mid != tb_tail) fail("window entry out of program order");
+      if (slot != int'(tb_tail[SLOT_W-1:0])) fail("entering uop.slot is not the ring tail");
+      if (ctl.tail_ptr != tb_tail) fail("tail_ptr differs from the window model");
+      if (int'(enter.uop.rs1_val) != entry.id) fail("window entry is not the dispatch-queue head");
+      if (occupancy() == SLOTS - 1 && uc_valid_q) fail("last free slot taken behind an uncommitted slot");
+      inst = new;
+      inst.id = entry.id;
+      inst.slot = slot;
+      inst.insn = prog[entry.pc];
+      inst.rd_next = 0;
+      inst.wr_next = 0;
+      inst.cpl_wait = int'(rnd(cpl_delay_max + 1)) + ((inst.insn.fu == FU_LD) ? ld_cpl_delay : 0);
+      foreach (inst.insn.writes[w]) inst.wr_lat.push_back(int'(rnd(wr_lat_max + 1)));
+      inst_tab[inst.id] = inst;
+      slot_inst[slot]   = inst.id;
+      slot_done[slot]   = (inst.insn.fu == FU_NONE);
+      slot_commit[slot] = 1'b0;
+      slot_trap[slot]   = (inst.insn.fu == FU_NONE) || inst.insn.trap_once;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        rem_wr[slot][g] = 0;
+        rem_rd[slot][g] = 0;
+      end
+      rem_mask[slot] = 0;
+      foreach (inst.insn.writes[w]) begin
+        if (inst.insn.writes[w].last) rem_wr[slot][inst.insn.writes[w].grp]++;
+      end
+      foreach (inst.insn.reads[r]) begin
+        for (int i = 0; i < NOPS; i++) begin
+          if (inst.insn.reads[r].en[i] && inst.insn.reads[r].last[i]) begin
+            rem_rd[slot][inst.insn.reads[r].grp[i]]++;
+          end
+        end
+        if (inst.insn.reads[r].mask_en) rem_mask[slot]++;
+      end
+      ref_dispatch(inst);
+      last_progress = cycle;
+      if (verbose) begin
+        $display(
+            "@%0d dispatch inst %0d slot %0d fu %0d rd %0d/%0d rs_vd %0d/%0d vs1 %0d/%0d vs2 %0d/%0d v0 %0b reads %0d writes %0d",
+            cycle, inst.id, slot, inst.insn.fu, inst.insn.rd_vd.base,
+            inst.insn.rd_vd.en ? inst.insn.rd_vd.nregs : 0, inst.insn.rs_vd.base,
+            inst.insn.rs_vd.en ? inst.insn.rs_vd.nregs : 0, inst.insn.rs_vs1.base,
+            inst.insn.rs_vs1.en ? inst.insn.rs_vs1.nregs : 0, inst.insn.rs_vs2.base,
+            inst.insn.rs_vs2.en ? inst.insn.rs_vs2.nregs : 0, inst.insn.rs_v0,
+            inst.insn.reads.size(), inst.insn.writes.size());
+      end
+      if (inst.insn.fu == FU_LD || inst.insn.fu == FU_ST) begin
+        last_accept[inst.insn.fu] = inst.id;
+        inst.accepted = 1'b1;
+        unit_queue[inst.insn.fu].push_back(inst.id);
+      end
+      tb_tail = tb_tail + 1'b1;
+    end
 
     if (squash_q) begin
       tb_tail = head_q + (SLOT_W + 1)'(slot_age_of(int'(squash_slot_q))) + 1'b1;
+      dq_model.delete();
     end
   endtask
 
@@ -1086,6 +1130,8 @@ module tb_seq;
     head_q        = '0;
     head_out      = '0;
     tb_tail       = '0;
+    mdisp_ready_q = 1'b1;
+    dq_model.delete();
     trap_state    = TRAP_IDLE;
     for (int u = 0; u < NUM_FU; u++) begin
       rd_busy[u]        = -1;
@@ -1156,7 +1202,7 @@ module tb_seq;
     rst_i <= 1'b0;
     running = 1'b1;
 
-    while (running && !(pc >= prog.size() && occupancy() == 0 && trap_state == TRAP_IDLE)) begin
+    while (running && !(pc >= prog.size() && dq_model.size() == 0 && occupancy() == 0 && trap_state == TRAP_IDLE)) begin
       @(posedge clk_i);
       if (reset_at > 0 && cycle >= reset_at) begin
         // Reset in mid traffic, then dispatch in the first cycle after it

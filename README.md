@@ -18,8 +18,9 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
                     │ dispatch          ▼
                ┌──────────┐       ┌──────────┐      ┌──────────┐
                │  pv_seq  │──────▶│  pv_lsu  │─────▶│ pv_xlate │◀──▶ MMU
-               │ window 8 │       └────┬─────┘      │ uTLB 16  │
-               └─┬──────┬─┘            ▼            └──────────┘
+               │ queue 8, │       └────┬─────┘      │ uTLB 16  │
+               │ window 8 │            │            └──────────┘
+               └─┬──────┬─┘            ▼
    operands and  │      │         ┌──────────┐
    write-back    ▼      ▼         │  pv_axi  │◀──▶ AXI4 256-bit
           ┌──────────┐ ┌────────┐ └──────────┘
@@ -49,6 +50,9 @@ an illegal-instruction trap in this build.
   and clipping under vxrm with vxsat.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
+- An eight-entry dispatch queue in front of the window. Memory instructions
+  translate and send reads from the queue into a 64-beat load data buffer,
+  up to eight instructions ahead of the window.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 
@@ -82,7 +86,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 88.7 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | not measured, needs the FPU | |
 | FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
 | IMDCT RMS error | at most 8.810e-06 | not measured, needs the FPU | |
