@@ -123,6 +123,12 @@ Weaknesses
        queued loads that have all issued their reads delays the interrupt by
        up to their completion.
      - Memory-path design of the run-ahead.
+   * - The run-ahead adds logic whose timing is not estimated: the commit
+       scan now covers 20 response-queue entries, every unit that keys state
+       by memory id decodes the window from the head and tail pointers, and
+       the load buffer picks the oldest squashed load over 16 ids in the
+       squash cycle.
+     - Reasoning by the designer; no synthesis run.
    * - The load data buffer falls back on a squash to the next unwritten beat
        of the oldest squashed load. The position is refreshed at every beat a
        load writes, because a long strided load can reserve more than a lap of

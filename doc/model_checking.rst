@@ -11,6 +11,10 @@ masks, the undo log and the store buffer cycle by cycle. Both keep a golden
 sequential state and compare the real state with it after every trap,
 interrupt and run.
 
+The pipeline model predates the dispatch queue and the memory run-ahead. It
+has no queued instructions, so it does not cover a store translated before
+its slot or a squash with run-ahead reads outstanding.
+
 ``make model`` calls ``dv/murphi/run.sh``. The script generates each checker
 with rumur, compiles it with ``cc -O2 -mcx16``, runs it on two threads with a
 300 s limit, and fails on any error, deadlock, unhit cover point, time-out or
