@@ -280,6 +280,12 @@ write in program order. Load data is
 reassembled across misaligned beats in a two-beat window and written back
 group by group.
 
+A fault-only-first load that faults at element k > 0, by translation or by
+a read error, completes without a trap and retires with vl trimmed to k
+(held back by ``MEM_FORMS_PRESENT`` in this build).
+Elements from k on are not written. A fault at element 0 traps as for any
+load. Dispatch holds behind the load until commit has restored the final vl.
+
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately
 from successful MMU responses. Faulting responses are never cached.

@@ -164,8 +164,8 @@ design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that d
      - high
      - Only a fault at element 0 traps. A fault at any element k > 0 trims vl
        to k, whatever vstart and the mask are.
-     - top-level ``fof_trim``, checked on Spike, waits for fault-only-first
-       loads (not yet built); ``dv/murphi`` message model
+     - top-level ``fof_trim``, checked on Spike, waits until fault-only-first
+       loads are enabled; ``dv/murphi`` message model
    * - 18
      - At LMUL 8 each AXPY store fills all 16 store-buffer beats, and the
        address pipeline cannot take the next iteration's x load until the

@@ -16,10 +16,21 @@ Features not built
    * - Multiply and divide, floating point and permute units.
      - Their instructions decode as illegal (cause 2), so programs that use
        them trap. The package constant ``FU_PRESENT`` lists the units built.
-   * - Indexed, segment, fault-only-first and mask loads and stores.
+   * - Fault-only-first loads are not enabled.
+     - The load-store unit trims vl at a fault past element 0 and ``fof_trim``
+       passed with them enabled, but ``MEM_FORMS_PRESENT`` keeps them illegal.
+       The harness switch ``+mem_forms=1`` makes every form legal in the
+       reference model at once, and ``mem_fault`` mixes fault-only-first,
+       segment and indexed accesses, so it cannot pass with only one form
+       built. The harness needs one switch per form.
+   * - Indexed, segment and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
-       written and pass on Spike but are left out of the lists until then.
+       ``seg_fault_field3`` and ``indexed_store_straddle`` are written and
+       pass on Spike but are left out of the lists until then. Random
+       memory programs with every form (``gen:mem:N +mem_forms=1``) wait for
+       them too.
+   * - Masked unit-stride accesses in full bursts with byte strobes.
+     - Not built. Masked accesses still go element by element.
    * - PV-E (``pv_vpu_e``, ``pv_range``, ``pv_tcm``).
      - Ports are specified in ``interface.rst``. Lint, tests and elaboration
        cover PV-A only. The unit testbenches of issue, seq, vrf and alu also

@@ -74,6 +74,7 @@ module pv_lsu
   logic [MID_W-1:0] cur_mid;
   logic [TAG_W-1:0] cur_tag;
   logic cur_store;
+  logic cur_ff;
   logic cur_contig;
   logic cur_masked;
   logic [1:0] cur_eew;
@@ -373,6 +374,7 @@ module pv_lsu
       cur_mid     <= nu.mid;
       cur_tag     <= nu.tag;
       cur_store   <= take_st;
+      cur_ff      <= !take_st && nu.mop == MOP_UNIT && nu.umop == LUMOP_FF;
       cur_contig  <= nu_contig;
       cur_masked  <= nu_masked;
       cur_eew     <= nu_eew;
@@ -712,6 +714,7 @@ module pv_lsu
     token.vd      = cur_vd;
     token.limit   = end_limit;
     token.stopped = end_stopped;
+    token.ff      = cur_ff;
     token.va      = cur_base;
     return token;
   endfunction

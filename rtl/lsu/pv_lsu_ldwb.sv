@@ -79,6 +79,8 @@ module pv_lsu_ldwb
   logic       [       1:0] wb_count;
 
   logic                    cpl_pend;
+  logic                    end_fault;
+  logic                    end_trim;
   logic       [ MID_W-1:0] cpl_mid;
   logic       [       1:0] cpl_ahead;  // write-backs of the completing load still queued
   logic                    end_flush;
@@ -278,12 +280,18 @@ module pv_lsu_ldwb
 
   assign cpl.valid = cpl_pend && cpl_ahead == '0 && !(squash_valid_i && squash_mask_i[cpl_mid]);
 
+  // A fault-only-first load that faults past element 0 completes with vl
+  // trimmed to the faulting element instead of trapping.
+  assign end_fault = err_seen || desc_i.trap;
+  assign end_trim  = desc_i.ff && end_fault && end_limit != '0;
+
   always_ff @(posedge clk_i) begin
     if (end_cpl) begin
       cpl.cpl         <= '0;
       cpl.cpl.slot    <= SLOT_W'(desc_i.mid);
       cpl_mid         <= desc_i.mid;
-      cpl.cpl.trap    <= err_seen || desc_i.trap;
+      cpl.cpl.trap    <= end_fault && !end_trim;
+      cpl.cpl.trim    <= end_trim;
       cpl.cpl.stopped <= !err_seen && !desc_i.trap && desc_i.stopped;
       cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : desc_i.cause;
       cpl.cpl.tval    <= err_seen ? err_tval : desc_i.tval;

@@ -55,6 +55,7 @@ package pv_lsu_pkg;
     logic [VL_W-1:0]   limit;     // first element not done
     logic              stopped;
     logic              trap;
+    logic              ff;        // fault-only-first: a fault past element 0 trims vl
     logic [5:0]        cause;
   } lsu_desc_t;
 
