@@ -18,15 +18,39 @@ Features not built
      - The permute unit has no FP adders yet, so they decode as illegal
        (``PERM_FP_REDUCE``). Their summation order is fixed in
        ``architecture.rst``.
-   * - Indexed, segment, fault-only-first and mask loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
-       written and pass on Spike but are left out of the lists until then.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak and the trap latency, read channel and chained store
        measurements run on PV-A only, and ``make test-top-e`` is not part of
        ``make test``. The soak addresses the register-file copies of four
        64-bit lanes.
+   * - Fault-only-first loads are not enabled.
+     - The load-store unit trims vl at a fault past element 0 and ``fof_trim``
+       passed with them enabled, but ``MEM_FORMS_PRESENT`` keeps them illegal.
+       The harness switch ``+mem_forms=1`` makes every form legal in the
+       reference model at once, and ``mem_fault`` mixes fault-only-first,
+       segment and indexed accesses, so it cannot pass with only one form
+       built. The harness needs one switch per form.
+   * - Indexed, segment and mask loads and stores.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
+       ``seg_fault_field3`` and ``indexed_store_straddle`` are written and
+       pass on Spike but are left out of the lists until then. Random
+       memory programs with every form (``gen:mem:N +mem_forms=1``) wait for
+       them too.
+   * - Masked unit-stride accesses in full bursts with byte strobes.
+     - Not built. Masked accesses still go element by element.
+   * - Directed tests of review rows RA1 to RA3.
+     - Not yet written. RA1 and RA2 need a window full of committed
+       long-running instructions, which needs the FPU, divider or permute
+       unit. RA1 and RA2 are checked by the bound assertions
+       ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
+       ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
+       but does not force a squash with all 64 beats held.
+   * - Murphi pipeline model of the run-ahead.
+     - ``dv/murphi`` still models the window without the dispatch queue. A
+       store translated before its slot and a squash with run-ahead reads
+       outstanding are not modelled, so ``make model`` does not cover them.
+   * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
+     - Both are still past the size a file should have.
    * - Synthesis, layout, formal proofs and coverage.
      - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
        coverage target do not exist yet. No timing or area is claimed.
@@ -41,11 +65,9 @@ Targets
    * - target
      - status
    * - AXPY read channel use of at least 85 percent.
-     - Missed. The integer stand-in ``axpy_int`` in ``make test-top``, the
-       same loop shape with vadd in place of vfmacc, reaches 70.3 percent
-       after two attempts and its test fails. The eight-slot window holds only
-       four loads of the loop (design review row 20). The FP32 loop waits
-       for the memory run-ahead.
+     - Met by the integer stand-in ``axpy_int`` in ``make test-top``, the
+       same loop shape with vadd in place of vfmacc, at 88.7 percent with
+       memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - @@CHAIN@@
    * - FP32 AXPY read channel use of at least 85 percent.
@@ -206,10 +228,29 @@ Weaknesses
        other access type, so that a squashed store's fault never reaches a
        live load. No directed test shows the original fault yet.
      - Memory-path review during integration.
-   * - Dispatch now holds while 12 instructions await their retirement
-       responses. No test fills the response queue that far on purpose; the
-       overflow was seen once in a random memory program before the fix.
+   * - Dispatch now holds while 20 instructions (4 queued, 8 in the
+       dispatch queue and 8 in flight) await their retirement responses. No
+       test fills the response queue that far on purpose; the overflow was
+       seen once in a random memory program before the fix.
      - Bound checker in a top-level random program.
+   * - A memory instruction whose requests have all been issued ahead of its
+       slot is not stopped by an interrupt and runs to completion, so a run of
+       queued loads that have all issued their reads delays the interrupt by
+       up to their completion.
+     - Memory-path design of the run-ahead.
+   * - The run-ahead adds logic whose timing is not estimated: the commit
+       scan now covers 20 response-queue entries, every unit that keys state
+       by memory id decodes the window from the head and tail pointers, and
+       the load buffer picks the oldest squashed load over 16 ids in the
+       squash cycle.
+     - Reasoning by the designer; no synthesis run.
+   * - The load data buffer falls back on a squash to the next unwritten beat
+       of the oldest squashed load. The position is refreshed at every beat a
+       load writes, because a long strided load can reserve more than a lap of
+       buffer positions before it is stopped. The fallback and the last-slot
+       rule are checked by assertions and random runs, not by a directed test
+       of a full buffer.
+     - Top-level run ``reset_traffic`` with interrupts.
    * - A strided store with a stride smaller than its element, zero included,
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.

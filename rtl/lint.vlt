@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"
 lint_off -rule UNUSEDPARAM -file "*/fpu/pv_fpu_pkg.sv"
 // PV-E reductions are 32 bits wide, so the upper half of an element word goes unused there.
 lint_off -rule UNUSEDSIGNAL -file "*/perm/pv_perm_red.sv" -match "*'raw'*"
+// Window entry and the load-store handoff carry the whole instruction, and each receiver takes its own fields.
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_enter_if.sv" -match "*'uop'*"
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_mdisp_if.sv" -match "*'uop'*"

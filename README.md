@@ -20,8 +20,9 @@ AXI.
                     │ dispatch          ▼
                ┌──────────┐       ┌──────────┐      ┌───────────────┐
                │  pv_seq  │──────▶│  pv_lsu  │─────▶│ A: pv_xlate   │◀──▶ MMU (PV-A)
-               │ window 8 │       └────┬─────┘      │ E: pv_range   │
-               └─┬──────┬─┘            ▼            └───────────────┘
+               │ queue 8, │       └────┬─────┘      │ E: pv_range   │
+               │ window 8 │            │            └───────────────┘
+               └─┬──────┬─┘            ▼
    operands and  │      │         ┌───────────────┐
    write-back    ▼      ▼         │ A: pv_axi     │◀──▶ AXI4 256-bit (PV-A)
           ┌──────────┐ ┌─────────┐│ E: pv_tcm     │◀──▶ TCM 64-bit (PV-E)
@@ -69,6 +70,9 @@ program has run on it. The measured results below are PV-A figures.
   full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
+- An eight-entry dispatch queue in front of the window. Memory instructions
+  translate and send reads from the queue into a 64-beat load data buffer,
+  up to eight instructions ahead of the window.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 - PV-E: the same units at ELEN 32, with physical addresses checked against a
@@ -120,7 +124,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 88.7 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | see `chain_fp32` in the known issues | `make test-top` |
 | FP32 AXPY read channel use | at least 85 % | see `axpy_fp32` in the known issues | `make test-top` |
 | IMDCT RMS error, FP32 and Q31 programs on Spike and the reference model | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31); not yet on the RTL | `make test-imdct` |
