@@ -6,6 +6,8 @@ rtl/fpu/pv_fpu_pkg.sv
 rtl/lsu/pv_lsu_pkg.sv
 rtl/perm/pv_perm_pkg.sv
 rtl/if/pv_dispatch_if.sv
+rtl/if/pv_enter_if.sv
+rtl/if/pv_mdisp_if.sv
 rtl/if/pv_fu_if.sv
 rtl/if/pv_opreq_if.sv
 rtl/if/pv_wb_if.sv

@@ -49,7 +49,7 @@ module pv_tcm
   typedef struct packed {
     logic               write;
     logic               last;   // last beat of its burst
-    logic [SLOT_W-1:0]  slot;   // reads
+    logic [MID_W-1:0]   mid;    // reads
     logic [BURST_W-1:0] burst;  // writes
   } pend_t;
 
@@ -60,7 +60,7 @@ module pv_tcm
   logic                             rq_valid;
   logic  [    PA_W-1:0]             rq_addr;
   logic  [         2:0]             rq_left;  // beats still to send
-  logic  [  SLOT_W-1:0]             rq_slot;
+  logic  [   MID_W-1:0]             rq_mid;
   logic                             rq_dead;  // squashed while its beats are sent
   logic                             rq_send;
   logic  [      RB_W:0]             rd_inflight;  // read beats sent, data not yet buffered
@@ -89,7 +89,7 @@ module pv_tcm
   logic  [RB_DEPTH-1:0][MEM_DW-1:0] rb_data;
   logic  [RB_DEPTH-1:0]             rb_err;
   logic  [RB_DEPTH-1:0]             rb_last;
-  logic  [RB_DEPTH-1:0][SLOT_W-1:0] rb_slot;
+  logic  [RB_DEPTH-1:0][ MID_W-1:0] rb_mid;
   logic  [RB_DEPTH-1:0]             rb_dead;
   logic  [    RB_W-1:0]             rb_wr;
   logic  [    RB_W-1:0]             rb_rd;
@@ -101,7 +101,7 @@ module pv_tcm
   // STORE BURSTS
   logic  [  BURSTS-1:0][  PA_W-1:0] aq_addr;
   logic  [  BURSTS-1:0][       2:0] aq_beats;
-  logic  [  BURSTS-1:0][SLOT_W-1:0] aq_slot;
+  logic  [  BURSTS-1:0][ MID_W-1:0] aq_mid;
   logic  [  BURSTS-1:0][ TAG_W-1:0] aq_tag;
   logic  [  BURSTS-1:0][  VA_W-1:0] aq_vaddr;
   logic  [  BURSTS-1:0][       2:0] aq_filled;
@@ -147,6 +147,25 @@ module pv_tcm
   logic  [   BURST_W:0]             old_wr_count;
 
   // ================================================================
+  // MEMORY IDS
+  // ================================================================
+
+  logic  [    MIDS-1:0]             mid_live;
+  logic  [    MIDS-1:0]             mid_dead;
+  logic  [    MIDS-1:0]             mid_committed;
+  logic  [   MID_W-1:0]             rel_mid;
+
+  assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
+  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
+  assign rel_mid  = slot_mid(mctl.rel_slot, ctl.head_ptr);
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mid_committed[m] = mid_live[m] && ctl.committed[m%SLOTS];
+    end
+  end
+
+  // ================================================================
   // READ BURSTS
   // ================================================================
 
@@ -186,8 +205,8 @@ module pv_tcm
   // A squashed burst still sends its beats, which keeps the read count simple.
   always_ff @(posedge clk_i) begin
     if (rd_fire) begin
-      rq_dead <= ctl.squash_valid && ctl.squash_mask[mem.rd_slot];
-    end else if (ctl.squash_valid && ctl.squash_mask[rq_slot]) begin
+      rq_dead <= mid_dead[mem.rd_mid];
+    end else if (mid_dead[rq_mid]) begin
       rq_dead <= 1'b1;
     end
   end
@@ -196,7 +215,7 @@ module pv_tcm
     if (rd_fire) begin
       rq_addr <= mem.rd_addr;
       rq_left <= mem.rd_beats;
-      rq_slot <= mem.rd_slot;
+      rq_mid  <= mem.rd_mid;
     end else if (rq_send) begin
       rq_addr <= rq_addr + PA_W'(MEM_DB);
       rq_left <= rq_left - 3'd1;
@@ -254,7 +273,7 @@ module pv_tcm
     pq_new       = '0;
     pq_new.write = w_send;
     pq_new.last  = w_send ? (w_sent == aq_beats[aq_send] - 3'd1) : (rq_left == 3'd1);
-    pq_new.slot  = rq_slot;
+    pq_new.mid   = rq_mid;
     pq_new.burst = aq_send;
   end
 
@@ -273,10 +292,10 @@ module pv_tcm
       if (tcm_rsp_valid_i) pq_rd <= pq_rd + 1'b1;
       pq_count <= pq_count + (PEND_W + 1)'(rq_send || w_send) - (PEND_W + 1)'(tcm_rsp_valid_i);
       for (int i = 0; i < PENDING; i++) begin
-        if (ctl.squash_valid && ctl.squash_mask[pq_entry[i].slot]) pq_dead[i] <= 1'b1;
+        if (mid_dead[pq_entry[i].mid]) pq_dead[i] <= 1'b1;
       end
       if (rq_send || w_send) begin
-        pq_dead[pq_wr] <= rq_send && (rq_dead || (ctl.squash_valid && ctl.squash_mask[rq_slot]));
+        pq_dead[pq_wr] <= rq_send && (rq_dead || (mid_dead[rq_mid]));
       end
     end
   end
@@ -291,9 +310,8 @@ module pv_tcm
 
   // Beats of squashed loads are dropped here; the read buffer never refuses a
   // beat because every read beat sent holds a credit.
-  assign rb_push = rsp_read && !pq_dead[pq_rd] && !pq_head.write
-                && !(ctl.squash_valid && ctl.squash_mask[pq_head.slot]);
-  assign rb_pop = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
+  assign rb_push = rsp_read && !pq_dead[pq_rd] && !pq_head.write && !(mid_dead[pq_head.mid]);
+  assign rb_pop  = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -316,7 +334,7 @@ module pv_tcm
       if (rb_pop) rb_rd <= rb_rd + 1'b1;
       rb_count <= rb_count + (RB_W + 1)'(rb_push) - (RB_W + 1)'(rb_pop);
       for (int i = 0; i < RB_DEPTH; i++) begin
-        if (ctl.squash_valid && ctl.squash_mask[rb_slot[i]]) rb_dead[i] <= 1'b1;
+        if (mid_dead[rb_mid[i]]) rb_dead[i] <= 1'b1;
       end
       if (rb_push) rb_dead[rb_wr] <= 1'b0;
     end
@@ -327,7 +345,7 @@ module pv_tcm
       rb_data[rb_wr] <= tcm_rsp_rdata_i;
       rb_err[rb_wr]  <= tcm_rsp_err_i;
       rb_last[rb_wr] <= pq_head.last;
-      rb_slot[rb_wr] <= pq_head.slot;
+      rb_mid[rb_wr]  <= pq_head.mid;
     end
   end
 
@@ -335,7 +353,7 @@ module pv_tcm
   assign mem.rdat_data  = rb_data[rb_rd];
   assign mem.rdat_err   = rb_err[rb_rd];
   assign mem.rdat_last  = rb_last[rb_rd];
-  assign mem.rdat_slot  = rb_slot[rb_rd];
+  assign mem.rdat_mid   = rb_mid[rb_rd];
 
   // ================================================================
   // STORE BURSTS
@@ -365,8 +383,8 @@ module pv_tcm
     for (int i = 0; i < BURSTS; i++) begin
       aq_rel_now[i] = aq_released[i]
                    || (aq_complete[i] && !aq_dead[i]
-                       && (ctl.committed[aq_slot[i]]
-                           || (mctl.rel_valid && mctl.rel_slot == aq_slot[i]
+                       && (mid_committed[aq_mid[i]]
+                           || (mctl.rel_valid && rel_mid == aq_mid[i]
                                && mctl.rel_count > VL_W'(aq_elem_last[i]))));
     end
   end
@@ -376,7 +394,7 @@ module pv_tcm
   assign mem.sd_ready = fill_dist < aq_count && !aq_dead[aq_fill] && !aq_complete[aq_fill]
                      && db_count < (DB_W + 1)'(DB_DEPTH) && !rst_i;
   assign sd_fire = mem.sd_valid && mem.sd_ready;
-  assign sd_keep = sd_fire && !(ctl.squash_valid && ctl.squash_mask[mem.sd_slot]);
+  assign sd_keep = sd_fire && !(mid_dead[mem.sd_mid]);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -400,7 +418,7 @@ module pv_tcm
 
       for (int i = 0; i < BURSTS; i++) begin
         if (aq_rel_now[i]) aq_released[i] <= 1'b1;
-        if (ctl.squash_valid && ctl.squash_mask[aq_slot[i]] && !aq_rel_now[i]) begin
+        if (mid_dead[aq_mid[i]] && !aq_rel_now[i]) begin
           aq_dead[i] <= 1'b1;
         end
       end
@@ -421,7 +439,7 @@ module pv_tcm
         aq_released[aq_tail] <= 1'b0;
         aq_done[aq_tail]     <= 1'b0;
         aq_err[aq_tail]      <= 1'b0;
-        aq_dead[aq_tail]     <= ctl.squash_valid && ctl.squash_mask[mem.sa_slot];
+        aq_dead[aq_tail]     <= mid_dead[mem.sa_mid];
       end
     end
   end
@@ -430,7 +448,7 @@ module pv_tcm
     if (sa_fire) begin
       aq_addr[aq_tail]  <= mem.sa_addr;
       aq_beats[aq_tail] <= mem.sa_beats;
-      aq_slot[aq_tail]  <= mem.sa_slot;
+      aq_mid[aq_tail]   <= mem.sa_mid;
       aq_tag[aq_tail]   <= mem.sa_tag;
       aq_vaddr[aq_tail] <= mem.sa_vaddr;
     end

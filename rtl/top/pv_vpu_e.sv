@@ -70,8 +70,8 @@ module pv_vpu_e
   pv_fu_if fu_mul ();
   pv_fu_if fu_fpu ();
   pv_fu_if fu_perm ();
-  pv_fu_if fu_ld ();
-  pv_fu_if fu_st ();
+  pv_enter_if enter ();
+  pv_mdisp_if mdisp ();
 
   pv_opreq_if op_alu ();
   pv_opreq_if op_mul ();
@@ -144,13 +144,13 @@ module pv_vpu_e
       .clk_i   (clk_i),
       .rst_i   (rst_i),
       .disp    (disp),
+      .enter   (enter),
+      .mdisp   (mdisp),
       .ctl     (ctl),
       .fu_alu  (fu_alu),
       .fu_mul  (fu_mul),
       .fu_fpu  (fu_fpu),
       .fu_perm (fu_perm),
-      .fu_ld   (fu_ld),
-      .fu_st   (fu_st),
       .op_alu  (op_alu),
       .op_mul  (op_mul),
       .op_fpu  (op_fpu),
@@ -202,8 +202,7 @@ module pv_vpu_e
   pv_lsu u_lsu (
       .clk_i (clk_i),
       .rst_i (rst_i),
-      .fu_ld (fu_ld),
-      .fu_st (fu_st),
+      .mdisp (mdisp),
       .op_ld (op_ld),
       .op_st (op_st),
       .wb_ld (wb_ld),
@@ -271,6 +270,7 @@ module pv_vpu_e
       .fence_tag_i    (fence_tag_i),
       .fence_ack_o    (fence_ack_o),
       .disp           (disp),
+      .enter          (enter),
       .ctl            (ctl),
       .ictl           (ictl),
       .cpl_alu        (cpl_alu),

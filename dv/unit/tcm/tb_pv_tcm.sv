@@ -273,11 +273,11 @@ module tb_pv_tcm;
     mem.rd_valid = rd_offer;
     mem.rd_addr  = PA_W'(rd_offer_addr);
     mem.rd_beats = 3'(rd_offer_beats);
-    mem.rd_slot  = SLOT_W'(rd_offer_slot);
+    mem.rd_mid   = MID_W'(rd_offer_slot);
     mem.sa_valid = sa_offer;
     mem.sa_addr  = PA_W'(sa_offer_store.addr);
     mem.sa_beats = 3'(sa_offer_store.beats);
-    mem.sa_slot  = SLOT_W'(sa_offer_store.slot);
+    mem.sa_mid   = MID_W'(sa_offer_store.slot);
     mem.sa_tag   = sa_offer_store.tag;
     mem.sa_vaddr = sa_offer_store.vaddr;
     mem.sd_valid = sd_queue.size() != 0 && $urandom_range(0, 99) < 80;
@@ -286,7 +286,7 @@ module tb_pv_tcm;
       mem.sd_strb      = sd_queue[0].strb;
       mem.sd_elem_last = ELEM_W'(sd_queue[0].elem_last);
       mem.sd_last      = sd_queue[0].last;
-      mem.sd_slot      = SLOT_W'(sd_queue[0].slot);
+      mem.sd_mid       = MID_W'(sd_queue[0].slot);
     end
     mem.rdat_ready = $urandom_range(0, 99) < ready_pct;
     err.ready = $urandom_range(0, 99) < 60;
@@ -327,12 +327,12 @@ module tb_pv_tcm;
         rbeat_t want;
         want = rd_beats[found];
         rd_beats[found].delivered = 1'b1;
-        if (mem.rdat_data !== want.data || int'(mem.rdat_slot) != want.slot
+        if (mem.rdat_data !== want.data || int'(mem.rdat_mid) != want.slot
             || mem.rdat_last !== want.last || mem.rdat_err !== want.err) begin
           fail($sformatf(
                "read data %h slot %0d last %0d err %0d, want %h slot %0d last %0d err %0d",
                mem.rdat_data,
-               mem.rdat_slot,
+               mem.rdat_mid,
                mem.rdat_last,
                mem.rdat_err,
                want.data,
@@ -641,10 +641,10 @@ module tb_pv_tcm;
     if (trace && !rst) begin
       if (mem.sa_valid && mem.sa_ready)
         $display(
-            "%0d sa slot %0d addr %h beats %0d", cycle, mem.sa_slot, mem.sa_addr, mem.sa_beats
+            "%0d sa slot %0d addr %h beats %0d", cycle, mem.sa_mid, mem.sa_addr, mem.sa_beats
         );
       if (mem.sd_valid && mem.sd_ready)
-        $display("%0d sd slot %0d last %0d", cycle, mem.sd_slot, mem.sd_last);
+        $display("%0d sd slot %0d last %0d", cycle, mem.sd_mid, mem.sd_last);
       if (ctl.squash_valid) $display("%0d squash %b", cycle, ctl.squash_mask);
       if (mctl.rel_valid)
         $display("%0d rel slot %0d count %0d", cycle, mctl.rel_slot, mctl.rel_count);
@@ -660,6 +660,8 @@ module tb_pv_tcm;
     void'($urandom(seed));
     for (int i = 0; i < MEM_BEATS; i++) tcm_mem[i] = {$urandom, $urandom};
     ctl.head_ptr = '0;
+    // Every memory id below SLOTS is the window slot of the same number
+    ctl.tail_ptr = (SLOT_W + 1)'(SLOTS);
     ctl.oldest_uc_valid = 1'b0;
     ctl.oldest_uc_slot = '0;
     ctl.stop_valid = 1'b0;
