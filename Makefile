@@ -12,7 +12,8 @@ YOSYS ?= yosys
 UNIT_TESTS := issue seq commit vrf alu lsu
 
 .PHONY: all setup lint lint-a elab elab-a test test-unit test-spike test-top test-directed \
-	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS))
+	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
+	synth synth-netlist synth-timing
 
 all: lint test elab
 
@@ -62,6 +63,23 @@ proof-int:
 
 spike-long:
 	dv/spike/run.sh dv/spike/long.list
+
+# SYNTHESIS
+# The stock flow's synthesis of PV-A at the slow corner, then timing and cell
+# counts per unit from its netlist.
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=4
+
+synth: synth-timing
+	python3 syn/read_reports.py $(SYNTH_DIR)
+
+synth-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYNTH_FLOW) synth
+
+synth-timing: synth-netlist
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
 
 # MUTANTS
 mutants:

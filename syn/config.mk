@@ -1,0 +1,29 @@
+PV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = pv_vpu_a
+
+export VERILOG_FILES = $(addprefix $(PV_ROOT)/,$(shell cat $(PV_ROOT)/rtl/pv_vpu_a.f))
+export SDC_FILE      = $(PV_ROOT)/syn/constraint.sdc
+
+# FRONT END
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+export VERILOG_DEFINES    = -D PV_RAM_MACROS
+
+# Keep the unit boundaries so that the cell count can be read per unit
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

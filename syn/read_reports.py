@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+CELL_LINE = re.compile(r"unit (\S+) cells (\d+) area ([\d.]+)$")
+TOTAL_LINE = re.compile(r"total cells (\d+) macros (\d+)$")
+SLACK_LINE = re.compile(r"worst_slack (-?[\d.]+)$")
+TNS_LINE = re.compile(r"tns (-?[\d.]+)$")
+PATH_LINE = re.compile(r"path (\S+)->(\S+) slack (-?[\d.]+) endpoints (\d+) from (\S+) to (\S+)$")
+
+
+def read_sections(path, expected):
+    if not path.is_file():
+        sys.exit(f"FAIL synth: report {path} is missing")
+    sections = {}
+    current = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("== "):
+            current = line[3:].strip()
+            sections[current] = []
+        elif current is None:
+            sys.exit(f"FAIL synth: {path}:{number} lies outside any section")
+        else:
+            sections[current].append((number, line))
+    for name in expected:
+        if name not in sections:
+            sys.exit(f"FAIL synth: {path} has no {name} section")
+    return sections
+
+
+def parse(path, lines, patterns):
+    results = []
+    for number, line in lines:
+        for pattern in patterns:
+            match = pattern.match(line)
+            if match:
+                results.append((pattern, match))
+                break
+        else:
+            sys.exit(f"FAIL synth: {path}:{number} is not understood: {line}")
+    return results
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: read_reports.py SYNTH_DIR")
+    reports = Path(sys.argv[1]) / "reports" / "asap7" / "pv_vpu_a" / "base"
+
+    cells_path = reports / "pv_cells.rpt"
+    slack_path = reports / "pv_slack.rpt"
+    cells = read_sections(cells_path, ["CELLS"])
+    slack = read_sections(slack_path, ["SLACK", "PATHS"])
+
+    units = []
+    total = None
+    for pattern, match in parse(cells_path, cells["CELLS"], [CELL_LINE, TOTAL_LINE]):
+        if pattern is CELL_LINE:
+            units.append((match[1], int(match[2]), float(match[3])))
+        else:
+            total = (int(match[1]), int(match[2]))
+    if not units or total is None:
+        sys.exit(f"FAIL synth: {cells_path} has no cell counts")
+
+    worst = None
+    tns = None
+    for pattern, match in parse(slack_path, slack["SLACK"], [SLACK_LINE, TNS_LINE]):
+        if pattern is SLACK_LINE:
+            worst = float(match[1])
+        else:
+            tns = float(match[1])
+    if worst is None or tns is None:
+        sys.exit(f"FAIL synth: {slack_path} lacks the worst slack or the total negative slack")
+
+    paths = [match for _, match in parse(slack_path, slack["PATHS"], [PATH_LINE])]
+
+    print(f"{'unit':<24} {'cells':>9} {'area um2':>10}")
+    for name, count, area in units:
+        print(f"{name:<24} {count:>9} {area:>10.1f}")
+    print(f"{'total':<24} {total[0]:>9}   ({total[1]} macros)")
+    print()
+    print(f"worst setup slack at the slow corner: {worst:.1f} ps, total negative slack {tns:.1f} ps")
+    if paths:
+        print()
+        print(f"{'from':<12} {'to':<12} {'slack ps':>9} {'endpoints':>10}  worst path")
+        for match in sorted(paths, key=lambda m: float(m[3])):
+            print(f"{match[1]:<12} {match[2]:<12} {float(match[3]):>9.1f} {match[4]:>10}  "
+                  f"{match[5]} -> {match[6]}")
+
+    if worst < 0:
+        print(f"FAIL synth: negative setup slack ({worst:.1f} ps) at 2500 ps")
+        return 1
+    print("PASS synth")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
