@@ -8,7 +8,9 @@ module pv_seq_rd
 ) (
     input logic                              clk_i,
     input logic                              rst_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // positions come from age_i
     input logic [SLOT_W-1:0]                 head_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ SLOTS-1:0][    SLOT_W-1:0] age_i,
     input logic [ SLOTS-1:0][     SLOTS-1:0] older_i,
     input logic [ SLOTS-1:0]                 kill_i,
@@ -78,46 +80,42 @@ module pv_seq_rd
   end
 
   // OLDEST-FIRST PORT GRANT
-  // A slot has at most one requesting unit. Requests are rotated into age
-  // order once, so the grant chain runs over fixed positions. A request that
+  // A slot has at most one requesting unit, and each request is placed at its
+  // slot's age, so the grant chain runs over fixed positions. A request that
   // does not fit in both banks takes no port.
-  logic [SLOTS-1:0]                 slot_req;
-  logic [SLOTS-1:0][BANKS-1:0][1:0] slot_need;
   logic [SLOTS-1:0]                 pos_req;
   logic [SLOTS-1:0][BANKS-1:0][1:0] pos_need;
   logic [SLOTS-1:0]                 pos_grant;
   logic [SLOTS-1:0][BANKS-1:0][1:0] pos_base;  // ports taken by older positions
 
   always_comb begin
-    slot_req  = '0;
-    slot_need = '0;
-    for (int s = 0; s < SLOTS; s++) begin
+    pos_req  = '0;
+    pos_need = '0;
+    for (int p = 0; p < SLOTS; p++) begin
       for (int r = 0; r < NREQ; r++) begin
-        if (eligible[r] && req_slot_i[r] == SLOT_W'(s)) begin
-          slot_req[s]  = 1'b1;
-          slot_need[s] = slot_need[s] | need[r];
+        if (eligible[r] && age_i[req_slot_i[r]] == SLOT_W'(p)) begin
+          pos_req[p]  = 1'b1;
+          pos_need[p] = pos_need[p] | need[r];
         end
       end
     end
-    for (int p = 0; p < SLOTS; p++) begin
-      pos_req[p]  = slot_req[head_i+SLOT_W'(p)];
-      pos_need[p] = slot_need[head_i+SLOT_W'(p)];
-    end
   end
 
-  // The chain is split in two halves. The younger half is evaluated for every
-  // port count the older half can leave and then selected, which halves the
-  // depth of the grant path.
-  localparam int HALF = SLOTS / 2;
+  // The chain is cut into blocks of two positions. Every block is evaluated
+  // for each port count an older block can leave, and the counts then select
+  // block by block, so the grant path crosses one short chain and a few muxes.
+  localparam int BLOCK = 2;
+  localparam int BLOCKS = SLOTS / BLOCK;
+  localparam int STATES = 1 << (2 * BANKS);
 
   typedef logic [BANKS-1:0][1:0] ports_t;
 
-  function automatic void grant_chain(
-      input ports_t start, input logic [HALF-1:0] req, input ports_t [HALF-1:0] need_in,
-      output logic [HALF-1:0] grant, output ports_t [HALF-1:0] base, output ports_t used);
+  function automatic void grant_block(
+      input ports_t start, input logic [BLOCK-1:0] req, input ports_t [BLOCK-1:0] need_in,
+      output logic [BLOCK-1:0] grant, output ports_t [BLOCK-1:0] base, output ports_t used);
     logic fits;
     used = start;
-    for (int p = 0; p < HALF; p++) begin
+    for (int p = 0; p < BLOCK; p++) begin
       base[p] = used;
       fits = req[p];
       for (int b = 0; b < BANKS; b++) begin
@@ -130,27 +128,28 @@ module pv_seq_rd
     end
   endfunction
 
-  logic   [  HALF-1:0]                       old_grant;
-  ports_t [  HALF-1:0]                       old_base;
-  ports_t                                    old_used;
-  logic   [RD_PORTS:0][RD_PORTS:0][HALF-1:0] young_grant;
-  ports_t [RD_PORTS:0][RD_PORTS:0][HALF-1:0] young_base;
-
-  // The port count left by the younger half is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  ports_t                                    young_used;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [BLOCKS-1:0][STATES-1:0][BLOCK-1:0] block_grant;
+  ports_t [BLOCKS-1:0][STATES-1:0][BLOCK-1:0] block_base;
+  ports_t [BLOCKS-1:0][STATES-1:0]            block_used;
+  ports_t [BLOCKS-1:0]                        block_start;
 
   always_comb begin
-    grant_chain('0, pos_req[HALF-1:0], pos_need[HALF-1:0], old_grant, old_base, old_used);
-    for (int u0 = 0; u0 <= RD_PORTS; u0++) begin
-      for (int u1 = 0; u1 <= RD_PORTS; u1++) begin
-        grant_chain({2'(u1), 2'(u0)}, pos_req[SLOTS-1:HALF], pos_need[SLOTS-1:HALF],
-                    young_grant[u0][u1], young_base[u0][u1], young_used);
+    ports_t start;
+    for (int k = 0; k < BLOCKS; k++) begin
+      for (int state = 0; state < STATES; state++) begin
+        grant_block(ports_t'(state), pos_req[k*BLOCK+:BLOCK], pos_need[k*BLOCK+:BLOCK],
+                    block_grant[k][state], block_base[k][state], block_used[k][state]);
       end
     end
-    pos_grant = {young_grant[old_used[0]][old_used[1]], old_grant};
-    pos_base  = {young_base[old_used[0]][old_used[1]], old_base};
+    start = '0;
+    for (int k = 0; k < BLOCKS; k++) begin
+      block_start[k] = start;
+      start = block_used[k][start];
+    end
+    for (int k = 0; k < BLOCKS; k++) begin
+      pos_grant[k*BLOCK+:BLOCK] = block_grant[k][block_start[k]];
+      pos_base[k*BLOCK+:BLOCK]  = block_base[k][block_start[k]];
+    end
   end
 
   // PORT ASSIGNMENT

@@ -7,7 +7,9 @@ module pv_seq_wr
 ) (
     input logic                              clk_i,
     input logic                              rst_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // positions come from age_i
     input logic [SLOT_W-1:0]                 head_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ SLOTS-1:0][    SLOT_W-1:0] age_i,
     input logic [ SLOTS-1:0][     SLOTS-1:0] older_i,
     input logic [ SLOTS-1:0]                 kill_i,
@@ -78,36 +80,28 @@ module pv_seq_wr
   end
 
   // OLDEST-FIRST PORT AND UNDO GRANT
-  // Requests are rotated into age order once. Each bank takes at most one
+  // Each request is placed at its slot's age. Each bank takes at most one
   // write, so at most two grants share the undo budget. The oldest candidate of
   // each bank wins, unless one entry is left and both winners need it. Then the
   // older keeps it and the other bank falls back to its oldest candidate that
   // needs no entry, which is what a sequential oldest-first pass would give.
-  logic [SLOTS-1:0] slot_req;
-  logic [SLOTS-1:0] slot_bank;
-  logic [SLOTS-1:0] slot_log;
   logic [SLOTS-1:0] pos_req;
   logic [SLOTS-1:0] pos_bank;
   logic [SLOTS-1:0] pos_log;
   logic [SLOTS-1:0] pos_grant;
 
   always_comb begin
-    slot_req  = '0;
-    slot_bank = '0;
-    slot_log  = '0;
-    for (int s = 0; s < SLOTS; s++) begin
+    pos_req  = '0;
+    pos_bank = '0;
+    pos_log  = '0;
+    for (int p = 0; p < SLOTS; p++) begin
       for (int w = 0; w < NREQ; w++) begin
-        if (eligible[w] && req_slot_i[w] == SLOT_W'(s)) begin
-          slot_req[s]  = 1'b1;
-          slot_bank[s] = slot_bank[s] | req_grp_i[w][0];
-          slot_log[s]  = slot_log[s] | needs_log[w];
+        if (eligible[w] && age_i[req_slot_i[w]] == SLOT_W'(p)) begin
+          pos_req[p]  = 1'b1;
+          pos_bank[p] = pos_bank[p] | req_grp_i[w][0];
+          pos_log[p]  = pos_log[p] | needs_log[w];
         end
       end
-    end
-    for (int p = 0; p < SLOTS; p++) begin
-      pos_req[p]  = slot_req[head_i+SLOT_W'(p)];
-      pos_bank[p] = slot_bank[head_i+SLOT_W'(p)];
-      pos_log[p]  = slot_log[head_i+SLOT_W'(p)];
     end
   end
 
