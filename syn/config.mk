@@ -8,7 +8,9 @@ export SDC_FILE      = $(PV_ROOT)/syn/constraint.sdc
 
 # FRONT END
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+# Resource sharing is skipped because its SAT search over the grant logic
+# ran for over a quarter of an hour, and it only trades muxes for adders.
+export SYNTH_ARGS         = -noabc -noshare
 export ADDER_MAP_FILE     =
 export VERILOG_DEFINES    = -D PV_RAM_MACROS
 

@@ -12,6 +12,14 @@ proc unit_of { name } {
   return [string range $name 0 [expr { $index - 1 }]]
 }
 
+proc unit_of_pin { name } {
+  set index [string last "/" $name]
+  if { $index < 0 } {
+    return "port"
+  }
+  return [unit_of [string range $name 0 [expr { $index - 1 }]]]
+}
+
 # CELLS PER UNIT
 set cells [dict create]
 set area [dict create]
@@ -19,9 +27,13 @@ set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set unit [unit_of [$inst getName]]
+  if { ![dict exists $cells $unit] } {
+    dict set cells $unit 0
+    dict set area $unit 0.0
+  }
   dict incr cells $unit
-  set size [expr { [$master getWidth] * [$master getHeight] / 1.0e6 / 16.0 }]
-  dict set area $unit [expr { [dict getdef $area $unit 0.0] + $size }]
+  set size [expr { [$master getWidth] * [$master getHeight] / 1.0e6 }]
+  dict set area $unit [expr { [dict get $area $unit] + $size }]
   if { [$master isBlock] } {
     incr macros
   }
@@ -35,40 +47,63 @@ foreach unit [lsort [dict keys $cells]] {
 puts $out [format "total cells %d macros %d" [llength [$block getInsts]] $macros]
 close $out
 
-# WORST SLACK
-set out [open $report_dir/pv_slack.rpt w]
-puts $out "== SLACK"
-puts $out [format "worst_slack %.1f" [sta::worst_slack_corner [sta::find_corner WC] max]]
-puts $out [format "tns %.1f" [sta::total_negative_slack_corner_cmd [sta::find_corner WC] max]]
+# SLOW CORNER SETUP
+# Every failing endpoint is listed once, grouped by the units of its
+# startpoint and endpoint.
+# Each search frees the path ends of the one before, so the worst slack is
+# read out before the failing endpoints are searched.
+set worst_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1 \
+  -endpoint_path_count 1]
 
-# Failing endpoints are grouped by the unit of their startpoint and endpoint
-puts $out "== PATHS"
-set worst [dict create]
-set count [dict create]
-set path_ends [find_timing_paths -path_delay max -corner [sta::find_corner WC] \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]
-foreach path_end $path_ends {
-  set slack [$path_end slack]
-  set end_pin [get_full_name [$path_end pin]]
-  set start_pin [get_full_name [[$path_end path] start_path]]
-  set key "[unit_of $start_pin]->[unit_of $end_pin]"
-  dict incr count $key
-  if { ![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0] } {
-    dict set worst $key [list $slack $start_pin $end_pin]
+set worst_slack ""
+foreach path_end $worst_ends {
+  set slack [sta::time_sta_ui [$path_end slack]]
+  if { $worst_slack == "" || $slack < $worst_slack } {
+    set worst_slack $slack
   }
 }
+if { $worst_slack == "" } {
+  error "no constrained path found at the slow corner"
+}
+
+set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0.0]
+
+set tns 0.0
+set worst [dict create]
+set count [dict create]
+foreach path_end $path_ends {
+  set slack [sta::time_sta_ui [$path_end slack]]
+  set tns [expr { $tns + $slack }]
+  set end_pin [get_full_name [$path_end pin]]
+  set start_pin [get_full_name [[[$path_end path] start_path] pin]]
+  set key "[unit_of_pin $start_pin]->[unit_of_pin $end_pin]"
+  if { ![dict exists $count $key] } {
+    dict set count $key 0
+  }
+  dict incr count $key
+  if { ![dict exists $worst $key] || $slack < [lindex [dict get $worst $key] 0] } {
+    dict set worst $key [list $slack $start_pin $end_pin [$path_end pin]]
+  }
+}
+
+set out [open $report_dir/pv_slack.rpt w]
+puts $out "== SLACK"
+puts $out [format "worst_slack %.1f" $worst_slack]
+puts $out [format "tns %.1f" $tns]
+puts $out "== PATHS"
 foreach key [lsort [dict keys $worst]] {
-  lassign [dict get $worst $key] slack start_pin end_pin
-  puts $out [format "path %s slack %.1f endpoints %d from %s to %s" $key [sta::time_sta_ui $slack] \
+  lassign [dict get $worst $key] slack start_pin end_pin end_object
+  puts $out [format "path %s slack %.1f endpoints %d from %s to %s" $key $slack \
     [dict get $count $key] $start_pin $end_pin]
 }
 close $out
 
 # WORST PATHS IN FULL
 set out_file $report_dir/pv_paths.rpt
-report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out_file
 foreach key [lsort [dict keys $worst]] {
-  lassign [dict get $worst $key] slack start_pin end_pin
-  report_checks -path_delay max -corner WC -to $end_pin -fields {fanout} -digits 1 >> $out_file
+  lassign [dict get $worst $key] slack start_pin end_pin end_object
+  report_checks -path_delay max -scenes WC -to $end_object -fields {fanout} -digits 1 >> $out_file
 }
