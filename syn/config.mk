@@ -14,9 +14,9 @@ export SYNTH_ARGS         = -noabc -noshare
 export ADDER_MAP_FILE     =
 export VERILOG_DEFINES    = -D PV_RAM_MACROS
 
-# Keep the unit boundaries so that the cell count can be read per unit
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
+# UNIT BOUNDARIES
+export SYNTH_CANONICALIZE_TCL = $(PV_ROOT)/syn/keep_units.tcl
+export SYNTH_HIER_SEPARATOR   = /
 
 # CORNERS
 export CORNER       = WC

@@ -74,9 +74,14 @@ def main():
 
     paths = [match for _, match in parse(slack_path, slack["PATHS"], [PATH_LINE])]
 
-    print(f"{'unit':<24} {'cells':>9} {'area um2':>10}")
+    end_slack = {}
+    for match in paths:
+        end_slack[match[2]] = min(end_slack.get(match[2], 0.0), float(match[3]))
+
+    print(f"{'unit':<24} {'cells':>9} {'area um2':>10} {'worst slack ps':>15}")
     for name, count, area in units:
-        print(f"{name:<24} {count:>9} {area:>10.1f}")
+        slack_text = f"{end_slack[name]:.1f}" if name in end_slack else "met"
+        print(f"{name:<24} {count:>9} {area:>10.1f} {slack_text:>15}")
     print(f"{'total':<24} {total[0]:>9}   ({total[1]} macros)")
     print()
     print(f"worst setup slack at the slow corner: {worst:.1f} ps, total negative slack {tns:.1f} ps")
