@@ -205,60 +205,34 @@ module pv_alu
     for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
   end
 
-  // OPERAND REGISTERS
-  // Operands are registered as they arrive, because the corrected register
-  // file word and the sequencer's port routing leave no room for the spread
-  // network and the adder in the same cycle.
-  alu_step_t                         rd_step;
-  logic                              rd_valid;
-  logic                              rd_alive;
-  logic      [       2:0][ DLEN-1:0] rd_data;
-  logic      [       2:0][LANES-1:0] rd_poison;
-  logic      [MASK_W-1:0]            rd_mask;
-  logic                              rd_mask_poison;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rd_valid <= 1'b0;
-      rd_alive <= 1'b0;
-    end else begin
-      rd_valid <= wait_valid[RD_LAT-1];
-      rd_alive <= wait_alive[RD_LAT-1] && !squashed(wait_step[RD_LAT-1].slot);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rd_step        <= wait_step[RD_LAT-1];
-    rd_data        <= op.rsp_data;
-    rd_poison      <= op.rsp_poison;
-    rd_mask        <= op.rsp_mask;
-    rd_mask_poison <= op.rsp_mask_poison;
-  end
-
   // STAGE 1 FRONT END
+  alu_step_t              rd_step;
   /* verilator lint_off UNUSEDSIGNAL */  // fields used by later stages
-  alu_ctl_t              rd_ctl;
+  alu_ctl_t               rd_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  op_alive;
-  logic     [  DLEN-1:0] b_source;
-  logic     [  DLEN-1:0] a_spread;
-  logic     [  DLEN-1:0] b_spread;
-  logic     [  DLEN-1:0] a_poison_bits;
-  logic     [  DLEN-1:0] b_poison_bits;
-  logic     [ LANES-1:0] a_poison;
-  logic     [ LANES-1:0] b_poison;
-  logic     [ LANES-1:0] lane_poison;
-  logic     [MASK_W-1:0] mask_bits;
-  logic     [MASK_W-1:0] body;
-  logic     [MASK_W-1:0] active;
-  logic     [DLEN_B-1:0] lane_mask;
+  logic                   rd_valid;
+  logic                   rd_alive;
+  logic      [  DLEN-1:0] b_source;
+  logic      [  DLEN-1:0] a_spread;
+  logic      [  DLEN-1:0] b_spread;
+  logic      [  DLEN-1:0] a_poison_bits;
+  logic      [  DLEN-1:0] b_poison_bits;
+  logic      [ LANES-1:0] a_poison;
+  logic      [ LANES-1:0] b_poison;
+  logic      [ LANES-1:0] lane_poison;
+  logic      [MASK_W-1:0] mask_bits;
+  logic      [MASK_W-1:0] body;
+  logic      [MASK_W-1:0] active;
+  logic      [DLEN_B-1:0] lane_mask;
 
+  assign rd_step  = wait_step[RD_LAT-1];
   assign rd_ctl   = rd_step.ctl;
-  assign op_alive = rd_alive && !squashed(rd_step.slot);
-  assign b_source = rd_ctl.vs1_vec ? rd_data[0] : replicate(rd_ctl.scalar, rd_ctl.sew);
+  assign rd_valid = wait_valid[RD_LAT-1];
+  assign rd_alive = wait_alive[RD_LAT-1] && !squashed(rd_step.slot);
+  assign b_source = rd_ctl.vs1_vec ? op.rsp_data[0] : replicate(rd_ctl.scalar, rd_ctl.sew);
 
   pv_alu_spread u_spread_a (
-      .data_i  (rd_data[1]),
+      .data_i  (op.rsp_data[1]),
       .lew_i   (rd_ctl.lew),
       .factor_i(rd_ctl.vs2_factor),
       .part_i  (rd_step.vs2_part),
@@ -277,7 +251,7 @@ module pv_alu
 
   // Poison follows the same spread as the data, one bit per data bit.
   pv_alu_spread u_spread_a_poison (
-      .data_i  (expand_lanes(rd_poison[1])),
+      .data_i  (expand_lanes(op.rsp_poison[1])),
       .lew_i   (rd_ctl.lew),
       .factor_i(rd_ctl.vs2_factor),
       .part_i  (rd_step.vs2_part),
@@ -286,7 +260,7 @@ module pv_alu
   );
 
   pv_alu_spread u_spread_b_poison (
-      .data_i  (expand_lanes(rd_poison[0])),
+      .data_i  (expand_lanes(op.rsp_poison[0])),
       .lew_i   (rd_ctl.lew),
       .factor_i(rd_ctl.vs1_factor),
       .part_i  (rd_step.vs1_part),
@@ -297,9 +271,9 @@ module pv_alu
   always_comb begin
     a_poison    = rd_ctl.vs2_vec ? reduce_lanes(a_poison_bits) : '0;
     b_poison    = rd_ctl.vs1_vec ? reduce_lanes(b_poison_bits) : '0;
-    lane_poison = a_poison | b_poison | {LANES{rd_ctl.use_mask && rd_mask_poison}};
+    lane_poison = a_poison | b_poison | {LANES{rd_ctl.use_mask && op.rsp_mask_poison}};
 
-    mask_bits = rd_ctl.use_mask ? rd_mask : '0;
+    mask_bits = rd_ctl.use_mask ? op.rsp_mask : '0;
     for (int i = 0; i < MASK_W; i++) begin
       body[i] = (STEP_ELEM_W'(i) >= rd_step.lo) && (STEP_ELEM_W'(i) < rd_step.hi);
     end
@@ -344,7 +318,7 @@ module pv_alu
       s1_alive <= 1'b0;
     end else begin
       s1_valid <= rd_valid;
-      s1_alive <= op_alive;
+      s1_alive <= rd_alive;
     end
   end
 
@@ -352,8 +326,8 @@ module pv_alu
     s1_step       <= rd_step;
     s1_active     <= active;
     s1_poison     <= lane_poison;
-    s1_old        <= rd_data[2];
-    s1_old_poison <= rd_poison[2];
+    s1_old        <= op.rsp_data[2];
+    s1_old_poison <= op.rsp_poison[2];
   end
 
   // STAGE 2 ELEMENT ENABLES
