@@ -259,6 +259,50 @@ restores by about +12, response by about +15. When earlier elements of the
 same load still wait for read data, the trap cannot be reported before the
 last of those beats, and the 40 cycles count from the later of the two.
 
+Synthesis
+~~~~~~~~~
+
+``make synth`` runs the stock OpenROAD flow's synthesis of the full-size PV-A
+on ASAP7 and times the netlist at the slow corner with 2,500 ps on ``clk_i``.
+Every other port has 1,000 ps of input or output delay. The register-file
+arrays are built from 64 ``fakeregfile_32x46`` macros, two per 73-bit array.
+Timing is read before placement, with ideal clocks and no wires, and paths
+from ``rst_i`` are left untimed until its tree is buffered.
+
+The first run was made before the arrays went to macros and before the
+arbiters changed, so its register file is 475,000 cells of flops. The slack
+column is the worst slack of paths that end in the unit.
+
+================  ==========  ============  ===============
+unit              cells       area (um2)    worst slack (ps)
+================  ==========  ============  ===============
+u_alu             66,379      7,659         -624
+u_axi             46,815      6,388         met
+u_commit          50,886      6,386         -258
+u_errlog          4,912       670           met
+u_fpu_absent      500         36            met
+u_issue           9,483       1,183         met
+u_lsu             124,029     16,415        -761
+u_mul_absent      500         36            met
+u_perm_absent     500         36            met
+u_seq             125,267     13,621        -665
+u_vrf             474,757     65,652        met
+u_xlate           17,581      2,530         met
+total             921,609                   -761
+================  ==========  ============  ===============
+
+The worst slack is -761 ps, with a total negative slack of -470 ns. Every
+failing path but six starts at the load-store unit's operand request, runs
+through the sequencer's read port grant (about 1.7 ns of the 3.25 ns path) and
+ends in the load-store unit, the sequencer's pending-read bits or the ALU's
+instruction register. ALU stage 1 meets timing with 547 ps of slack, and the
+issue unit and the write grant have no failing path.
+
+The sequencer's arbiters place each request at its slot's age instead of
+rotating requests by the head pointer, and the read grant chain is evaluated
+in blocks of two positions for every port count an older block can leave.
+Grants are the same as before in every cycle, and no latency has changed.
+
 Clock
 -----
 

@@ -27,9 +27,13 @@ Features not built
    * - PV-E range-region CSRs.
      - The issue unit has no CSR port that reaches them, so they decode as
        illegal.
-   * - Synthesis, layout, formal proofs and coverage.
-     - ``make synth``, ``make pnr``, the SymbiYosys proofs at VLEN 128 and the
-       coverage target do not exist yet. No timing or area is claimed.
+   * - Layout, formal proofs and coverage.
+     - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
+       do not exist yet. ``make synth`` times the netlist before placement
+       only.
+   * - Store buffer and queues in register-file macros.
+     - Only the register-file banks go to macros. The load-store unit's and
+       the AXI interface's arrays are still flops inside those units.
 
 Targets
 -------
@@ -68,17 +72,27 @@ Weaknesses
 
    * - weakness
      - found by
-   * - The read grant path of the sequencer is about 74 generic gate levels
-       deep and the write grant path about 51, too deep for 2.5 ns without
-       restructuring.
-     - Gate-level count of the sequencer in Yosys, not ASAP7 timing.
-   * - ALU stage 1 runs from corrected operand data through the spread
-       network and a 72-bit segmented add in one cycle, which may not close at
-       400 MHz.
-     - Reasoning by the designer; no synthesis run.
-   * - The issue unit's legality path (queue head to check register) is about
-       20 cells deep with high fanout.
-     - Rough unbuffered timing estimate.
+   * - The operand read path from the load-store unit through the
+       sequencer's port grant fails 2.5 ns. The worst path misses by 761 ps: the
+       load-store unit forms its request from its queue head in about 1.1 ns,
+       the grant takes about 1.7 ns, and the grant returns into the load-store
+       unit's queue count, the ALU's instruction register and the pending-read
+       bits. A second attempt needs a registered request in the load-store
+       unit or a grant one cycle after the request, which changes the operand
+       interface of every unit.
+     - ``make synth`` on the RTL before the sequencer's arbiters were
+       restructured once.
+   * - The commit unit's path from the window head pointer to the undo log's
+       free count fails 2.5 ns by 258 ps over 6 endpoints.
+     - ``make synth`` (flop arrays). Not attempted, the commit unit is being
+       split and rewritten.
+   * - Timing is read before placement with ideal clocks and no wire load,
+       and the reset input is not timed. Hold is not checked.
+     - ``make synth`` constraints.
+   * - The register-file macro has no usable Verilog model in the PDK (its
+       file does not parse and ORs the written word into the old one), so
+       ``syn/models`` holds our own. The netlist has not been simulated.
+     - Reading the PDK files.
    * - The error-log copy field has two bits, so the write-merge copy and the
        v0 copy both report 3. The exact copy is in ``pverradr``.
      - Register-file design.

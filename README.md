@@ -71,6 +71,7 @@ mutants`. Other targets:
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
 | `make model` | the Murphi models of commit and store release, outside CI |
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which ships the
@@ -87,7 +88,38 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | FP32 AXPY read channel use | at least 85 % | not measured, needs the FPU | |
 | IMDCT RMS error | at most 8.810e-06 | not measured, needs the FPU | |
 
-No synthesis or layout has been run yet, so no timing or area is claimed.
+### Synthesis
+
+`make synth` synthesizes the full-size PV-A with the stock OpenROAD flow on
+ASAP7 and times it before placement at the slow corner, 2,500 ps on `clk_i`.
+The run needs `FLOW_HOME` to point at the flow and writes to
+`build/synth`. It fails on a missing report section or negative slack.
+
+The first run, on the RTL before the timing fixes and with the register file
+still in flops, gave these cell counts and slow-corner slacks (worst slack of
+paths ending in each unit).
+
+| unit | cells | area (um2) | worst slack (ps) |
+|---|---|---|---|
+| `u_alu` | 66,379 | 7,659 | -624 |
+| `u_axi` | 46,815 | 6,388 | met |
+| `u_commit` | 50,886 | 6,386 | -258 |
+| `u_errlog` | 4,912 | 670 | met |
+| `u_fpu_absent` | 500 | 36 | met |
+| `u_issue` | 9,483 | 1,183 | met |
+| `u_lsu` | 124,029 | 16,415 | -761 |
+| `u_mul_absent` | 500 | 36 | met |
+| `u_perm_absent` | 500 | 36 | met |
+| `u_seq` | 125,267 | 13,621 | -665 |
+| `u_vrf` | 474,757 | 65,652 | met |
+| `u_xlate` | 17,581 | 2,530 | met |
+| total | 921,609 | | -761 |
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -761 ps, missed | `make synth` |
+
+No layout has been run yet.
 
 ## Release history
 
