@@ -96,8 +96,9 @@ The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
 
 The first run, on the RTL before the timing fixes and with the register file
-still in flops, gave these cell counts and slow-corner slacks (worst slack of
-paths ending in each unit).
+still in flops, took 1 h 53 min of wall time (59 min of CPU) on a shared
+machine and at most 2.6 GB. It gave these cell counts and slow-corner slacks
+(worst slack of paths ending in each unit).
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
