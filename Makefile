@@ -78,7 +78,10 @@ synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(SYNTH_FLOW) synth
 
+# The flow's run target does not pass on a script failure, so stale reports
+# are removed first and the report reader finds them missing.
 synth-timing: synth-netlist
+	rm -f $(SYNTH_DIR)/reports/asap7/pv_vpu_a/base/pv_*.rpt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
 
 # MUTANTS
