@@ -81,7 +81,9 @@ Weaknesses
        unit or a grant one cycle after the request, which changes the operand
        interface of every unit.
      - ``make synth`` on the RTL before the sequencer's arbiters were
-       restructured once.
+       restructured once. The restructured arbiters and the macro build have
+       not been timed yet, because their run had not finished after 45
+       minutes on the shared machine.
    * - The commit unit's path from the window head pointer to the undo log's
        free count fails 2.5 ns by 258 ps over 6 endpoints.
      - ``make synth`` (flop arrays). Not attempted, the commit unit is being

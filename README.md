@@ -120,7 +120,8 @@ machine and at most 2.6 GB. It gave these cell counts and slow-corner slacks
 |---|---|---|---|
 | worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -761 ps, missed | `make synth` |
 
-No layout has been run yet.
+The register-file macros and the restructured sequencer arbiters have not
+been through a complete run yet. No layout has been run yet.
 
 ## Release history
 
