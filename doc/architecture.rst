@@ -349,6 +349,8 @@ vrgather.vv, vrgatherei16.vv                G per destination group, G x G for a
 vrgather.vx, vrgather.vi                    one per destination group
 vcompress.vm                                one per source group up to vl, plus one
 vredsum to vredmax, vwredsumu, vwredsum     one per source group up to vl, then the tree
+vfredusum, vfredosum, vfredmin, vfredmax,   one per source group up to vl, each after
+vfwredusum, vfwredosum                      the engine has taken the previous group
 vcpop.m, vfirst.m, vmsbf.m, vmsif.m,        one per DLEN mask bits up to vl
 vmsof.m
 viota.m, vid.v                              one per destination group
@@ -400,10 +402,41 @@ Each element group is a subtree of this tree, so the group sums can be formed
 one group per cycle and combined as they arrive. fflags are the OR of the
 flags of every addition performed. vfredmin and vfredmax use the same order.
 
-The FP reductions are not built yet (``PERM_FP_REDUCE`` is 0) and decode as
-illegal. vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down decode as illegal in
-a build without the FPU, because their scalar comes from the FP registers. An
-FP32 scalar that is not NaN-boxed reads as the canonical NaN.
+The FP reductions run in their own engine (``pv_perm_fred``) beside the
+integer tree. It takes one group from the read stage, holds it and walks its
+elements in index order, one element per cycle while no addition is pending.
+Every addition goes through one lane adder (``pv_fpu_fma`` with b = 1.0 of the
+format, one FP64 or one FP32 sum at a time), so an addition that needs the
+previous sum waits the four-cycle adder latency. vfredmin and vfredmax compare
+in one cycle and do not use the adder.
+
+We keep the tree order with a stack of finished subtrees:
+
+- Each element enters as a node of level 0, present or absent.
+- While the top of the stack has the level of the node, the two are combined
+  into one node a level higher. Two present inputs are added (or compared),
+  and an absent input passes the other unchanged.
+- After the final group the subtrees left on the stack are folded from the
+  top, because every element past that group is absent.
+- The tree sum, if present, is combined with vs1[0].
+
+The ordered sums keep a single running value that starts at vs1[0] instead of
+the stack. vfwredusum and vfwredosum widen each FP32 element to FP64 exactly
+as it enters. A signalling NaN keeps its kind through the widening, so the
+addition that first meets it raises NV.
+
+A step of an FP reduction requests its operands only once the engine has
+taken the previous group. As with the integer reductions, the next
+instruction waits until the result is queued. The rounding mode is
+``uop.frm``, read as the FPU reads it. The flags are the OR over every
+addition and comparison and travel with the completion (``cpl_t.fflags``), so
+commit applies them in program order. FP64 and the widening forms exist only
+in PV-A, and PV-E reduces FP32 only.
+
+vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down decode as illegal in a build
+without the FPU, because their scalar comes from the FP registers, and so do
+the FP reductions. An FP32 scalar that is not NaN-boxed reads as the canonical
+NaN.
 
 Floating-point unit
 -------------------

@@ -13,11 +13,6 @@ Features not built
 
    * - issue
      - reason
-   * - FP reductions (vfredusum, vfredosum, vfredmin, vfredmax, vfwredusum,
-       vfwredosum).
-     - The permute unit has no FP adders yet, so they decode as illegal
-       (``PERM_FP_REDUCE``). Their summation order is fixed in
-       ``architecture.rst``.
    * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
@@ -114,6 +109,24 @@ Weaknesses
        instruction only when the result is queued, about eight cycles in
        PV-A, to keep write-back in program order.
      - Permute unit design.
+   * - FP reductions run one element at a time through a single lane adder,
+       so they fall short of the throughput goals (a tree reduction at one
+       element group per cycle, vfredosum at one element per adder latency
+       with no stall between groups). ``make test-perm`` measures at VLMAX,
+       LMUL 8 and full grant: vfredusum takes 967 cycles at FP32 and 519 at
+       FP64, vfredosum 709 and 389 in PV-A, and 583 and 453 cycles at FP32 in
+       PV-E. Each dependent addition waits the full adder latency plus one
+       cycle, and the engine holds one group, so every group adds a few
+       cycles of operand read.
+     - Permute unit design.
+   * - In the FP reduction engine the top of the subtree stack is selected
+       by the stack pointer and drives the adder inputs and the min/max
+       compare in the same cycle, which may not close at 400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - The permute unit testbench checks FP reductions without squashes or
+       resets in flight. Squashes of FP reductions are covered only by the
+       top-level programs with wrong-path instructions.
+     - Permute unit testbench.
    * - Poison in viota.m, vmsbf.m, vmsif.m, vmsof.m and vcompress.vm is
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.

@@ -30,6 +30,9 @@ module pv_perm
   logic                   red_busy;
   logic                   red_start;
   logic                   red_done;
+  logic                   fred_hold;
+  logic                   fred_taken;
+  logic                   fred_step;
 
   pv_perm_dec u_dec (
       .uop_i (fu.uop),
@@ -55,6 +58,7 @@ module pv_perm
       j_q        <= '0;
       k_q        <= '0;
       red_busy   <= 1'b0;
+      fred_hold  <= 1'b0;
     end else begin
       if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
       if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
@@ -76,6 +80,9 @@ module pv_perm
 
       if (red_start) red_busy <= 1'b1;
       else if (red_done) red_busy <= 1'b0;
+
+      if (issue && fred_step) fred_hold <= 1'b1;
+      else if (fred_taken) fred_hold <= 1'b0;
     end
   end
 
@@ -231,11 +238,16 @@ module pv_perm
   end
 
   // OPERAND REQUEST
+  // The FP reduction engine takes one group at a time, so its next step
+  // waits until the previous group has been consumed.
   logic step_ready;
+  logic step_room;
   logic has_request;
 
+  assign fred_step   = (cur_ctl.op == POP_RED) && cur_ctl.fp_red && !cur_insn.empty;
   assign has_request = (rd_en != '0) || mask_port;
-  assign step_ready  = cur_valid && !squashed(cur_insn.slot) && (credit_ok || !new_step.credit);
+  assign step_room   = (credit_ok || !new_step.credit) && !(fred_step && fred_hold);
+  assign step_ready  = cur_valid && !squashed(cur_insn.slot) && step_room;
 
   always_comb begin
     op.req_valid     = step_ready && has_request;
@@ -360,11 +372,22 @@ module pv_perm
   logic     red_push;
   logic     red_alive;
   perm_wb_t red_entry;
+  logic     int_push;
+  logic     int_alive;
+  perm_wb_t int_entry;
+  logic     fred_push;
+  logic     fred_alive;
+  perm_wb_t fred_entry;
+  logic     int_valid;
+  logic     fred_valid;
+
+  assign int_valid = rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED && !rd_step.ctl.fp_red;
+  assign fred_valid = rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED && rd_step.ctl.fp_red;
 
   pv_perm_red u_red (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
-      .valid_i       (rd_valid && !rd_step.empty && rd_step.ctl.op == POP_RED),
+      .valid_i       (int_valid),
       .alive_i       (rd_alive),
       .step_i        (rd_step),
       .data_i        (op.rsp_data),
@@ -373,12 +396,33 @@ module pv_perm
       .mask_poison_i (op.rsp_mask_poison),
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (ctl.squash_mask),
-      .push_o        (red_push),
-      .alive_o       (red_alive),
-      .entry_o       (red_entry)
+      .push_o        (int_push),
+      .alive_o       (int_alive),
+      .entry_o       (int_entry)
   );
 
-  assign red_done = red_push;
+  pv_perm_fred u_fred (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .valid_i       (fred_valid),
+      .alive_i       (rd_alive),
+      .step_i        (rd_step),
+      .data_i        (op.rsp_data),
+      .poison_i      (op.rsp_poison),
+      .mask_i        (op.rsp_mask),
+      .mask_poison_i (op.rsp_mask_poison),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .taken_o       (fred_taken),
+      .push_o        (fred_push),
+      .alive_o       (fred_alive),
+      .entry_o       (fred_entry)
+  );
+
+  assign red_push  = int_push || fred_push;
+  assign red_alive = fred_push ? fred_alive : int_alive;
+  assign red_entry = fred_push ? fred_entry : int_entry;
+  assign red_done  = red_push;
 
   // WRITE-BACK QUEUE
   logic     push;

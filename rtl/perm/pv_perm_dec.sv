@@ -26,6 +26,7 @@ module pv_perm_dec
     op_ctl        = '0;
     op_ctl.sew    = uop_i.vtype.vsew[1:0];
     op_ctl.masked = !uop_i.vm;
+    op_ctl.rm     = uop_i.frm;
     known         = 1'b1;
     fp_scalar     = 1'b0;
 
@@ -99,6 +100,16 @@ module pv_perm_dec
           F6_VWFUNARY0: begin
             op_ctl.op = is_vv ? POP_MV_XS : POP_MV_SX;
             fp_scalar = 1'b1;
+          end
+          F6_VFREDUSUM, F6_VFREDOSUM, F6_VFREDMIN, F6_VFREDMAX, F6_VFWREDUSUM, F6_VFWREDOSUM: begin
+            op_ctl.op = POP_RED;
+            op_ctl.fp_red = 1'b1;
+            op_ctl.ordered = (uop_i.funct6 == F6_VFREDOSUM) || (uop_i.funct6 == F6_VFWREDOSUM);
+            op_ctl.widen = (uop_i.funct6 == F6_VFWREDUSUM) || (uop_i.funct6 == F6_VFWREDOSUM);
+            if (uop_i.funct6 == F6_VFREDMIN) op_ctl.red_fn = RED_MIN;
+            else if (uop_i.funct6 == F6_VFREDMAX) op_ctl.red_fn = RED_MAX;
+            else op_ctl.red_fn = RED_SUM;
+            known = is_vv && PERM_FP_REDUCE;
           end
           default: known = 1'b0;
         endcase

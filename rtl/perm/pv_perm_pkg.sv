@@ -64,6 +64,9 @@ package pv_perm_pkg;
     red_fn_e         red_fn;
     logic            red_signed;  // elements are sign-extended
     logic            widen;
+    logic            fp_red;      // FP reduction
+    logic            ordered;     // vfredosum, vfwredosum
+    logic [2:0]      rm;
     mset_fn_e        mset_fn;
     logic [VL_W-1:0] vl;
     logic [VL_W-1:0] vlmax;
@@ -116,6 +119,7 @@ package pv_perm_pkg;
     logic [LANES-1:0]  poison;
     logic              has_scalar;
     logic              trap;        // poisoned scalar result
+    logic [4:0]        fflags;
   } perm_wb_t;
 
 endpackage

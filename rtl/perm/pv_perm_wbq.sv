@@ -97,6 +97,7 @@ module pv_perm_wbq
     cpl.cpl.slot       = cpl_entry_q.slot;
     cpl.cpl.has_scalar = cpl_entry_q.has_scalar;
     cpl.cpl.scalar     = cpl_entry_q.data[XLEN-1:0];
+    cpl.cpl.fflags     = cpl_entry_q.fflags;
     cpl.cpl.trap       = cpl_entry_q.has_scalar && cpl_entry_q.trap;
     cpl.cpl.cause      = (cpl_entry_q.has_scalar && cpl_entry_q.trap) ? CAUSE_HW_ERROR : '0;
   end

@@ -86,7 +86,7 @@ package pv_pkg;
   localparam logic [NUM_FU-1:0] FU_PRESENT = 6'b111111;
 
   // FP reductions in the permute unit; without them they decode as illegal.
-  localparam bit PERM_FP_REDUCE = 1'b0;
+  localparam bit PERM_FP_REDUCE = 1'b1;
 
   // FPU lane blocks present in this build; their instructions decode as illegal otherwise.
   localparam int FP_BLOCK_CVT = 0;

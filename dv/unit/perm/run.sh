@@ -5,9 +5,11 @@ ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 OUT=${BUILD_DIR:-$ROOT/build}/perm
 COUNT=${PERM_COUNT:-1500}
 SEEDS=${PERM_SEEDS:-"1 2 3"}
+FRED_COUNT=${PERM_FRED_COUNT:-150}
 
 SOURCES=(
   "$ROOT/rtl/pkg/pv_pkg.sv"
+  "$ROOT/rtl/fpu/pv_fpu_pkg.sv"
   "$ROOT/rtl/perm/pv_perm_pkg.sv"
   "$ROOT/rtl/if/pv_fu_if.sv"
   "$ROOT/rtl/if/pv_opreq_if.sv"
@@ -18,6 +20,9 @@ SOURCES=(
   "$ROOT/rtl/perm/pv_perm_net.sv"
   "$ROOT/rtl/perm/pv_perm_mask.sv"
   "$ROOT/rtl/perm/pv_perm_red.sv"
+  "$ROOT/rtl/fpu/pv_fpu_fma_core.sv"
+  "$ROOT/rtl/fpu/pv_fpu_fma.sv"
+  "$ROOT/rtl/perm/pv_perm_fred.sv"
   "$ROOT/rtl/perm/pv_perm_wbq.sv"
   "$ROOT/rtl/perm/pv_perm.sv"
   "$ROOT/dv/checkers/pv_perm_chk.sv"
@@ -37,7 +42,10 @@ for build in a e; do
     "${SOURCES[@]}" > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; exit 1; }
   for seed in $SEEDS; do
     log="$OUT/run_${build}_$seed.log"
-    "$mdir/sim" +seed="$seed" +count="$COUNT" +verilator+seed+"$seed" \
+    cases="$OUT/fred_${build}_$seed.txt"
+    python3 "$ROOT/dv/unit/perm/fred_vectors.py" --build "$build" --seed "$seed" \
+      --count "$FRED_COUNT" --out "$cases" || { echo "PV-$build seed $seed: FAIL (no FP cases)"; exit 1; }
+    "$mdir/sim" +seed="$seed" +count="$COUNT" +fred="$cases" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 > "$log" 2>&1 || true
     if grep -q "^PASS" "$log"; then
       echo "PV-$build seed $seed: $(grep -E '^(PASS|total)' "$log" | tr '\n' ' ')"

@@ -690,6 +690,153 @@ module tb_pv_perm;
     write_pct = 70;
   endtask
 
+  // FP REDUCTIONS
+  // Cases and their results come from SoftFloat through fred_vectors.py.
+  localparam logic [5:0] FRED_FUNCT6[6] = '{
+      F6_VFREDUSUM,
+      F6_VFREDOSUM,
+      F6_VFREDMIN,
+      F6_VFREDMAX,
+      F6_VFWREDUSUM,
+      F6_VFWREDOSUM
+  };
+  localparam string FRED_NAME[6] = '{
+      "vfredusum",
+      "vfredosum",
+      "vfredmin",
+      "vfredmax",
+      "vfwredusum",
+      "vfwredosum"
+  };
+
+  int fred_checked = 0;
+
+  task automatic run_fred(input string path);
+    int fd;
+    int cases;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open FP reduction cases %s", path));
+      return;
+    end
+    if ($fscanf(fd, "%d", cases) != 1) fail("no case count in the FP reduction cases");
+    for (int n = 0; n < cases && errors <= 20; n++) begin
+      int op_code, sew, lmul, vl, vm, rm, vlmax, width, s, cycles;
+      logic [63:0] init, expect_value, flags, value, got;
+      bit [31:0] fields_ok;
+      uop_t u;
+      vrf_t old_regs;
+      fields_ok = 0;
+      fields_ok += $fscanf(fd, "%h %h %h %h %h %h", op_code, sew, lmul, vl, vm, rm);
+      fields_ok += $fscanf(fd, "%h %h %h %h", init, expect_value, flags, vlmax);
+      if (fields_ok != 10) begin
+        fail($sformatf("FP reduction case %0d does not parse", n));
+        break;
+      end
+      lmul = (lmul > 3) ? lmul - 8 : lmul;
+      width = (op_code >= 4) ? 2 * sew : sew;
+      grant_pct = (lmul == 3 && vl == vlmax && vm) ? 100 : 70;
+      write_pct = grant_pct;
+
+      // Registers: vs2 at v8, vs1 at v16, vd at v24 and the mask in v0
+      fill_registers();
+      for (int w = 0; w < VRF_WORDS; w++) vpoison[w] = 0;
+      for (int i = 0; i < vlmax; i++) begin
+        if ($fscanf(fd, "%h", value) != 1) fail("short FP reduction case");
+        put(vrf, 8, i, sew, value);
+      end
+      for (int i = 0; i < vlmax; i++) begin
+        if ($fscanf(fd, "%h", value) != 1) fail("short FP reduction case");
+        put_bit(vrf, 0, i, value[0]);
+      end
+      put(vrf, 16, 0, width, init);
+      old_regs = vrf;
+
+      s = next_slot;
+      next_slot = (next_slot + 1) % SLOTS;
+      slot_live[s] = 1;
+      slot_dead[s] = 0;
+      cpl_seen[s] = 0;
+      rd_closed[s] = '0;
+      wr_done[s] = '0;
+      rd_allowed[s] = '0;
+      wr_allowed[s] = '0;
+      slot_insn[s].op = R_RED;
+      for (int g = 8 * GROUPS_PER_REG; g < (8 + (1 << (lmul > 0 ? lmul : 0))) * GROUPS_PER_REG; g++)
+      rd_allowed[s][g] = 1;
+      for (int g = 16 * GROUPS_PER_REG; g < 17 * GROUPS_PER_REG; g++) rd_allowed[s][g] = 1;
+      for (int g = 0; g < GROUPS_PER_REG; g++) rd_allowed[s][g] = !vm;
+      for (int g = 24 * GROUPS_PER_REG; g < 25 * GROUPS_PER_REG; g++) wr_allowed[s][g] = 1;
+
+      u             = '0;
+      u.slot        = SLOT_W'(s);
+      u.fu          = FU_PERM;
+      u.funct6      = FRED_FUNCT6[op_code];
+      u.funct3      = OPFVV;
+      u.vm          = vm[0];
+      u.vd          = 5'd24;
+      u.vs1         = 5'd16;
+      u.vs2         = 5'd8;
+      u.frm         = 3'(rm);
+      u.vtype.vsew  = 3'($clog2(sew / 8));
+      u.vtype.vlmul = 3'(lmul);
+      u.vl          = VL_W'(vl);
+
+      @(negedge clk);
+      fu.valid = 1'b1;
+      fu.uop   = u;
+      while (!fu.ready) @(negedge clk);
+      @(negedge clk);
+      fu.valid = 1'b0;
+      cycles   = 1;
+      while (cpl_seen[s] == 0 && cycles < 20 * BATCH_TIMEOUT) begin
+        @(negedge clk);
+        cycles++;
+      end
+      repeat (4) @(negedge clk);
+      slot_live[s] = 0;
+      fred_checked++;
+
+      got = get(vrf, 24, 0, width);
+      if (cpl_seen[s] != 1) begin
+        fail($sformatf(
+             "%s sew %0d lmul %0d vl %0d: %0d completions",
+             FRED_NAME[op_code],
+             sew,
+             lmul,
+             vl,
+             cpl_seen[s]
+             ));
+        continue;
+      end
+      if (got !== expect_value || cpl_got[s].fflags !== flags[4:0])
+        fail($sformatf(
+             "%s sew %0d lmul %0d vl %0d vm %0d rm %0d: got %h flags %h expected %h flags %h",
+             FRED_NAME[op_code],
+             sew,
+             lmul,
+             vl,
+             vm,
+             rm,
+             got,
+             cpl_got[s].fflags,
+             expect_value,
+             flags[4:0]
+             ));
+      for (int b = width / 8; b < VLENB; b++) begin
+        if (vrf[24*VLENB+b] !== old_regs[24*VLENB+b]) begin
+          fail($sformatf("%s changed vd byte %0d", FRED_NAME[op_code], b));
+          break;
+        end
+      end
+      if (lmul == 3 && vl == vlmax && vm)
+        $display(
+            "throughput %s sew %0d lmul 3 vl %0d: %0d cycles", FRED_NAME[op_code], sew, vl, cycles
+        );
+    end
+    $fclose(fd);
+  endtask
+
   // TRACE
   bit trace;
 
@@ -724,6 +871,7 @@ module tb_pv_perm;
   initial begin
     int count;
     int seed;
+    string fred_path;
     if (!$value$plusargs("count=%d", count)) count = 1000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
@@ -759,8 +907,14 @@ module tb_pv_perm;
     measure(R_GATHER_VV, 0, GROUPS_PER_REG * GROUPS_PER_REG + 12);
     measure(R_GATHER_VV, 3, 64 * GROUPS_PER_REG * GROUPS_PER_REG + 12);
 
-    $display("total %0d instructions, %0d squashed, %0d resets, %0d errors", checked,
-             squashed_count, resets, errors);
+    if ($value$plusargs("fred=%s", fred_path)) begin
+      run_fred(fred_path);
+    end else begin
+      fail("no FP reduction cases given");
+    end
+
+    $display("total %0d instructions, %0d FP reductions, %0d squashed, %0d resets, %0d errors",
+             checked, fred_checked, squashed_count, resets, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;

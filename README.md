@@ -31,9 +31,8 @@ Zve32f build with VLEN 256, two 32-bit lanes and a TCM port, is specified in
      error log ──▶ err_irq
 ```
 
-The FP reductions are not built yet. They, and indexed, segment,
-fault-only-first and mask accesses, raise an illegal-instruction trap in this
-build.
+Indexed, segment, fault-only-first and mask accesses are not built yet and
+raise an illegal-instruction trap in this build.
 
 ## Features
 
@@ -54,8 +53,9 @@ build.
   vxsat, and an iterative divider with early out for vdiv, vdivu, vrem and
   vremu.
 - Permute and reduce unit with one cross-lane network: slides, gathers,
-  compress, integer tree reductions, mask counts and scans, viota, vid and
-  scalar moves.
+  compress, integer tree reductions, FP reductions (tree and ordered sums,
+  minimum and maximum, widening sums) with their flags, mask counts and scans,
+  viota, vid and scalar moves.
 - FP32 and FP64 lanes with a four-stage fused multiply-add at one element
   group per cycle, widening FP32 to FP64 forms, compares into masks, sign
   injection, min and max, classify, merge, every conversion, the 7-bit
