@@ -349,8 +349,8 @@ vrgather.vv, vrgatherei16.vv                G per destination group, G x G for a
 vrgather.vx, vrgather.vi                    one per destination group
 vcompress.vm                                one per source group up to vl, plus one
 vredsum to vredmax, vwredsumu, vwredsum     one per source group up to vl, then the tree
-vfredusum, vfredosum, vfredmin, vfredmax,   one per source group up to vl, each after
-vfwredusum, vfwredosum                      the engine has taken the previous group
+vfredusum, vfredosum, vfredmin, vfredmax,   one per source group up to vl, each once
+vfwredusum, vfwredosum                      the previous group has left the buffer
 vcpop.m, vfirst.m, vmsbf.m, vmsif.m,        one per DLEN mask bits up to vl
 vmsof.m
 viota.m, vid.v                              one per destination group
@@ -403,12 +403,13 @@ one group per cycle and combined as they arrive. fflags are the OR of the
 flags of every addition performed. vfredmin and vfredmax use the same order.
 
 The FP reductions run in their own engine (``pv_perm_fred``) beside the
-integer tree. It takes one group from the read stage, holds it and walks its
-elements in index order, one element per cycle while no addition is pending.
-Every addition goes through one lane adder (``pv_fpu_fma`` with b = 1.0 of the
-format, one FP64 or one FP32 sum at a time), so an addition that needs the
-previous sum waits the four-cycle adder latency. vfredmin and vfredmax compare
-in one cycle and do not use the adder.
+integer tree. It walks the elements of one group in index order, one element
+per cycle while no addition is pending, and the next group is read meanwhile
+and waits in a one-group buffer. Every addition goes through one lane adder
+(``pv_fpu_fma`` with b = 1.0 of the format, one FP64 or one FP32 sum at a
+time). A returning sum feeds the adder again in the cycle it arrives, so a
+chain of dependent additions issues one every four cycles. vfredmin and
+vfredmax compare in one cycle and do not use the adder.
 
 We keep the tree order with a stack of finished subtrees:
 
@@ -426,7 +427,7 @@ as it enters. A signalling NaN keeps its kind through the widening, so the
 addition that first meets it raises NV.
 
 A step of an FP reduction requests its operands only once the engine has
-taken the previous group. As with the integer reductions, the next
+moved the previous group out of its buffer. As with the integer reductions, the next
 instruction waits until the result is queued. The rounding mode is
 ``uop.frm``, read as the FPU reads it. The flags are the OR over every
 addition and comparison and travel with the completion (``cpl_t.fflags``), so

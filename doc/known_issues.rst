@@ -110,18 +110,17 @@ Weaknesses
        PV-A, to keep write-back in program order.
      - Permute unit design.
    * - FP reductions run one element at a time through a single lane adder,
-       so they fall short of the throughput goals (a tree reduction at one
-       element group per cycle, vfredosum at one element per adder latency
-       with no stall between groups). ``make test-perm`` measures at VLMAX,
-       LMUL 8 and full grant: vfredusum takes 967 cycles at FP32 and 519 at
-       FP64, vfredosum 709 and 389 in PV-A, and 583 and 453 cycles at FP32 in
-       PV-E. Each dependent addition waits the full adder latency plus one
-       cycle, and the engine holds one group, so every group adds a few
-       cycles of operand read.
+       so the tree reductions fall well short of the goal of one element
+       group per cycle. vfredosum meets one element per adder latency but
+       loses one cycle at every group boundary. ``make test-perm`` measures
+       at VLMAX, LMUL 8 and full grant: vfredusum takes 795 cycles at FP32
+       and 411 at FP64, vfredosum 537 and 281 in PV-A, and 427 and 297
+       cycles at FP32 in PV-E.
      - Permute unit design.
-   * - In the FP reduction engine the top of the subtree stack is selected
-       by the stack pointer and drives the adder inputs and the min/max
-       compare in the same cycle, which may not close at 400 MHz.
+   * - In the FP reduction engine the top of the subtree stack, selected by
+       the stack pointer, and a sum returning from the adder drive the adder
+       inputs and the min/max compare in the same cycle. This may not close
+       at 400 MHz.
      - Reasoning by the designer; no synthesis run.
    * - The permute unit testbench checks FP reductions without squashes or
        resets in flight. Squashes of FP reductions are covered only by the

@@ -1,4 +1,4 @@
-// FP reductions: tree and ordered sums, minimum and maximum, one element at a time.
+// FP reduction engine that walks one element at a time through a shared lane adder.
 module pv_perm_fred
   import pv_pkg::*;
   import pv_perm_pkg::*;
@@ -34,6 +34,19 @@ module pv_perm_fred
     logic               present;
     logic [LEVEL_W-1:0] level;
   } node_t;
+
+  // Controls of a group waiting for the engine
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [GRP_W-1:0]  grp;
+    red_fn_e           red_fn;
+    logic              ordered;
+    logic              widen;
+    logic              fp64;
+    logic [2:0]        rm;
+    logic              first;
+    logic              final_step;
+  } pend_t;
 
   typedef enum logic [2:0] {
     FR_IDLE,
@@ -132,6 +145,46 @@ module pv_perm_fred
         (step_i.first && poison_i[0][0]);
   end
 
+  // PENDING GROUP
+  // The next group is read while the current one is reduced and waits here.
+  logic               pend_valid_q;
+  logic  [  DLEN-1:0] pend_elems_q;
+  logic  [ ELEMS-1:0] pend_present_q;
+  logic  [ELEM_LOG:0] pend_count_q;
+  logic  [      63:0] pend_init_q;
+  logic               pend_poison_q;
+  logic               pend_alive_q;
+  pend_t              pend_q;
+  logic               load;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) pend_valid_q <= 1'b0;
+    else if (valid_i) pend_valid_q <= 1'b1;
+    else if (load) pend_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (squashed(pend_q.slot)) pend_alive_q <= 1'b0;
+    if (valid_i) begin
+      pend_elems_q <= data_i[1];
+      pend_present_q <= active[ELEMS-1:0];
+      pend_count_q <= (ELEM_LOG + 1)'(NB >> step_i.ctl.sew);
+      pend_init_q    <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64) ? data_i[0][63:0] :
+          64'(data_i[0][31:0]);
+      pend_poison_q <= step_poison;
+      pend_alive_q <= alive_i;
+      pend_q.slot <= step_i.slot;
+      pend_q.grp <= step_i.vd_grp;
+      pend_q.red_fn <= step_i.ctl.red_fn;
+      pend_q.ordered <= step_i.ctl.ordered;
+      pend_q.widen <= step_i.ctl.widen;
+      pend_q.fp64 <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64);
+      pend_q.rm <= step_i.ctl.rm;
+      pend_q.first <= step_i.first;
+      pend_q.final_step <= step_i.final_step;
+    end
+  end
+
   // LEAVES
   logic [63:0] leaf_value;
   logic        leaf_present;
@@ -185,6 +238,19 @@ module pv_perm_fred
       .flags_o   (add_flags)
   );
 
+  // A returning sum is used in the cycle it arrives
+  node_t       node_now;
+  logic        busy;
+  logic  [4:0] flags_now;
+
+  always_comb begin
+    node_now = node_q;
+    if (add_valid) node_now.value = fp64_q ? add_result : 64'(add_result[31:0]);
+  end
+
+  assign busy      = waiting_q && !add_valid;
+  assign flags_now = add_valid ? flags_q | add_flags : flags_q;
+
   // COMBINE
   // Two present inputs are added or compared, one present input passes unchanged.
   logic  combine_go;
@@ -230,33 +296,33 @@ module pv_perm_fred
     leaf.level    = '0;
 
     combine_go    = 1'b0;
-    combine_left  = node_q;
+    combine_left  = node_now;
     combine_right = leaf;
     group_end     = 1'b0;
 
     unique case (state_q)
       FR_RUN: begin
         if (ordered_q) begin
-          combine_go = !waiting_q && leaves_left;
-          group_end  = !waiting_q && !leaves_left;
+          combine_go = !busy && leaves_left;
+          group_end  = !busy && !leaves_left;
         end else if (node_valid_q) begin
           combine_left  = top;
-          combine_right = node_q;
-          combine_go    = !waiting_q && (sp_q != '0) && (top.level == node_q.level);
+          combine_right = node_now;
+          combine_go    = !busy && (sp_q != '0) && (top.level == node_now.level);
         end else begin
-          group_end = !waiting_q && !leaves_left;
+          group_end = !busy && !leaves_left;
         end
       end
       FR_COLLAPSE: begin
         combine_left  = top;
-        combine_right = node_q;
-        combine_go    = !waiting_q && node_valid_q && (sp_q != '0);
+        combine_right = node_now;
+        combine_go    = !busy && node_valid_q && (sp_q != '0);
       end
       FR_FINAL: begin
         combine_left.value   = init_q;
         combine_left.present = 1'b1;
-        combine_right        = node_q;
-        combine_go           = !waiting_q;
+        combine_right        = node_now;
+        combine_go           = !busy;
       end
       default: ;
     endcase
@@ -278,38 +344,7 @@ module pv_perm_fred
       end
 
       unique case (state_q)
-        FR_IDLE: begin
-          if (valid_i) begin
-            state_q   <= FR_RUN;
-            index_q   <= '0;
-            count_q   <= (ELEM_LOG + 1)'(NB >> step_i.ctl.sew);
-            elems_q   <= data_i[1];
-            present_q <= active[ELEMS-1:0];
-            final_q   <= step_i.final_step;
-            slot_q    <= step_i.slot;
-            grp_q     <= step_i.vd_grp;
-            red_fn_q  <= step_i.ctl.red_fn;
-            ordered_q <= step_i.ctl.ordered;
-            widen_q   <= step_i.ctl.widen;
-            fp64_q    <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64);
-            rm_q      <= step_i.ctl.rm;
-            if (step_i.first) begin
-              init_q       <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64) ?
-                  data_i[0][63:0] : 64'(data_i[0][31:0]);
-              poison_q <= step_poison;
-              alive_q <= alive_i;
-              flags_q <= '0;
-              sp_q <= '0;
-              node_q.value <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64) ?
-                  data_i[0][63:0] : 64'(data_i[0][31:0]);
-              node_q.present <= 1'b1;
-              node_valid_q <= 1'b0;
-            end else begin
-              poison_q <= poison_q || step_poison;
-              alive_q  <= alive_q && alive_i;
-            end
-          end
-        end
+        FR_IDLE: ;
 
         FR_RUN: begin
           if (ordered_q) begin
@@ -324,10 +359,10 @@ module pv_perm_fred
             if (combine_go) begin
               node_q    <= combined;
               waiting_q <= add_start;
-              flags_q   <= flags_q | {combine_invalid, 4'd0};
+              flags_q   <= flags_now | {combine_invalid, 4'd0};
               sp_q      <= sp_q - 1'b1;
-            end else if (!waiting_q) begin
-              stack_q[sp_q] <= node_q;
+            end else if (!busy) begin
+              stack_q[sp_q] <= node_now;
               sp_q          <= sp_q + 1'b1;
               node_valid_q  <= 1'b0;
             end
@@ -344,7 +379,7 @@ module pv_perm_fred
         // Leaves past the last group are absent, so the remaining subtrees
         // fold from the top of the stack.
         FR_COLLAPSE: begin
-          if (!waiting_q) begin
+          if (!busy) begin
             if (!node_valid_q) begin
               if (sp_q != '0) begin
                 node_q       <= top;
@@ -357,7 +392,7 @@ module pv_perm_fred
             end else if (combine_go) begin
               node_q    <= combined;
               waiting_q <= add_start;
-              flags_q   <= flags_q | {combine_invalid, 4'd0};
+              flags_q   <= flags_now | {combine_invalid, 4'd0};
               sp_q      <= sp_q - 1'b1;
             end else begin
               state_q <= FR_FINAL;
@@ -366,11 +401,11 @@ module pv_perm_fred
         end
 
         FR_FINAL: begin
-          if (!waiting_q) begin
-            if (node_q.present) begin
+          if (!busy) begin
+            if (node_now.present) begin
               node_q    <= combined;
               waiting_q <= add_start;
-              flags_q   <= flags_q | {combine_invalid, 4'd0};
+              flags_q   <= flags_now | {combine_invalid, 4'd0};
             end else begin
               node_q.value <= init_q;
             end
@@ -378,18 +413,49 @@ module pv_perm_fred
           end
         end
 
-        FR_DONE: if (!waiting_q) state_q <= FR_IDLE;
+        FR_DONE: if (!busy) state_q <= FR_IDLE;
 
         default: state_q <= FR_IDLE;
       endcase
+
+      // GROUP LOAD
+      if (load) begin
+        state_q   <= FR_RUN;
+        index_q   <= '0;
+        count_q   <= pend_count_q;
+        elems_q   <= pend_elems_q;
+        present_q <= pend_present_q;
+        final_q   <= pend_q.final_step;
+        slot_q    <= pend_q.slot;
+        grp_q     <= pend_q.grp;
+        red_fn_q  <= pend_q.red_fn;
+        ordered_q <= pend_q.ordered;
+        widen_q   <= pend_q.widen;
+        fp64_q    <= pend_q.fp64;
+        rm_q      <= pend_q.rm;
+        if (pend_q.first) begin
+          init_q         <= pend_init_q;
+          poison_q       <= pend_poison_q;
+          alive_q        <= pend_alive_q && !squashed(pend_q.slot);
+          flags_q        <= '0;
+          sp_q           <= '0;
+          node_q.value   <= pend_init_q;
+          node_q.present <= 1'b1;
+          node_valid_q   <= 1'b0;
+        end else begin
+          poison_q <= poison_q || pend_poison_q;
+          alive_q  <= alive_q && pend_alive_q && !squashed(pend_q.slot);
+        end
+      end
     end
   end
 
   // RESULT
   logic done;
 
-  assign done    = (state_q == FR_DONE) && !waiting_q;
-  assign taken_o = done || ((state_q == FR_RUN) && group_end && !final_q);
+  assign done    = (state_q == FR_DONE) && !busy;
+  assign load    = pend_valid_q && ((state_q == FR_IDLE) || (group_end && !final_q));
+  assign taken_o = load;
 
   always_comb begin
     push_o            = done;
@@ -397,10 +463,10 @@ module pv_perm_fred
     entry_o           = '0;
     entry_o.slot      = slot_q;
     entry_o.grp       = grp_q;
-    entry_o.data      = DLEN'(node_q.value);
+    entry_o.data      = DLEN'(node_now.value);
     entry_o.be        = fp64_q ? DLEN_B'(8'hff) : DLEN_B'(4'hf);
     entry_o.poison[0] = poison_q;
-    entry_o.fflags    = flags_q;
+    entry_o.fflags    = flags_now;
   end
 
 endmodule
