@@ -13,11 +13,6 @@ Features not built
 
    * - issue
      - reason
-   * - FP reductions (vfredusum, vfredosum, vfredmin, vfredmax, vfwredusum,
-       vfwredosum).
-     - The permute unit has no FP adders yet, so they decode as illegal
-       (``PERM_FP_REDUCE``). Their summation order is fixed in
-       ``architecture.rst``.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak and the trap latency, read channel and chained store
        measurements run on PV-A only, and ``make test-top-e`` is not part of
@@ -162,6 +157,23 @@ Weaknesses
        instruction only when the result is queued, about eight cycles in
        PV-A, to keep write-back in program order.
      - Permute unit design.
+   * - FP reductions run one element at a time through a single lane adder,
+       so the tree reductions fall well short of the goal of one element
+       group per cycle. vfredosum meets one element per adder latency but
+       loses one cycle at every group boundary. ``make test-perm`` measures
+       at VLMAX, LMUL 8 and full grant: vfredusum takes 795 cycles at FP32
+       and 411 at FP64, vfredosum 537 and 281 in PV-A, and 427 and 297
+       cycles at FP32 in PV-E.
+     - Permute unit design.
+   * - In the FP reduction engine the top of the subtree stack, selected by
+       the stack pointer, and a sum returning from the adder drive the adder
+       inputs and the min/max compare in the same cycle. This may not close
+       at 400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - The permute unit testbench checks FP reductions without squashes or
+       resets in flight. Squashes of FP reductions are covered only by the
+       top-level programs with wrong-path instructions.
+     - Permute unit testbench.
    * - Poison in viota.m, vmsbf.m, vmsif.m, vmsof.m and vcompress.vm is
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.
