@@ -468,10 +468,11 @@ package pv_pkg;
     return slot - head;
   endfunction
 
-  // Memory id of a window slot
+  // Memory id of a window slot. The age must wrap at SLOT_W bits: inside the
+  // MID_W cast the subtraction would be done at MID_W bits and land SLOTS off.
   function automatic logic [MID_W-1:0] slot_mid(input logic [SLOT_W-1:0] slot,
                                                 input logic [MID_W-1:0] head);
-    return head + MID_W'(slot - head[SLOT_W-1:0]);
+    return head + MID_W'(slot_age(slot, head[SLOT_W-1:0]));
   endfunction
 
   // Ids that hold a window slot
