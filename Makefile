@@ -86,7 +86,7 @@ test-top:
 	dv/run_top.sh short
 
 # Random and directed programs of the units, RTL against the model
-TOP_UNIT_LISTS := mul
+TOP_UNIT_LISTS := mul fp perm imdct
 
 test-units: harness
 	status=0; for list in $(TOP_UNIT_LISTS); do \
@@ -117,7 +117,7 @@ test-long:
 test-soak:
 	dv/run_top.sh dv/tests/cases/top_soak.list
 
-test: test-soak
+test: test-soak test-top-e
 
 # Random integer programs: the model against Spike, then the RTL against the model
 proof-int:

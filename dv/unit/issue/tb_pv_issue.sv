@@ -1049,8 +1049,9 @@ module tb_pv_issue
         end
       end
     end
-    if (!ALL_UNITS && (n_legal[FU_MUL] != 0 || n_legal[FU_FPU] != 0 || n_legal[FU_PERM] != 0))
-      fail("an instruction of an absent unit was legal");
+    for (int unit = 0; unit < NUM_FU; unit++) begin
+      if (!FU_EN[unit] && n_legal[unit] != 0) fail("an instruction of an absent unit was legal");
+    end
 
     if (errors == 0) $display("PASS tb_pv_issue ALL_UNITS=%0d SEED=%0d", ALL_UNITS, seed);
     else $display("FAIL tb_pv_issue ALL_UNITS=%0d SEED=%0d: %0d errors", ALL_UNITS, seed, errors);
