@@ -17,11 +17,19 @@ Features not built
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
        written and pass on Spike but are left out of the lists until then.
+   * - Memory run-ahead (dispatch queue of eight, load-store entries at
+       dispatch, 64-beat load data buffer).
+     - Not in this build. With it, four runs of the bit-flip soak wrote wrong
+       store data after a poisoned store element was dropped, and one load
+       that should have faulted retired. The cause is not yet found, so the
+       window still gives a load its slot at dispatch.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak and the trap latency, read channel and chained store
-       measurements run on PV-A only, and ``make test-top-e`` is not part of
-       ``make test``. The soak addresses the register-file copies of four
-       64-bit lanes.
+       measurements run on PV-A only. The soak addresses the register-file
+       copies of four 64-bit lanes.
+   * - Mutant rows.
+     - The table holds 29 rows. M24 left it because its mutated line does not
+       build under the lint rules, and no replacement row has been drawn yet.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -46,11 +54,18 @@ Targets
        four loads of the loop (design review row 20). The FP32 loop waits
        for the memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - @@CHAIN@@
+     - Missed. ``chain_fp32`` in ``make test-top`` measures the last write
+       beat 133 cycles after the last read beat, at a fixed read and write
+       latency of 60 cycles with no backpressure, against 20. The cause is not
+       yet analysed. By the FPU pipeline the vfmacc write-back request comes
+       at Rg+10, one cycle later than the plan's Rg+9, which alone would not
+       explain the miss.
    * - FP32 AXPY read channel use of at least 85 percent.
-     - @@AXPY@@
-   * - IMDCT RMS error at most 8.810e-06 on the RTL.
-     - @@IMDCT@@
+     - Missed. ``axpy_fp32`` in ``make test-top`` reaches 70.3 percent, the
+       same as the integer stand-in, because the loads of the loop still take
+       their window slots two iterations apart. The memory run-ahead of
+       the architecture note, which lifts the stand-in to 88.7 percent, is not
+       in this build yet.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
@@ -90,10 +105,10 @@ Failing tests
        hang depends on timing.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
-     - A masked instruction reads the flipped v0 word through the mask port,
-       which corrects and poisons but does not log. The poisoned mask drops
-       store elements, whose records overflow the log, and the word is then
-       rewritten by a v0 write, so the double-bit error is never logged.
+     - The mask port now logs and repairs the flipped v0 word, but the
+       poisoned mask drops store elements whose records fill the eight-entry
+       log, and 24 records are lost to the full log, which the soak counts
+       as a failure.
 
 Weaknesses
 ----------

@@ -36,7 +36,10 @@ AXI.
 Indexed, segment, fault-only-first and mask accesses are not built yet and
 raise an illegal-instruction trap in both builds.
 
-@@PVE@@
+PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
+model against Spike at Zve32f and VLEN 256 and runs random programs, reset
+tests, TCM errors and range faults at a chosen element on the RTL against the
+model. The measured results below are PV-A figures.
 
 ## Features
 
@@ -120,9 +123,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | see `chain_fp32` in the known issues | `make test-top` |
-| FP32 AXPY read channel use | at least 85 % | see `axpy_fp32` in the known issues | `make test-top` |
-| IMDCT RMS error, FP32 and Q31 programs on Spike and the reference model | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31); not yet on the RTL | `make test-imdct` |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 133 cycles, missed | `make test-top` (chain_fp32) |
+| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_fp32) |
+| IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
 
 ### Synthesis
 
@@ -131,8 +134,8 @@ ASAP7 and times it before placement at the slow corner, 2,500 ps on `clk_i`.
 The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
 
-The first run, on the RTL before the timing fixes and with the register file
-still in flops, took 1 h 53 min of wall time (59 min of CPU) on a shared
+The first run, on the RTL before the timing fixes, before the multiply, FP
+and permute units were built and with the register file still in flops, took 1 h 53 min of wall time (59 min of CPU) on a shared
 machine and at most 2.6 GB. It gave these cell counts and slow-corner slacks
 (worst slack of paths ending in each unit).
 
