@@ -117,6 +117,11 @@ Weaknesses
    :header-rows: 1
    :widths: 40 60
 
+   * - The FPU, multiply and permute units repeat the ALU's step walker and
+       write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
+       of vxsat), and their bound checkers repeat the ALU checker's
+       unit-port assertions. Neither has been factored into a shared block.
+     - Duplicate-code scan of the tree.
    * - weakness
      - found by
    * - The PV-E harness checks the rule that a read waits for the write
