@@ -28,8 +28,9 @@ Features not built
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
    * - Mutant rows.
-     - The table holds 29 rows. M24 left it because its mutated line does not
-       build under the lint rules, and no replacement row has been drawn yet.
+     - The table holds 28 rows. M24 and M28 left it because their mutated
+       lines do not build under the lint rules (an out-of-range select and a
+       narrowing cast), and no replacement rows have been drawn yet.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -180,12 +181,6 @@ Weaknesses
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.
      - Top-level directed test.
-   * - Mutant M28 of the permute network survives ``make test-perm``. It
-       narrows the element index of a slide step to VL_W-1 bits, which no
-       legal step exceeds, and ``dv/unit/perm/m28_equiv.sh`` proves it
-       equivalent on slide steps with SymbiYosys (a bounded proof, not eqy
-       or mcy). It is one of the two waivers the mutant rules allow.
-     - Mutant run of the permute unit.
    * - The operand read path from the load-store unit through the
        sequencer's port grant fails 2.5 ns. The worst path misses by 761 ps: the
        load-store unit forms its request from its queue head in about 1.1 ns,
