@@ -100,11 +100,12 @@ and the end of the program. Other targets:
 |---|---|
 | `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, mul, fpu, lsu, perm, range, tcm |
 | `make lint-a`, `make lint-e`, `make elab-a`, `make elab-e` | lint or elaboration of one build; `make lint` and `make elab` run both |
-| `make test-spike` | reference model against Spike on the short program list |
+| `make test-spike` | reference model against Spike on the short list and the lists of the FP, multiply, permute and memory-form instructions |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
-| `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element |
+| `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
+| `make test-units` | the top-level lists of the multiply, FP and permute units and the IMDCT programs on the RTL, part of `make test` |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
@@ -135,8 +136,9 @@ The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
 
 The first run, on the RTL before the timing fixes, before the multiply, FP
-and permute units were built and with the register file still in flops, took 1 h 53 min of wall time (59 min of CPU) on a shared
-machine and at most 2.6 GB. It gave these cell counts and slow-corner slacks
+and permute units were built and with the register file still in flops, took
+1 h 53 min of wall time (59 min of CPU) on a shared machine and at most
+2.6 GB. It gave these cell counts and slow-corner slacks
 (worst slack of paths ending in each unit).
 
 | unit | cells | area (um2) | worst slack (ps) |
