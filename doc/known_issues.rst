@@ -19,10 +19,12 @@ Features not built
        written and pass on Spike but are left out of the lists until then.
    * - Memory run-ahead (dispatch queue of eight, load-store entries at
        dispatch, 64-beat load data buffer).
-     - Not in this build. With it, four runs of the bit-flip soak wrote wrong
-       store data after a poisoned store element was dropped, and one load
-       that should have faulted retired. The cause is not yet found, so the
-       window still gives a load its slot at dispatch.
+     - Not in this build. With it, four runs of the bit-flip soak failed.
+       Three came from the mapping of a window slot to its memory id, whose
+       slot age did not wrap at the slot width, so a store's release and
+       trap were read from a younger store. With that fixed, ``gen mix 2`` of
+       the soak still fails on the masked-load case below, which the run-ahead
+       timing exposes, so the window still gives a load its slot at dispatch.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
@@ -118,6 +120,14 @@ Weaknesses
    :header-rows: 1
    :widths: 40 60
 
+   * - A masked load whose v0 word is poisoned (a double-bit error in the v0
+       copy) treats the elements of that word as inactive: it makes no access,
+       takes no fault and leaves the destination elements unchanged. The
+       interface specification defines poisoned store elements and poisoned
+       addresses only, so the right outcome (skip, poison the destination or
+       raise cause 19) is not decided, and the soak cannot excuse a fault the
+       model takes on such an element.
+     - Debugging of a bit-flip soak run.
    * - The FPU, multiply and permute units repeat the ALU's step walker and
        write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
        of vxsat), and their bound checkers repeat the ALU checker's
