@@ -73,17 +73,14 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time of ten minutes.
-     - Not measured as a whole since the job-slot sharing, because the shared
-       machine was never quiet. Before it, ``.ci/run`` took 18 minutes with
-       ``make -j4`` on eight cores. Parts timed with two jobs at a load
-       average of 13 to 20: the harness build from clean takes 5 min 13 s
-       (4 min 35 s of CPU, against 6 min 6 s before start-up code was
-       compiled without optimization), ``make -j2 test-top test-directed
-       test-soak`` with that build 8 min 58 s, ``make -j2 test-soak`` alone
-       4 min 0 s, ``make test-vrf`` 1 min 16 s and the three vrf mutants
-       1 min 19 s. ``make test-mul`` alone took 3.5 to 6 minutes on two cores,
-       and each of its two mutant rows runs it again. The harness compile and the mutant builds are the largest
-       parts left.
+     - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
+       (115 min of CPU) on eight cores with the tools already installed,
+       running ``make -j8 lint test elab mutants`` with the multiply, FP and
+       permute units, PV-E and their lists included. Before the job-slot
+       sharing it took 18 minutes for a smaller suite. The harness builds of
+       both tops, the unit testbench builds (``make test-mul`` alone takes
+       3.5 to 6 minutes on two cores) and the mutant builds are the largest
+       parts.
 
 Failing tests
 -------------
