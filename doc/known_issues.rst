@@ -13,30 +13,21 @@ Features not built
 
    * - issue
      - reason
-   * - PV-E harness parts that PV-A has.
-     - The bit-flip soak and the trap latency, read channel and chained store
-       measurements run on PV-A only, and ``make test-top-e`` is not part of
-       ``make test``. The soak addresses the register-file copies of four
-       64-bit lanes.
-   * - Fault-only-first loads are not enabled.
-     - The load-store unit trims vl at a fault past element 0 and ``fof_trim``
-       passed with them enabled, but ``MEM_FORMS_PRESENT`` keeps them illegal.
-       The harness switch ``+mem_forms=1`` makes every form legal in the
-       reference model at once, and ``mem_fault`` mixes fault-only-first,
-       segment and indexed accesses, so it cannot pass with only one form
-       built. The harness needs one switch per form.
-   * - Indexed, segment and mask loads and stores.
+   * - Indexed, segment, fault-only-first and mask loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3`` and ``indexed_store_straddle`` are written and
-       pass on Spike but are left out of the lists until then. Random
-       memory programs with every form (``gen:mem:N +mem_forms=1``) wait for
-       them too.
+       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
+       written and pass on Spike but are left out of the lists until then.
+   * - Memory run-ahead: the masked load with a poisoned v0 word.
+     - With the run-ahead, ``gen mix 2`` of the bit-flip soak fails on the
+       masked-load case listed under weaknesses, which the run-ahead timing
+       exposes.
+   * - Fault-only-first loads are not enabled.
+     - The load-store unit trims vl at a fault past element 0, but
+       ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
    * - Directed tests of review rows RA1 to RA3.
-     - Not yet written. RA1 and RA2 need a window full of committed
-       long-running instructions, which needs the FPU, divider or permute
-       unit. RA1 and RA2 are checked by the bound assertions
+     - Not yet written. RA1 and RA2 are checked by the bound assertions
        ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
        ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
        but does not force a squash with all 64 beats held.
@@ -46,6 +37,15 @@ Features not built
        outstanding are not modelled, so ``make model`` does not cover them.
    * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
      - Both are still past the size a file should have.
+   * - PV-E harness parts that PV-A has.
+     - The bit-flip soak and the trap latency, read channel and chained store
+       measurements run on PV-A only. The soak addresses the register-file
+       copies of four 64-bit lanes.
+   * - Mutant rows.
+     - The table holds 26 rows. M24 and M28 left it because their mutated
+       lines do not build under the lint rules (an out-of-range select and a
+       narrowing cast). M05 and M11 left it because the run-ahead rewrote
+       their lines. No replacement rows have been drawn yet.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -68,26 +68,30 @@ Targets
        same loop shape with vadd in place of vfmacc, at 88.7 percent with
        memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - @@CHAIN@@
+     - Missed. ``chain_fp32`` in ``make test-top`` measures the last write
+       beat 133 cycles after the last read beat, at a fixed read and write
+       latency of 60 cycles with no backpressure, against 20. The cause is not
+       yet analysed. By the FPU pipeline the vfmacc write-back request comes
+       at Rg+10, one cycle later than the plan's Rg+9, which alone would not
+       explain the miss.
    * - FP32 AXPY read channel use of at least 85 percent.
-     - @@AXPY@@
-   * - IMDCT RMS error at most 8.810e-06 on the RTL.
-     - @@IMDCT@@
+     - Missed. ``axpy_fp32`` in ``make test-top`` reaches 70.3 percent, the
+       same as the integer stand-in, because the loads of the loop still take
+       their window slots two iterations apart. The memory run-ahead of
+       the architecture note, which lifts the stand-in to 88.7 percent, is not
+       in this build yet.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time of ten minutes.
-     - Not measured as a whole since the job-slot sharing, because the shared
-       machine was never quiet. Before it, ``.ci/run`` took 18 minutes with
-       ``make -j4`` on eight cores. Parts timed with two jobs at a load
-       average of 13 to 20: the harness build from clean takes 5 min 13 s
-       (4 min 35 s of CPU, against 6 min 6 s before start-up code was
-       compiled without optimization), ``make -j2 test-top test-directed
-       test-soak`` with that build 8 min 58 s, ``make -j2 test-soak`` alone
-       4 min 0 s, ``make test-vrf`` 1 min 16 s and the three vrf mutants
-       1 min 19 s. ``make test-mul`` alone took 3.5 to 6 minutes on two cores,
-       and each of its two mutant rows runs it again. The harness compile and the mutant builds are the largest
-       parts left.
+     - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
+       (115 min of CPU) on eight cores with the tools already installed,
+       running ``make -j8 lint test elab mutants`` with the multiply, FP and
+       permute units, PV-E and their lists included. Before the job-slot
+       sharing it took 18 minutes for a smaller suite. The harness builds of
+       both tops, the unit testbench builds (``make test-mul`` alone takes
+       3.5 to 6 minutes on two cores) and the mutant builds are the largest
+       parts.
 
 Failing tests
 -------------
@@ -112,10 +116,10 @@ Failing tests
        hang depends on timing.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
-     - A masked instruction reads the flipped v0 word through the mask port,
-       which corrects and poisons but does not log. The poisoned mask drops
-       store elements, whose records overflow the log, and the word is then
-       rewritten by a v0 write, so the double-bit error is never logged.
+     - The mask port now logs and repairs the flipped v0 word, but the
+       poisoned mask drops store elements whose records fill the eight-entry
+       log, and 24 records are lost to the full log, which the soak counts
+       as a failure.
 
 Weaknesses
 ----------
@@ -124,6 +128,19 @@ Weaknesses
    :header-rows: 1
    :widths: 40 60
 
+   * - A masked load whose v0 word is poisoned (a double-bit error in the v0
+       copy) treats the elements of that word as inactive: it makes no access,
+       takes no fault and leaves the destination elements unchanged. The
+       interface specification defines poisoned store elements and poisoned
+       addresses only, so the right outcome (skip, poison the destination or
+       raise cause 19) is not decided, and the soak cannot excuse a fault the
+       model takes on such an element.
+     - Debugging of a bit-flip soak run.
+   * - The FPU, multiply and permute units repeat the ALU's step walker and
+       write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
+       of vxsat), and their bound checkers repeat the ALU checker's
+       unit-port assertions. Neither has been factored into a shared block.
+     - Duplicate-code scan of the tree.
    * - weakness
      - found by
    * - The PV-E harness checks the rule that a read waits for the write
@@ -182,12 +199,6 @@ Weaknesses
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.
      - Top-level directed test.
-   * - Mutant M28 of the permute network survives ``make test-perm``. It
-       narrows the element index of a slide step to VL_W-1 bits, which no
-       legal step exceeds, and ``dv/unit/perm/m28_equiv.sh`` proves it
-       equivalent on slide steps with SymbiYosys (a bounded proof, not eqy
-       or mcy). It is one of the two waivers the mutant rules allow.
-     - Mutant run of the permute unit.
    * - The operand read path from the load-store unit through the
        sequencer's port grant fails 2.5 ns. The worst path misses by 761 ps: the
        load-store unit forms its request from its queue head in about 1.1 ns,
@@ -256,29 +267,10 @@ Weaknesses
        other access type, so that a squashed store's fault never reaches a
        live load. No directed test shows the original fault yet.
      - Memory-path review during integration.
-   * - Dispatch now holds while 20 instructions (4 queued, 8 in the
-       dispatch queue and 8 in flight) await their retirement responses. No
-       test fills the response queue that far on purpose; the overflow was
-       seen once in a random memory program before the fix.
+   * - Dispatch now holds while 12 instructions await their retirement
+       responses. No test fills the response queue that far on purpose; the
+       overflow was seen once in a random memory program before the fix.
      - Bound checker in a top-level random program.
-   * - A memory instruction whose requests have all been issued ahead of its
-       slot is not stopped by an interrupt and runs to completion, so a run of
-       queued loads that have all issued their reads delays the interrupt by
-       up to their completion.
-     - Memory-path design of the run-ahead.
-   * - The run-ahead adds logic whose timing is not estimated: the commit
-       scan now covers 20 response-queue entries, every unit that keys state
-       by memory id decodes the window from the head and tail pointers, and
-       the load buffer picks the oldest squashed load over 16 ids in the
-       squash cycle.
-     - Reasoning by the designer; no synthesis run.
-   * - The load data buffer falls back on a squash to the next unwritten beat
-       of the oldest squashed load. The position is refreshed at every beat a
-       load writes, because a long strided load can reserve more than a lap of
-       buffer positions before it is stopped. The fallback and the last-slot
-       rule are checked by assertions and random runs, not by a directed test
-       of a full buffer.
-     - Top-level run ``reset_traffic`` with interrupts.
    * - A strided store with a stride smaller than its element, zero included,
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.

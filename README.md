@@ -20,9 +20,8 @@ AXI.
                     │ dispatch          ▼
                ┌──────────┐       ┌──────────┐      ┌───────────────┐
                │  pv_seq  │──────▶│  pv_lsu  │─────▶│ A: pv_xlate   │◀──▶ MMU (PV-A)
-               │ queue 8, │       └────┬─────┘      │ E: pv_range   │
-               │ window 8 │            │            └───────────────┘
-               └─┬──────┬─┘            ▼
+               │ window 8 │       └────┬─────┘      │ E: pv_range   │
+               └─┬──────┬─┘            ▼            └───────────────┘
    operands and  │      │         ┌───────────────┐
    write-back    ▼      ▼         │ A: pv_axi     │◀──▶ AXI4 256-bit (PV-A)
           ┌──────────┐ ┌─────────┐│ E: pv_tcm     │◀──▶ TCM 64-bit (PV-E)
@@ -37,7 +36,10 @@ AXI.
 Indexed, segment, fault-only-first and mask accesses are not built yet and
 raise an illegal-instruction trap in both builds.
 
-@@PVE@@
+PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
+model against Spike at Zve32f and VLEN 256 and runs random programs, reset
+tests, TCM errors and range faults at a chosen element on the RTL against the
+model. The measured results below are PV-A figures.
 
 ## Features
 
@@ -68,9 +70,6 @@ raise an illegal-instruction trap in both builds.
   full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
-- An eight-entry dispatch queue in front of the window. Memory instructions
-  translate and send reads from the queue into a 64-beat load data buffer,
-  up to eight instructions ahead of the window.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 - PV-E: the same units at ELEN 32, with physical addresses checked against a
@@ -101,11 +100,12 @@ and the end of the program. Other targets:
 |---|---|
 | `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, mul, fpu, lsu, perm, range, tcm |
 | `make lint-a`, `make lint-e`, `make elab-a`, `make elab-e` | lint or elaboration of one build; `make lint` and `make elab` run both |
-| `make test-spike` | reference model against Spike on the short program list |
+| `make test-spike` | reference model against Spike on the short list and the lists of the FP, multiply, permute and memory-form instructions |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
-| `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element |
+| `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
+| `make test-units` | the top-level lists of the multiply, FP and permute units and the IMDCT programs on the RTL, part of `make test` |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
@@ -123,10 +123,10 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 88.7 % | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | see `chain_fp32` in the known issues | `make test-top` |
-| FP32 AXPY read channel use | at least 85 % | see `axpy_fp32` in the known issues | `make test-top` |
-| IMDCT RMS error, FP32 and Q31 programs on Spike and the reference model | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31); not yet on the RTL | `make test-imdct` |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 133 cycles, missed | `make test-top` (chain_fp32) |
+| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_fp32) |
+| IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
 
 ### Synthesis
 
@@ -135,9 +135,10 @@ ASAP7 and times it before placement at the slow corner, 2,500 ps on `clk_i`.
 The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
 
-The first run, on the RTL before the timing fixes and with the register file
-still in flops, took 1 h 53 min of wall time (59 min of CPU) on a shared
-machine and at most 2.6 GB. It gave these cell counts and slow-corner slacks
+The first run, on the RTL before the timing fixes, before the multiply, FP
+and permute units were built and with the register file still in flops, took
+1 h 53 min of wall time (59 min of CPU) on a shared machine and at most
+2.6 GB. It gave these cell counts and slow-corner slacks
 (worst slack of paths ending in each unit).
 
 | unit | cells | area (um2) | worst slack (ps) |
