@@ -649,6 +649,16 @@ a read error, completes without a trap and retires with vl trimmed to k
 Elements from k on are not written. A fault at element 0 traps as for any
 load. Dispatch holds behind the load until commit has restored the final vl.
 
+A masked access reads its whole mask before its first address, with one
+poison flag per mask chunk. When the element walk of a load reaches an
+element whose chunk is poisoned, it sends the request it holds open, stops,
+and closes the instruction with a hardware-error trap (cause 19, tval 0) at
+that element. The end token carries the trap like a translation fault, so
+the earlier elements complete and a fault of an earlier request takes
+precedence. A fault-only-first load does not trim vl on this trap. A masked
+store instead drops the poisoned elements and logs one record per
+instruction.
+
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately
 from successful MMU responses. Faulting responses are never cached.

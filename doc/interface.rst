@@ -373,6 +373,7 @@ write access fault (MMU, range)                      7      element's virtual ad
 load page fault                                     13     element's virtual addr
 store page fault                                    15     element's virtual addr
 poisoned value feeds an address or a scalar result  19     0
+poisoned v0 word governs an element of masked load  19     0
 ==================================================  =====  =======================
 
 For an element that straddles a page, tval is the element's own address
@@ -387,6 +388,15 @@ and the mask are.
 For segment accesses, the fields of the faulting segment before the faulting
 field are written and the rest of that segment is not. vstart is the segment
 index.
+
+A masked load cannot tell which elements of a poisoned v0 word are active, so
+it traps with cause 19 at the first element at or above vstart (and below vl)
+that the poisoned word governs. Elements below that element are written as
+usual, and no element from it on is accessed or written. The trap is taken
+exactly like a fault of that element: a fault or bus error of a lower element
+is reported instead, and a fault-only-first load traps rather than trimming
+vl. A poisoned v0 word that governs only elements below vstart or from vl on
+has no effect.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
 dropped and the drop is logged. Poison never leaves the unit.
