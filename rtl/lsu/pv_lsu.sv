@@ -88,6 +88,7 @@ module pv_lsu
   logic stop_hit;
   logic [VL_W-1:0] end_limit;
   logic end_stopped;
+  logic end_poison;  // masked load stopped at a poisoned mask chunk
   logic [3:0] elem_bytes;
 
   // Per-instruction context
@@ -168,6 +169,7 @@ module pv_lsu
   logic go_end;
   logic [VL_W-1:0] go_end_limit;
   logic go_end_stopped;
+  logic go_end_poison;
   logic ag_abort;
 
   // Translation queue
@@ -386,9 +388,11 @@ module pv_lsu
       cur_overlap <= nu_overlap;
       end_limit   <= nu_empty ? nu_evl : VL_W'(nu.vstart);
       end_stopped <= !nu_empty && nu_stop;
+      end_poison  <= 1'b0;
     end else if (ag_state == AG_GEN && go_end) begin
       end_limit   <= go_end_limit;
       end_stopped <= go_end_stopped;
+      end_poison  <= go_end_poison;
     end
   end
 
@@ -591,6 +595,7 @@ module pv_lsu
     go_end         = 1'b0;
     go_end_limit   = cur_evl;
     go_end_stopped = 1'b0;
+    go_end_poison  = 1'b0;
     if (ag_state == AG_GEN && !ag_abort) begin
       if (cur_contig) begin
         if (stop_hit) begin
@@ -616,6 +621,17 @@ module pv_lsu
           e_close  = emit_room;
         end else begin
           go_end = 1'b1;
+        end
+      end else if (e_poisoned && !cur_store && !part) begin
+        // The mask bits of a poisoned chunk are unknown, so a load traps at
+        // its first element instead of skipping it as inactive.
+        if (ov) begin
+          emit_req = 1'b1;
+          e_close  = emit_room;
+        end else begin
+          go_end        = 1'b1;
+          go_end_limit  = elem;
+          go_end_poison = 1'b1;
         end
       end else if (!e_active) begin
         emit_req = ov;
@@ -714,6 +730,8 @@ module pv_lsu
     token.vd      = cur_vd;
     token.limit   = end_limit;
     token.stopped = end_stopped;
+    token.trap    = end_poison;
+    token.cause   = end_poison ? CAUSE_HW_ERROR : '0;
     token.ff      = cur_ff;
     token.va      = cur_base;
     return token;

@@ -81,6 +81,7 @@ module pv_lsu_ldwb
   logic                    cpl_pend;
   logic                    end_fault;
   logic                    end_trim;
+  logic                    end_hw_error;
   logic       [ MID_W-1:0] cpl_mid;
   logic       [       1:0] cpl_ahead;  // write-backs of the completing load still queued
   logic                    end_flush;
@@ -283,7 +284,8 @@ module pv_lsu_ldwb
   // A fault-only-first load that faults past element 0 completes with vl
   // trimmed to the faulting element instead of trapping.
   assign end_fault = err_seen || desc_i.trap;
-  assign end_trim  = desc_i.ff && end_fault && end_limit != '0;
+  assign end_hw_error = desc_i.trap && desc_i.cause == CAUSE_HW_ERROR && end_limit == desc_i.limit;
+  assign end_trim = desc_i.ff && end_fault && end_limit != '0 && !end_hw_error;
 
   always_ff @(posedge clk_i) begin
     if (end_cpl) begin

@@ -374,13 +374,19 @@ module pv_lsu_tb;
   // REFERENCE MODEL
   // ================================================================
 
-  // First element from vstart that faults: page or access fault on either half, or a read bus error.
+  // First element from vstart that faults: page or access fault on either half, a read bus
+  // error, or a poisoned mask word of a masked load.
   function automatic int ref_fault(uop_t u, output int cause, output longint tval);
     longint pa;
     int kind;
     cause = 0;
     tval  = 0;
     for (int e = int'(u.vstart); e < evl_of(u); e++) begin
+      if (!u.is_store && !u.vm && poison_word[e/64]
+          && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) begin
+        cause = 19;
+        return e;
+      end
       if (!active_of(u, e)) continue;
       for (int b = 0; b < (1 << eew_of(u)); b++) begin
         kind = ref_xlate(va_of(u, e) + b, u.is_store, pa);
@@ -1688,6 +1694,26 @@ module pv_lsu_tb;
         run_until_idle(40000);
         checks++;
         if (lsu_err_count == 0) fail("poisoned mask was not logged");
+      end
+
+      // A poisoned mask word makes a masked load trap with cause 19 at the
+      // first element it governs from vstart on, while a masked store still
+      // drops those elements
+      "mask_poison_load": begin
+        setup_region(4);
+        reissue = 0;
+        poison_word[1] = 1;
+        add(mk(0, MOP_STRIDE, LUMOP_UNIT, 0, 0, 0, 8, BASE + 100, 3, 200, 0));
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 1, 0, 0, 16, BASE + 2000, 0, 150, 100));
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 2, 0, 0, 24, BASE + 4000, 0, 120, 0));
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 8, BASE + 3000, 0, 200, 130));
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 2, 0, 0, 16, BASE + 5000, 0, 60, 0));
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 24, BASE + 4 * 4096 - 40, 0, 100, 0));
+        add(mk(1, MOP_STRIDE, LUMOP_UNIT, 0, 0, 0, 8, BASE + 6000, 3, 200, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen < 4) fail($sformatf("%0d traps, expected at least 4", traps_seen));
+        if (lsu_err_count == 0) fail("poisoned store mask was not logged");
       end
 
       // Random program on one 2 MiB page
