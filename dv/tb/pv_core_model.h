@@ -143,6 +143,7 @@ class CoreModel {
   }
 
   // Counters
+  uint64_t poison_traps = 0;  // hardware-error traps excused by a possible v0 flip
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
@@ -153,6 +154,8 @@ class CoreModel {
   bool remote_acked_now = false;
   // Whether a store's data or mask could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
+  // Whether a masked load's v0 could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> load_may_trap;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -835,6 +838,36 @@ class CoreModel {
       check_csr_state(rsp_vl, where);
       squash_after(entry);
       if (!entry.probe) restore_hart(entry.snapshot);
+      return;
+    }
+
+    // The model does not know about flips. A masked load that met a poisoned
+    // v0 word traps with cause 19, so the model runs only up to the unit's
+    // vstart and must not fault below it.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && load_may_trap &&
+        load_may_trap(entry.insn, entry.accept_cycle)) {
+      ++traps;
+      ++poison_traps;
+      if (top_.rsp_tval_o != 0)
+        report_.error(cycle_, "hardware-error trap with tval " + hex(top_.rsp_tval_o) + " at " + where);
+      const std::vector<uint8_t> before = model_.vreg;
+      const uint64_t first = model_.vstart;
+      const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+      if (on_executed) on_executed(before, where);
+      if (out.trap || out.trimmed)
+        report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) +
+                                  " past a fault the model takes at " + std::to_string(model_.vstart) + " in " + where);
+      else if (rsp_vstart < first || model_.vstart != rsp_vstart)
+        report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) + " outside the body from " +
+                                  std::to_string(first) + " at " + where);
+      expect_writes(out, entry);
+      model_.vstart = rsp_vstart;
+      check_csr_state(rsp_vl, where);
+      squash_after(entry);
+      if (!entry.probe) {
+        restore_hart(entry.snapshot);
+        hart_.take_trap(CAUSE_HW_ERROR, 0);
+      }
       return;
     }
 

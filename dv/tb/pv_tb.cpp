@@ -175,6 +175,7 @@ class Testbench {
     soak_.peek_bit = peek_register_bit;
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
     core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
+    core_.load_may_trap = [this](uint32_t insn, uint64_t since) { return load_may_trap(insn, since); };
     core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
       write_check.expect(before, model_.vreg, where, cycle);
     };
@@ -530,6 +531,12 @@ class Testbench {
     return !((insn >> 25) & 1) && soak_.may_be_poisoned(0, since);
   }
 
+  // A masked vector load, whose v0 could hold a double-bit flip
+  bool load_may_trap(uint32_t insn, uint64_t since) const {
+    if (!soak_.enabled() || (insn & 0x7f) != 0x07 || ((insn >> 25) & 1)) return false;
+    return soak_.may_be_poisoned(0, since);
+  }
+
   void on_log_record(uint64_t info, uint64_t address) {
     soak_.on_record(info, address);
     if ((info & 7) == ERR_CORRECTED || (info & 7) == ERR_SCRUB_CORRECTED) return;
@@ -607,8 +614,9 @@ class Testbench {
   void finish() {
     writes_.finish(report, cycle);
     if (soak_.enabled())
-      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements\n",
-                  (unsigned long long)writes_.excused_bytes);
+      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements, %llu masked loads trapped "
+                  "on a poisoned v0 word\n",
+                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps);
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;

@@ -239,6 +239,8 @@ module pv_lsu
   err_rec_t sp_err_rec;
   logic sp_err_ready;
   logic mp_valid;
+  logic mp_start;
+  logic mp_logged;  // this instruction has logged its mask poison
   err_rec_t mp_rec;
 
   // Shootdown drain
@@ -683,14 +685,24 @@ module pv_lsu
   end
 
   // Mask poison of a store drops the element and is logged once per instruction.
+  assign mp_start = ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
+                 && elem < cur_evl && !mp_valid && !mp_logged;
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       mp_valid <= 1'b0;
-    end else if (ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
-                 && elem < cur_evl && !mp_valid) begin
+    end else if (mp_start) begin
       mp_valid <= 1'b1;
     end else if (mp_valid && err.ready && !sp_err_valid) begin
       mp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || accept) begin
+      mp_logged <= 1'b0;
+    end else if (mp_start) begin
+      mp_logged <= 1'b1;
     end
   end
 
