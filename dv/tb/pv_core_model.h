@@ -143,7 +143,8 @@ class CoreModel {
   }
 
   // Counters
-  uint64_t poison_traps = 0;  // hardware-error traps excused by a possible v0 flip
+  uint64_t poison_traps = 0;  // hardware-error traps excused by possible v0 poison
+  uint64_t poison_skips = 0;  // store mask words the model skipped as possibly poisoned
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
@@ -154,8 +155,8 @@ class CoreModel {
   bool remote_acked_now = false;
   // Whether a store's data or mask could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
-  // Whether a masked load's v0 could have been poisoned since it was accepted
-  std::function<bool(uint32_t insn, uint64_t since)> load_may_trap;
+  // Whether the v0 of a masked load or store could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> mask_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -813,6 +814,8 @@ class CoreModel {
     const uint64_t rsp_vstart = top_.rsp_vstart_o;
     const uint64_t rsp_scalar = top_.rsp_scalar_o;
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
+    const bool mask_poisoned = mask_may_be_poisoned && mask_may_be_poisoned(entry.insn, entry.accept_cycle);
+    const bool is_store = (entry.insn & 0x7f) == 0x27;
 
     if (status == 2) {
       ++interrupts;
@@ -827,7 +830,8 @@ class CoreModel {
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
         const std::vector<uint8_t> before = model_.vreg;
-        const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, rsp_vstart);
         if (on_executed) on_executed(before, where);
         if (out.trap)
           report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
@@ -844,8 +848,7 @@ class CoreModel {
     // The model does not know about flips. A masked load that met a poisoned
     // v0 word traps with cause 19, so the model runs only up to the unit's
     // vstart and must not fault below it.
-    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && load_may_trap &&
-        load_may_trap(entry.insn, entry.accept_cycle)) {
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && mask_poisoned && !is_store) {
       ++traps;
       ++poison_traps;
       if (top_.rsp_tval_o != 0)
@@ -872,7 +875,8 @@ class CoreModel {
     }
 
     const std::vector<uint8_t> before = model_.vreg;
-    const Outcome out = model_.execute(entry.insn, entry.ops);
+    Outcome out = model_.execute(entry.insn, entry.ops);
+    if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, ~0ull);
     if (on_executed) on_executed(before, where);
     expect_writes(out, entry);
 
@@ -914,6 +918,33 @@ class CoreModel {
       wait_value_ = rsp_scalar;
     }
     if (entry.probe) compare_pending = true;
+  }
+
+  // A masked store drops the elements of a poisoned v0 word without
+  // translating them, which the model cannot know in the soak. Where the model
+  // faults on such an element and the unit did not, the model goes on from
+  // that element with the word's mask bits cleared, once per word.
+  Outcome skip_poisoned_mask(const Entry &entry, Outcome out, uint64_t limit) {
+    const std::vector<uint8_t> mask(model_.vreg.begin(), model_.vreg.begin() + model_.vlenb);
+    std::set<uint64_t> skipped;
+    while (out.trap) {
+      const bool unit_trap = top_.rsp_status_o == 1;
+      if (unit_trap && top_.rsp_cause_o == out.cause && top_.rsp_tval_o == out.tval &&
+          top_.rsp_vstart_o == model_.vstart)
+        break;
+      const uint64_t word = model_.vstart / 64;
+      if (unit_trap && top_.rsp_vstart_o < model_.vstart) break;
+      if (skipped.count(word) || 8 * word + 8 > model_.vlenb) break;
+      skipped.insert(word);
+      std::fill(model_.vreg.begin() + 8 * word, model_.vreg.begin() + 8 * word + 8, 0);
+      std::vector<ByteWrite> writes = std::move(out.writes);
+      out = model_.execute(entry.insn, entry.ops, limit);
+      writes.insert(writes.end(), out.writes.begin(), out.writes.end());
+      out.writes = std::move(writes);
+    }
+    std::copy(mask.begin(), mask.end(), model_.vreg.begin());
+    poison_skips += skipped.size();
+    return out;
   }
 
   void check_csr_state(uint64_t rsp_vl, const std::string &where) {

@@ -175,7 +175,7 @@ class Testbench {
     soak_.peek_bit = peek_register_bit;
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
     core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
-    core_.load_may_trap = [this](uint32_t insn, uint64_t since) { return load_may_trap(insn, since); };
+    core_.mask_may_be_poisoned = [this](uint32_t insn, uint64_t since) { return mask_may_be_poisoned(insn, since); };
     core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
       write_check.expect(before, model_.vreg, where, cycle);
     };
@@ -531,9 +531,10 @@ class Testbench {
     return !((insn >> 25) & 1) && soak_.may_be_poisoned(0, since);
   }
 
-  // A masked vector load, whose v0 could hold a double-bit flip
-  bool load_may_trap(uint32_t insn, uint64_t since) const {
-    if (!soak_.enabled() || (insn & 0x7f) != 0x07 || ((insn >> 25) & 1)) return false;
+  // A masked vector load or store whose v0 could hold poison
+  bool mask_may_be_poisoned(uint32_t insn, uint64_t since) const {
+    const uint32_t opcode = insn & 0x7f;
+    if (!soak_.enabled() || (opcode != 0x07 && opcode != 0x27) || ((insn >> 25) & 1)) return false;
     return soak_.may_be_poisoned(0, since);
   }
 
@@ -615,8 +616,9 @@ class Testbench {
     writes_.finish(report, cycle);
     if (soak_.enabled())
       std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements, %llu masked loads trapped "
-                  "on a poisoned v0 word\n",
-                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps);
+                  "on a poisoned v0 word, %llu store mask words skipped\n",
+                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps,
+                  (unsigned long long)core_.poison_skips);
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;
