@@ -17,10 +17,6 @@ Features not built
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
        written and pass on Spike but are left out of the lists until then.
-   * - Memory run-ahead: the masked load with a poisoned v0 word.
-     - With the run-ahead, ``gen mix 2`` of the bit-flip soak fails on the
-       masked-load case listed under weaknesses, which the run-ahead timing
-       exposes.
    * - Fault-only-first loads are not enabled.
      - The load-store unit trims vl at a fault past element 0, but
        ``MEM_FORMS_PRESENT`` keeps them illegal.
@@ -63,23 +59,13 @@ Targets
 
    * - target
      - status
-   * - AXPY read channel use of at least 85 percent.
-     - Met by the integer stand-in ``axpy_int`` in ``make test-top``, the
-       same loop shape with vadd in place of vfmacc, at 88.7 percent with
-       memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Missed. ``chain_fp32`` in ``make test-top`` measures the last write
-       beat 133 cycles after the last read beat, at a fixed read and write
+       beat 135 cycles after the last read beat, at a fixed read and write
        latency of 60 cycles with no backpressure, against 20. The cause is not
        yet analysed. By the FPU pipeline the vfmacc write-back request comes
        at Rg+10, one cycle later than the plan's Rg+9, which alone would not
        explain the miss.
-   * - FP32 AXPY read channel use of at least 85 percent.
-     - Missed. ``axpy_fp32`` in ``make test-top`` reaches 70.3 percent, the
-       same as the integer stand-in, because the loads of the loop still take
-       their window slots two iterations apart. The memory run-ahead of
-       the architecture note, which lifts the stand-in to 88.7 percent, is not
-       in this build yet.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
@@ -128,21 +114,22 @@ Weaknesses
    :header-rows: 1
    :widths: 40 60
 
-   * - A masked load whose v0 word is poisoned (a double-bit error in the v0
-       copy) treats the elements of that word as inactive: it makes no access,
-       takes no fault and leaves the destination elements unchanged. The
-       interface specification defines poisoned store elements and poisoned
-       addresses only, so the right outcome (skip, poison the destination or
-       raise cause 19) is not decided, and the soak cannot excuse a fault the
-       model takes on such an element.
-     - Debugging of a bit-flip soak run.
+   * - weakness
+     - found by
+   * - The soak model does not know which v0 words are poisoned. While a
+       flip or poison in v0 is possible since a masked access was accepted, it
+       accepts a cause-19 trap of a masked load at any element from vstart on
+       that the model reaches without a fault, and for a masked store it
+       clears the v0 word of an element the model faults on and goes on. A
+       unit that trapped or dropped elements on a clean v0 word in that time
+       is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
+       is the only exact check of the trap element.
+     - Bit-flip soak design.
    * - The FPU, multiply and permute units repeat the ALU's step walker and
        write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
        of vxsat), and their bound checkers repeat the ALU checker's
        unit-port assertions. Neither has been factored into a shared block.
      - Duplicate-code scan of the tree.
-   * - weakness
-     - found by
    * - The PV-E harness checks the rule that a read waits for the write
        responses of an overlapping store burst only per 8-byte beat. A read
        that overlaps an answered beat of a burst whose other beats are still

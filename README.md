@@ -49,6 +49,9 @@ model. The measured results below are PV-A figures.
 - Eight-slot in-flight window with per-element-group pending masks, chaining
   on the producer's first group, and oldest-first operand and write-back
   arbitration.
+- Memory run-ahead: an eight-entry dispatch queue in front of the window,
+  loads and stores that generate addresses, translate and send reads while
+  they wait in it, and a 64-beat load data buffer that keeps RREADY high.
 - Register file of 4 lane slices by 2 banks with three read ports per bank,
   SECDED over data and a poison bit, correction on read with write-back,
   background scrubbing of every physical copy, a v0 mask copy and an error log.
@@ -123,9 +126,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 133 cycles, missed | `make test-top` (chain_fp32) |
-| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_fp32) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 88.7 % | `make test-top` (axpy_int) |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 135 cycles, missed | `make test-top` (chain_fp32) |
+| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 88.7 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
 
 ### Synthesis
