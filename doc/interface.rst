@@ -399,7 +399,10 @@ vl. A poisoned v0 word that governs only elements below vstart or from vl on
 has no effect.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
-dropped and the drop is logged. Poison never leaves the unit.
+dropped and the drop is logged. Elements dropped for a poisoned mask word are
+not translated either, and they are logged in one record per execution of the
+store, with the virtual address of the first such element. Poison never
+leaves the unit.
 
 CSRs
 ----
