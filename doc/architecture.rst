@@ -751,9 +751,9 @@ at most 37.6 cycles for 32 read beats. Loads two iterations ahead issue their
 reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
 bursts, so reads in flight cover 60 cycles of latency. The store address
 queue (16 bursts, held until B) covers about four stores, which bounds the
-run-ahead to about two iterations at 60 cycles of write latency. The integer
-stand-in of the loop (``axpy_int`` in ``make test-top``) measures 88.7
-percent.
+run-ahead to about two iterations at 60 cycles of write latency. The loop
+(``axpy_fp32`` in ``make test-top``) and its integer stand-in (``axpy_int``)
+both measure 88.7 percent.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight
