@@ -30,7 +30,7 @@ UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing
-.PHONY: harness test-soak test-units test-top-e
+.PHONY: lint-header harness test-soak test-units test-top-e
 
 all: lint test elab
 
@@ -39,7 +39,7 @@ setup:
 	dv/spike/setup.sh
 
 # LINT
-lint: lint-a lint-e
+lint: lint-a lint-e lint-header
 
 lint-a:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(FLIST_A) --top-module pv_vpu_a
@@ -48,6 +48,10 @@ lint-a:
 lint-e:
 	$(VERILATOR) --lint-only -Wall +define+PV_BUILD_E rtl/lint.vlt -f $(FLIST_E) --top-module pv_vpu_e
 	$(SLANG) --quiet -D PV_BUILD_E -f $(FLIST_E) --top pv_vpu_e
+
+# The register header is only read by software, so it is compiled here.
+lint-header:
+	cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c include/pv_vpu_regs.h
 
 # ELABORATION
 elab: elab-a elab-e

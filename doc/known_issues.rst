@@ -362,10 +362,6 @@ Weaknesses
        back. A TCM model that answers only reads leaves the unit waiting for
        its write responses.
      - TCM interface design.
-   * - A region register keeps only the address bits below 4 GiB. Software
-       that uses ``PV_RGN_ADDR_MASK`` from ``include/pv_vpu_regs.h`` with a
-       larger address reads back a different value.
-     - Range checker design.
    * - The drain logic of ``pv_tcm`` is never started in PV-E, which has no
        shootdown, and its unit testbench holds the drain request low.
      - TCM interface design.

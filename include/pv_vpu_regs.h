@@ -60,7 +60,8 @@
 #define PV_RGNC_READ 0x1u
 #define PV_RGNC_WRITE 0x2u
 #define PV_RGNC_ENABLE 0x4u
-#define PV_RGN_ADDR_MASK (~0xFFFull)
+#define PV_RGNB_ADDR_MASK 0xFFFFF000ull  /* base bits kept */
+#define PV_RGNC_LIMIT_MASK 0x1FFFFF000ull /* limit bits kept */
 
 /* TRAP CAUSES */
 #define PV_CAUSE_ILLEGAL 2u
