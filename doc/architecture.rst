@@ -697,11 +697,19 @@ pending requests maps each response back to its load slot or store burst.
 Read responses have no ready, so a read beat is sent only while the 8-beat
 read buffer has room for it and every read beat already in flight.
 
-A read burst that has been taken sends all its beats before any write beat.
-This keeps a load that was taken before a younger store was released from
-seeing that store's data. The next read burst can be taken in the cycle of
-the last beat, so four-beat bursts follow each other without a gap. Write
-beats use the cycles in which no read burst is waiting.
+A read burst is taken into a check stage, which registers its overlap check
+against the store bursts already queued, and moves to the send stage once
+every overlapping store burst has its responses. The next burst moves up in
+the cycle in which the current one sends its last beat, so single-beat and
+four-beat bursts alike keep the port busy every cycle.
+
+Read beats go ahead of write beats. A write beat uses a cycle in which no read
+beat is sent, and it may pass a read burst that has been taken only if its
+store burst was queued before that read. A younger store therefore never
+overtakes a load taken before it. An older store must be able to pass a read
+that waits for buffer room, because the buffer can be full of beats of
+younger loads whose write-back waits, in program order, for that store to read
+its data from the register file.
 
 Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
 feeds the registered overlap check for reads, data goes into a 16-beat

@@ -53,16 +53,29 @@ module pv_tcm
     logic [BURST_W-1:0] burst;  // writes
   } pend_t;
 
-  // READ BURST
-  logic                             rd_seen;
-  logic                             rd_overlap;
+  // READ BURST CHECK
   logic                             rd_fire;
+  logic  [  BURSTS-1:0]             rd_hits;  // store bursts the offered read overlaps
+  logic  [   BURST_W:0]             rd_older;  // store bursts not yet sent when the read is taken
+  logic                             rp_valid;
+  logic  [    PA_W-1:0]             rp_addr;
+  logic  [         2:0]             rp_beats;
+  logic  [   MID_W-1:0]             rp_mid;
+  logic                             rp_dead;
+  logic  [  BURSTS-1:0]             rp_wait;  // older overlapping store bursts still to finish
+  logic  [   BURST_W:0]             rp_older;
+  logic                             rp_move;
+
+  // READ BURST
   logic                             rq_valid;
+  logic                             rq_free;
   logic  [    PA_W-1:0]             rq_addr;
   logic  [         2:0]             rq_left;  // beats still to send
   logic  [   MID_W-1:0]             rq_mid;
   logic                             rq_dead;  // squashed while its beats are sent
+  logic  [   BURST_W:0]             rq_older;
   logic                             rq_send;
+  logic                             wr_older;  // next write burst older than the waiting reads
   logic  [      RB_W:0]             rd_inflight;  // read beats sent, data not yet buffered
   logic  [ BURST_W+1:0]             rd_bursts;  // read bursts accepted, last beat not returned
 
@@ -169,33 +182,63 @@ module pv_tcm
   // READ BURSTS
   // ================================================================
 
-  // The overlap check is registered, so a burst is taken no earlier than its second cycle.
+  // The overlap check of an offered burst is registered with it in the check
+  // stage, so the compare never sits on the ready path. Only store bursts
+  // taken before the read are compared, because a younger store is released
+  // only after the load has all its data.
+  always_comb begin
+    for (int i = 0; i < BURSTS; i++) begin
+      rd_hits[i] = aq_live[i] && !aq_dead[i] && !(head_pop && BURST_W'(i) == aq_head)
+                && ranges_overlap(mem.rd_addr, mem.rd_beats, aq_addr[i], aq_beats[i]);
+    end
+    if (sa_fire && ranges_overlap(mem.rd_addr, mem.rd_beats, mem.sa_addr, mem.sa_beats)) begin
+      rd_hits[aq_tail] = 1'b1;
+    end
+  end
+
+  assign rd_older = aq_tail_ptr + (BURST_W + 1)'(sa_fire) - aq_send_ptr - (BURST_W + 1)'(w_done);
+
+  // A burst moves on in the cycle the one ahead of it sends its last beat, so
+  // single-beat bursts follow each other without a gap.
+  assign rq_free = !rq_valid || (rq_send && rq_left == 3'd1);
+  assign rp_move = rp_valid && rp_wait == '0 && rq_free;
+  assign mem.rd_ready = (!rp_valid || rp_move) && !rst_i;
+  assign rd_fire = mem.rd_valid && mem.rd_ready;
+
+  // CHECK STAGE
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      rd_seen    <= 1'b0;
-      rd_overlap <= 1'b0;
+      rp_valid <= 1'b0;
+      rp_wait  <= '0;
+    end else if (rd_fire) begin
+      rp_valid <= 1'b1;
+      rp_wait  <= rd_hits;
     end else begin
-      rd_seen <= mem.rd_valid && !rd_fire;
-      rd_overlap <= sa_fire && ranges_overlap(mem.rd_addr, mem.rd_beats, mem.sa_addr, mem.sa_beats);
+      if (rp_move) rp_valid <= 1'b0;
       for (int i = 0; i < BURSTS; i++) begin
-        if (aq_live[i] && !aq_dead[i] && ranges_overlap(
-                mem.rd_addr, mem.rd_beats, aq_addr[i], aq_beats[i]
-            )) begin
-          rd_overlap <= 1'b1;
-        end
+        if (aq_dead[i] || (head_pop && BURST_W'(i) == aq_head)) rp_wait[i] <= 1'b0;
       end
     end
   end
 
-  // The next burst is taken in the cycle the current one sends its last beat.
-  assign mem.rd_ready = rd_seen && !rd_overlap && (!rq_valid || (rq_send && rq_left == 3'd1))
-                     && !rst_i;
-  assign rd_fire = mem.rd_valid && mem.rd_ready;
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      rp_addr  <= mem.rd_addr;
+      rp_beats <= mem.rd_beats;
+      rp_mid   <= mem.rd_mid;
+      rp_dead  <= mid_dead[mem.rd_mid];
+      rp_older <= rd_older;
+    end else begin
+      if (mid_dead[rp_mid]) rp_dead <= 1'b1;
+      if (w_done && rp_older != '0) rp_older <= rp_older - 1'b1;
+    end
+  end
 
+  // SEND STAGE
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       rq_valid <= 1'b0;
-    end else if (rd_fire) begin
+    end else if (rp_move) begin
       rq_valid <= 1'b1;
     end else if (rq_send && rq_left == 3'd1) begin
       rq_valid <= 1'b0;
@@ -204,21 +247,25 @@ module pv_tcm
 
   // A squashed burst still sends its beats, which keeps the read count simple.
   always_ff @(posedge clk_i) begin
-    if (rd_fire) begin
-      rq_dead <= mid_dead[mem.rd_mid];
+    if (rp_move) begin
+      rq_dead <= rp_dead || mid_dead[rp_mid];
     end else if (mid_dead[rq_mid]) begin
       rq_dead <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_fire) begin
-      rq_addr <= mem.rd_addr;
-      rq_left <= mem.rd_beats;
-      rq_mid  <= mem.rd_mid;
-    end else if (rq_send) begin
-      rq_addr <= rq_addr + PA_W'(MEM_DB);
-      rq_left <= rq_left - 3'd1;
+    if (rp_move) begin
+      rq_addr  <= rp_addr;
+      rq_left  <= rp_beats;
+      rq_mid   <= rp_mid;
+      rq_older <= rp_older - (BURST_W + 1)'(w_done && rp_older != '0);
+    end else begin
+      if (rq_send) begin
+        rq_addr <= rq_addr + PA_W'(MEM_DB);
+        rq_left <= rq_left - 3'd1;
+      end
+      if (w_done && rq_older != '0) rq_older <= rq_older - 1'b1;
     end
   end
 
@@ -226,12 +273,16 @@ module pv_tcm
   // REQUEST PORT
   // ================================================================
 
-  // A read beat always goes ahead of write beats, so a load that was accepted
-  // before a younger store was released never sees the store's data.
+  // A read beat goes ahead of write beats. A write beat may pass a waiting
+  // read only when its burst is older than the read, so that a load taken
+  // before a younger store was released never sees that store's data. An
+  // older store must be able to pass a read that has no buffer room, because
+  // the buffer can be full of a younger load that waits for the store.
+  assign wr_older = rq_valid ? rq_older != '0 : (!rp_valid || rp_older != '0);
   assign rd_credit = (rd_inflight + (RB_W + 1)'(rb_count)) < (RB_W + 1)'(RB_DEPTH);
   assign req_load = (!req_valid || tcm_req_ready_i) && pq_count < (PEND_W + 1)'(PENDING) && !rst_i;
   assign rq_send = req_load && rq_valid && rd_credit;
-  assign w_send    = req_load && !rq_valid && send_dist < aq_count && !aq_dead[aq_send]
+  assign w_send    = req_load && !rq_send && wr_older && send_dist < aq_count && !aq_dead[aq_send]
                   && aq_rel_now[aq_send];
 
   always_ff @(posedge clk_i) begin
