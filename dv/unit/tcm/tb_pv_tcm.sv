@@ -153,8 +153,10 @@ module tb_pv_tcm;
   int              ready_pct = 70;
   int              err_pct = 3;
   bit              traffic_on = 1'b0;
-  bit              stream = 1'b0;  // back-to-back four-beat reads
+  bit              stream = 1'b0;  // back-to-back reads of stream_len beats
+  int              stream_len = AXI_MAX_BEATS;
   int              stream_beats = 0;
+  bit              hold_rdat = 1'b0;  // read data not taken
   int              max_latency = MAX_LATENCY;
 
   task automatic fail(input string msg);
@@ -187,7 +189,7 @@ module tb_pv_tcm;
       if (s < 0) return;
       if (stream || $urandom_range(0, 1) == 0) begin
         rd_offer        = 1'b1;
-        rd_offer_beats  = stream ? AXI_MAX_BEATS : $urandom_range(1, AXI_MAX_BEATS);
+        rd_offer_beats  = stream ? stream_len : $urandom_range(1, AXI_MAX_BEATS);
         rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, MEM_BEATS - rd_offer_beats));
         rd_offer_slot   = s;
         rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
@@ -288,7 +290,7 @@ module tb_pv_tcm;
       mem.sd_last      = sd_queue[0].last;
       mem.sd_mid       = MID_W'(sd_queue[0].slot);
     end
-    mem.rdat_ready = $urandom_range(0, 99) < ready_pct;
+    mem.rdat_ready = !hold_rdat && $urandom_range(0, 99) < ready_pct;
     err.ready = $urandom_range(0, 99) < 60;
 
     #1;
@@ -634,6 +636,77 @@ module tb_pv_tcm;
     drain("store offered in the first cycle after reset");
   endtask
 
+  // A released store must write while the read buffer is full and a younger
+  // read waits for room, because in the unit that read's load can wait on
+  // the store through the register file.
+  task automatic store_passes_full_read_buffer();
+    store_t st;
+    int s;
+    int writes_before;
+    int waited;
+    int ready_before;
+    ready_before = ready_pct;
+    traffic_on = 1'b0;
+    ready_pct = 100;
+    hold_rdat = 1'b1;
+
+    s = free_slot();
+    st.slot = s;
+    st.beats = AXI_MAX_BEATS;
+    st.addr = MEM_BASE;
+    st.tag = TAG_W'($urandom);
+    st.vaddr = {$urandom, $urandom};
+    for (int b = 0; b < 4; b++) begin
+      st.data[b] = {$urandom, $urandom};
+      st.strb[b] = '1;
+    end
+    st.elem_last = 3;
+    st.squash = 1'b0;
+    st.released = 1'b0;
+    slots[s] = '{
+        kind: SLOT_STORE,
+        squash: 1'b0,
+        due: -1,
+        data_done: 1'b0,
+        released: 1'b0,
+        free_at: 0,
+        rel_by_count: 1'b0
+    };
+    sa_offer = 1'b1;
+    sa_offer_store = st;
+    while (sa_offer || !slots[s].data_done) step();
+    slots[s].due = -1;
+
+    // Three four-beat reads behind it: two fill the buffer, the third waits.
+    for (int r = 0; r < 3; r++) begin
+      int rs;
+      rs               = free_slot();
+      rd_offer         = 1'b1;
+      rd_offer_beats   = AXI_MAX_BEATS;
+      rd_offer_addr    = MEM_BASE + 32'(8 * (8 + 4 * r));
+      rd_offer_slot    = rs;
+      rd_offer_squash  = 1'b0;
+      slots[rs].kind   = SLOT_READ;
+      slots[rs].squash = 1'b0;
+      slots[rs].due    = -1;
+      while (rd_offer) step();
+    end
+    repeat (20) step();
+
+    writes_before = writes_done;
+    slots[s].due = cycle + 1;
+    waited = 0;
+    while (writes_done == writes_before && waited < 50) begin
+      step();
+      waited++;
+    end
+    if (writes_done == writes_before)
+      fail("released store not written while the read buffer is full");
+    hold_rdat = 1'b0;
+    ready_pct = ready_before;
+    drain("store released behind a full read buffer");
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   bit trace;
@@ -691,9 +764,24 @@ module tb_pv_tcm;
     stream = 1'b0;
     drain("read stream");
     $display("read stream: %0d beats in 1000 cycles", stream_beats);
-    max_latency = MAX_LATENCY;
     if (stream_beats < 990)
       fail($sformatf("read stream carried %0d beats in 1000 cycles", stream_beats));
+
+    // Single-beat reads, as strided loads send them, must fill it as well.
+    stream_len = 1;
+    stream = 1'b1;
+    run(50);
+    stream_beats = 0;
+    run(1000);
+    stream = 1'b0;
+    drain("single-beat read stream");
+    $display("single-beat read stream: %0d beats in 1000 cycles", stream_beats);
+    if (stream_beats < 990)
+      fail($sformatf("single-beat read stream carried %0d beats in 1000 cycles", stream_beats));
+    stream_len  = AXI_MAX_BEATS;
+    max_latency = MAX_LATENCY;
+
+    store_passes_full_read_buffer();
 
     // Error-heavy traffic
     err_pct = 30;
