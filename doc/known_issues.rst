@@ -102,18 +102,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``make test-top-e``, ``known gen mul 1`` (PV-E).
-     - The first multiply never completes (see Features not built).
-   * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
-       ``known gen mem 5`` (64 read error beats) and ``known gen mix 2``
-       (write errors and fences) in ``top_e_directed.list``, and ``known gen
-       mix 2 +spike_program=1`` in ``top_e_short.list`` (PV-E).
-     - PV-E stops responding with every TCM request answered and no request
-       offered. In all of them a whole-register load or store (vl2r.v,
-       vs2r.v, vs8r.v) is among the committed instructions still waiting.
-       ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
-       the next read burst while the current one sends its last beat, so the
-       hang depends on timing.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -345,17 +333,12 @@ Weaknesses
        The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
        as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
      - Not yet runnable.
-   * - ``pv_tcm`` takes a read burst no earlier than its second cycle, so a
-       stream of single-beat bursts (strided loads) uses the port in only one
-       cycle of two. Four-beat bursts fill it (1000 beats in 1000 cycles with
-       a TCM that answers within two cycles, ``make test-tcm``).
-     - TCM interface design.
    * - The read buffer holds eight beats and every read beat in flight holds
        a place in it, so reads cannot keep the port busy when the TCM takes
        more than about six cycles to answer.
      - TCM interface design.
-   * - Write beats of released stores go out only in cycles with no read burst
-       waiting, and nothing bounds that wait under a long run of loads.
+   * - Write beats of released stores go out only in cycles in which no read
+       beat is sent, and nothing bounds that wait under a long run of loads.
      - TCM interface design.
    * - The TCM must answer writes as well as reads (interface
        specification, Port summary (PV-E)), because a write error needs a way
