@@ -183,9 +183,9 @@ module pv_tcm
   // ================================================================
 
   // The overlap check of an offered burst is registered with it in the check
-  // stage, so the compare never sits on the ready path. Only store bursts
-  // taken before the read are compared, because a younger store is released
-  // only after the load has all its data.
+  // stage, so the compare never sits on the ready path. The mask covers the
+  // store bursts queued before the read. A younger store needs no check,
+  // because it is released only after the load has all its data.
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
       rd_hits[i] = aq_live[i] && !aq_dead[i] && !(head_pop && BURST_W'(i) == aq_head)
