@@ -340,6 +340,12 @@ Weaknesses
    * - Write beats of released stores go out only in cycles in which no read
        beat is sent, and nothing bounds that wait under a long run of loads.
      - TCM interface design.
+   * - ``pv_tcm`` takes a read burst before its read buffer has room for all
+       of the burst's beats, although ``pv_mem_if`` says a read is sent only
+       with that room. The burst waits in the send stage for room beat by
+       beat, and write beats of older stores pass it, so it cannot hold up
+       an older store.
+     - TCM interface design.
    * - The TCM must answer writes as well as reads (interface
        specification, Port summary (PV-E)), because a write error needs a way
        back. A TCM model that answers only reads leaves the unit waiting for
