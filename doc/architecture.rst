@@ -704,12 +704,13 @@ the cycle in which the current one sends its last beat, so single-beat and
 four-beat bursts alike keep the port busy every cycle.
 
 Read beats go ahead of write beats. A write beat uses a cycle in which no read
-beat is sent, and it may pass a read burst that has been taken only if its
-store burst was queued before that read. A younger store therefore never
-overtakes a load taken before it. An older store must be able to pass a read
-that waits for buffer room, because the buffer can be full of beats of
-younger loads whose write-back waits, in program order, for that store to read
-its data from the register file.
+beat is sent, or takes the port after it has waited 8 cycles, so a long run
+of reads cannot hold a released store or a fence behind it. It may pass a read
+burst that has been taken only if its store burst was queued before that
+read. A younger store therefore never overtakes a load taken before it. An
+older store must be able to pass a read that waits for buffer room, because
+the buffer can be full of beats of younger loads whose write-back waits, in
+program order, for that store to read its data from the register file.
 
 Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
 feeds the registered overlap check for reads, data goes into a 16-beat

@@ -337,9 +337,6 @@ Weaknesses
        a place in it, so reads cannot keep the port busy when the TCM takes
        more than about six cycles to answer.
      - TCM interface design.
-   * - Write beats of released stores go out only in cycles in which no read
-       beat is sent, and nothing bounds that wait under a long run of loads.
-     - TCM interface design.
    * - ``pv_tcm`` takes a read burst before its read buffer has room for all
        of the burst's beats, although ``pv_mem_if`` says a read is sent only
        with that room. The burst waits in the send stage for room beat by

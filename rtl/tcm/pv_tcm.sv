@@ -32,6 +32,8 @@ module pv_tcm
   localparam int BURST_W = $clog2(BURSTS);
   localparam int DB_DEPTH = 16;  // store data beats
   localparam int DB_W = $clog2(DB_DEPTH);
+  localparam int W_WAIT_MAX = 8;  // cycles a ready write beat yields to reads
+  localparam int W_WAIT_W = $clog2(W_WAIT_MAX + 1);
 
   function automatic logic ranges_overlap(input logic [PA_W-1:0] addr_a, input logic [2:0] beats_a,
                                           input logic [PA_W-1:0] addr_b, input logic [2:0] beats_b);
@@ -152,6 +154,9 @@ module pv_tcm
   logic  [      DB_W:0]             db_count;
   logic                             db_pop;
   logic  [         2:0]             w_sent;  // beats of the current burst sent or dropped
+  logic                             w_ready;
+  logic                             w_turn;
+  logic  [W_WAIT_W-1:0]             w_wait;
   logic                             w_send;
   logic                             w_discard;
   logic                             w_done;
@@ -279,11 +284,25 @@ module pv_tcm
   // older store must be able to pass a read that has no buffer room, because
   // the buffer can be full of a younger load that waits for the store.
   assign wr_older = rq_valid ? rq_older != '0 : (!rp_valid || rp_older != '0);
+  assign w_ready = wr_older && send_dist < aq_count && !aq_dead[aq_send] && aq_rel_now[aq_send];
   assign rd_credit = (rd_inflight + (RB_W + 1)'(rb_count)) < (RB_W + 1)'(RB_DEPTH);
   assign req_load = (!req_valid || tcm_req_ready_i) && pq_count < (PEND_W + 1)'(PENDING) && !rst_i;
-  assign rq_send = req_load && rq_valid && rd_credit;
-  assign w_send    = req_load && !rq_send && wr_older && send_dist < aq_count && !aq_dead[aq_send]
-                  && aq_rel_now[aq_send];
+
+  // A write beat that has yielded W_WAIT_MAX cycles takes the next one, so a
+  // long run of reads cannot hold a released store and a fence behind it.
+  assign w_turn = w_ready && w_wait == W_WAIT_W'(W_WAIT_MAX);
+  assign rq_send = req_load && rq_valid && rd_credit && !w_turn;
+  assign w_send = req_load && w_ready && (w_turn || !rq_send);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      w_wait <= '0;
+    end else if (w_send || !w_ready) begin
+      w_wait <= '0;
+    end else if (!w_turn) begin
+      w_wait <= w_wait + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

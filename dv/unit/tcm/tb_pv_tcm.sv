@@ -157,6 +157,7 @@ module tb_pv_tcm;
   int              stream_len = AXI_MAX_BEATS;
   int              stream_beats = 0;
   bit              hold_rdat = 1'b0;  // read data not taken
+  int              read_span = MEM_BEATS;  // reads stay in the beats below
   int              max_latency = MAX_LATENCY;
 
   task automatic fail(input string msg);
@@ -190,7 +191,7 @@ module tb_pv_tcm;
       if (stream || $urandom_range(0, 1) == 0) begin
         rd_offer        = 1'b1;
         rd_offer_beats  = stream ? stream_len : $urandom_range(1, AXI_MAX_BEATS);
-        rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, MEM_BEATS - rd_offer_beats));
+        rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, read_span - rd_offer_beats));
         rd_offer_slot   = s;
         rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
         slots[s].kind   = SLOT_READ;
@@ -707,6 +708,69 @@ module tb_pv_tcm;
     drain("store released behind a full read buffer");
   endtask
 
+  // A released store must be written within a bounded time while short reads
+  // keep the port busy. The store holds a slot, so two-beat reads are needed
+  // to fill the port with the slots left, and reads keep clear of the store
+  // so that no overlap check pauses them.
+  task automatic store_during_read_stream();
+    store_t st;
+    int s;
+    int writes_before;
+    int waited;
+    ready_pct   = 100;
+    max_latency = 2;
+    stream_len  = 2;
+    read_span   = MEM_BEATS - AXI_MAX_BEATS;
+    stream      = 1'b1;
+    run(50);
+
+    s = -1;
+    while (s < 0 || rd_offer || sa_offer) begin
+      step();
+      s = free_slot();
+    end
+    st.slot  = s;
+    st.beats = AXI_MAX_BEATS;
+    st.addr  = MEM_BASE + 32'(8 * (MEM_BEATS - AXI_MAX_BEATS));
+    st.tag   = TAG_W'($urandom);
+    st.vaddr = {$urandom, $urandom};
+    for (int b = 0; b < 4; b++) begin
+      st.data[b] = {$urandom, $urandom};
+      st.strb[b] = '1;
+    end
+    st.elem_last = 3;
+    st.squash = 1'b0;
+    st.released = 1'b0;
+    slots[s] = '{
+        kind: SLOT_STORE,
+        squash: 1'b0,
+        due: -1,
+        data_done: 1'b0,
+        released: 1'b0,
+        free_at: 0,
+        rel_by_count: 1'b0
+    };
+    sa_offer = 1'b1;
+    sa_offer_store = st;
+    while (sa_offer || !slots[s].data_done) step();
+
+    writes_before = writes_done;
+    slots[s].due = cycle + 1;
+    waited = 0;
+    while (writes_done == writes_before && waited < 100) begin
+      step();
+      waited++;
+    end
+    $display("store during a read stream: written %0d cycles after release", waited);
+    if (writes_done == writes_before)
+      fail("released store not written within 100 cycles of a read stream");
+    stream      = 1'b0;
+    stream_len  = AXI_MAX_BEATS;
+    read_span   = MEM_BEATS;
+    max_latency = MAX_LATENCY;
+    drain("store during a read stream");
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   bit trace;
@@ -782,6 +846,7 @@ module tb_pv_tcm;
     max_latency = MAX_LATENCY;
 
     store_passes_full_read_buffer();
+    store_during_read_stream();
 
     // Error-heavy traffic
     err_pct = 30;
