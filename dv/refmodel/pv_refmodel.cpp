@@ -370,7 +370,8 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
   const bool mask_access = unit && umop == 0x0b;
   const bool first_only = unit && umop == 0x10 && !store;
   if (unit && !(umop == 0 || whole || mask_access || first_only)) return illegal(insn);
-  if (!config.has_mem_forms && (indexed || mask_access || first_only || (nf > 1 && !whole)))
+  if ((indexed && !config.has_indexed) || (mask_access && !config.has_mask_access) ||
+      (first_only && !config.has_fof) || (nf > 1 && !whole && !config.has_segment))
     return illegal(insn);
 
   uint64_t evl;

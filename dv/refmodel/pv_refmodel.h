@@ -35,7 +35,12 @@ struct Config {
   bool has_perm = true;  // scalar moves, vid, vcpop and vfirst
   bool has_mul = true;   // multiply, divide and vsmul
   bool has_fp = true;    // FP32, and FP64 at ELEN 64
-  bool has_mem_forms = true;  // indexed, segment, fault-only-first and mask accesses
+  // Access forms beyond unit-stride, strided and whole-register. An access
+  // that uses a form left out here is illegal.
+  bool has_fof = true;
+  bool has_mask_access = true;  // vlm.v and vsm.v
+  bool has_indexed = true;
+  bool has_segment = true;
   // vfredusum and vfwredusum in element order, as Spike adds them, instead
   // of the tree order of the permute unit.
   bool float_sum_in_order = false;

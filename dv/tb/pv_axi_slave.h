@@ -31,6 +31,7 @@ class AxiSlave {
   uint64_t write_beats = 0;
   uint64_t last_write_cycle = 0;  // last W beat, for the chained store target
   uint64_t write_errors = 0;
+  uint64_t read_bursts = 0;     // AR accepted
   uint64_t write_bursts = 0;    // AW accepted
   uint64_t write_responses = 0;  // B taken
 
@@ -172,6 +173,7 @@ class AxiSlave {
     const unsigned len = top_.m_axi_arlen_o;
     check_burst("AR", address, len, top_.m_axi_arsize_o, top_.m_axi_arburst_o);
     if (reads_.size() >= MAX_BURSTS) report_.error(cycle_, "more than 16 read bursts outstanding");
+    ++read_bursts;
     Burst burst;
     burst.address = address & ~uint64_t(BEAT_BYTES - 1);
     burst.beats = (len & 3) + 1;

@@ -73,6 +73,25 @@ uint64_t plusarg_int(const char *name, uint64_t fallback) {
   return text.empty() ? fallback : std::stoull(text, nullptr, 0);
 }
 
+// Access forms the model takes as legal, one switch each, so that a form can
+// be checked as soon as it is built. +mem_forms=1 turns on all of them.
+struct MemForms {
+  bool fof = false;
+  bool mask = false;
+  bool indexed = false;
+  bool segment = false;
+};
+
+MemForms plusarg_forms() {
+  const bool all = plusarg_int("mem_forms", 0) != 0;
+  MemForms forms;
+  forms.fof = all || plusarg_int("mem_fof", 0) != 0;
+  forms.mask = all || plusarg_int("mem_mask", 0) != 0;
+  forms.indexed = all || plusarg_int("mem_indexed", 0) != 0;
+  forms.segment = all || plusarg_int("mem_segment", 0) != 0;
+  return forms;
+}
+
 }  // namespace
 
 // MONITOR DPI
@@ -138,13 +157,13 @@ int peek_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned addr
 class Testbench {
  public:
   Testbench(VerilatedContext &context, const ElfImage &image, uint64_t seed, const Knobs &knobs, bool has_units,
-            bool has_mem_forms)
+            const MemForms &forms)
       : top(&context),
         knobs_(knobs),
         random_(seed),
         image_(image),
         hart_(memory_),
-        model_(make_config(has_units, has_mem_forms), memory_),
+        model_(make_config(has_units, forms), memory_),
 #ifdef PV_BUILD_E
         tcm_(top, knobs_, random_, report, cycle),
 #else
@@ -351,6 +370,21 @@ class Testbench {
 #endif
   }
 
+  // Burst counts of a directed program whose accesses must go in full bursts
+  void check_bursts(uint64_t read_max, uint64_t write_max) {
+    if (!read_max && !write_max) return;
+#ifdef PV_BUILD_E
+    report.error(cycle, "burst counts are measured on PV-A only");
+#else
+    std::printf("INFO %llu read and %llu write bursts\n", (unsigned long long)axi_.read_bursts,
+                (unsigned long long)axi_.write_bursts);
+    if (read_max && axi_.read_bursts > read_max)
+      report.error(cycle, std::to_string(axi_.read_bursts) + " read bursts, over " + std::to_string(read_max));
+    if (write_max && axi_.write_bursts > write_max)
+      report.error(cycle, std::to_string(axi_.write_bursts) + " write bursts, over " + std::to_string(write_max));
+#endif
+  }
+
   void choose_bad_beats(unsigned count, uint64_t base, uint64_t size) {
     for (unsigned i = 0; i < count; ++i) add_bad_beat(base + random_.next() % size);
   }
@@ -391,7 +425,7 @@ class Testbench {
   uint64_t shootdown_write_bursts_ = 0;
   uint64_t shootdown_mmu_requests_ = 0;
 
-  static Config make_config(bool has_units, bool has_mem_forms) {
+  static Config make_config(bool has_units, const MemForms &forms) {
 #ifdef PV_BUILD_E
     Config config = config_pv_e();
 #else
@@ -400,7 +434,10 @@ class Testbench {
     config.has_perm = true;
     config.has_mul = true;
     config.has_fp = true;
-    config.has_mem_forms = has_mem_forms;
+    config.has_fof = forms.fof;
+    config.has_mask_access = forms.mask;
+    config.has_indexed = forms.indexed;
+    config.has_segment = forms.segment;
     return config;
   }
 
@@ -690,13 +727,15 @@ int main(int argc, char **argv) {
   // FP and permute instructions are illegal until their units land.
   const bool has_units = plusarg_int("units", 0) != 0;
   // Indexed, segment, fault-only-first and mask accesses are illegal until the address pipeline takes them.
-  const bool has_mem_forms = plusarg_int("mem_forms", 0) != 0;
+  const MemForms forms = plusarg_forms();
   const bool reset_only = plusarg_int("reset_only", 0) != 0;
   const uint64_t trap_latency_limit = plusarg_int("trap_latency_max", 0);
   const double read_use_min = plusarg_real("read_use_min", 0.0);
   const uint64_t chain_gap_max = plusarg_int("chain_gap_max", 0);
+  const uint64_t read_bursts_max = plusarg_int("read_bursts_max", 0);
+  const uint64_t write_bursts_max = plusarg_int("write_bursts_max", 0);
 
-  Testbench bench(*context, image, seed, knobs, has_units, has_mem_forms);
+  Testbench bench(*context, image, seed, knobs, has_units, forms);
   bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
   bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
   bench.vector_on_reset = plusarg_int("vector_on", 0) != 0;
@@ -710,6 +749,7 @@ int main(int argc, char **argv) {
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
   bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
+  bench.check_bursts(read_bursts_max, write_bursts_max);
   bench.summary();
   bench.top.final();
 
