@@ -65,7 +65,15 @@ FLOAT_EXTRA = {
 }
 # Kinds that check the multiply, FP and permute units and the access forms,
 # with the codes that seed them
-EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10}
+EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10,
+                  "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15}
+# Fault campaign kinds: each checks one access form beside the built ones, so
+# that its programs are the same for Spike and for a build with only that form.
+CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexed"}, "memsegment": {"segment"},
+                  "memmasked": set()}
+# Sparse v0 patterns, so that whole beats and pages of a masked access are inactive
+SPARSE_MASKS = [0x0, 0x1, 0x8000000000000001, 0xff00, 0xffffffff00000000, 0x00000000000000f0,
+                0x0101010101010101, 0x7777777777777777]
 EXTEND = ["vzext.vf2", "vsext.vf2", "vzext.vf4", "vsext.vf4", "vzext.vf8", "vsext.vf8"]
 MASK_LOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
 
@@ -81,6 +89,8 @@ def regs(base, emul):
 class Generator:
     def __init__(self, seed, vlen, elen):
         self.built_forms_only = False
+        self.campaign = None  # kind of a fault campaign, which fixes the forms
+        self.forms = set()
         self.rng = random.Random(seed)
         self.seed = seed
         self.vlen = vlen
@@ -106,6 +116,11 @@ class Generator:
 
     def emit(self, text):
         self.lines.append("  " + text)
+
+    def allows(self, form):
+        if self.campaign:
+            return form in self.forms
+        return not self.built_forms_only
 
     def vlmax(self, sew=None, lmul=None):
         sew = sew or self.sew
@@ -529,12 +544,26 @@ class Generator:
             self.faults += 1
 
     def memory(self):
+        # A campaign puts about half of its accesses in the form it checks
+        focus = bool(self.campaign) and self.rng.random() < 0.5
         choice = self.rng.random()
         sew = self.sew
         store = self.rng.random() < 0.4
         masked = self.rng.random() < 0.3
-        suffix = ", v0.t" if masked else ""
         eew = self.rng.choice([w for w in SEWS if w <= self.elen])
+        if focus:
+            if self.campaign == "memmask":
+                choice = 0.10 + 0.06 * choice
+            elif choice < 0.16:
+                choice += 0.16
+            if self.campaign == "memfof":
+                store = False
+            if self.campaign == "memmasked":
+                masked = True
+                if self.rng.random() < 0.3:
+                    self.emit(f"li t1, {self.rng.choice(SPARSE_MASKS):#x}")
+                    self.emit("vmv.v.x v0, t1")
+        suffix = ", v0.t" if masked else ""
         eew_bytes = eew // 8
         emul = (eew.bit_length() - sew.bit_length()) + self.lmul
         kind = "l" if not store else "s"
@@ -543,6 +572,10 @@ class Generator:
             count = self.rng.choice([1, 2, 4, 8])
             size = count * self.vlen // 8
             offset = self.rng.randrange(0, DATA_BYTES - size, eew_bytes)
+            if self.campaign and self.fault_rate and self.rng.random() < 0.08:
+                # Element r sits at the end of RAM and takes an access fault
+                offset = DATA_BYTES - self.rng.randrange(size // eew_bytes) * eew_bytes
+                self.faults += 1
             reg = self.rng.randrange(0, 32, count)
             self.emit(f"li a0, {DATA_BASE + offset:#x}")
             self.maybe_fault([DATA_BASE + offset + i for i in range(0, size, eew_bytes)], store)
@@ -553,10 +586,13 @@ class Generator:
                 self.observe(reg, count.bit_length() - 1)
             return
         if choice < 0.16:
-            if self.built_forms_only:
+            if not self.allows("mask"):
                 return
             size = (self.vl + 7) // 8
             offset = self.rng.randrange(0, DATA_BYTES - size - 1)
+            if self.campaign and self.fault_rate and size and self.rng.random() < 0.1:
+                offset = DATA_BYTES - self.rng.randrange(size)
+                self.faults += 1
             reg = self.rng.randrange(32)
             self.emit(f"li a0, {DATA_BASE + offset:#x}")
             self.maybe_fault([DATA_BASE + offset + i for i in range(size)], store)
@@ -566,7 +602,8 @@ class Generator:
         if emul < -3 or emul > 3:
             return
         nf = 1
-        if self.rng.random() < self.segment_rate and not self.built_forms_only:
+        segment_rate = 1.0 if focus and self.campaign == "memsegment" else self.segment_rate
+        if self.rng.random() < segment_rate and self.allows("segment"):
             nf = self.rng.randint(2, 8)
             if nf * group(emul) > 8:
                 nf = 1
@@ -581,8 +618,12 @@ class Generator:
         seg = f"seg{nf}" if nf > 1 else ""
         vl = self.vl
         mode = self.rng.random()
-        if self.built_forms_only:
+        if not self.allows("indexed"):
             mode *= 0.8
+        if focus and self.campaign in ("memfof", "memmasked"):
+            mode *= 0.45
+        elif focus and self.campaign == "memindexed":
+            mode = 0.8 + 0.2 * mode
 
         if mode < 0.45:
             extent = max(1, vl) * nf * eew_bytes
@@ -590,12 +631,18 @@ class Generator:
             if self.fault_rate and vl and self.rng.random() < 0.08:
                 # Runs off the end of RAM, so element k takes an access fault.
                 offset = DATA_BYTES - self.rng.randrange(vl) * nf * eew_bytes
+                if self.campaign:
+                    offset -= self.rng.randrange(nf) * eew_bytes
+                    self.faults += 1
             base = DATA_BASE + offset
             self.emit(f"li a0, {base:#x}")
             addresses = [base + i * nf * eew_bytes for i in range(vl)]
+            if self.campaign:
+                addresses = [base + (i * nf + f) * eew_bytes for i in range(vl) for f in range(nf)]
             self.maybe_fault(addresses, store)
+            first_only_rate = 1.0 if focus and self.campaign == "memfof" else self.first_only_rate
             first = "ff" if not store and (nf == 1 or self.segment_first_only) and \
-                self.rng.random() < self.first_only_rate and not self.built_forms_only else ""
+                self.rng.random() < first_only_rate and self.allows("fof") else ""
             self.emit(f"v{kind}{seg}e{eew}{first}.v v{reg}, (a0){suffix}")
             if first:
                 self.emit("csrr a4, vl")
@@ -613,9 +660,19 @@ class Generator:
             offset = self.rng.randrange(low, low + DATA_BYTES - reach + 1, eew_bytes) if reach < DATA_BYTES else 0
             offset -= offset % eew_bytes
             base = DATA_BASE + offset
+            if self.campaign and self.fault_rate and vl and self.rng.random() < 0.1:
+                # Field f of element k lands on the end of RAM
+                stride = abs(stride) or eew_bytes * nf
+                k = self.rng.randrange(min(vl, DATA_BYTES // stride))
+                f = self.rng.randrange(nf)
+                base = max(DATA_BASE, DATA_BASE + DATA_BYTES - k * stride - f * eew_bytes)
+                self.faults += 1
             self.emit(f"li a0, {base:#x}")
             self.emit(f"li a3, {stride}")
-            self.maybe_fault([base + i * stride for i in range(vl)], store)
+            addresses = [base + i * stride for i in range(vl)]
+            if self.campaign:
+                addresses = [base + i * stride + f * eew_bytes for i in range(vl) for f in range(nf)]
+            self.maybe_fault(addresses, store)
             self.emit(f"v{kind}s{seg}e{eew}.v v{reg}, (a0), a3{suffix}")
         else:
             # Indexed access: index register loaded from a table of offsets
@@ -627,19 +684,38 @@ class Generator:
             reg = self.rng.randrange(0, 33 - nf * group(data_emul), group(data_emul))
             if masked and reg == 0:
                 return
-            limit = min(1 << eew, DATA_BYTES - nf * data_bytes)
-            offsets = [self.rng.randrange(0, limit, data_bytes) for _ in range(max(1, vl))]
+            base = DATA_BASE
+            if self.campaign:
+                # The offsets reach the end of RAM from a base below it, so
+                # that an element of any index width can take an access fault.
+                reach = min(1 << eew, DATA_BYTES)
+                base = DATA_BASE + DATA_BYTES - reach + data_bytes
+                top = reach - (nf + 1) * data_bytes
+                offsets = [self.rng.randrange(0, top + 1, data_bytes) for _ in range(max(1, vl))]
+                if self.rng.random() < 0.3:
+                    # Repeated indices on both sides of a page boundary
+                    middle = reach // 2 - (reach // 2) % data_bytes
+                    pool = [middle + j * data_bytes for j in range(-2, 2)]
+                    offsets = [self.rng.choice(pool) for _ in range(max(1, vl))]
+                if self.fault_rate and vl and self.rng.random() < 0.1:
+                    offsets[self.rng.randrange(vl)] = reach - (self.rng.randrange(nf) + 1) * data_bytes
+                    self.faults += 1
+            else:
+                limit = min(1 << eew, DATA_BYTES - nf * data_bytes)
+                offsets = [self.rng.randrange(0, limit, data_bytes) for _ in range(max(1, vl))]
             label = f"index_table_{len(self.tables)}"
             self.tables.append((label, eew, offsets))
             index = self.pick_reg(index_emul)
             data_regs = set(range(reg, reg + nf * group(data_emul)))
             if index in data_regs or (regs(index, index_emul) & data_regs) or (masked and index == 0):
                 return
-            base = DATA_BASE
             self.emit(f"la a5, {label}")
             self.emit(f"vle{eew}.v v{index}, (a5)")
             self.emit(f"li a0, {base:#x}")
-            self.maybe_fault([base + o for o in offsets[:vl]], store)
+            addresses = [base + o for o in offsets[:vl]]
+            if self.campaign:
+                addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
+            self.maybe_fault(addresses, store)
             order = self.rng.choice(["u", "o"])
             self.emit(f"v{kind}{order}x{seg}ei{eew}.v v{reg}, (a0), v{index}{suffix}")
         if not store:
@@ -984,7 +1060,8 @@ def main():
     parser.add_argument("--arith-restart", action="store_true",
                         help="write vstart before arithmetic (harness only)")
     parser.add_argument("--built-forms", action="store_true",
-                        help="no indexed, segment, fault-only-first or mask accesses (harness only)")
+                        help="no indexed, segment, fault-only-first or mask accesses (harness only); the "
+                        "fault campaign kinds fix their own forms")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     elen = args.elen or (64 if args.vlen >= 512 else 32)
@@ -1002,6 +1079,10 @@ def main():
         generator.segment_rate = 0.5
         generator.first_only_rate = 0.5
         generator.segment_first_only = True
+        generator.record_vl = True
+    if args.kind in CAMPAIGN_FORMS:
+        generator.campaign = args.kind
+        generator.forms = CAMPAIGN_FORMS[args.kind]
         generator.record_vl = True
     text = generator.program(args.kind, args.count)
     with open(args.output, "w") as handle:
