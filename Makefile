@@ -31,6 +31,7 @@ UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing
 .PHONY: harness test-soak test-units test-top-e
+.PHONY: test-mem-forms
 
 all: lint test elab
 
@@ -105,6 +106,17 @@ test-top-e:
 	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_short.list
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_directed.list
+
+# Access forms, one list per form, with faults at random elements. Outside
+# make test until the forms are built.
+MEM_FORMS := fof mask indexed segment masked
+
+test-mem-forms: harness
+	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/spike/memforms_e.list
+	status=0; for form in $(MEM_FORMS); do \
+	  dv/run_top.sh dv/tests/cases/top_mem_$$form.list || status=1; \
+	  PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_mem_$$form.list || status=1; \
+	done; exit $$status
 
 # IMDCT programs held to the RMS limit on Spike and on the reference model
 test-imdct:

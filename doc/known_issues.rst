@@ -14,9 +14,19 @@ Features not built
    * - issue
      - reason
    * - Indexed, segment, fault-only-first and mask loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
-       written and pass on Spike but are left out of the lists until then.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). Each form has its own
+       lists, ``top_mem_<form>.list`` for PV-A and ``top_e_mem_<form>.list``
+       for PV-E (form ``fof``, ``mask``, ``indexed`` or ``segment``), run by
+       ``make test-mem-forms``. The harness switch of each form (``+mem_fof``,
+       ``+mem_mask``, ``+mem_indexed``, ``+mem_segment``) makes it legal in
+       the model alone, so every line of these lists is marked known until
+       its form is built. ``seg_fault_field3``, ``fof_trim`` and
+       ``indexed_store_straddle`` pass on Spike and sit in those lists.
+   * - ``make test-mem-forms`` is not part of ``make test``.
+     - It fails while a per-form list has no passing line, because a list
+       run counts known failures only. It joins ``make test`` once the forms
+       pass. It also runs the fault campaign programs on Spike at VLEN 256
+       (``dv/spike/memforms_e.list``), which pass.
    * - Memory run-ahead: the masked load with a poisoned v0 word.
      - With the run-ahead, ``gen mix 2`` of the bit-flip soak fails on the
        masked-load case listed under weaknesses, which the run-ahead timing
@@ -26,6 +36,9 @@ Features not built
        ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
+       ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
+       ``top_mem_masked.list`` counts 40 read and 56 write bursts where
+       full bursts need 6 of each.
    * - Directed tests of review rows RA1 to RA3.
      - Not yet written. RA1 and RA2 are checked by the bound assertions
        ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
@@ -114,6 +127,11 @@ Failing tests
        ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
        the next read burst while the current one sends its last beat, so the
        hang depends on timing.
+   * - ``top_e_mem_masked.list``, ``known gen memmasked 1 +bad_beats=256
+       +irq=0.001`` (PV-E).
+     - PV-E stops responding with the TCM idle while a vs8r.v and two
+       vle16.v wait committed, which looks like the whole-register hang
+       above. The same program passes with 64 bad beats.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -373,6 +391,37 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+   * - The fault campaign puts its faults in the program (unmapped pages,
+       elements past the end of RAM) and in fixed read-error beats, so that
+       Spike and the model see the same faults. The MMU model never faults a
+       mapped page on its own, because whether an access reaches the MMU
+       depends on the micro-TLB, which the model does not follow. A read
+       error beat stays bad, so a load that meets one is skipped by the trap
+       handler and never restarted.
+     - Fault campaign design.
+   * - In PV-E the reference memory checks ranges and ignores the page
+       tables, so unmapped pages do not fault in the PV-E harness. The PV-E
+       campaign takes its range faults only at the end of the TCM window
+       (0x8020_0000), and the range regions are exercised by
+       ``e_range_fault`` alone. ``dv/spike/memforms_e.list`` runs the same
+       programs on Spike and the model with page translation, so there the
+       unmapped pages do fault.
+     - Fault campaign design.
+   * - ``fof_trim`` checks vl values of VLEN 512 and fails its own checks at
+       VLEN 256, and the unmapped pages of ``seg_fault_field3`` and
+       ``indexed_store_straddle`` do not fault in PV-E. In PV-E these corner
+       cases are covered by ``mem_end_faults`` alone, which places them at
+       the end of the TCM window.
+     - Fault campaign design.
+   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst of a
+       run, so they suit only directed programs whose vector accesses are all
+       known and which run without interrupts.
+     - Harness design.
+   * - The generator keeps vl as set by the last vsetvli. After a trimmed
+       fault-only-first load the program runs with a smaller vl, so later
+       accesses touch a prefix of the addresses it planned, and a fault it
+       placed at a later element may not be reached.
+     - Fault campaign design.
 
 Reference model and Spike
 -------------------------
