@@ -15,7 +15,7 @@ constexpr unsigned BEAT_BYTES = 32;
 constexpr unsigned MAX_BURSTS = 16;
 
 // AXI4 slave with one ID: in-order data and responses, random latency and
-// backpressure, SLVERR on chosen read beats and random write responses.
+// backpressure, SLVERR or DECERR on chosen read beats and random write responses.
 template <class Top>
 class AxiSlave {
  public:
@@ -23,9 +23,10 @@ class AxiSlave {
       : memory(RAM_SIZE, 0), top_(top), knobs_(knobs), random_(random), report_(report), cycle_(cycle) {}
 
   std::vector<uint8_t> memory;
-  std::set<uint64_t> bad_beats;  // beat addresses whose reads answer SLVERR
+  std::set<uint64_t> bad_beats;  // beat addresses whose reads answer SLVERR or DECERR
   std::function<void(uint64_t pa, uint8_t value)> on_write_byte;
   uint64_t read_beats = 0;
+  uint64_t read_errors = 0;  // beats answered SLVERR or DECERR
   uint64_t first_read_cycle = 0;  // first and last R beat, for channel use
   uint64_t last_read_cycle = 0;
   uint64_t write_beats = 0;
@@ -91,6 +92,7 @@ class AxiSlave {
 
     if (r_offered_ && top_.m_axi_rready_o) {
       ++read_beats;
+      if (r_resp_) ++read_errors;
       if (!first_read_cycle) first_read_cycle = cycle_;
       last_read_cycle = cycle_;
       Burst &burst = reads_.front();
@@ -147,8 +149,9 @@ class AxiSlave {
     const Burst &burst = reads_.front();
     const uint64_t address = burst.address + uint64_t(burst.beats_sent) * BEAT_BYTES;
     r_resp_ = 0;
+    // Chosen bad beats answer SLVERR or DECERR by address, so both reach every form.
     if (!in_ram(address)) r_resp_ = 3;
-    else if (bad_beats.count(address)) r_resp_ = 2;
+    else if (bad_beats.count(address)) r_resp_ = (address >> 5) & 1 ? 3 : 2;
     for (unsigned w = 0; w < BEAT_BYTES / 4; ++w) {
       uint32_t word = 0;
       if (in_ram(address))

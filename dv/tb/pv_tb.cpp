@@ -329,7 +329,8 @@ class Testbench {
     std::printf(
         "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
         "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), shootdowns %llu (remote %llu), "
-        "MMU requests %llu (faults %llu), read beats %llu, write beats %llu (errors %llu), register writes %llu, "
+        "MMU requests %llu (faults %llu), read beats %llu (errors %llu), write beats %llu (errors %llu), "
+        "register writes %llu, "
         "retired group values checked %llu\n",
         (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
         (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
@@ -337,7 +338,7 @@ class Testbench {
         (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
         (unsigned long long)core_.shootdowns, (unsigned long long)core_.remote_shootdowns,
         (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults, (unsigned long long)axi_.read_beats,
-        (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
+        (unsigned long long)axi_.read_errors, (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
         (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
 #endif
   }
