@@ -26,6 +26,7 @@ class AxiSlave {
   std::set<uint64_t> bad_beats;  // beat addresses whose reads answer SLVERR
   std::function<void(uint64_t pa, uint8_t value)> on_write_byte;
   uint64_t read_beats = 0;
+  uint64_t read_beats_requested = 0;  // beats of accepted AR bursts
   uint64_t first_read_cycle = 0;  // first and last R beat, for channel use
   uint64_t last_read_cycle = 0;
   uint64_t write_beats = 0;
@@ -175,6 +176,7 @@ class AxiSlave {
     Burst burst;
     burst.address = address & ~uint64_t(BEAT_BYTES - 1);
     burst.beats = (len & 3) + 1;
+    read_beats_requested += burst.beats;
     const uint64_t ready = cycle_ + random_.range(knobs_.read_latency_min, knobs_.read_latency_max);
     burst.ready_cycle = last_read_ready_ = std::max(ready, last_read_ready_);
     reads_.push_back(burst);

@@ -167,6 +167,7 @@ class CoreModel {
     kill_pending_ = false;
     wait_active_ = false;
     irq_ = false;
+    irq_forced_ = false;
     fence_ = false;
     fence_done_ = false;
     fence_has_tag_ = false;
@@ -212,6 +213,13 @@ class CoreModel {
 
   void request_probe() { probe_wanted_ = true; }
 
+  // Raises the interrupt request and holds it until an interrupted response.
+  void force_irq() {
+    irq_ = true;
+    irq_since_ = cycle_;
+    irq_forced_ = true;
+  }
+
   // DRIVE
   void drive() {
     // Up to scalar_per_cycle instructions run each cycle, until the hart stalls.
@@ -238,7 +246,8 @@ class CoreModel {
       irq_ = true;
       irq_since_ = cycle_;
     }
-    if (irq_ && cycle_ - irq_since_ > 400) irq_ = false;
+    if (irq_ && !irq_forced_ && cycle_ - irq_since_ > 400) irq_ = false;
+    irq_forced_ = irq_forced_ && irq_;
     top_.irq_req_i = irq_;
 
     // Fence and shootdown
@@ -334,6 +343,7 @@ class CoreModel {
   uint64_t wait_value_ = 0;
   uint64_t wait_pc_ = 0;
   bool irq_ = false;
+  bool irq_forced_ = false;
   uint64_t irq_since_ = 0;
   bool fence_ = false;
   bool fence_done_ = false;
@@ -813,6 +823,9 @@ class CoreModel {
 
     if (status == 2) {
       ++interrupts;
+      if (irq_forced_)
+        std::printf("INFO cycle %llu: forced interrupt taken at %s, vstart %llu\n", (unsigned long long)cycle_,
+                    where.c_str(), (unsigned long long)rsp_vstart);
       irq_ = false;
       // Stopped before its first element: nothing ran, not even the legality
       // checks, because an interrupt and a trap race to the commit point.

@@ -386,6 +386,7 @@ class Testbench {
   CoreModel<Vtop> core_;
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
+  bool irq_forced_ = false;
   bool ready_seen_ = false;
   Soak soak_{random_, report, cycle};
   uint64_t shootdown_write_bursts_ = 0;
@@ -471,6 +472,7 @@ class Testbench {
       axi_.sample();
       mmu_.sample();
       measure_trap();
+      force_interrupt();
       check_fence_and_shootdown(write_bursts, mmu_requests);
 #endif
     }
@@ -488,8 +490,30 @@ class Testbench {
     if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
     if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
     const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
+    std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
+                "read beat (cycle %llu), %llu of %llu requested read beats in\n",
+                (unsigned long long)cycle, (unsigned long long)(cycle - start),
+                (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
+                (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
     trap_latency_max = std::max(trap_latency_max, cycle - start);
     last_trap_cycle_ = cycle;
+  }
+
+  // A forced interrupt request at a chosen cycle or read beat count, and the
+  // read beats in and requested when the interrupted response comes.
+  void force_interrupt() {
+    if (!irq_forced_ && ((knobs_.irq_at_cycle && cycle >= knobs_.irq_at_cycle) ||
+                         (knobs_.irq_at_beat && axi_.read_beats >= knobs_.irq_at_beat))) {
+      irq_forced_ = true;
+      std::printf("INFO cycle %llu: interrupt request forced after %llu of %llu requested read beats\n",
+                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
+                  (unsigned long long)axi_.read_beats_requested);
+      core_.force_irq();
+    }
+    if (top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 2)
+      std::printf("INFO cycle %llu: interrupted response with %llu of %llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
+                  (unsigned long long)axi_.read_beats_requested);
   }
 #endif
 
@@ -671,6 +695,8 @@ int main(int argc, char **argv) {
   knobs.commit_delay_max = unsigned(plusarg_int("commit_delay_max", knobs.commit_delay_max));
   knobs.wrong_path = plusarg_real("wrong_path", knobs.wrong_path);
   knobs.irq = plusarg_real("irq", knobs.irq);
+  knobs.irq_at_cycle = plusarg_int("irq_at_cycle", knobs.irq_at_cycle);
+  knobs.irq_at_beat = plusarg_int("irq_at_beat", knobs.irq_at_beat);
   knobs.issue_offer = plusarg_real("issue_offer", knobs.issue_offer);
   knobs.mmu_ready = plusarg_real("mmu_ready", knobs.mmu_ready);
   knobs.write_latency_min = unsigned(plusarg_int("write_latency_min", knobs.write_latency_min));

@@ -52,6 +52,8 @@ struct Knobs {
   unsigned commit_delay_max = 12;
   double wrong_path = 0.03;
   double irq = 0.0;
+  uint64_t irq_at_cycle = 0;        // forced interrupt request at this cycle
+  uint64_t irq_at_beat = 0;         // forced interrupt request once this many R beats are in
   bool fence_early = false;         // fence on the youngest in-flight instruction
   double fence_speculative = 0.5;   // chance of a speculative load behind such a fence
   double shootdown = 0.0;           // chance per cycle of a shootdown not raised by the program
