@@ -11,9 +11,10 @@ masks, the undo log and the store buffer cycle by cycle. Both keep a golden
 sequential state and compare the real state with it after every trap,
 interrupt and run.
 
-The pipeline model predates the dispatch queue and the memory run-ahead. It
-has no queued instructions, so it does not cover a store translated before
-its slot or a squash with run-ahead reads outstanding.
+The pipeline model includes the dispatch queue and the memory run-ahead: a
+window with fewer slots than its program, memory instructions that translate
+and read from the dispatch queue, and a load data buffer reserved before each
+read.
 
 ``make model`` calls ``dv/murphi/run.sh``. The script generates each checker
 with rumur, compiles it with ``cc -O2 -mcx16``, runs it on two threads with a
@@ -23,15 +24,16 @@ missing tool. It is not part of CI.
 Results
 -------
 
-The figures below were measured by ``dv/murphi/run.sh`` on two threads. Run
-time is the checker alone. Generating and compiling both models takes about
-30 s more.
+The figures below were measured by ``make model`` on two threads of a shared
+machine. Run time is the checker alone. About 100 s of the pipeline model's
+time goes to the liveness proof after the state search. Generating and
+compiling both models takes about 30 s more.
 
 ===============  ==========  =========  ===========  ========
 model            state size  states     rules fired  run time
 ===============  ==========  =========  ===========  ========
-pv_messages      228 bits    848,694    3,175,823    53 s
-pv_pipeline      490 bits    54,992     944,500      30 s
+pv_messages      228 bits    848,694    3,175,823    54 s
+pv_pipeline      625 bits    339,308    1,514,192    136 s
 ===============  ==========  =========  ===========  ========
 
 Both models pass every invariant, assertion and cover point, the liveness
@@ -80,19 +82,43 @@ R (OKAY or error)           AXI to unit   beat of a squashed load or above a fai
 Pipeline model
 --------------
 
-The window holds a fixed program of four instructions over two registers of
-four element groups each (``va`` in groups 0 to 3, ``vb`` in groups 4 to 7,
-alternating banks):
+The model runs a fixed program of five instructions over two registers of
+four element groups each (``va`` in groups 0 to 3, ``vb`` in groups 4 to 7)
+and the first two groups of a third (``vc``), with alternating banks:
 
-- slot 0: ``vle32 va``, one read beat per element group
-- slot 1: ``vadd vb, vb``, independent of the load, so its writes are logged
-- slot 2: ``vadd vb, va``, chained on the load, WAW and WAR on ``vb``
-- slot 3: ``vse32 vb``, chained on slot 2, committed element by element
+- 0: ``vle32 va``, one read beat per element group
+- 1: ``vadd vb, vb``, independent of the load, so its writes are logged
+- 2: ``vadd vb, va``, chained on the load, WAW and WAR on ``vb``
+- 3: ``vse32 vb``, chained on instruction 2, committed element by element
+- 4: ``vle32 vc``, two elements, run ahead behind the store
+
+The window has four slots, one fewer than the program, and instructions wait
+for a slot in program order in the dispatch queue. The window is a ring, so
+slots are freed from its oldest end once their instructions have committed
+and completed. The last free slot goes only to the queue head when every
+older instruction has committed.
+
+The memory instructions run ahead of the window. One address pipeline takes
+the first load, the store and the second load in program order and
+translates one element per cycle from the dispatch queue on. A load element
+sends its read only when it has reserved one of the two beats of the load
+data buffer. Read beats return in request order into the buffer, and a load
+moves them into the register file only while it holds a slot, which frees
+their buffer beats. The store reads its data and commits its elements only
+while it holds a slot. Nothing commits or traps outside the window. A squash
+removes the younger instructions and empties the dispatch queue. It frees at
+once every buffer beat of a squashed load, returned or not, and the beats of
+squashed reads that arrive later are dropped without buffer space.
 
 Every cycle the environment chooses whether a read beat arrives, whether it
-carries an error, whether a translation faults or misses for a cycle, and
-whether the interrupt request rises. The undo log limit is 4, 5, 6 or 7
-entries, one start state each. The timing follows the plan:
+carries an error, whether a translation faults or misses for a cycle, whether
+the interrupt request rises, and whether the write-back grants of the loads
+and the ALU are held for a cycle. A held write-back stands for a unit that
+runs long or for another unit on the write ports. A choice is not offered
+when it leads to the same next state as leaving it off (a beat with no read
+outstanding, a fault or miss with nothing to translate, a second rise of the
+interrupt request, a hold with nothing to write). The undo log limit is 4,
+5, 6 or 7 entries, one start state each. The timing follows the plan:
 
 =====================================  ============================================
 event                                  cycle
@@ -110,9 +136,9 @@ first undo restore grant               s+4, youngest entry first, top priority
 Checks use the pending masks as they stood at the start of the cycle.
 Arbitration is oldest first and a request that is not granted holds nothing.
 The ALU reserves write-back queue space (two entries) before it reads. A
-logged write is granted only while the undo log has a free entry after this
-cycle's reservations. The store buffer sends one beat per cycle, in element
-order, and only for committed elements.
+logged write, from the ALU or the second load, is granted only while the undo
+log has a free entry after this cycle's reservations. The store buffer sends
+one beat per cycle, in element order, and only for committed elements.
 
 Properties
 ----------
@@ -154,6 +180,16 @@ Properties
    * - undo log never overfilled
      - not modelled
      - invariant
+   * - nothing commits outside the window
+     - not modelled
+     - invariants on the dispatch queue and on store element commits,
+       end-of-run comparison
+   * - load buffer space never lost
+     - not modelled
+     - invariant on the reservations, assertion when the run ends
+   * - window within its slots
+     - not modelled
+     - invariant
 
 Design rules
 ------------
@@ -193,6 +229,21 @@ the reference model must follow.
     exactly like a translation fault there.
 12. A B error is logged and raises the error interrupt. The store still
     retires as done, and no element is replayed.
+13. A memory instruction translates, finds its faults and sends its reads
+    from the dispatch queue. It writes the register file, reads store data,
+    commits, traps and responds only while it holds a window slot.
+14. Pending masks are set when an instruction takes its slot, so a queued
+    instruction is invisible to the hazard checks. A store that read its
+    data from the queue would miss the pending write of an older queued
+    producer.
+15. An interrupt stops the oldest uncommitted memory instruction also while
+    it waits in the dispatch queue. It sends no further requests, and its
+    response waits until it holds a slot and its returned beats are written.
+16. A load that traps keeps the buffer beats of reads it sent past the
+    faulting element until they arrive and are dropped. Only the beats of
+    squashed loads are freed at once.
+17. Read beats return in request order, so the reads of a squashed load
+    arrive after those of every older load and are counted off as stale.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -201,6 +252,17 @@ The checker found the first, third and fourth case in our first versions of
 the models. The second was found when we ran the overlap check against every
 store-buffer entry. Each case was removed by the rule named in the table, and
 each becomes a top-level test of the Verilator harness.
+
+The run-ahead version of the pipeline model found no violation of its
+properties, but it shows that the last-slot rule does not do what the plan
+says of it. The plan states that the oldest uncommitted instruction always
+has a slot. The cover point "oldest uncommitted instruction queued behind a
+window of committed instructions" is reached: the last free slot goes to an
+arithmetic head that is the oldest uncommitted instruction, the head commits
+at once, and the load behind it waits in the dispatch queue until a
+committed instruction completes. A fault that load found during run-ahead
+is reported only then. The fifth case below is that state in the RTL, and
+it fails. The last two cases force the squashes that the model covers.
 
 .. list-table::
    :header-rows: 1
@@ -240,13 +302,38 @@ each becomes a top-level test of the Verilator harness.
      - v2 holds the vadd result (it is not restored). Memory holds element 0
        of v3 only, and the trap reports vstart 1.
      - 4
+   * - ``ra_window_latency``
+     - An LMUL 8 FP64 ``vfdiv.vv`` and seven ``vfadd.vv`` behind it fill the
+       window with committed instructions. ``vle32.v`` at LMUL 4 waits in the
+       dispatch queue, and its element 16 is the first on an unmapped page.
+     - Trap with cause 13 and vstart 16 within 40 cycles of the faulting
+       response. Fails with 610 cycles (``known_issues.rst``).
+     - none yet
+   * - ``ra_window_fault``
+     - The same window, then two queued loads. The first has all its beats
+       in the load buffer, the second faults at element 0. Repeated with a
+       store and a chained consumer between them.
+     - The first load writes its data and retires once, then the second
+       traps with vstart 0 and nothing younger is written.
+     - 13
+   * - ``ra_irq_full_buffer``
+     - The same window, then a load that faults at element 96 and four LMUL 8
+       loads. Together they hold all 64 load buffer beats when the interrupt
+       request is forced, and with a slow R channel some beats are still in
+       flight at the squash.
+     - The squash frees the buffer, and the re-issued LMUL 8 loads and the
+       LMUL 8 load after them complete and match the model.
+     - 16, 17
 
 Planted faults
 --------------
 
 To show that every property can fail, we applied one fault at a time to a
 copy of a model outside the repository and ran the checker on it. Every fault
-below was caught, in under 300 s and 250,000 states.
+below was caught, in under 300 s and 400,000 states. A queued load that
+writes its beats into the register file before it holds a slot is not
+caught, because nothing in the program reads ``vc`` and the undo log
+restores those writes on a squash.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +377,16 @@ below was caught, in under 300 s and 250,000 states.
      - stale TLB entry at shootdown ack
    * - fence ack without waiting for B (messages)
      - fence acknowledged with an older write outstanding
+   * - commit and trap outside the window (pipeline)
+     - memory differs from elements 0 to vstart-1
+   * - squash frees only the buffer beats still in flight (pipeline)
+     - load buffer beats match the reservations
+   * - squash keeps the dispatch queue (pipeline)
+     - deadlock
+   * - store data read from the dispatch queue (pipeline)
+     - store read its data before the producer wrote it
+   * - last-slot rule left out (pipeline)
+     - cover point "store translated before it holds a slot" not hit
 
 What the models leave out
 -------------------------
@@ -308,7 +405,16 @@ What the models leave out
   shootdown always flushes every entry.
 - The pipeline model has one fixed program. It has no MUL, FPU or PERM unit,
   no scalar-returning instruction, no fault-only-first load, no v0 mask and
-  no read-port conflicts, and the ALU takes one cycle.
+  no read-port conflicts, and the ALU takes one cycle. Long-running units
+  appear only as held write-back grants.
+- The run-ahead is modelled with a window of four slots, a dispatch queue
+  that holds what the window does not (at most four instructions), a load
+  buffer of two beats with one beat per element, and no store-address queue
+  or AXI write path. Masked and indexed accesses, which wait for a slot
+  before address generation, are not modelled.
+- The interrupt stops only memory instructions. An arithmetic instruction
+  that is the oldest uncommitted one while queued is not stopped before it
+  starts, and fence and shootdown drains are left to the message model.
 - Store data in the pipeline model is read after the producer's write, and
   AXI write latency and B responses are left to the message model.
 - ECC, poison and the scrubber are not modelled.

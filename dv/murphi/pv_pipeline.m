@@ -1,10 +1,14 @@
 -- CONSTANTS
 
 const
-  NUM_ELEMS: 4;     -- one element group per memory element
-  NUM_GROUPS: 8;    -- va then vb
-  NUM_SLOTS: 4;     -- vle va, vadd vb vb, vadd vb va, vse vb
-  UNDO_DEPTH: 7;     -- most groups the program can log before the load commits
+  NUM_ELEMS: 4;     -- elements of the first load and the store, one group each
+  TAIL_ELEMS: 2;    -- elements of the second load
+  NUM_GROUPS: 10;   -- va, vb, then the first groups of vc
+  NUM_INSNS: 5;     -- vle va, vadd vb vb, vadd vb va, vse vb, vle vc
+  WINDOW: 4;        -- window slots, one fewer than the program
+  BUFFER: 2;        -- load data buffer beats
+  STORE: 3;         -- program position of the store
+  UNDO_DEPTH: 7;    -- most groups the program can log before the load commits
   WB_DEPTH: 2;
   SQUASH_WAIT: 3;
 
@@ -14,13 +18,16 @@ type
   Group: 0..NUM_GROUPS-1;
   Elem: 0..NUM_ELEMS-1;
   ElemCount: 0..NUM_ELEMS;
-  Slot: 0..NUM_SLOTS-1;
+  Insn: 0..NUM_INSNS-1;
+  Load: 0..1;
   Bank: 0..1;
+  SlotCount: 0..WINDOW;
+  BufferCount: 0..BUFFER;
   UndoIndex: 0..UNDO_DEPTH-1;
   UndoCount: 0..UNDO_DEPTH;
   WbIndex: 0..WB_DEPTH-1;
   WbCount: 0..WB_DEPTH;
-  AluStep: 0..2*NUM_ELEMS;   -- slot 1 groups, then slot 2 groups, then finished
+  AluStep: 0..2*NUM_ELEMS;   -- instruction 1 groups, then instruction 2 groups, then finished
   WaitCount: 0..SQUASH_WAIT;
 
   Value: enum { V_INIT, V_LOAD, V_ALU1, V_ALU2, V_BAD };
@@ -28,8 +35,10 @@ type
   XlateState: enum { X_IDLE, X_OK, X_FAULT };
   CtlState: enum { CTL_RUN, CTL_WAIT, CTL_RESTORE, CTL_END };
 
-  SlotInfo: record
+  InsnInfo: record
     live: boolean;
+    entered: boolean;   -- has taken a window slot
+    held: boolean;      -- still holds it
     cpl: boolean;
     committed: boolean;
     trapped: boolean;
@@ -39,11 +48,11 @@ type
     pr: array [Group] of boolean;
   end;
 
-  SlotTable: array [Slot] of SlotInfo;
+  InsnTable: array [Insn] of InsnInfo;
 
   WritePort: record
     valid: boolean;
-    slot: Slot;
+    insn: Insn;
     group: Group;
     value: Value;
     log: boolean;
@@ -51,14 +60,14 @@ type
   end;
 
   UndoEntry: record
-    slot: Slot;
+    insn: Insn;
     group: Group;
     old: Value;
   end;
 
   Capture: record
     valid: boolean;
-    slot: Slot;
+    insn: Insn;
     group: Group;
     old: Value;
   end;
@@ -71,26 +80,28 @@ type
 -- STATE
 
 var
-  undo_limit: UndoCount;                  -- undo entries in use, 2 or 3
-  slot: SlotTable;
+  undo_limit: UndoCount;
+  insn: InsnTable;
   reg: array [Group] of Value;
   mem: array [Elem] of Value;
   written: array [Elem] of boolean;
   irq: boolean;
   ctl: CtlState;
   wait: WaitCount;
-  trap_slot: Slot;
+  trap_insn: Insn;
 
-  -- load unit
-  load_elem: array [Elem] of LoadState;
-  load_next: ElemCount;
-  load_stop: boolean;
+  -- load units and the load data buffer
+  load_elem: array [Load] of array [Elem] of LoadState;
+  load_next: array [Load] of ElemCount;
+  load_stop: array [Load] of boolean;
+  buffer_free: BufferCount;
+  stale: BufferCount;                     -- reads of squashed loads still in flight
 
   -- ALU unit
   alu_step: AluStep;
   alu_read: boolean;
   alu_read_step: AluStep;
-  alu_done: array [Slot] of ElemCount;
+  alu_done: array [Insn] of ElemCount;
   wb: array [WbIndex] of AluResult;
   wb_count: WbCount;
 
@@ -112,7 +123,7 @@ var
 
 -- HELPERS
 
-function alu_slot(s: AluStep): Slot;
+function alu_insn(s: AluStep): Insn;
 begin
   return (s < NUM_ELEMS ? 1 : 2);
 end;
@@ -132,32 +143,78 @@ begin
   return NUM_ELEMS + s % NUM_ELEMS;
 end;
 
+function load_insn(l: Load): Insn;
+begin
+  return (l = 0 ? 0 : NUM_INSNS - 1);
+end;
+
+function load_length(l: Load): ElemCount;
+begin
+  return (l = 0 ? NUM_ELEMS : TAIL_ELEMS);
+end;
+
+function load_group(l: Load; e: Elem): Group;
+begin
+  return (l = 0 ? e : 2 * NUM_ELEMS + e);
+end;
+
 function bank_of(g: Group): Bank;
 begin
   return g % 2;
 end;
 
-function older_writes(table: SlotTable; s: Slot; g: Group): boolean;
+function older_writes(table: InsnTable; s: Insn; g: Group): boolean;
 begin
-  return exists t: Slot do t < s & table[t].live & table[t].pw[g] end;
+  return exists t: Insn do t < s & table[t].live & table[t].pw[g] end;
 end;
 
-function older_reads(table: SlotTable; s: Slot; g: Group): boolean;
+function older_reads(table: InsnTable; s: Insn; g: Group): boolean;
 begin
-  return exists t: Slot do t < s & table[t].live & table[t].pr[g] end;
+  return exists t: Insn do t < s & table[t].live & table[t].pr[g] end;
 end;
 
-function oldest_uncommitted(): Slot;
+function oldest_uncommitted(): Insn;
 begin
-  for t: Slot do
-    if slot[t].live & !slot[t].committed then return t; end;
+  for t: Insn do
+    if insn[t].live & !insn[t].committed then return t; end;
   end;
-  return NUM_SLOTS - 1;
+  return NUM_INSNS - 1;
 end;
 
-function all_older_committed(s: Slot): boolean;
+function all_older_committed(s: Insn): boolean;
 begin
-  return forall t: Slot do t < s -> (slot[t].committed | !slot[t].live) end;
+  return forall t: Insn do t < s -> (insn[t].committed | !insn[t].live) end;
+end;
+
+function slots_held(): SlotCount;
+var
+  n: SlotCount;
+begin
+  n := 0;
+  for t: Insn do
+    if insn[t].held then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function queued(t: Insn): boolean;
+begin
+  return insn[t].live & !insn[t].entered;
+end;
+
+function buffer_held(): 0..2*NUM_ELEMS;
+var
+  n: 0..2*NUM_ELEMS;
+begin
+  n := 0;
+  for l: Load do
+    if insn[load_insn(l)].live then
+      for d: Elem do
+        if load_elem[l][d] = L_WAIT | load_elem[l][d] = L_DATA then n := n + 1; end;
+      end;
+    end;
+  end;
+  return n;
 end;
 
 -- Value the chained reader must see, from the sequential program.
@@ -172,17 +229,20 @@ begin
   return (s < NUM_ELEMS ? V_ALU1 : V_ALU2);
 end;
 
--- Sequential program state after elements 0 to vstart-1 of the trapping slot.
-function applied(i: Slot; e: Elem): boolean;
+-- Sequential program state after elements 0 to vstart-1 of the trapping instruction.
+function applied(i: Insn; e: Elem): boolean;
 begin
   if ctl != CTL_END then return true; end;
-  return trap_slot > i | (trap_slot = i & e < slot[i].vstart);
+  return trap_insn > i | (trap_insn = i & e < insn[i].vstart);
 end;
 
 function golden_reg(g: Group): Value;
 begin
   if g < NUM_ELEMS then
     return (applied(0, g) ? V_LOAD : V_INIT);
+  end;
+  if g >= 2 * NUM_ELEMS then
+    return (applied(NUM_INSNS - 1, g - 2 * NUM_ELEMS) ? V_LOAD : V_INIT);
   end;
   if applied(2, g - NUM_ELEMS) then return V_ALU2; end;
   if applied(1, g - NUM_ELEMS) then return V_ALU1; end;
@@ -191,21 +251,41 @@ end;
 
 function golden_mem(e: Elem): Value;
 begin
-  return (applied(3, e) ? V_ALU2 : V_INIT);
+  return (applied(STORE, e) ? V_ALU2 : V_INIT);
 end;
 
-procedure clear_pending(s: Slot);
+procedure clear_pending(s: Insn);
 begin
   for g: Group do
-    slot[s].pw[g] := false;
-    slot[s].pr[g] := false;
+    insn[s].pw[g] := false;
+    insn[s].pr[g] := false;
+  end;
+end;
+
+-- Pending masks are set when an instruction takes its slot. A load that
+-- faulted at element 0 in the dispatch queue has nothing left to write.
+procedure enter_masks(t: Insn);
+begin
+  for e: Elem do
+    switch t
+      case 0: insn[t].pw[e] := !insn[t].cpl;
+      case 1:
+        insn[t].pr[NUM_ELEMS + e] := true;
+        insn[t].pw[NUM_ELEMS + e] := true;
+      case 2:
+        insn[t].pr[e] := true;
+        insn[t].pw[NUM_ELEMS + e] := true;
+      case STORE: insn[t].pr[NUM_ELEMS + e] := true;
+    else
+      if e < TAIL_ELEMS then insn[t].pw[2 * NUM_ELEMS + e] := !insn[t].cpl; end;
+    end;
   end;
 end;
 
 procedure clear_capture(var x: Capture);
 begin
   x.valid := false;
-  undefine x.slot;
+  undefine x.insn;
   undefine x.group;
   undefine x.old;
 end;
@@ -213,39 +293,40 @@ end;
 procedure reset_run(depth: UndoCount);
 begin
   undo_limit := depth;
-  for s: Slot do
-    slot[s].live := true;
-    slot[s].cpl := false;
-    slot[s].committed := false;
-    slot[s].trapped := false;
-    slot[s].stopped := false;
-    slot[s].vstart := 0;
+  for s: Insn do
+    insn[s].live := true;
+    insn[s].entered := false;
+    insn[s].held := false;
+    insn[s].cpl := false;
+    insn[s].committed := false;
+    insn[s].trapped := false;
+    insn[s].stopped := false;
+    insn[s].vstart := 0;
     clear_pending(s);
     alu_done[s] := 0;
-  end;
-  for e: Elem do
-    slot[0].pw[e] := true;
-    slot[1].pr[NUM_ELEMS + e] := true;
-    slot[1].pw[NUM_ELEMS + e] := true;
-    slot[2].pr[e] := true;
-    slot[2].pw[NUM_ELEMS + e] := true;
-    slot[3].pr[NUM_ELEMS + e] := true;
   end;
   for g: Group do reg[g] := V_INIT; end;
   for e: Elem do
     mem[e] := V_INIT;
     written[e] := false;
-    load_elem[e] := L_IDLE;
     store_xlate[e] := X_IDLE;
     undefine store_data[e];
     store_commit[e] := false;
   end;
+  -- Elements past the second load's length stay granted, so they never hold it back.
+  for l: Load do
+    for e: Elem do
+      load_elem[l][e] := (e < load_length(l) ? L_IDLE : L_GRANTED);
+    end;
+    load_next[l] := 0;
+    load_stop[l] := false;
+  end;
+  buffer_free := BUFFER;
+  stale := 0;
   irq := false;
   ctl := CTL_RUN;
   wait := 0;
-  undefine trap_slot;
-  load_next := 0;
-  load_stop := false;
+  undefine trap_insn;
   alu_step := 0;
   alu_read := false;
   undefine alu_read_step;
@@ -257,7 +338,7 @@ begin
   store_read := false;
   for b: Bank do
     port[b].valid := false;
-    undefine port[b].slot;
+    undefine port[b].insn;
     undefine port[b].group;
     undefine port[b].value;
     port[b].log := false;
@@ -289,62 +370,100 @@ begin
   undefine undo[undo_count];
 end;
 
+function reads_outstanding(): boolean;
+begin
+  return stale > 0 | exists l: Load do exists d: Elem do load_elem[l][d] = L_WAIT end end;
+end;
+
 function quiet(): boolean;
 begin
   return !port[0].valid & !port[1].valid & undo_reserved = 0 & wb_count = 0 & !alu_read & !store_read
-    & (ctl = CTL_END | (ctl = CTL_RUN & forall s: Slot do slot[s].committed end))
-    & (forall s: Slot do slot[s].live -> slot[s].cpl end)
+    & !reads_outstanding()
+    & (ctl = CTL_END | (ctl = CTL_RUN & forall s: Insn do insn[s].committed end))
+    & (forall s: Insn do insn[s].live -> insn[s].cpl end)
     & (forall e: Elem do store_commit[e] -> written[e] end)
-    & (slot[3].live -> store_read_next >= (slot[3].trapped | slot[3].stopped ? slot[3].vstart : NUM_ELEMS));
+    & (insn[STORE].live
+       -> store_read_next >= (insn[STORE].trapped | insn[STORE].stopped ? insn[STORE].vstart : NUM_ELEMS));
+end;
+
+-- The address pipeline takes the memory instructions in program order.
+function address_turn(l: Load): boolean;
+begin
+  if l = 0 then return true; end;
+  return (!insn[0].live | insn[0].cpl | load_next[0] = NUM_ELEMS)
+    & (!insn[STORE].live | insn[STORE].cpl | store_xnext = NUM_ELEMS);
 end;
 
 -- CLOCK
 
--- A miss holds the translation for a cycle, as an MMU walk would.
-ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise: boolean do
+function address_busy(): boolean;
+begin
+  return (insn[0].live & !insn[0].cpl & load_next[0] < NUM_ELEMS)
+    | (insn[STORE].live & !insn[STORE].cpl & store_xnext < NUM_ELEMS)
+    | (insn[NUM_INSNS - 1].live & !insn[NUM_INSNS - 1].cpl & load_next[1] < TAIL_ELEMS);
+end;
+
+function write_wanted(): boolean;
+begin
+  return wb_count > 0 | exists l: Load do exists d: Elem do load_elem[l][d] = L_DATA end end;
+end;
+
+-- A miss holds the translation for a cycle, as an MMU walk would. A held
+-- write-back stands for a long-running unit or another unit on the write
+-- ports. Choices that cannot change the next state are left out.
+ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise: boolean; hold: boolean do
   rule "cycle"
-    !quiet() & (bus_error -> beat) & !(fault & miss)
+    !quiet() & (bus_error -> beat) & !(fault & miss) & (beat -> reads_outstanding())
+    & ((fault | miss) -> address_busy()) & (raise -> !irq & ctl = CTL_RUN) & (hold -> write_wanted())
   ==>
   var
-    before: SlotTable;
+    before: InsnTable;
     u: UndoCount;
     grant_bank: array [Bank] of boolean;
     reservations: UndoCount;
-    oldest: Slot;
+    oldest: Insn;
     k: ElemCount;
     e: Elem;
     g: Group;
-    s: Slot;
+    s: Insn;
     sent: boolean;
+    delivered: boolean;
+    translated: boolean;
     squash: boolean;
-    squash_slot: Slot;
+    squash_insn: Insn;
+    entering: boolean;
     next_port: array [Bank] of WritePort;
   begin
     for b: Bank do
       grant_bank[b] := false;
       next_port[b].valid := false;
-      undefine next_port[b].slot;
+      undefine next_port[b].insn;
       undefine next_port[b].group;
       undefine next_port[b].value;
       next_port[b].log := false;
       next_port[b].restore := false;
     end;
     reservations := 0;
-    before := slot;
+    before := insn;
     oldest := oldest_uncommitted();
     squash := false;
+    translated := false;
 
     -- INTERRUPT
+    -- The oldest uncommitted memory instruction is stopped, in the window or
+    -- still in the dispatch queue.
     if raise & ctl = CTL_RUN then irq := true; end;
-    if irq & ctl = CTL_RUN then
-      if oldest = 0 & slot[0].live & !slot[0].committed then load_stop := true; end;
-      if oldest = 3 & slot[3].live & !slot[3].committed then store_stop := true; end;
+    if irq & ctl = CTL_RUN & insn[oldest].live & !insn[oldest].committed then
+      for l: Load do
+        if oldest = load_insn(l) then load_stop[l] := true; end;
+      end;
+      if oldest = STORE then store_stop := true; end;
     end;
 
     -- OPERAND READS PRESENTED
     if alu_read then
-      s := alu_slot(alu_read_step);
-      if slot[s].live then
+      s := alu_insn(alu_read_step);
+      if insn[s].live then
         g := alu_src(alu_read_step);
         assert reg[g] = expected_source(alu_read_step) "chained reader saw a group before its producer wrote it";
         assert wb_count < WB_DEPTH "write-back queue overrun";
@@ -357,7 +476,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
     if store_read then
       e := store_read_next - 1;
-      if slot[3].live then
+      if insn[STORE].live then
         assert reg[result_group(e)] = V_ALU2 "store read its data before the producer wrote it";
         store_data[e] := reg[result_group(e)];
       end;
@@ -368,7 +487,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     for b: Bank do
       if capture[b][1].valid then
         assert undo_count < UNDO_DEPTH "undo log overflow";
-        undo[undo_count].slot := capture[b][1].slot;
+        undo[undo_count].insn := capture[b][1].insn;
         undo[undo_count].group := capture[b][1].group;
         undo[undo_count].old := capture[b][1].old;
         undo_count := undo_count + 1;
@@ -383,7 +502,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       if port[b].valid then
         if port[b].log then
           capture[b][0].valid := true;
-          capture[b][0].slot := port[b].slot;
+          capture[b][0].insn := port[b].insn;
           capture[b][0].group := port[b].group;
           capture[b][0].old := reg[port[b].group];
         end;
@@ -395,114 +514,134 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     -- Restore writes own the bank write port, youngest entry first. An entry of a
     -- writer that survived the squash is dropped, because its write was granted
     -- before the writer committed and must stay.
-    while ctl = CTL_RESTORE & undo_count > 0 & slot[undo[undo_count - 1].slot].live do
+    while ctl = CTL_RESTORE & undo_count > 0 & insn[undo[undo_count - 1].insn].live do
       remove_undo(undo_count - 1);
     end;
     if ctl = CTL_RESTORE & undo_count > 0 then
       g := undo[undo_count - 1].group;
       grant_bank[bank_of(g)] := true;
       next_port[bank_of(g)].valid := true;
-      next_port[bank_of(g)].slot := undo[undo_count - 1].slot;
+      next_port[bank_of(g)].insn := undo[undo_count - 1].insn;
       next_port[bank_of(g)].group := g;
       next_port[bank_of(g)].value := undo[undo_count - 1].old;
       next_port[bank_of(g)].restore := true;
       remove_undo(undo_count - 1);
     end;
 
-    -- LOAD UNIT
-    if slot[0].live & !slot[0].cpl then
-      -- write-back of the oldest returned beat
+    -- READ DATA
+    -- One ID, so beats return in request order: the first load, the second,
+    -- then reads of squashed loads, which are dropped without buffer space.
+    delivered := !beat;
+    for l: Load do
       for d: Elem do
-        if load_elem[d] = L_DATA & (forall c: Elem do c < d -> load_elem[c] != L_DATA end)
-           & !grant_bank[bank_of(d)] then
-          grant_bank[bank_of(d)] := true;
-          next_port[bank_of(d)].valid := true;
-          next_port[bank_of(d)].slot := 0;
-          next_port[bank_of(d)].group := d;
-          next_port[bank_of(d)].value := V_LOAD;
-          next_port[bank_of(d)].log := false;
-          slot[0].pw[d] := false;
-          load_elem[d] := L_GRANTED;
-        end;
-      end;
-
-      -- read beat, in order
-      if beat then
-        for d: Elem do
-          if load_elem[d] = L_WAIT & (forall c: Elem do c < d -> load_elem[c] != L_WAIT end) then
-            if exists c: Elem do c < d & (load_elem[c] = L_BUSERR | load_elem[c] = L_FAULT) end then
-              load_elem[d] := L_IDLE;
-            elsif bus_error then
-              load_elem[d] := L_BUSERR;
-            else
-              load_elem[d] := L_DATA;
-            end;
+        if !delivered & load_elem[l][d] = L_WAIT then
+          delivered := true;
+          if exists c: Elem do c < d & (load_elem[l][c] = L_BUSERR | load_elem[l][c] = L_FAULT) end then
+            load_elem[l][d] := L_IDLE;
+            buffer_free := buffer_free + 1;
+          elsif bus_error then
+            load_elem[l][d] := L_BUSERR;
+            buffer_free := buffer_free + 1;
+          else
+            load_elem[l][d] := L_DATA;
           end;
         end;
       end;
+    end;
+    if !delivered & stale > 0 then
+      stale := stale - 1;
+    end;
 
-      -- translate and issue the read
-      if load_next < NUM_ELEMS & !load_stop & !miss
-         & (forall c: Elem do load_elem[c] != L_FAULT end) then
-        if fault then
-          load_elem[load_next] := L_FAULT;
-        else
-          load_elem[load_next] := L_WAIT;
-          load_next := load_next + 1;
+    -- LOAD UNITS
+    for l: Load do
+      s := load_insn(l);
+      if insn[s].live & !insn[s].cpl then
+        -- write-back of the oldest returned beat, only while the load holds a slot
+        for d: Elem do
+          if !hold & insn[s].held & load_elem[l][d] = L_DATA
+             & (forall c: Elem do c < d -> load_elem[l][c] != L_DATA end)
+             & !grant_bank[bank_of(load_group(l, d))]
+             & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
+            g := load_group(l, d);
+            grant_bank[bank_of(g)] := true;
+            next_port[bank_of(g)].valid := true;
+            next_port[bank_of(g)].insn := s;
+            next_port[bank_of(g)].group := g;
+            next_port[bank_of(g)].value := V_LOAD;
+            next_port[bank_of(g)].log := s != oldest & !before[s].committed;
+            if s != oldest & !before[s].committed then reservations := reservations + 1; end;
+            insn[s].pw[g] := false;
+            load_elem[l][d] := L_GRANTED;
+            buffer_free := buffer_free + 1;
+          end;
         end;
-      end;
 
-      -- completion
-      k := NUM_ELEMS;
-      for d: Elem do
-        if k = NUM_ELEMS & load_elem[d] != L_GRANTED then k := d; end;
+        -- translate and send the read once a buffer beat is reserved, from the
+        -- dispatch queue on
+        if !translated & address_turn(l) & load_next[l] < load_length(l) & !load_stop[l] & !miss
+           & buffer_free > 0 & (forall c: Elem do load_elem[l][c] != L_FAULT end) then
+          translated := true;
+          if fault then
+            load_elem[l][load_next[l]] := L_FAULT;
+          else
+            load_elem[l][load_next[l]] := L_WAIT;
+            load_next[l] := load_next[l] + 1;
+            buffer_free := buffer_free - 1;
+          end;
+        end;
+
+        -- completion
+        k := NUM_ELEMS;
+        for d: Elem do
+          if k = NUM_ELEMS & load_elem[l][d] != L_GRANTED then k := d; end;
+        end;
+        if k = NUM_ELEMS then
+          insn[s].cpl := true;
+        elsif load_elem[l][k] = L_FAULT | load_elem[l][k] = L_BUSERR then
+          insn[s].cpl := true;
+          insn[s].trapped := true;
+          insn[s].vstart := k;
+        elsif load_stop[l] & forall c: Elem do load_elem[l][c] != L_WAIT & load_elem[l][c] != L_DATA end then
+          insn[s].cpl := true;
+          insn[s].stopped := true;
+          insn[s].vstart := k;
+        end;
+        if insn[s].cpl then clear_pending(s); end;
       end;
-      if k = NUM_ELEMS then
-        slot[0].cpl := true;
-      elsif load_elem[k] = L_FAULT | load_elem[k] = L_BUSERR then
-        slot[0].cpl := true;
-        slot[0].trapped := true;
-        slot[0].vstart := k;
-      elsif load_stop & forall c: Elem do load_elem[c] != L_WAIT & load_elem[c] != L_DATA end then
-        slot[0].cpl := true;
-        slot[0].stopped := true;
-        slot[0].vstart := k;
-      end;
-      if slot[0].cpl then clear_pending(0); end;
     end;
 
     -- ALU UNIT
     if wb_count > 0 then
-      s := alu_slot(wb[0].step);
+      s := alu_insn(wb[0].step);
       g := alu_dst(wb[0].step);
-      if !slot[s].live then
+      if !insn[s].live then
         pop_wb();
-      elsif !older_writes(before, s, g) & !older_reads(before, s, g) & !grant_bank[bank_of(g)]
+      elsif !hold & !older_writes(before, s, g) & !older_reads(before, s, g) & !grant_bank[bank_of(g)]
             & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
         grant_bank[bank_of(g)] := true;
         next_port[bank_of(g)].valid := true;
-        next_port[bank_of(g)].slot := s;
+        next_port[bank_of(g)].insn := s;
         next_port[bank_of(g)].group := g;
         next_port[bank_of(g)].value := wb[0].value;
         next_port[bank_of(g)].log := s != oldest & !before[s].committed;
         if s != oldest & !before[s].committed then reservations := reservations + 1; end;
-        slot[s].pw[g] := false;
+        insn[s].pw[g] := false;
         alu_done[s] := alu_done[s] + 1;
         if alu_done[s] = NUM_ELEMS then
-          slot[s].cpl := true;
+          insn[s].cpl := true;
           clear_pending(s);
         end;
         pop_wb();
       end;
     end;
-    while alu_step < 2 * NUM_ELEMS & !slot[alu_slot(alu_step)].live do
+    while alu_step < 2 * NUM_ELEMS & !insn[alu_insn(alu_step)].live do
       alu_step := alu_step + 1;
     end;
-    if alu_step < 2 * NUM_ELEMS & !alu_read & wb_count < WB_DEPTH then
-      s := alu_slot(alu_step);
+    if alu_step < 2 * NUM_ELEMS & !alu_read & wb_count < WB_DEPTH & before[alu_insn(alu_step)].held then
+      s := alu_insn(alu_step);
       g := alu_src(alu_step);
       if !older_writes(before, s, g) then
-        slot[s].pr[g] := false;
+        insn[s].pr[g] := false;
         alu_read := true;
         alu_read_step := alu_step;
         alu_step := alu_step + 1;
@@ -510,13 +649,14 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- STORE UNIT
-    if slot[3].live then
-      -- store data read
-      if !store_read & store_read_next < NUM_ELEMS
-         & (!slot[3].cpl | store_read_next < slot[3].vstart | !(slot[3].trapped | slot[3].stopped)) then
+    if insn[STORE].live then
+      -- store data read, only while the store holds a slot
+      if !store_read & store_read_next < NUM_ELEMS & before[STORE].held
+         & (!insn[STORE].cpl | store_read_next < insn[STORE].vstart
+            | !(insn[STORE].trapped | insn[STORE].stopped)) then
         g := result_group(store_read_next);
-        if !older_writes(before, 3, g) then
-          slot[3].pr[g] := false;
+        if !older_writes(before, STORE, g) then
+          insn[STORE].pr[g] := false;
           store_read := true;
           store_read_next := store_read_next + 1;
         end;
@@ -527,7 +667,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       for d: Elem do
         if !sent & store_commit[d] & !written[d] & !isundefined(store_data[d])
            & (forall c: Elem do c < d -> written[c] end) then
-          assert all_older_committed(3) & store_xlate[d] = X_OK "store beat carries an uncommitted element";
+          assert all_older_committed(STORE) & store_xlate[d] = X_OK "store beat carries an uncommitted element";
           assert !written[d] "element written twice";
           mem[d] := store_data[d];
           written[d] := true;
@@ -535,10 +675,11 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
         end;
       end;
 
-      -- address translation follows the load in program order
-      if !slot[3].cpl & store_xnext < NUM_ELEMS & !store_stop & !miss
+      -- address translation from the dispatch queue on, behind the first load
+      if !translated & !insn[STORE].cpl & store_xnext < NUM_ELEMS & !store_stop & !miss
          & (forall c: Elem do store_xlate[c] != X_FAULT end)
-         & (!slot[0].live | slot[0].cpl | load_next = NUM_ELEMS) then
+         & (!insn[0].live | insn[0].cpl | load_next[0] = NUM_ELEMS) then
+        translated := true;
         if fault then
           store_xlate[store_xnext] := X_FAULT;
         else
@@ -548,30 +689,31 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       end;
 
       -- completion
-      if !slot[3].cpl then
+      if !insn[STORE].cpl then
         if store_xnext = NUM_ELEMS & store_read_next = NUM_ELEMS & !store_read then
-          slot[3].cpl := true;
+          insn[STORE].cpl := true;
         elsif exists c: Elem do store_xlate[c] = X_FAULT end then
-          slot[3].cpl := true;
-          slot[3].trapped := true;
-          slot[3].vstart := store_xnext;
+          insn[STORE].cpl := true;
+          insn[STORE].trapped := true;
+          insn[STORE].vstart := store_xnext;
         elsif store_stop & store_xnext < NUM_ELEMS then
-          slot[3].cpl := true;
-          slot[3].stopped := true;
-          slot[3].vstart := store_xnext;
+          insn[STORE].cpl := true;
+          insn[STORE].stopped := true;
+          insn[STORE].vstart := store_xnext;
         end;
-        if slot[3].cpl then
-          for c: Group do slot[3].pw[c] := false; end;
+        if insn[STORE].cpl then
+          for c: Group do insn[STORE].pw[c] := false; end;
         end;
       end;
     end;
 
     -- COMMIT
+    -- Nothing commits or traps outside the window.
     if ctl = CTL_RUN then
-      for t: Slot do
-        if slot[t].live & !slot[t].committed & all_older_committed(t) & !squash then
+      for t: Insn do
+        if insn[t].live & before[t].held & !insn[t].committed & all_older_committed(t) & !squash then
           -- Translated store elements below the trap point commit before the squash.
-          if t = 3 then
+          if t = STORE then
             for c: Elem do
               if store_xlate[c] = X_OK & (forall d: Elem do d < c -> store_commit[d] end) then
                 store_commit[c] := true;
@@ -579,29 +721,32 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
             end;
           end;
 
-          if (slot[t].trapped | slot[t].stopped) & slot[t].cpl then
+          if (insn[t].trapped | insn[t].stopped) & insn[t].cpl then
             squash := true;
-            squash_slot := t;
-          elsif t = 0 then
-            if forall c: Elem do load_elem[c] = L_DATA | load_elem[c] = L_GRANTED end then
-              slot[0].committed := true;
+            squash_insn := t;
+          elsif t = load_insn(0) then
+            if forall c: Elem do load_elem[0][c] = L_DATA | load_elem[0][c] = L_GRANTED end then
+              insn[t].committed := true;
             end;
-          elsif t = 3 then
-            if forall c: Elem do store_commit[c] end then slot[3].committed := true; end;
+          elsif t = load_insn(1) then
+            if forall c: Elem do load_elem[1][c] = L_DATA | load_elem[1][c] = L_GRANTED end then
+              insn[t].committed := true;
+            end;
+          elsif t = STORE then
+            if forall c: Elem do store_commit[c] end then insn[t].committed := true; end;
           else
-            slot[t].committed := true;
+            insn[t].committed := true;
           end;
         end;
       end;
-
     end;
 
     -- UNDO FREE
     if ctl = CTL_RUN then
       u := 0;
       while u < undo_count do
-        if slot[undo[u].slot].live
-           & (slot[undo[u].slot].committed | undo[u].slot = oldest_uncommitted()) then
+        if insn[undo[u].insn].live
+           & (insn[undo[u].insn].committed | undo[u].insn = oldest_uncommitted()) then
           remove_undo(u);
         else
           u := u + 1;
@@ -610,32 +755,77 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- SQUASH
+    -- Younger instructions leave the window, the dispatch queue is emptied, and
+    -- the buffer beats of squashed loads are freed at once.
     if squash then
-      for t: Slot do
-        if t > squash_slot then
-          slot[t].live := false;
+      for t: Insn do
+        if t > squash_insn | !insn[t].entered then
+          insn[t].live := false;
+          insn[t].held := false;
           clear_pending(t);
-          if t = 3 then
+          if t = STORE then
             for c: Elem do
               assert !written[c] "squashed store had sent data";
               store_commit[c] := false;
             end;
           end;
+          for l: Load do
+            if t = load_insn(l) then
+              cover "squash frees a returned beat of a queued load"
+                !insn[t].entered & exists d: Elem do load_elem[l][d] = L_DATA end;
+              for d: Elem do
+                if load_elem[l][d] = L_WAIT then
+                  stale := stale + 1;
+                  buffer_free := buffer_free + 1;
+                elsif load_elem[l][d] = L_DATA then
+                  buffer_free := buffer_free + 1;
+                end;
+                if d < load_length(l) then load_elem[l][d] := L_IDLE; end;
+              end;
+            end;
+          end;
         end;
       end;
-      if alu_read & alu_slot(alu_read_step) > squash_slot then
+      if alu_read & alu_insn(alu_read_step) > squash_insn then
         alu_read := false;
         undefine alu_read_step;
       end;
       ctl := CTL_WAIT;
       wait := SQUASH_WAIT;
-      trap_slot := squash_slot;
+      trap_insn := squash_insn;
     elsif ctl = CTL_WAIT then
       if wait <= 1 then ctl := CTL_RESTORE; wait := 0; else wait := wait - 1; end;
     elsif ctl = CTL_RESTORE & undo_count = 0
           & !next_port[0].restore & !next_port[1].restore & !port[0].restore & !port[1].restore then
       ctl := CTL_END;
       irq := false;
+    end;
+
+    -- SLOT RELEASE
+    -- The window is a ring, so slots free from its oldest end once committed
+    -- and complete.
+    for t: Insn do
+      if insn[t].held & insn[t].committed & insn[t].cpl
+         & (forall o: Insn do o < t -> !insn[o].held end) then
+        insn[t].held := false;
+      end;
+    end;
+
+    -- WINDOW ENTRY
+    -- The last free slot goes only to the dispatch-queue head when it is the
+    -- oldest uncommitted instruction.
+    entering := false;
+    if ctl = CTL_RUN & !squash then
+      for t: Insn do
+        if !entering & queued(t) & (forall o: Insn do o < t -> !queued(o) end) then
+          entering := true;
+          if slots_held() < WINDOW & (slots_held() < WINDOW - 1 | all_older_committed(t)) then
+            insn[t].entered := true;
+            insn[t].held := true;
+            enter_masks(t);
+          end;
+        end;
+      end;
     end;
 
     undo_reserved := undo_reserved + reservations;
@@ -653,6 +843,7 @@ begin
   for e: Elem do
     assert mem[e] = golden_mem(e) "memory differs from elements 0 to vstart-1";
   end;
+  assert buffer_free = BUFFER "load buffer space lost at the end of the run";
   reset_run(undo_limit);
 end;
 
@@ -668,13 +859,25 @@ end;
 invariant "undo log within its depth"
   undo_count + undo_reserved <= undo_limit;
 
-invariant "pending write of a live older slot blocks the reader"
+invariant "pending write of a live older instruction blocks the reader"
   forall e: Elem do
-    (store_read & store_read_next = e + 1) -> !older_writes(slot, 3, result_group(e))
+    (store_read & store_read_next = e + 1) -> !older_writes(insn, STORE, result_group(e))
   end;
 
+invariant "window within its slots"
+  slots_held() <= WINDOW;
+
+invariant "dispatch queue holds only uncommitted instructions"
+  forall t: Insn do queued(t) -> !insn[t].committed end;
+
+invariant "no store element commits outside the window"
+  forall e: Elem do store_commit[e] -> insn[STORE].entered end;
+
+invariant "load buffer beats match the reservations"
+  buffer_free + buffer_held() = BUFFER;
+
 liveness "every run can finish"
-  ctl = CTL_RUN & alu_step = 0 & load_next = 0 & store_xnext = 0;
+  ctl = CTL_RUN & alu_step = 0 & load_next[0] = 0 & store_xnext = 0;
 
 -- REACHABILITY
 
@@ -688,13 +891,41 @@ cover "write-back stalled on a full undo log"
   ctl = CTL_RUN & wb_count > 0 & undo_count + undo_reserved = undo_limit & undo_limit = NUM_ELEMS;
 
 cover "load trap at element 1 with younger writes logged"
-  ctl = CTL_RESTORE & trap_slot = 0 & slot[0].trapped & slot[0].vstart = 1 & undo_count > 0;
+  ctl = CTL_RESTORE & trap_insn = 0 & insn[0].trapped & insn[0].vstart = 1 & undo_count > 0;
 
 cover "load stopped after element 0"
-  ctl = CTL_END & trap_slot = 0 & slot[0].stopped & slot[0].vstart = 1;
+  ctl = CTL_END & trap_insn = 0 & insn[0].stopped & insn[0].vstart = 1;
 
 cover "store trap after element 0 was sent"
-  ctl = CTL_END & trap_slot = 3 & slot[3].trapped & slot[3].vstart = 1;
+  ctl = CTL_END & trap_insn = STORE & insn[STORE].trapped & insn[STORE].vstart = 1;
 
 cover "store stopped by an interrupt"
-  ctl = CTL_END & trap_slot = 3 & slot[3].stopped;
+  ctl = CTL_END & trap_insn = STORE & insn[STORE].stopped;
+
+cover "store translated before it holds a slot"
+  ctl = CTL_RUN & queued(STORE) & store_xnext = NUM_ELEMS;
+
+cover "store fault found in the dispatch queue"
+  ctl = CTL_RUN & queued(STORE) & store_xlate[0] = X_FAULT;
+
+cover "load buffer full with a beat of a queued load"
+  ctl = CTL_RUN & queued(NUM_INSNS - 1) & buffer_free = 0 & load_elem[1][0] = L_DATA;
+
+cover "squash with run-ahead reads outstanding"
+  ctl = CTL_WAIT & stale > 0;
+
+cover "run-ahead reads dropped after the squash"
+  ctl = CTL_END & stale > 0;
+
+cover "second load trapped after its queued elements were written"
+  ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].trapped & insn[NUM_INSNS - 1].vstart = 1;
+
+cover "last free slot withheld from a head that is not the oldest uncommitted"
+  ctl = CTL_RUN & slots_held() = WINDOW - 1 & queued(STORE) & !queued(2) & !insn[0].committed;
+
+-- The last-slot rule does not keep a slot for the oldest uncommitted
+-- instruction. An arithmetic head takes the last slot as the oldest
+-- uncommitted one and commits at once, and the memory instruction behind it
+-- then waits for a committed instruction to complete.
+cover "oldest uncommitted instruction queued behind a window of committed instructions"
+  ctl = CTL_RUN & queued(NUM_INSNS - 1) & all_older_committed(NUM_INSNS - 1) & slots_held() = WINDOW;
