@@ -123,8 +123,9 @@ design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that d
      - None is possible without giving up precise traps. Both cases are
        measured, the second from the later of the response and the last
        earlier beat.
-     - top-level ``trap_latency`` (first element); the page-crossing case
-       is not yet written
+     - top-level ``trap_latency`` (first element) and ``trap_latency_page``
+       (a faulting element that straddles or follows a page boundary while
+       earlier beats are in flight)
    * - 14
      - The micro-TLB keeps no privilege or address-space context. An entry
        filled by a kernel vle32 on a supervisor page is hit by user code
@@ -229,9 +230,9 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
        commit only while the instruction holds a slot, so the dispatch queue
        holds only uncommitted work.
      - checker ``a_commit_in_window`` in every top-level run; commit unit
-       tests; directed test with the window full of committed long-running
-       instructions and two queued loads, the second faulting at element 0
-       (not yet written)
+       tests; top-level ``ra_window_fault`` (two loads queued behind a window
+       of committed FP instructions, the second faulting at element 0);
+       ``dv/murphi`` pipeline model
    * - RA2
      - With the window full of committed but still running instructions
        (an LMUL 8 vfredosum and its consumers), a queued load whose element 16
@@ -240,10 +241,10 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
      - high
      - The last free slot goes only to the dispatch-queue head when it is the
        oldest uncommitted instruction.
-     - checker ``a_last_slot`` and the sequencer unit tests; trap-latency test
-       with the window full of committed long-running instructions and a
-       fault at element 16 of a queued load (not yet written, needs a
-       long-running unit)
+     - checker ``a_last_slot`` and the sequencer unit tests; top-level
+       ``ra_window_latency`` fails (610 cycles), because an arithmetic queue
+       head can take the last slot and commit at once, see
+       ``known_issues.rst``; ``dv/murphi`` pipeline model
    * - RA3
      - Four queued LMUL 8 loads reserved and received all 64 buffer beats and
        an interrupt squashed them. Space was freed only for beats still in
@@ -254,6 +255,7 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
        Squashed beats that arrive later are dropped without taking space.
      - top-level ``ldbuf_squash`` (interrupts while queued LMUL 8 loads
        hold buffer space, then an LMUL 8 load), ``reset_traffic`` and
-       ``irq_long_access`` with interrupts; a squash with exactly 64 beats
-       held is not forced
+       ``irq_long_access`` with interrupts; ``ra_irq_full_buffer`` (squash
+       while queued loads hold all 64 beats, then LMUL 8 loads);
+       ``dv/murphi`` pipeline model
 

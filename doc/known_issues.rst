@@ -26,19 +26,11 @@ Features not built
        ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
-   * - Directed tests of review rows RA1 to RA3.
-     - Not yet written. RA1 and RA2 are checked by the bound assertions
-       ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
-       ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
-       but does not force a squash with all 64 beats held.
-   * - Murphi pipeline model of the run-ahead.
-     - ``dv/murphi`` still models the window without the dispatch queue. A
-       store translated before its slot and a squash with run-ahead reads
-       outstanding are not modelled, so ``make model`` does not cover them.
    * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
      - Both are still past the size a file should have.
    * - PV-E harness parts that PV-A has.
-     - The bit-flip soak and the trap latency, read channel and chained store
+     - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
+       ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
    * - Mutant rows.
@@ -82,7 +74,12 @@ Targets
        in this build yet.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
-     - Not yet written as a test. The first-element case passes.
+     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
+       cycles of the later of the faulting response and the last read beat.
+   * - Trap report within 40 cycles of a fault found during run-ahead, with
+       the window full of committed instructions that still run.
+     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
+       cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
      - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
        (115 min of CPU) on eight cores with the tools already installed,
@@ -102,6 +99,17 @@ Failing tests
 
    * - test
      - reason
+   * - ``make test-directed``, ``known case ra_window_latency``.
+     - The last-slot rule does not keep a slot for the oldest uncommitted
+       instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
+       enter the window, and the seventh takes the last free slot because
+       everything older has committed. It commits at once, so the window
+       holds eight committed instructions that still run. The queued load
+       behind them faults at element 16 during run-ahead and can neither
+       write elements 0 to 15 nor trap until the divide completes, 610 cycles
+       after the faulting response. The pipeline model reaches the same state
+       (cover point "oldest uncommitted instruction queued behind a window of
+       committed instructions").
    * - ``make test-top-e``, ``known gen mul 1`` (PV-E).
      - The first multiply never completes (see Features not built).
    * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
@@ -195,6 +203,26 @@ Weaknesses
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.
      - Permute unit design.
+   * - An interrupt waits for a window slot when the oldest uncommitted
+       instruction is in the dispatch queue behind a window full of committed
+       instructions. In ``ra_irq_full_buffer`` the request is held for about
+       580 cycles, until the FP64 divide ahead completes. The architecture
+       note states that committed instructions never delay an interrupt. No
+       interrupt-latency target is measured, so no test fails.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - An interrupt alone cannot squash queued loads whose beats have all
+       returned. The address pipeline is in program order, so every older
+       uncommitted instruction has sent all its reads, and it completes or
+       faults at its stop point. In ``ra_irq_full_buffer`` the squash with all
+       64 buffer beats held comes from the trap of the queue head while the
+       forced interrupt request is pending. The interrupt is then taken at the
+       next instruction.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - The trap-latency measure starts from the last read beat of any load, so
+       beats of younger loads that are squashed later can shorten the figure.
+       The latency programs place no memory instruction after the faulting
+       load.
+     - Harness design.
    * - The harness raises interrupts at random cycles, so ``vcpop_irq``
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.

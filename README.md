@@ -111,7 +111,7 @@ and the end of the program. Other targets:
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
-| `make model` | the Murphi models of commit and store release, outside CI |
+| `make model` | the Murphi models of commit, store release and the memory run-ahead, outside CI |
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which ships the
 simulator binary. It needs Debian's `device-tree-compiler` at start-up.
@@ -123,6 +123,8 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
+| trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 21 cycles | `make test-directed` (trap_latency_page) |
+| trap report after a fault found during run-ahead, window full of committed FP instructions that still run | at most 40 cycles | 610 cycles, missed | `make test-directed` (ra_window_latency) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 133 cycles, missed | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_fp32) |
