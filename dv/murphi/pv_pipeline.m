@@ -394,8 +394,6 @@ begin
     & (!insn[STORE].live | insn[STORE].cpl | store_xnext = NUM_ELEMS);
 end;
 
--- CLOCK
-
 function address_busy(): boolean;
 begin
   return (insn[0].live & !insn[0].cpl & load_next[0] < NUM_ELEMS)
@@ -407,6 +405,8 @@ function write_wanted(): boolean;
 begin
   return wb_count > 0 | exists l: Load do exists d: Elem do load_elem[l][d] = L_DATA end end;
 end;
+
+-- CLOCK
 
 -- A miss holds the translation for a cycle, as an MMU walk would. A held
 -- write-back stands for a long-running unit or another unit on the write

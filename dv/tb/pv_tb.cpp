@@ -733,6 +733,9 @@ int main(int argc, char **argv) {
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
+#ifdef PV_BUILD_E
+  if (knobs.irq_at_cycle || knobs.irq_at_beat) bench.report.error(0, "forced interrupts are driven on PV-A only");
+#endif
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
   bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
