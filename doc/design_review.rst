@@ -231,8 +231,9 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
        holds only uncommitted work.
      - checker ``a_commit_in_window`` in every top-level run; commit unit
        tests; top-level ``ra_window_fault`` (two loads queued behind a window
-       of committed FP instructions, the second faulting at element 0);
-       ``dv/murphi`` pipeline model
+       of committed FP instructions, the second faulting at element 0) and
+       ``ra_store_irq`` (interrupt while a queued store waits for a TLB miss
+       at element 64); ``dv/murphi`` pipeline model
    * - RA2
      - With the window full of committed but still running instructions
        (an LMUL 8 vfredosum and its consumers), a queued load whose element 16

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 
@@ -72,7 +73,8 @@ class MmuModel {
         entry.size = level;
       }
       if (entry.fault) ++faults;
-      const uint64_t ready = cycle_ + 1 + random_.range(0, knobs_.mmu_latency_max);
+      const uint64_t ready =
+          cycle_ + 1 + random_.range(knobs_.mmu_latency_min, std::max(knobs_.mmu_latency_min, knobs_.mmu_latency_max));
       entry.ready_cycle = last_ready_ = std::max(ready, last_ready_ + 1);
       pending_.push_back(entry);
       if (pending_.size() > 4) report_.error(cycle_, "more than four MMU requests outstanding");

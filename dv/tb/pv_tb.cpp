@@ -690,6 +690,7 @@ int main(int argc, char **argv) {
   knobs.read_latency_min = unsigned(plusarg_int("read_latency_min", knobs.read_latency_min));
   knobs.read_latency_max = unsigned(plusarg_int("read_latency_max", knobs.read_latency_max));
   knobs.write_error = plusarg_real("write_error", knobs.write_error);
+  knobs.mmu_latency_min = unsigned(plusarg_int("mmu_latency_min", knobs.mmu_latency_min));
   knobs.mmu_latency_max = unsigned(plusarg_int("mmu_latency_max", knobs.mmu_latency_max));
   knobs.rsp_ready = plusarg_real("rsp_ready", knobs.rsp_ready);
   knobs.commit_delay_max = unsigned(plusarg_int("commit_delay_max", knobs.commit_delay_max));

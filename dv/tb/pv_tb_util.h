@@ -45,6 +45,7 @@ struct Knobs {
   unsigned write_latency_min = 2;
   unsigned write_latency_max = 40;
   double write_error = 0.0;     // probability of SLVERR on a B response
+  unsigned mmu_latency_min = 0;
   unsigned mmu_latency_max = 20;
   double mmu_ready = 0.7;
   double rsp_ready = 0.8;
