@@ -220,9 +220,11 @@ Weaknesses
      - Top-level directed test ``ra_irq_full_buffer``.
    * - ``ra_store_irq`` does not stop the queued store at element 64. The TLB
        miss that is open when the store takes its slot covers every remaining
-       element, so the store completes and the interrupt is taken at the next
-       instruction, about 2,000 cycles after the request. The test checks
-       memory and registers against the model, not a stop inside the store.
+       element, so the store completes. The load and store behind it sent
+       all their translation and read requests during run-ahead, so they
+       complete too, and the interrupt is taken at the CSR read that ends the
+       program, about 2,000 cycles after the request. The test checks memory
+       and registers against the model, not a stop inside the store.
      - Top-level directed test ``ra_store_irq``.
    * - The trap-latency measure starts from the last read beat of any load, so
        beats of younger loads that are squashed later can shorten the figure.
