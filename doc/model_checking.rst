@@ -32,8 +32,8 @@ compiling both models takes about 30 s more.
 ===============  ==========  =========  ===========  ========
 model            state size  states     rules fired  run time
 ===============  ==========  =========  ===========  ========
-pv_messages      228 bits    848,694    3,175,823    54 s
-pv_pipeline      625 bits    339,308    1,514,192    136 s
+pv_messages      228 bits    848,694    3,175,823    45 s
+pv_pipeline      628 bits    300,858    1,290,466    132 s
 ===============  ==========  =========  ===========  ========
 
 Both models pass every invariant, assertion and cover point, the liveness
@@ -92,8 +92,12 @@ and the first two groups of a third (``vc``), with alternating banks:
 - 3: ``vse32 vb``, chained on instruction 2, committed element by element
 - 4: ``vle32 vc``, two elements, run ahead behind the store
 
-The window has four slots, one fewer than the program, and instructions wait
-for a slot in program order in the dispatch queue. The window is a ring, so
+Instructions wait for a window slot in program order in the dispatch queue.
+A run has a window of four slots, one fewer than the program, or of five.
+With four, the store takes the last slot and so holds one only once the
+first load has committed. With five, the store can hold a slot while the
+first load is still uncommitted, and the second load takes the last slot.
+The window is a ring, so
 slots are freed from its oldest end once their instructions have committed
 and completed. The last free slot goes only to the queue head when every
 older instruction has committed.
@@ -117,8 +121,9 @@ and the ALU are held for a cycle. A held write-back stands for a unit that
 runs long or for another unit on the write ports. A choice is not offered
 when it leads to the same next state as leaving it off (a beat with no read
 outstanding, a fault or miss with nothing to translate, a second rise of the
-interrupt request, a hold with nothing to write). The undo log limit is 4,
-5, 6 or 7 entries, one start state each. The timing follows the plan:
+interrupt request, a hold with nothing to write). The undo log limit is 4
+or 7 entries, and the four start states pair each limit with each window
+size. The timing follows the plan:
 
 =====================================  ============================================
 event                                  cycle
@@ -262,7 +267,9 @@ arithmetic head that is the oldest uncommitted instruction, the head commits
 at once, and the load behind it waits in the dispatch queue until a
 committed instruction completes. A fault that load found during run-ahead
 is reported only then. The fifth case below is that state in the RTL, and
-it fails. The last two cases force the squashes that the model covers.
+it fails. The last two cases bring the RTL into the states of the cover
+points for a queued load with its data in the buffer and for a squash of
+queued loads that hold the whole buffer.
 
 .. list-table::
    :header-rows: 1
@@ -403,14 +410,16 @@ What the models leave out
   and segment accesses are not modelled.
 - The message model keeps one TLB entry per page and no ASID, and a
   shootdown always flushes every entry.
+- The undo log limits of 5 and 6 entries, which the model checked before the
+  run-ahead was added, are left out to keep the run near two minutes.
 - The pipeline model has one fixed program. It has no MUL, FPU or PERM unit,
   no scalar-returning instruction, no fault-only-first load, no v0 mask and
   no read-port conflicts, and the ALU takes one cycle. Long-running units
   appear only as held write-back grants.
-- The run-ahead is modelled with a window of four slots, a dispatch queue
-  that holds what the window does not (at most four instructions), a load
-  buffer of two beats with one beat per element, and no store-address queue
-  or AXI write path. Masked and indexed accesses, which wait for a slot
+- The run-ahead is modelled with a window of four or five slots, a dispatch
+  queue that holds what the window does not (at most four instructions), a
+  load buffer of two beats with one beat per element, and no store-address
+  queue or AXI write path. Masked and indexed accesses, which wait for a slot
   before address generation, are not modelled.
 - The interrupt stops only memory instructions. An arithmetic instruction
   that is the oldest uncommitted one while queued is not stopped before it

@@ -5,7 +5,7 @@ const
   TAIL_ELEMS: 2;    -- elements of the second load
   NUM_GROUPS: 10;   -- va, vb, then the first groups of vc
   NUM_INSNS: 5;     -- vle va, vadd vb vb, vadd vb va, vse vb, vle vc
-  WINDOW: 4;        -- window slots, one fewer than the program
+  WINDOW: 5;        -- most window slots, the whole program
   BUFFER: 2;        -- load data buffer beats
   STORE: 3;         -- program position of the store
   UNDO_DEPTH: 7;    -- most groups the program can log before the load commits
@@ -81,6 +81,7 @@ type
 
 var
   undo_limit: UndoCount;
+  window: SlotCount;                      -- window slots of this run
   insn: InsnTable;
   reg: array [Group] of Value;
   mem: array [Elem] of Value;
@@ -290,9 +291,10 @@ begin
   undefine x.old;
 end;
 
-procedure reset_run(depth: UndoCount);
+procedure reset_run(depth: UndoCount; slots: SlotCount);
 begin
   undo_limit := depth;
+  window := slots;
   for s: Insn do
     insn[s].live := true;
     insn[s].entered := false;
@@ -819,7 +821,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       for t: Insn do
         if !entering & queued(t) & (forall o: Insn do o < t -> !queued(o) end) then
           entering := true;
-          if slots_held() < WINDOW & (slots_held() < WINDOW - 1 | all_older_committed(t)) then
+          if slots_held() < window & (slots_held() < window - 1 | all_older_committed(t)) then
             insn[t].entered := true;
             insn[t].held := true;
             enter_masks(t);
@@ -844,13 +846,15 @@ begin
     assert mem[e] = golden_mem(e) "memory differs from elements 0 to vstart-1";
   end;
   assert buffer_free = BUFFER "load buffer space lost at the end of the run";
-  reset_run(undo_limit);
+  reset_run(undo_limit, window);
 end;
 
-ruleset depth: NUM_ELEMS..UNDO_DEPTH do
+-- The smallest and largest undo log, each with a window of one slot fewer
+-- than the program and with one that holds it all.
+ruleset large: boolean; slots: WINDOW-1..WINDOW do
   startstate
   begin
-    reset_run(depth);
+    reset_run((large ? UNDO_DEPTH : NUM_ELEMS), slots);
   end;
 end;
 
@@ -865,7 +869,7 @@ invariant "pending write of a live older instruction blocks the reader"
   end;
 
 invariant "window within its slots"
-  slots_held() <= WINDOW;
+  slots_held() <= window;
 
 invariant "dispatch queue holds only uncommitted instructions"
   forall t: Insn do queued(t) -> !insn[t].committed end;
@@ -921,11 +925,12 @@ cover "second load trapped after its queued elements were written"
   ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].trapped & insn[NUM_INSNS - 1].vstart = 1;
 
 cover "last free slot withheld from a head that is not the oldest uncommitted"
-  ctl = CTL_RUN & slots_held() = WINDOW - 1 & queued(STORE) & !queued(2) & !insn[0].committed;
+  ctl = CTL_RUN & window < NUM_INSNS & slots_held() = window - 1 & queued(STORE) & !queued(2)
+  & !insn[0].committed;
 
 -- The last-slot rule does not keep a slot for the oldest uncommitted
 -- instruction. An arithmetic head takes the last slot as the oldest
 -- uncommitted one and commits at once, and the memory instruction behind it
 -- then waits for a committed instruction to complete.
 cover "oldest uncommitted instruction queued behind a window of committed instructions"
-  ctl = CTL_RUN & queued(NUM_INSNS - 1) & all_older_committed(NUM_INSNS - 1) & slots_held() = WINDOW;
+  ctl = CTL_RUN & queued(NUM_INSNS - 1) & all_older_committed(NUM_INSNS - 1) & slots_held() = window;
