@@ -351,10 +351,9 @@ The unit implements RVV 1.0 with these choices:
 - Masked-off and prestart elements make no memory access.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
-
-Until the units that execute them are built, multiply and divide,
-floating-point and permute instructions raise an illegal-instruction trap
-(see the known issues).
+- Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
+  issued with holds a reserved rounding mode (5 to 7), also where it does
+  not round and where vl is zero.
 
 Traps
 -----

@@ -356,10 +356,6 @@ Weaknesses
        groups of 33 cycles plus a few cycles per group). The FMA pipeline
        never stalls, and commit and traps do not wait for the divide.
      - FPU design.
-   * - A reserved ``frm`` value (5 to 7) is not checked at decode, so FP
-       instructions run with it instead of trapping as illegal. The
-       pre-decode has no ``frm`` input. The generated programs never set one.
-     - Review of the FP decode.
    * - The FPU unit testbench injects no poison and no reset, and checks the
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.

@@ -192,6 +192,7 @@ module pv_issue
       .vtype_i (vtype_q),
       .vl_i    (vl_q),
       .vstart_i(vstart_q),
+      .frm_i   (head.frm),
       .check_o (check_head)
   );
 
@@ -202,6 +203,7 @@ module pv_issue
       .vtype_i (vtype_q),
       .vl_i    (vl_q),
       .vstart_i('0),
+      .frm_i   (queue_q[head_q+1'b1].frm),
       .check_o (check_second)
   );
 

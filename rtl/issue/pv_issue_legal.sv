@@ -8,6 +8,7 @@ module pv_issue_legal
     input  vtype_t                  vtype_i,
     input  logic       [  VL_W-1:0] vl_i,
     input  logic       [ELEM_W-1:0] vstart_i,
+    input  logic       [       2:0] frm_i,
     output check_t                  check_o
 );
 
@@ -144,8 +145,16 @@ module pv_issue_legal
   assign vs2_ok = !pd_i.vs2_rd || (vs2_group.in_range && vs2_group.aligned);
   assign vs1_ok = !pd_i.vs1_rd || (vs1_group.in_range && vs1_group.aligned);
 
+  // Every OPFVV and OPFVF encoding is reserved under frm 5 to 7, whether it rounds or not.
+  logic fp_encoding;
+  logic frm_ok;
+
+  assign fp_encoding = (insn_i[6:0] == 7'h57) && (insn_i[13:12] == 2'b01);
+  assign frm_ok      = !fp_encoding || (frm_i <= 3'd4);
+
   assign dynamic_ok = (!pd_i.uses_vtype || vtype_ok) && vd_ok && vs2_ok && vs1_ok &&
-      vs2_overlap_ok && vs1_overlap_ok && v0_ok && !(pd_i.vstart_zero && vstart_i != '0);
+      vs2_overlap_ok && vs1_overlap_ok && v0_ok && frm_ok &&
+      !(pd_i.vstart_zero && vstart_i != '0);
 
   // RESULT
   check_t check;

@@ -50,6 +50,16 @@ PV_PROLOGUE 0x1
   vlseg3e8.v v0, (s1)
   vsetvli a2, a1, e8, m2, tu, mu
   vlseg4e8.v v28, (s1)
+
+  # RESERVED ROUNDING MODES
+  vsetvli a2, a1, e32, m1, tu, mu
+  fsrmi 5
+  vfadd.vv v1, v2, v3
+  fsrmi 7
+  vfmv.f.s fa0, v1
+  vmfeq.vf v1, v2, fa0
+  fsrmi 0
+  vfadd.vv v1, v2, v3
   PV_PASS
 
 PV_EPILOGUE

@@ -1213,7 +1213,12 @@ package pv_issue_ref_pkg;
         if (insn[14:12] == 3'b111) begin
           decode_cfg(insn, rs1, rs2, st, u);
           o.changes_vtype = !u.illegal;
-        end else decode_arith(insn, st, fu_en, u);
+        end else begin
+          decode_arith(insn, st, fu_en, u);
+          // RISC-V V specification, section 13: a vector FP encoding under a
+          // reserved rounding mode is reserved, and this unit raises illegal
+          if ((insn[14:12] == 3'b001 || insn[14:12] == 3'b101) && frm > 3'd4) u.illegal = 1;
+        end
       end
       7'b0000111, 7'b0100111: decode_mem(insn, st, fu_en, forms_en, u, o.is_ff);
       7'b1110011: decode_csr(insn, rs1, u, o.csr);

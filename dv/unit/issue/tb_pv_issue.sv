@@ -205,7 +205,9 @@ module tb_pv_issue
 
   task automatic add(input logic [31:0] insn, input logic [63:0] rs1 = rnd64(),
                      input logic [63:0] rs2 = rnd64());
-    pending.push_back('{insn: insn, rs1: rs1, rs2: rs2, frm: 3'(rnd(8))});
+    // One instruction in sixteen sees a reserved rounding mode
+    pending.push_back('{insn: insn, rs1: rs1, rs2: rs2,
+                        frm: (rnd(16) == 0) ? 3'(5 + rnd(3)) : 3'(rnd(5))});
   endtask
 
   task automatic add_restore_marker();
