@@ -381,10 +381,10 @@ Weaknesses
        run, so they suit only directed programs whose vector accesses are all
        known and which run without interrupts.
      - Harness design.
-   * - The bit-flip soak does not expect the hardware-error trap (cause 19)
-       of an indexed access whose index word is poisoned, so the indexed
-       campaign does not run under the soak, and no test poisons an index
-       word on purpose.
+   * - No test poisons an index word on purpose. The soak accepts a cause 19
+       trap of an indexed access whenever its index group may hold poison,
+       and one indexed campaign seed runs under the soak
+       (``top_mem_indexed.list``), so a poisoned index is met only by chance.
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later

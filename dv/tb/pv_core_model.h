@@ -157,6 +157,8 @@ class CoreModel {
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
   // Whether the v0 of a masked load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> mask_may_be_poisoned;
+  // Whether the index group of an indexed load or store could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -816,6 +818,7 @@ class CoreModel {
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
     const bool mask_poisoned = mask_may_be_poisoned && mask_may_be_poisoned(entry.insn, entry.accept_cycle);
     const bool is_store = (entry.insn & 0x7f) == 0x27;
+    const bool index_poisoned = index_may_be_poisoned && index_may_be_poisoned(entry.insn, entry.accept_cycle);
 
     if (status == 2) {
       ++interrupts;
@@ -846,9 +849,10 @@ class CoreModel {
     }
 
     // The model does not know about flips. A masked load that met a poisoned
-    // v0 word traps with cause 19, so the model runs only up to the unit's
-    // vstart and must not fault below it.
-    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && mask_poisoned && !is_store) {
+    // v0 word, or an indexed access that met a poisoned index word, traps
+    // with cause 19, so the model runs only up to the unit's vstart and must
+    // not fault below it.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && ((mask_poisoned && !is_store) || index_poisoned)) {
       ++traps;
       ++poison_traps;
       if (top_.rsp_tval_o != 0)

@@ -195,6 +195,9 @@ class Testbench {
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
     core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
     core_.mask_may_be_poisoned = [this](uint32_t insn, uint64_t since) { return mask_may_be_poisoned(insn, since); };
+    core_.index_may_be_poisoned = [this](uint32_t insn, uint64_t since) {
+      return index_may_be_poisoned(insn, since);
+    };
     core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
       write_check.expect(before, model_.vreg, where, cycle);
     };
@@ -574,6 +577,17 @@ class Testbench {
     const uint32_t opcode = insn & 0x7f;
     if (!soak_.enabled() || (opcode != 0x07 && opcode != 0x27) || ((insn >> 25) & 1)) return false;
     return soak_.may_be_poisoned(0, since);
+  }
+
+  // An indexed load or store whose index group (up to eight registers from vs2) could hold poison
+  bool index_may_be_poisoned(uint32_t insn, uint64_t since) const {
+    const uint32_t opcode = insn & 0x7f;
+    const unsigned mop = (insn >> 26) & 3;
+    if (!soak_.enabled() || (opcode != 0x07 && opcode != 0x27) || (mop != 1 && mop != 3)) return false;
+    const unsigned index = (insn >> 20) & 31;
+    for (unsigned reg = index; reg < std::min(index + 8, 32u); ++reg)
+      if (soak_.may_be_poisoned(reg, since)) return true;
+    return false;
   }
 
   void on_log_record(uint64_t info, uint64_t address) {
