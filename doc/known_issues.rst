@@ -101,6 +101,13 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_mem_fof.list``, ``known gen memfof 9 +mem_fof=1
+       +flip_interval=2000 +flip_double=4 +irq=0.001``, run on the branch
+       that enables fault-only-first loads.
+     - The masked ``vle16ff.v v5, (a0), v0.t`` that trims at the end of RAM
+       writes element 1 with three bits different from the model. The same
+       program passes without flips, and the only uncorrectable record names
+       v29. The cause is not yet known.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
