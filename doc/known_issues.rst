@@ -109,6 +109,13 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
+   * - ``top_mem_fof.list``, ``known gen memfof 9 +mem_fof=1
+       +flip_interval=2000 +flip_double=4 +irq=0.001``, run on the branch
+       that enables fault-only-first loads.
+     - The masked ``vle16ff.v v5, (a0), v0.t`` that trims at the end of RAM
+       writes element 1 with three bits different from the model. The same
+       program passes without flips, and the only uncorrectable record names
+       v29. The cause is not yet known.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -413,10 +420,10 @@ Weaknesses
        run, so they suit only directed programs whose vector accesses are all
        known and which run without interrupts.
      - Harness design.
-   * - The bit-flip soak does not expect the hardware-error trap (cause 19)
-       of an indexed access whose index word is poisoned, so the indexed
-       campaign does not run under the soak, and no test poisons an index
-       word on purpose.
+   * - No test poisons an index word on purpose. The soak accepts a cause 19
+       trap of an indexed access whenever its index group may hold poison,
+       and one indexed campaign seed runs under the soak
+       (``top_mem_indexed.list``), so a poisoned index is met only by chance.
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later
