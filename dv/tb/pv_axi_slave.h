@@ -30,6 +30,8 @@ class AxiSlave {
   uint64_t last_read_cycle = 0;
   uint64_t write_beats = 0;
   uint64_t last_write_cycle = 0;  // last W beat, for the chained store target
+  uint64_t timed_low = 0;         // only W beats in [timed_low, timed_high) set last_write_cycle
+  uint64_t timed_high = ~uint64_t(0);
   uint64_t write_errors = 0;
   uint64_t write_bursts = 0;    // AW accepted
   uint64_t write_responses = 0;  // B taken
@@ -207,7 +209,7 @@ class AxiSlave {
     const uint64_t address = burst->address + uint64_t(burst->beats_received) * BEAT_BYTES;
     const uint32_t strobe = top_.m_axi_wstrb_o;
     ++write_beats;
-    last_write_cycle = cycle_;
+    if (address >= timed_low && address < timed_high) last_write_cycle = cycle_;
     for (unsigned b = 0; b < BEAT_BYTES; ++b) {
       if (!((strobe >> b) & 1)) continue;
       const uint8_t value = uint8_t(top_.m_axi_wdata_o[b / 4] >> (8 * (b % 4)));

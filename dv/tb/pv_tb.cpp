@@ -351,6 +351,13 @@ class Testbench {
 #endif
   }
 
+  // The register dump of the exit code stores outside the data region, so
+  // timing only the data region keeps it out of the chained store figure.
+  void time_writes_in(uint64_t base, uint64_t size) {
+    axi_.timed_low = base;
+    axi_.timed_high = base + size;
+  }
+
   void choose_bad_beats(unsigned count, uint64_t base, uint64_t size) {
     for (unsigned i = 0; i < count; ++i) add_bad_beat(base + random_.next() % size);
   }
@@ -704,6 +711,12 @@ int main(int argc, char **argv) {
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
+  if (chain_gap_max) {
+    if (image.symbols.count("data_base"))
+      bench.time_writes_in(image.symbols.at("data_base"), 0x20000);
+    else
+      bench.report.error(0, "no data_base symbol to time the chained store in");
+  }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
