@@ -24,20 +24,30 @@ module pv_fpu_wbq
   logic    [    PTR_W-1:0] wr_ptr;
   logic    [    PTR_W-1:0] rd_ptr;
   logic    [ CREDIT_W-1:0] count;
+  logic                    bypass;
   logic                    head_valid;
   fpu_wb_t                 head;
+  logic                    head_live;
+  logic                    head_ends;
   logic                    head_squashed;
+  logic                    store;
   logic                    cpl_fire;
   logic                    cpl_valid_q;
   logic    [   SLOT_W-1:0] cpl_slot_q;
   logic    [          4:0] cpl_fflags_q;
 
-  assign head_valid    = (count != '0);
-  assign head          = storage[rd_ptr];
+  // An entry pushed into the empty queue is offered in the same cycle, so a
+  // chained result loses no cycle here. The lane results are registered, so
+  // only the entry multiplexers lie in front of the write grant.
+  assign bypass        = (count == '0) && push_i;
+  assign head_valid    = (count != '0) || push_i;
+  assign head          = bypass ? push_data_i : storage[rd_ptr];
+  assign head_live     = bypass ? push_live_i : live[rd_ptr];
+  assign head_ends     = bypass ? push_cpl_i : ends[rd_ptr];
   assign head_squashed = squash_valid_i && squash_mask_i[head.slot];
 
   // WRITE PORT
-  assign wb.valid      = head_valid && live[rd_ptr] && !head_squashed;
+  assign wb.valid      = head_valid && head_live && !head_squashed;
   assign wb.slot       = head.slot;
   assign wb.grp        = head.grp;
   assign wb.data       = head.data;
@@ -47,8 +57,9 @@ module pv_fpu_wbq
 
   // Entries without a write (squashed steps and completion-only entries)
   // leave at once.
-  assign pop_o         = head_valid && (!live[rd_ptr] || wb.grant);
-  assign cpl_fire      = pop_o && ends[rd_ptr] && !head_squashed;
+  assign pop_o         = head_valid && (!head_live || wb.grant);
+  assign cpl_fire      = pop_o && head_ends && !head_squashed;
+  assign store         = push_i && !(bypass && pop_o);
 
   // POINTERS AND FLAGS
   always_ff @(posedge clk_i) begin
@@ -67,19 +78,19 @@ module pv_fpu_wbq
           end
         end
       end
-      if (push_i) begin
+      if (store) begin
         live[wr_ptr] <= push_live_i;
         ends[wr_ptr] <= push_cpl_i;
         wr_ptr       <= wr_ptr + 1'b1;
       end
-      if (pop_o) rd_ptr <= rd_ptr + 1'b1;
-      count <= count + CREDIT_W'(push_i) - CREDIT_W'(pop_o);
+      if (pop_o && !bypass) rd_ptr <= rd_ptr + 1'b1;
+      count <= count + CREDIT_W'(store) - CREDIT_W'(pop_o && !bypass);
     end
   end
 
   // STORAGE
   always_ff @(posedge clk_i) begin
-    if (push_i) storage[wr_ptr] <= push_data_i;
+    if (store) storage[wr_ptr] <= push_data_i;
   end
 
   // COMPLETION
