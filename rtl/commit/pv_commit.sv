@@ -71,6 +71,7 @@ module pv_commit
   logic [SLOTS-1:0] slot_responded;
   logic [SLOTS-1:0] slot_dead;  // trapped and answered
   logic [SLOTS-1:0] slot_prog_done;  // store fully translated
+  logic [SLOTS-1:0] slot_ld_done;  // load fully translated and every beat returned
   logic [SLOTS-1:0] slot_load;
   logic [SLOTS-1:0] slot_store;
   logic [SLOTS-1:0] slot_scalar_ret;
@@ -198,6 +199,7 @@ module pv_commit
   logic [RQ_DEPTH-1:0] can_commit;     // by age
   logic [RQ_DEPTH-1:0] age_committed;  // by age
   logic [   SLOTS-1:0] store_translated;
+  logic [   SLOTS-1:0] load_returned;
 
   assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
 
@@ -211,6 +213,7 @@ module pv_commit
     for (int s = 0; s < SLOTS; s++) begin
       store_translated[s] = slot_prog_done[s] ||
           (mctl.st_prog_valid && mctl.st_prog_done && mctl.st_prog_slot == SLOT_W'(s));
+      load_returned[s] = slot_ld_done[s] || (mctl.ld_done_valid && mctl.ld_done_slot == SLOT_W'(s));
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
       logic [SLOT_W-1:0] s;
@@ -231,7 +234,7 @@ module pv_commit
         entry_can[e]  = slot_completed[s] && !slot_trap[s];
         entry_trap[e] = slot_completed[s] && slot_trap[s];
       end else if (slot_load[s]) begin
-        entry_can[e]  = clean;
+        entry_can[e]  = clean || load_returned[s];
         entry_trap[e] = slot_completed[s] && (slot_trap[s] || slot_stopped[s]);
       end else if (slot_store[s]) begin
         entry_can[e] = clean || (store_translated[s] && !slot_trap[s] && !slot_stopped[s]);
@@ -549,6 +552,7 @@ module pv_commit
       slot_responded  <= '0;
       slot_dead       <= '0;
       slot_prog_done  <= '0;
+      slot_ld_done    <= '0;
       slot_prog_count <= '0;
       slot_trap       <= '0;
       slot_stopped    <= '0;
@@ -570,6 +574,8 @@ module pv_commit
       end
 
       if (mctl.st_prog_valid && mctl.st_prog_done) slot_prog_done[mctl.st_prog_slot] <= 1'b1;
+      if (mctl.ld_done_valid && slot_valid[mctl.ld_done_slot])
+        slot_ld_done[mctl.ld_done_slot] <= 1'b1;
       if (mctl.st_prog_valid) slot_prog_count[mctl.st_prog_slot] <= mctl.st_prog_count;
 
       for (int k = 0; k < RQ_DEPTH; k++) begin
@@ -593,6 +599,7 @@ module pv_commit
         slot_responded[enter.uop.slot]  <= 1'b0;
         slot_dead[enter.uop.slot]       <= 1'b0;
         slot_prog_done[enter.uop.slot]  <= 1'b0;
+        slot_ld_done[enter.uop.slot]    <= 1'b0;
         slot_prog_count[enter.uop.slot] <= '0;
         slot_trap[enter.uop.slot]       <= 1'b0;
         slot_stopped[enter.uop.slot]    <= 1'b0;

@@ -12,6 +12,13 @@ interface pv_memctl_if;
   logic [  VL_W-1:0] st_prog_count;
   logic              st_prog_done;  // every element of the slot is translated without fault
 
+  // LOAD DATA (memory path)
+  // Every element of ld_done_slot is translated without fault and every beat
+  // has returned without error, although its last groups may still wait for
+  // their write grant. A load that traps, stops or is trimmed gets no pulse.
+  logic              ld_done_valid;
+  logic [SLOT_W-1:0] ld_done_slot;
+
   // RELEASE (commit)
   // Elements below rel_count of rel_slot are committed and may leave. Every
   // element of a slot marked in the control interface's committed mask may leave.
@@ -23,13 +30,22 @@ interface pv_memctl_if;
   logic              wr_idle;  // store buffer empty, no write burst awaiting B
   logic              rd_idle;  // no read burst awaiting data
 
-  modport lsu(output st_prog_valid, output st_prog_slot, output st_prog_count, output st_prog_done);
+  modport lsu(
+      output st_prog_valid,
+      output st_prog_slot,
+      output st_prog_count,
+      output st_prog_done,
+      output ld_done_valid,
+      output ld_done_slot
+  );
   modport mem(input rel_valid, input rel_slot, input rel_count, output wr_idle, output rd_idle);
   modport commit(
       input st_prog_valid,
       input st_prog_slot,
       input st_prog_count,
       input st_prog_done,
+      input ld_done_valid,
+      input ld_done_slot,
       output rel_valid,
       output rel_slot,
       output rel_count,

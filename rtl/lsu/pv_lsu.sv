@@ -995,6 +995,8 @@ module pv_lsu
       .rdat_data_i   (mem.rdat_data),
       .rdat_err_i    (mem.rdat_err),
       .rdat_ready_o  (mem.rdat_ready),
+      .done_valid_o  (mctl.ld_done_valid),
+      .done_slot_o   (mctl.ld_done_slot),
       .wb            (wb_ld),
       .cpl           (cpl_ld)
   );

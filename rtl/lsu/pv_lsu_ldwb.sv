@@ -23,6 +23,10 @@ module pv_lsu_ldwb
     input  logic              rdat_err_i,
     output logic              rdat_ready_o,
 
+    // DATA RETURNED
+    output logic              done_valid_o,
+    output logic [SLOT_W-1:0] done_slot_o,
+
     pv_wb_if.fu  wb,
     pv_cpl_if.fu cpl
 );
@@ -151,6 +155,18 @@ module pv_lsu_ldwb
   assign end_cpl = is_end && !acc_valid && (!cpl_pend || cpl_ahead == '0);
 
   assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
+
+  // DATA RETURNED
+  // The end token follows the last beat, so a clean load may commit here,
+  // before its last groups are granted.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) done_valid_o <= 1'b0;
+    else done_valid_o <= end_cpl && !err_seen && !desc_i.trap && !desc_i.stopped;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end_cpl) done_slot_o <= SLOT_W'(desc_i.mid);
+  end
 
   // ================================================================
   // STATE

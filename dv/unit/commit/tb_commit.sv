@@ -555,6 +555,8 @@ module tb_commit;
       mctl.st_prog_slot  <= '0;
       mctl.st_prog_count <= '0;
       mctl.st_prog_done  <= 1'b0;
+      mctl.ld_done_valid <= 1'b0;
+      mctl.ld_done_slot  <= '0;
       mctl.wr_idle       <= 1'b1;
       mctl.rd_idle       <= 1'b1;
       csr.valid          <= 1'b0;
