@@ -230,7 +230,8 @@ work. The conditions are:
 - arithmetic, permute and vsetvl-family instructions at once,
 - scalar-returning instructions once their sources have been read and decoded,
 - loads once every element is translated and every beat has returned without
-  error,
+  error, which load write-back reports when the load's end token passes it,
+  before its last groups are granted their write,
 - stores element by element once they are the oldest uncommitted instruction.
   Each element commits when it is translated without fault, and the store
   buffer sends only committed elements.
@@ -565,12 +566,14 @@ G+3      FMA 1: unpack, normalize subnormal a and b, special cases,
 G+4      FMA 2: significand product, addend shifted right with sticky
 G+5      FMA 3: sum or both differences, leading-zero count
 G+6      FMA 4: normalize, round, pack, flags
-G+7      write assembly (mask gathering for compares), queue entry
-G+8      earliest write-back request
+G+7      write assembly (mask gathering for compares), write-back
+         request when the queue is empty, otherwise queue entry
 =======  ============================================================
 
-In the chained budget below the vfmacc write-back request therefore comes at
-Rg+10, one cycle after the plan, because of the operand stage in G+2.
+A result that finds the write-back queue empty is offered to the write port
+in the cycle it is assembled and enters the queue only if it is not granted.
+The vfmacc write-back request of the chained budget below therefore comes at
+Rg+9 when the operand grant follows the load's write grant by one cycle.
 
 Every pipelined operation has this latency, so results leave in program
 order. The simple operations (min, max, sign injection, classify, merge,
@@ -735,6 +738,55 @@ last W beat                                      R15+18
 
 The target is 20 cycles from the last read beat to the last write beat.
 
+The chain as built ends 24 cycles after the last read beat (``chain_fp32`` in
+``make test-top``). Counted from that beat (R15), the last group and the
+store go through these steps:
+
+===============================================  =========  =========
+step                                             plan       measured
+===============================================  =========  =========
+load writes its last group (write grant)         R15+1      R15+4
+vfmacc granted its last operand groups           R15+2      R15+5
+load and vfmacc commit                           R15+2      R15+5
+vse commits                                      R15+2      R15+6
+first AW, first W                                R15+3      R15+8, +9
+vfmacc writes its last group                     R15+9      R15+13
+vse reads its last group                         R15+10     R15+14
+last beat enters the store buffer                R15+12     R15+17
+last AW                                          R15+13     R15+20
+last W beat                                      R15+18     R15+24
+===============================================  =========  =========
+
+The chaining itself keeps the plan: each consumer is granted one cycle after
+its producer's write grant, and the vfmacc writes back seven cycles after its
+operand grant. The data path of the plan ends at R15+17 (last group in the
+store buffer at R15+12, its burst's AW and four W beats behind it), and the
+seven cycles beyond it are lost elsewhere:
+
+- Load write-back, 3 cycles. Load write-back spends one idle cycle on the end
+  token of the previous load. The load data buffer's output stage then fills,
+  the next beat goes through the buffer RAM, and because the beats arrive
+  back to back the RAM never drains again, so every later beat of the stream
+  pays the RAM write and read. The write-back queue of load write-back adds
+  one more cycle between alignment and the write request.
+- Write port, 1 cycle. One vfmacc write meets a load write on the same bank,
+  the older load wins, and the vfmacc results stay one cycle behind from then
+  on.
+- Store commit, 1 cycle off the critical path. Store progress is reported
+  only for the oldest uncommitted store, so the vse commits in the cycle
+  after the load. Its first W beat still leaves early enough, because the
+  last burst waits for its data.
+- Store path, 3 cycles. A store data group passes the store unit's group
+  queue (the beat queue is skipped when empty). A burst is released and its
+  AW sent only once its last beat is in the data buffer, through the
+  registered release, and its W beats follow the AW.
+
+The vfmacc writes its first eight groups into the undo log's eight entries
+before the load commits. A load commits as soon as its end token passes load
+write-back without a fault or error, before its last writes are granted, so
+the last entry is taken in the cycle the load commits and no vfmacc write
+waits for the log.
+
 FP32 AXPY over 64 KiB with 40 to 60 cycles of read latency must keep the read
 channel carrying data in at least 85 percent of cycles, an iteration period of
 at most 37.6 cycles for 32 read beats. Loads two iterations ahead issue their
@@ -742,8 +794,8 @@ reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
 bursts, so reads in flight cover 60 cycles of latency. The store address
 queue (16 bursts, held until B) covers about four stores, which bounds the
 run-ahead to about two iterations at 60 cycles of write latency. The integer
-stand-in of the loop (``axpy_int`` in ``make test-top``) measures 88.7
-percent.
+stand-in of the loop (``axpy_int`` in ``make test-top``) measures 90.5
+percent and the FP32 loop (``axpy_fp32``) 90.5 percent.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

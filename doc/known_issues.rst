@@ -65,21 +65,24 @@ Targets
      - status
    * - AXPY read channel use of at least 85 percent.
      - Met by the integer stand-in ``axpy_int`` in ``make test-top``, the
-       same loop shape with vadd in place of vfmacc, at 88.7 percent with
+       same loop shape with vadd in place of vfmacc, at 90.5 percent with
        memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Missed. ``chain_fp32`` in ``make test-top`` measures the last write
-       beat 133 cycles after the last read beat, at a fixed read and write
-       latency of 60 cycles with no backpressure, against 20. The cause is not
-       yet analysed. By the FPU pipeline the vfmacc write-back request comes
-       at Rg+10, one cycle later than the plan's Rg+9, which alone would not
-       explain the miss.
+     - Missed by 4 cycles. ``chain_fp32`` in ``make test-top`` puts the last
+       write beat of the vse32 24 cycles after the last read beat, at a fixed
+       read and write latency of 60 cycles with no backpressure. The earlier
+       figure of 133 cycles timed the register dump of the exit code, which
+       is now left out. The chaining keeps its plan. The cycles are lost in
+       load write-back (3, the load data buffer stays on its RAM path once a
+       back-to-back stream has entered it), at a write port shared with the
+       load (1) and in the store path (3, a group queue and a burst that is
+       released only when complete), against the data path of the plan,
+       which ends at R15+17. The architecture note's budget section lists
+       the steps.
    * - FP32 AXPY read channel use of at least 85 percent.
-     - Missed. ``axpy_fp32`` in ``make test-top`` reaches 70.3 percent, the
-       same as the integer stand-in, because the loads of the loop still take
-       their window slots two iterations apart. The memory run-ahead of
-       the architecture note, which lifts the stand-in to 88.7 percent, is not
-       in this build yet.
+     - Met. ``axpy_fp32`` in ``make test-top`` reaches 90.5 percent with
+       memory run-ahead. It was 88.7 percent before loads committed ahead of
+       their last write grant and store beats skipped the empty beat queue.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
@@ -318,6 +321,23 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
+   * - Three cycle savings of the chained FP path put logic in front of a
+       grant that has not been through synthesis: an FPU result that finds
+       the write-back queue empty goes from the entry multiplexers (mask
+       merge and narrowing compaction included) straight to the sequencer's
+       write arbiter, a store beat that finds the beat queue empty goes from
+       the packer's byte rotation straight into the AXI data buffer, and the
+       load-returned pulse of load write-back feeds the commit scan in the
+       cycle it arrives.
+     - Reasoning by the designer; no synthesis run.
+   * - The commit unit testbench holds the load-returned pulse low, so loads
+       there still commit only at completion. Commit ahead of the last write
+       grant is checked by the top-level lists only.
+     - Commit unit testbench.
+   * - The chained store figure of the harness counts only write beats into
+       the 128 KiB data region, because the exit code dumps the registers
+       with whole-register stores elsewhere.
+     - Harness design.
    * - The FMA stages are written behaviourally and have not been through
        synthesis. FMA 2 holds a full 53 by 53 significand product and FMA 4
        a normalizing shift, a rounding add and the overflow checks in series,

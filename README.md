@@ -123,9 +123,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 17 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 3 cycles | `make test-top` (trap_latency_fdiv) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 133 cycles, missed | `make test-top` (chain_fp32) |
-| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 70.3 %, missed | `make test-top` (axpy_fp32) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 90.5 % | `make test-top` (axpy_int) |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 24 cycles, missed | `make test-top` (chain_fp32) |
+| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 90.5 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
 
 ### Synthesis
