@@ -30,7 +30,8 @@ UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing
-.PHONY: harness test-soak test-units test-top-e
+.PHONY: lint-header harness test-soak test-units test-top-e
+.PHONY: test-mem-forms
 
 all: lint test elab
 
@@ -39,7 +40,7 @@ setup:
 	dv/spike/setup.sh
 
 # LINT
-lint: lint-a lint-e
+lint: lint-a lint-e lint-header
 
 lint-a:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(FLIST_A) --top-module pv_vpu_a
@@ -48,6 +49,10 @@ lint-a:
 lint-e:
 	$(VERILATOR) --lint-only -Wall +define+PV_BUILD_E rtl/lint.vlt -f $(FLIST_E) --top-module pv_vpu_e
 	$(SLANG) --quiet -D PV_BUILD_E -f $(FLIST_E) --top pv_vpu_e
+
+# The register header is only read by software, so it is compiled here.
+lint-header:
+	cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c include/pv_vpu_regs.h
 
 # ELABORATION
 elab: elab-a elab-e
@@ -105,6 +110,17 @@ test-top-e:
 	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_short.list
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_directed.list
+
+# Access forms, one list per form, with faults at random elements. Outside
+# make test until the forms are built.
+MEM_FORMS := fof mask indexed segment masked
+
+test-mem-forms: harness
+	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/spike/memforms_e.list
+	status=0; for form in $(MEM_FORMS); do \
+	  dv/run_top.sh dv/tests/cases/top_mem_$$form.list || status=1; \
+	  PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_mem_$$form.list || status=1; \
+	done; exit $$status
 
 # IMDCT programs held to the RMS limit on Spike and on the reference model
 test-imdct:

@@ -652,6 +652,16 @@ a read error, completes without a trap and retires with vl trimmed to k
 Elements from k on are not written. A fault at element 0 traps as for any
 load. Dispatch holds behind the load until commit has restored the final vl.
 
+A masked access reads its whole mask before its first address, with one
+poison flag per mask chunk. When the element walk of a load reaches an
+element whose chunk is poisoned, it sends the request it holds open, stops,
+and closes the instruction with a hardware-error trap (cause 19, tval 0) at
+that element. The end token carries the trap like a translation fault, so
+the earlier elements complete and a fault of an earlier request takes
+precedence. A fault-only-first load does not trim vl on this trap. A masked
+store instead drops the poisoned elements and logs one record per
+instruction.
+
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately
 from successful MMU responses. Faulting responses are never cached.
@@ -700,11 +710,20 @@ pending requests maps each response back to its load slot or store burst.
 Read responses have no ready, so a read beat is sent only while the 8-beat
 read buffer has room for it and every read beat already in flight.
 
-A read burst that has been taken sends all its beats before any write beat.
-This keeps a load that was taken before a younger store was released from
-seeing that store's data. The next read burst can be taken in the cycle of
-the last beat, so four-beat bursts follow each other without a gap. Write
-beats use the cycles in which no read burst is waiting.
+A read burst is taken into a check stage, which registers its overlap check
+against the store bursts already queued, and moves to the send stage once
+every overlapping store burst has its responses. The next burst moves up in
+the cycle in which the current one sends its last beat, so single-beat and
+four-beat bursts alike keep the port busy every cycle.
+
+Read beats go ahead of write beats. A write beat uses a cycle in which no read
+beat is sent, or takes the port after it has waited 8 cycles, so a long run
+of reads cannot hold a released store or a fence behind it. It may pass a read
+burst that has been taken only if its store burst was queued before that
+read. A younger store therefore never overtakes a load taken before it. An
+older store must be able to pass a read that waits for buffer room, because
+the buffer can be full of beats of younger loads whose write-back waits, in
+program order, for that store to read its data from the register file.
 
 Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
 feeds the registered overlap check for reads, data goes into a 16-beat
@@ -793,9 +812,9 @@ at most 37.6 cycles for 32 read beats. Loads two iterations ahead issue their
 reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
 bursts, so reads in flight cover 60 cycles of latency. The store address
 queue (16 bursts, held until B) covers about four stores, which bounds the
-run-ahead to about two iterations at 60 cycles of write latency. The integer
-stand-in of the loop (``axpy_int`` in ``make test-top``) measures 90.5
-percent and the FP32 loop (``axpy_fp32``) 90.5 percent.
+run-ahead to about two iterations at 60 cycles of write latency. The loop
+(``axpy_fp32`` in ``make test-top``) and its integer stand-in (``axpy_int``)
+both measure 90.5 percent.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

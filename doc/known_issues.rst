@@ -14,31 +14,32 @@ Features not built
    * - issue
      - reason
    * - Indexed, segment, fault-only-first and mask loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
-       written and pass on Spike but are left out of the lists until then.
-   * - Memory run-ahead: the masked load with a poisoned v0 word.
-     - With the run-ahead, ``gen mix 2`` of the bit-flip soak fails on the
-       masked-load case listed under weaknesses, which the run-ahead timing
-       exposes.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). Each form has its own
+       lists, ``top_mem_<form>.list`` for PV-A and ``top_e_mem_<form>.list``
+       for PV-E (form ``fof``, ``mask``, ``indexed`` or ``segment``), run by
+       ``make test-mem-forms``. The harness switch of each form (``+mem_fof``,
+       ``+mem_mask``, ``+mem_indexed``, ``+mem_segment``) makes it legal in
+       the model alone, so every line of these lists is marked known until
+       its form is built. ``seg_fault_field3``, ``fof_trim`` and
+       ``indexed_store_straddle`` pass on Spike and sit in those lists.
+   * - ``make test-mem-forms`` is not part of ``make test``.
+     - It fails while a per-form list has no passing line, because a list
+       run counts known failures only. It joins ``make test`` once the forms
+       pass. It also runs the fault campaign programs on Spike at VLEN 256
+       (``dv/spike/memforms_e.list``), which pass.
    * - Fault-only-first loads are not enabled.
      - The load-store unit trims vl at a fault past element 0, but
        ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
-   * - Directed tests of review rows RA1 to RA3.
-     - Not yet written. RA1 and RA2 are checked by the bound assertions
-       ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
-       ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
-       but does not force a squash with all 64 beats held.
-   * - Murphi pipeline model of the run-ahead.
-     - ``dv/murphi`` still models the window without the dispatch queue. A
-       store translated before its slot and a squash with run-ahead reads
-       outstanding are not modelled, so ``make model`` does not cover them.
+       ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
+       ``top_mem_masked.list`` counts 40 read and 56 write bursts where
+       full bursts need 6 of each.
    * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
      - Both are still past the size a file should have.
    * - PV-E harness parts that PV-A has.
-     - The bit-flip soak and the trap latency, read channel and chained store
+     - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
+       ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
    * - Mutant rows.
@@ -63,10 +64,6 @@ Targets
 
    * - target
      - status
-   * - AXPY read channel use of at least 85 percent.
-     - Met by the integer stand-in ``axpy_int`` in ``make test-top``, the
-       same loop shape with vadd in place of vfmacc, at 90.5 percent with
-       memory run-ahead.
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Missed by 4 cycles. ``chain_fp32`` in ``make test-top`` puts the last
        write beat of the vse32 24 cycles after the last read beat, at a fixed
@@ -79,13 +76,14 @@ Targets
        released only when complete), against the data path of the plan,
        which ends at R15+17. The architecture note's budget section lists
        the steps.
-   * - FP32 AXPY read channel use of at least 85 percent.
-     - Met. ``axpy_fp32`` in ``make test-top`` reaches 90.5 percent with
-       memory run-ahead. It was 88.7 percent before loads committed ahead of
-       their last write grant and store beats skipped the empty beat queue.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
-     - Not yet written as a test. The first-element case passes.
+     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
+       cycles of the later of the faulting response and the last read beat.
+   * - Trap report within 40 cycles of a fault found during run-ahead, with
+       the window full of committed instructions that still run.
+     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
+       cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
      - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
        (115 min of CPU) on eight cores with the tools already installed,
@@ -105,18 +103,17 @@ Failing tests
 
    * - test
      - reason
-   * - ``make test-top-e``, ``known gen mul 1`` (PV-E).
-     - The first multiply never completes (see Features not built).
-   * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
-       ``known gen mem 5`` (64 read error beats) and ``known gen mix 2``
-       (write errors and fences) in ``top_e_directed.list``, and ``known gen
-       mix 2 +spike_program=1`` in ``top_e_short.list`` (PV-E).
-     - PV-E stops responding with every TCM request answered and no request
-       offered. In all of them a whole-register load or store (vl2r.v,
-       vs2r.v, vs8r.v) is among the committed instructions still waiting.
-       ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
-       the next read burst while the current one sends its last beat, so the
-       hang depends on timing.
+   * - ``make test-directed``, ``known case ra_window_latency``.
+     - The last-slot rule does not keep a slot for the oldest uncommitted
+       instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
+       enter the window, and the seventh takes the last free slot because
+       everything older has committed. It commits at once, so the window
+       holds eight committed instructions that still run. The queued load
+       behind them faults at element 16 during run-ahead and can neither
+       write elements 0 to 15 nor trap until the divide completes, 610 cycles
+       after the faulting response. The pipeline model reaches the same state
+       (cover point "oldest uncommitted instruction queued behind a window of
+       committed instructions").
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -131,21 +128,22 @@ Weaknesses
    :header-rows: 1
    :widths: 40 60
 
-   * - A masked load whose v0 word is poisoned (a double-bit error in the v0
-       copy) treats the elements of that word as inactive: it makes no access,
-       takes no fault and leaves the destination elements unchanged. The
-       interface specification defines poisoned store elements and poisoned
-       addresses only, so the right outcome (skip, poison the destination or
-       raise cause 19) is not decided, and the soak cannot excuse a fault the
-       model takes on such an element.
-     - Debugging of a bit-flip soak run.
+   * - weakness
+     - found by
+   * - The soak model does not know which v0 words are poisoned. While a
+       flip or poison in v0 is possible since a masked access was accepted, it
+       accepts a cause-19 trap of a masked load at any element from vstart on
+       that the model reaches without a fault, and for a masked store it
+       clears the v0 word of an element the model faults on and goes on. A
+       unit that trapped or dropped elements on a clean v0 word in that time
+       is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
+       is the only exact check of the trap element.
+     - Bit-flip soak design.
    * - The FPU, multiply and permute units repeat the ALU's step walker and
        write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
        of vxsat), and their bound checkers repeat the ALU checker's
        unit-port assertions. Neither has been factored into a shared block.
      - Duplicate-code scan of the tree.
-   * - weakness
-     - found by
    * - The PV-E harness checks the rule that a read waits for the write
        responses of an overlapping store burst only per 8-byte beat. A read
        that overlaps an answered beat of a burst whose other beats are still
@@ -198,6 +196,34 @@ Weaknesses
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.
      - Permute unit design.
+   * - An interrupt waits for a window slot when the oldest uncommitted
+       instruction is in the dispatch queue behind a window full of committed
+       instructions. In ``ra_irq_full_buffer`` the request is held for about
+       580 cycles, until the FP64 divide ahead completes. The architecture
+       note states that committed instructions never delay an interrupt. No
+       interrupt-latency target is measured, so no test fails.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - An interrupt alone cannot squash queued loads whose beats have all
+       returned. The address pipeline is in program order, so every older
+       uncommitted instruction has sent all its reads, and it completes or
+       faults at its stop point. In ``ra_irq_full_buffer`` the squash with all
+       64 buffer beats held comes from the trap of the queue head while the
+       forced interrupt request is pending. The interrupt is then taken at the
+       next instruction.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - ``ra_store_irq`` does not stop the queued store at element 64. The TLB
+       miss that is open when the store takes its slot covers every remaining
+       element, so the store completes. The load and store behind it sent
+       all their translation and read requests during run-ahead, so they
+       complete too, and the interrupt is taken at the CSR read that ends the
+       program, about 2,000 cycles after the request. The test checks memory
+       and registers against the model, not a stop inside the store.
+     - Top-level directed test ``ra_store_irq``.
+   * - The trap-latency measure starts from the last read beat of any load, so
+       beats of younger loads that are squashed later can shorten the figure.
+       The latency programs place no memory instruction after the faulting
+       load.
+     - Harness design.
    * - The harness raises interrupts at random cycles, so ``vcpop_irq``
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.
@@ -365,27 +391,21 @@ Weaknesses
        The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
        as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
      - Not yet runnable.
-   * - ``pv_tcm`` takes a read burst no earlier than its second cycle, so a
-       stream of single-beat bursts (strided loads) uses the port in only one
-       cycle of two. Four-beat bursts fill it (1000 beats in 1000 cycles with
-       a TCM that answers within two cycles, ``make test-tcm``).
-     - TCM interface design.
    * - The read buffer holds eight beats and every read beat in flight holds
        a place in it, so reads cannot keep the port busy when the TCM takes
        more than about six cycles to answer.
      - TCM interface design.
-   * - Write beats of released stores go out only in cycles with no read burst
-       waiting, and nothing bounds that wait under a long run of loads.
+   * - ``pv_tcm`` takes a read burst before its read buffer has room for all
+       of the burst's beats, although ``pv_mem_if`` says a read is sent only
+       with that room. The burst waits in the send stage for room beat by
+       beat, and write beats of older stores pass it, so it cannot hold up
+       an older store.
      - TCM interface design.
    * - The TCM must answer writes as well as reads (interface
        specification, Port summary (PV-E)), because a write error needs a way
        back. A TCM model that answers only reads leaves the unit waiting for
        its write responses.
      - TCM interface design.
-   * - A region register keeps only the address bits below 4 GiB. Software
-       that uses ``PV_RGN_ADDR_MASK`` from ``include/pv_vpu_regs.h`` with a
-       larger address reads back a different value.
-     - Range checker design.
    * - The drain logic of ``pv_tcm`` is never started in PV-E, which has no
        shootdown, and its unit testbench holds the drain request low.
      - TCM interface design.
@@ -393,6 +413,42 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+   * - The fault campaign puts its faults in the program (unmapped pages,
+       elements past the end of RAM) and in fixed read-error beats, so that
+       Spike and the model see the same faults. The MMU model never faults a
+       mapped page on its own, because whether an access reaches the MMU
+       depends on the micro-TLB, which the model does not follow. A read
+       error beat stays bad, so a load that meets one is skipped by the trap
+       handler and never restarted.
+     - Fault campaign design.
+   * - In PV-E the reference memory checks ranges and ignores the page
+       tables, so unmapped pages do not fault in the PV-E harness. The PV-E
+       campaign takes its range faults only at the end of the TCM window
+       (0x8020_0000), and the range regions are exercised by
+       ``e_range_fault`` alone. ``dv/spike/memforms_e.list`` runs the same
+       programs on Spike and the model with page translation, so there the
+       unmapped pages do fault.
+     - Fault campaign design.
+   * - ``fof_trim`` checks vl values of VLEN 512 and fails its own checks at
+       VLEN 256, and the unmapped pages of ``seg_fault_field3`` and
+       ``indexed_store_straddle`` do not fault in PV-E. In PV-E these corner
+       cases are covered by ``mem_end_faults`` alone, which places them at
+       the end of the TCM window.
+     - Fault campaign design.
+   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst of a
+       run, so they suit only directed programs whose vector accesses are all
+       known and which run without interrupts.
+     - Harness design.
+   * - The bit-flip soak does not expect the hardware-error trap (cause 19)
+       of an indexed access whose index word is poisoned, so the indexed
+       campaign does not run under the soak, and no test poisons an index
+       word on purpose.
+     - Fault campaign design.
+   * - The generator keeps vl as set by the last vsetvli. After a trimmed
+       fault-only-first load the program runs with a smaller vl, so later
+       accesses touch a prefix of the addresses it planned, and a fault it
+       placed at a later element may not be reached.
+     - Fault campaign design.
 
 Reference model and Spike
 -------------------------

@@ -143,6 +143,8 @@ class CoreModel {
   }
 
   // Counters
+  uint64_t poison_traps = 0;  // hardware-error traps excused by possible v0 poison
+  uint64_t poison_skips = 0;  // store mask words the model skipped as possibly poisoned
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
@@ -153,6 +155,8 @@ class CoreModel {
   bool remote_acked_now = false;
   // Whether a store's data or mask could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
+  // Whether the v0 of a masked load or store could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> mask_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -167,6 +171,7 @@ class CoreModel {
     kill_pending_ = false;
     wait_active_ = false;
     irq_ = false;
+    irq_forced_ = false;
     fence_ = false;
     fence_done_ = false;
     fence_has_tag_ = false;
@@ -212,6 +217,13 @@ class CoreModel {
 
   void request_probe() { probe_wanted_ = true; }
 
+  // Raises the interrupt request and holds it until an interrupted response.
+  void force_irq() {
+    irq_ = true;
+    irq_since_ = cycle_;
+    irq_forced_ = true;
+  }
+
   // DRIVE
   void drive() {
     // Up to scalar_per_cycle instructions run each cycle, until the hart stalls.
@@ -238,7 +250,8 @@ class CoreModel {
       irq_ = true;
       irq_since_ = cycle_;
     }
-    if (irq_ && cycle_ - irq_since_ > 400) irq_ = false;
+    if (irq_ && !irq_forced_ && cycle_ - irq_since_ > 400) irq_ = false;
+    irq_forced_ = irq_forced_ && irq_;
     top_.irq_req_i = irq_;
 
     // Fence and shootdown
@@ -334,6 +347,7 @@ class CoreModel {
   uint64_t wait_value_ = 0;
   uint64_t wait_pc_ = 0;
   bool irq_ = false;
+  bool irq_forced_ = false;
   uint64_t irq_since_ = 0;
   bool fence_ = false;
   bool fence_done_ = false;
@@ -810,9 +824,14 @@ class CoreModel {
     const uint64_t rsp_vstart = top_.rsp_vstart_o;
     const uint64_t rsp_scalar = top_.rsp_scalar_o;
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
+    const bool mask_poisoned = mask_may_be_poisoned && mask_may_be_poisoned(entry.insn, entry.accept_cycle);
+    const bool is_store = (entry.insn & 0x7f) == 0x27;
 
     if (status == 2) {
       ++interrupts;
+      if (irq_forced_)
+        std::printf("INFO cycle %llu: forced interrupt taken at %s, vstart %llu\n", (unsigned long long)cycle_,
+                    where.c_str(), (unsigned long long)rsp_vstart);
       irq_ = false;
       // Stopped before its first element: nothing ran, not even the legality
       // checks, because an interrupt and a trap race to the commit point.
@@ -824,7 +843,8 @@ class CoreModel {
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
         const std::vector<uint8_t> before = model_.vreg;
-        const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+        if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, rsp_vstart);
         if (on_executed) on_executed(before, where);
         if (out.trap)
           report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
@@ -838,8 +858,38 @@ class CoreModel {
       return;
     }
 
+    // The model does not know about flips. A masked load that met a poisoned
+    // v0 word traps with cause 19, so the model runs only up to the unit's
+    // vstart and must not fault below it.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && mask_poisoned && !is_store) {
+      ++traps;
+      ++poison_traps;
+      if (top_.rsp_tval_o != 0)
+        report_.error(cycle_, "hardware-error trap with tval " + hex(top_.rsp_tval_o) + " at " + where);
+      const std::vector<uint8_t> before = model_.vreg;
+      const uint64_t first = model_.vstart;
+      const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+      if (on_executed) on_executed(before, where);
+      if (out.trap || out.trimmed)
+        report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) +
+                                  " past a fault the model takes at " + std::to_string(model_.vstart) + " in " + where);
+      else if (rsp_vstart < first || model_.vstart != rsp_vstart)
+        report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) + " outside the body from " +
+                                  std::to_string(first) + " at " + where);
+      expect_writes(out, entry);
+      model_.vstart = rsp_vstart;
+      check_csr_state(rsp_vl, where);
+      squash_after(entry);
+      if (!entry.probe) {
+        restore_hart(entry.snapshot);
+        hart_.take_trap(CAUSE_HW_ERROR, 0);
+      }
+      return;
+    }
+
     const std::vector<uint8_t> before = model_.vreg;
-    const Outcome out = model_.execute(entry.insn, entry.ops);
+    Outcome out = model_.execute(entry.insn, entry.ops);
+    if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, ~0ull);
     if (on_executed) on_executed(before, where);
     expect_writes(out, entry);
 
@@ -881,6 +931,33 @@ class CoreModel {
       wait_value_ = rsp_scalar;
     }
     if (entry.probe) compare_pending = true;
+  }
+
+  // A masked store drops the elements of a poisoned v0 word without
+  // translating them, which the model cannot know in the soak. Where the model
+  // faults on such an element and the unit did not, the model goes on from
+  // that element with the word's mask bits cleared, once per word.
+  Outcome skip_poisoned_mask(const Entry &entry, Outcome out, uint64_t limit) {
+    const std::vector<uint8_t> mask(model_.vreg.begin(), model_.vreg.begin() + model_.vlenb);
+    std::set<uint64_t> skipped;
+    while (out.trap) {
+      const bool unit_trap = top_.rsp_status_o == 1;
+      if (unit_trap && top_.rsp_cause_o == out.cause && top_.rsp_tval_o == out.tval &&
+          top_.rsp_vstart_o == model_.vstart)
+        break;
+      const uint64_t word = model_.vstart / 64;
+      if (unit_trap && top_.rsp_vstart_o < model_.vstart) break;
+      if (skipped.count(word) || 8 * word + 8 > model_.vlenb) break;
+      skipped.insert(word);
+      std::fill(model_.vreg.begin() + 8 * word, model_.vreg.begin() + 8 * word + 8, 0);
+      std::vector<ByteWrite> writes = std::move(out.writes);
+      out = model_.execute(entry.insn, entry.ops, limit);
+      writes.insert(writes.end(), out.writes.begin(), out.writes.end());
+      out.writes = std::move(writes);
+    }
+    std::copy(mask.begin(), mask.end(), model_.vreg.begin());
+    poison_skips += skipped.size();
+    return out;
   }
 
   void check_csr_state(uint64_t rsp_vl, const std::string &where) {

@@ -73,6 +73,25 @@ uint64_t plusarg_int(const char *name, uint64_t fallback) {
   return text.empty() ? fallback : std::stoull(text, nullptr, 0);
 }
 
+// Access forms the model takes as legal, one switch each, so that a form can
+// be checked as soon as it is built. +mem_forms=1 turns on all of them.
+struct MemForms {
+  bool fof = false;
+  bool mask = false;
+  bool indexed = false;
+  bool segment = false;
+};
+
+MemForms plusarg_forms() {
+  const bool all = plusarg_int("mem_forms", 0) != 0;
+  MemForms forms;
+  forms.fof = all || plusarg_int("mem_fof", 0) != 0;
+  forms.mask = all || plusarg_int("mem_mask", 0) != 0;
+  forms.indexed = all || plusarg_int("mem_indexed", 0) != 0;
+  forms.segment = all || plusarg_int("mem_segment", 0) != 0;
+  return forms;
+}
+
 }  // namespace
 
 // MONITOR DPI
@@ -138,13 +157,13 @@ int peek_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned addr
 class Testbench {
  public:
   Testbench(VerilatedContext &context, const ElfImage &image, uint64_t seed, const Knobs &knobs, bool has_units,
-            bool has_mem_forms)
+            const MemForms &forms)
       : top(&context),
         knobs_(knobs),
         random_(seed),
         image_(image),
         hart_(memory_),
-        model_(make_config(has_units, has_mem_forms), memory_),
+        model_(make_config(has_units, forms), memory_),
 #ifdef PV_BUILD_E
         tcm_(top, knobs_, random_, report, cycle),
 #else
@@ -175,6 +194,7 @@ class Testbench {
     soak_.peek_bit = peek_register_bit;
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
     core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
+    core_.mask_may_be_poisoned = [this](uint32_t insn, uint64_t since) { return mask_may_be_poisoned(insn, since); };
     core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
       write_check.expect(before, model_.vreg, where, cycle);
     };
@@ -310,7 +330,8 @@ class Testbench {
     std::printf(
         "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
         "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), shootdowns %llu (remote %llu), "
-        "MMU requests %llu (faults %llu), read beats %llu, write beats %llu (errors %llu), register writes %llu, "
+        "MMU requests %llu (faults %llu), read beats %llu (errors %llu), write beats %llu (errors %llu), "
+        "register writes %llu, "
         "retired group values checked %llu\n",
         (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
         (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
@@ -318,7 +339,7 @@ class Testbench {
         (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
         (unsigned long long)core_.shootdowns, (unsigned long long)core_.remote_shootdowns,
         (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults, (unsigned long long)axi_.read_beats,
-        (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
+        (unsigned long long)axi_.read_errors, (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
         (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
 #endif
   }
@@ -353,9 +374,30 @@ class Testbench {
 
   // The register dump of the exit code stores outside the data region, so
   // timing only the data region keeps it out of the chained store figure.
+  // PV-E has no AXI slave, and check_targets refuses the figure there.
   void time_writes_in(uint64_t base, uint64_t size) {
+#ifdef PV_BUILD_E
+    (void)base;
+    (void)size;
+#else
     axi_.timed_low = base;
     axi_.timed_high = base + size;
+#endif
+  }
+
+  // Burst counts of a directed program whose accesses must go in full bursts
+  void check_bursts(uint64_t read_max, uint64_t write_max) {
+    if (!read_max && !write_max) return;
+#ifdef PV_BUILD_E
+    report.error(cycle, "burst counts are measured on PV-A only");
+#else
+    std::printf("INFO %llu read and %llu write bursts\n", (unsigned long long)axi_.read_bursts,
+                (unsigned long long)axi_.write_bursts);
+    if (read_max && axi_.read_bursts > read_max)
+      report.error(cycle, std::to_string(axi_.read_bursts) + " read bursts, over " + std::to_string(read_max));
+    if (write_max && axi_.write_bursts > write_max)
+      report.error(cycle, std::to_string(axi_.write_bursts) + " write bursts, over " + std::to_string(write_max));
+#endif
   }
 
   void choose_bad_beats(unsigned count, uint64_t base, uint64_t size) {
@@ -393,12 +435,13 @@ class Testbench {
   CoreModel<Vtop> core_;
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
+  bool irq_forced_ = false;
   bool ready_seen_ = false;
   Soak soak_{random_, report, cycle};
   uint64_t shootdown_write_bursts_ = 0;
   uint64_t shootdown_mmu_requests_ = 0;
 
-  static Config make_config(bool has_units, bool has_mem_forms) {
+  static Config make_config(bool has_units, const MemForms &forms) {
 #ifdef PV_BUILD_E
     Config config = config_pv_e();
 #else
@@ -407,7 +450,10 @@ class Testbench {
     config.has_perm = true;
     config.has_mul = true;
     config.has_fp = true;
-    config.has_mem_forms = has_mem_forms;
+    config.has_fof = forms.fof;
+    config.has_mask_access = forms.mask;
+    config.has_indexed = forms.indexed;
+    config.has_segment = forms.segment;
     return config;
   }
 
@@ -478,6 +524,7 @@ class Testbench {
       axi_.sample();
       mmu_.sample();
       measure_trap();
+      force_interrupt();
       check_fence_and_shootdown(write_bursts, mmu_requests);
 #endif
     }
@@ -495,8 +542,30 @@ class Testbench {
     if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
     if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
     const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
+    std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
+                "read beat (cycle %llu), %llu of %llu requested read beats in\n",
+                (unsigned long long)cycle, (unsigned long long)(cycle - start),
+                (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
+                (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
     trap_latency_max = std::max(trap_latency_max, cycle - start);
     last_trap_cycle_ = cycle;
+  }
+
+  // A forced interrupt request at a chosen cycle or read beat count, and the
+  // read beats in and requested when the interrupted response comes.
+  void force_interrupt() {
+    if (!irq_forced_ && ((knobs_.irq_at_cycle && cycle >= knobs_.irq_at_cycle) ||
+                         (knobs_.irq_at_beat && axi_.read_beats >= knobs_.irq_at_beat))) {
+      irq_forced_ = true;
+      std::printf("INFO cycle %llu: interrupt request forced after %llu of %llu requested read beats\n",
+                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
+                  (unsigned long long)axi_.read_beats_requested);
+      core_.force_irq();
+    }
+    if (top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 2)
+      std::printf("INFO cycle %llu: interrupted response with %llu of %llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
+                  (unsigned long long)axi_.read_beats_requested);
   }
 #endif
 
@@ -535,6 +604,13 @@ class Testbench {
     for (unsigned reg = data; reg < std::min(data + 8, 32u); ++reg)
       if (soak_.may_be_poisoned(reg, since)) return true;
     return !((insn >> 25) & 1) && soak_.may_be_poisoned(0, since);
+  }
+
+  // A masked vector load or store whose v0 could hold poison
+  bool mask_may_be_poisoned(uint32_t insn, uint64_t since) const {
+    const uint32_t opcode = insn & 0x7f;
+    if (!soak_.enabled() || (opcode != 0x07 && opcode != 0x27) || ((insn >> 25) & 1)) return false;
+    return soak_.may_be_poisoned(0, since);
   }
 
   void on_log_record(uint64_t info, uint64_t address) {
@@ -614,8 +690,10 @@ class Testbench {
   void finish() {
     writes_.finish(report, cycle);
     if (soak_.enabled())
-      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements\n",
-                  (unsigned long long)writes_.excused_bytes);
+      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements, %llu masked loads trapped "
+                  "on a poisoned v0 word, %llu store mask words skipped\n",
+                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps,
+                  (unsigned long long)core_.poison_skips);
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;
@@ -673,11 +751,14 @@ int main(int argc, char **argv) {
   knobs.read_latency_min = unsigned(plusarg_int("read_latency_min", knobs.read_latency_min));
   knobs.read_latency_max = unsigned(plusarg_int("read_latency_max", knobs.read_latency_max));
   knobs.write_error = plusarg_real("write_error", knobs.write_error);
+  knobs.mmu_latency_min = unsigned(plusarg_int("mmu_latency_min", knobs.mmu_latency_min));
   knobs.mmu_latency_max = unsigned(plusarg_int("mmu_latency_max", knobs.mmu_latency_max));
   knobs.rsp_ready = plusarg_real("rsp_ready", knobs.rsp_ready);
   knobs.commit_delay_max = unsigned(plusarg_int("commit_delay_max", knobs.commit_delay_max));
   knobs.wrong_path = plusarg_real("wrong_path", knobs.wrong_path);
   knobs.irq = plusarg_real("irq", knobs.irq);
+  knobs.irq_at_cycle = plusarg_int("irq_at_cycle", knobs.irq_at_cycle);
+  knobs.irq_at_beat = plusarg_int("irq_at_beat", knobs.irq_at_beat);
   knobs.issue_offer = plusarg_real("issue_offer", knobs.issue_offer);
   knobs.mmu_ready = plusarg_real("mmu_ready", knobs.mmu_ready);
   knobs.write_latency_min = unsigned(plusarg_int("write_latency_min", knobs.write_latency_min));
@@ -697,13 +778,15 @@ int main(int argc, char **argv) {
   // FP and permute instructions are illegal until their units land.
   const bool has_units = plusarg_int("units", 0) != 0;
   // Indexed, segment, fault-only-first and mask accesses are illegal until the address pipeline takes them.
-  const bool has_mem_forms = plusarg_int("mem_forms", 0) != 0;
+  const MemForms forms = plusarg_forms();
   const bool reset_only = plusarg_int("reset_only", 0) != 0;
   const uint64_t trap_latency_limit = plusarg_int("trap_latency_max", 0);
   const double read_use_min = plusarg_real("read_use_min", 0.0);
   const uint64_t chain_gap_max = plusarg_int("chain_gap_max", 0);
+  const uint64_t read_bursts_max = plusarg_int("read_bursts_max", 0);
+  const uint64_t write_bursts_max = plusarg_int("write_bursts_max", 0);
 
-  Testbench bench(*context, image, seed, knobs, has_units, has_mem_forms);
+  Testbench bench(*context, image, seed, knobs, has_units, forms);
   bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
   bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
   bench.vector_on_reset = plusarg_int("vector_on", 0) != 0;
@@ -720,9 +803,13 @@ int main(int argc, char **argv) {
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
+#ifdef PV_BUILD_E
+  if (knobs.irq_at_cycle || knobs.irq_at_beat) bench.report.error(0, "forced interrupts are driven on PV-A only");
+#endif
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
   bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
+  bench.check_bursts(read_bursts_max, write_bursts_max);
   bench.summary();
   bench.top.final();
 
