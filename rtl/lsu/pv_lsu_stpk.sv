@@ -253,8 +253,6 @@ module pv_lsu_stpk
   logic                      sdq_dead;
   logic                      sdq_pop;
   logic       [         1:0] unused_sdq_count;
-  logic                      sdq_bypass;
-  logic       [   MID_W-1:0] sdq_mid;
 
   logic                      end_cpl;
   logic                      cpl_pend;
@@ -368,10 +366,7 @@ module pv_lsu_stpk
     sdq_in.last = piece.req_end;
   end
 
-  // A beat finished while the queue is empty is offered at once and is queued
-  // only if the memory side does not take it.
-  assign sdq_bypass = sdq_empty && advance && piece.beat_end;
-  assign sdq_push   = advance && piece.beat_end && !(sdq_bypass && sd_ready_i);
+  assign sdq_push = advance && piece.beat_end;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || restart) begin
@@ -439,18 +434,17 @@ module pv_lsu_stpk
       .full_o        (sdq_full),
       .pop_i         (sdq_pop),
       .head_data_o   (sdq_head),
-      .head_mid_o    (sdq_mid),
+      .head_mid_o    (sd_mid_o),
       .head_dead_o   (sdq_dead),
       .empty_o       (sdq_empty),
       .count_o       (unused_sdq_count)
   );
 
-  assign sd_valid_o     = sdq_bypass || (!sdq_empty && !sdq_dead);
-  assign sd_data_o      = sdq_bypass ? sdq_in.data : sdq_head.data;
-  assign sd_strb_o      = sdq_bypass ? sdq_in.strb : sdq_head.strb;
-  assign sd_elem_last_o = sdq_bypass ? sdq_in.elem_last : sdq_head.elem_last;
-  assign sd_last_o      = sdq_bypass ? sdq_in.last : sdq_head.last;
-  assign sd_mid_o       = sdq_bypass ? desc_i.mid : sdq_mid;
+  assign sd_valid_o     = !sdq_empty && !sdq_dead;
+  assign sd_data_o      = sdq_head.data;
+  assign sd_strb_o      = sdq_head.strb;
+  assign sd_elem_last_o = sdq_head.elem_last;
+  assign sd_last_o      = sdq_head.last;
   assign sdq_pop        = !sdq_empty && (sdq_dead || sd_ready_i);
 
   // ================================================================
