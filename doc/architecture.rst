@@ -757,7 +757,7 @@ last W beat                                      R15+18
 
 The target is 20 cycles from the last read beat to the last write beat.
 
-The chain as built ends 24 cycles after the last read beat (``chain_fp32`` in
+The chain as built ends 25 cycles after the last read beat (``chain_fp32`` in
 ``make test-top``). Counted from that beat (R15), the last group and the
 store go through these steps:
 
@@ -768,19 +768,19 @@ load writes its last group (write grant)         R15+1      R15+4
 vfmacc granted its last operand groups           R15+2      R15+5
 load and vfmacc commit                           R15+2      R15+5
 vse commits                                      R15+2      R15+6
-first AW, first W                                R15+3      R15+8, +9
+first AW, first W                                R15+3      R15+9, +10
 vfmacc writes its last group                     R15+9      R15+13
 vse reads its last group                         R15+10     R15+14
-last beat enters the store buffer                R15+12     R15+17
-last AW                                          R15+13     R15+20
-last W beat                                      R15+18     R15+24
+last beat enters the store buffer                R15+12     R15+18
+last AW                                          R15+13     R15+21
+last W beat                                      R15+18     R15+25
 ===============================================  =========  =========
 
 The chaining itself keeps the plan: each consumer is granted one cycle after
 its producer's write grant, and the vfmacc writes back seven cycles after its
 operand grant. The data path of the plan ends at R15+17 (last group in the
 store buffer at R15+12, its burst's AW and four W beats behind it), and the
-seven cycles beyond it are lost elsewhere:
+eight cycles beyond it are lost elsewhere:
 
 - Load write-back, 3 cycles. Load write-back spends one idle cycle on the end
   token of the previous load. The load data buffer's output stage then fills,
@@ -795,10 +795,10 @@ seven cycles beyond it are lost elsewhere:
   only for the oldest uncommitted store, so the vse commits in the cycle
   after the load. Its first W beat still leaves early enough, because the
   last burst waits for its data.
-- Store path, 3 cycles. A store data group passes the store unit's group
-  queue (the beat queue is skipped when empty). A burst is released and its
-  AW sent only once its last beat is in the data buffer, through the
-  registered release, and its W beats follow the AW.
+- Store path, 4 cycles. A store data group passes the store unit's group
+  queue and beat queue, one cycle each. A burst is released and its AW sent
+  only once its last beat is in the data buffer, through the registered
+  release, and its W beats follow the AW.
 
 The vfmacc writes its first eight groups into the undo log's eight entries
 before the load commits. A load commits as soon as its end token passes load
@@ -813,8 +813,9 @@ reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
 bursts, so reads in flight cover 60 cycles of latency. The store address
 queue (16 bursts, held until B) covers about four stores, which bounds the
 run-ahead to about two iterations at 60 cycles of write latency. The loop
-(``axpy_fp32`` in ``make test-top``) and its integer stand-in (``axpy_int``)
-both measure 90.5 percent.
+(``axpy_fp32`` in ``make test-top``) measures 90.3 percent and its integer
+stand-in (``axpy_int``) 90.2 percent. Both measured 88.7 percent while a load
+committed only after its last write grant.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

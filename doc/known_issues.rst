@@ -65,17 +65,20 @@ Targets
    * - target
      - status
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Missed by 4 cycles. ``chain_fp32`` in ``make test-top`` puts the last
-       write beat of the vse32 24 cycles after the last read beat, at a fixed
+     - Missed by 5 cycles. ``chain_fp32`` in ``make test-top`` puts the last
+       write beat of the vse32 25 cycles after the last read beat, at a fixed
        read and write latency of 60 cycles with no backpressure. The earlier
        figure of 133 cycles timed the register dump of the exit code, which
        is now left out. The chaining keeps its plan. The cycles are lost in
        load write-back (3, the load data buffer stays on its RAM path once a
        back-to-back stream has entered it), at a write port shared with the
-       load (1) and in the store path (3, a group queue and a burst that is
+       load (1) and in the store path (4, two queues and a burst that is
        released only when complete), against the data path of the plan,
        which ends at R15+17. The architecture note's budget section lists
-       the steps.
+       the steps. Offering a packed store beat past the empty beat queue
+       gave 24 cycles, but the bit-flip soak (``gen mem 4`` of
+       ``top_soak.list``) then wrote wrong store data, and the change was
+       taken back with its cause not found.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
@@ -347,14 +350,12 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
-   * - Three cycle savings of the chained FP path put logic in front of a
+   * - Two cycle savings of the chained FP path put logic in front of a
        grant that has not been through synthesis: an FPU result that finds
        the write-back queue empty goes from the entry multiplexers (mask
        merge and narrowing compaction included) straight to the sequencer's
-       write arbiter, a store beat that finds the beat queue empty goes from
-       the packer's byte rotation straight into the AXI data buffer, and the
-       load-returned pulse of load write-back feeds the commit scan in the
-       cycle it arrives.
+       write arbiter, and the load-returned pulse of load write-back feeds
+       the commit scan in the cycle it arrives.
      - Reasoning by the designer; no synthesis run.
    * - The commit unit testbench holds the load-returned pulse low, so loads
        there still commit only at completion. Commit ahead of the last write
