@@ -375,6 +375,19 @@ class Testbench {
 #endif
   }
 
+  // The register dump of the exit code stores outside the data region, so
+  // timing only the data region keeps it out of the chained store figure.
+  // PV-E has no AXI slave, and check_targets refuses the figure there.
+  void time_writes_in(uint64_t base, uint64_t size) {
+#ifdef PV_BUILD_E
+    (void)base;
+    (void)size;
+#else
+    axi_.timed_low = base;
+    axi_.timed_high = base + size;
+#endif
+  }
+
   // Burst counts of a directed program whose accesses must go in full bursts
   void check_bursts(uint64_t read_max, uint64_t write_max) {
     if (!read_max && !write_max) return;
@@ -795,6 +808,12 @@ int main(int argc, char **argv) {
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
+  if (chain_gap_max) {
+    if (image.symbols.count("data_base"))
+      bench.time_writes_in(image.symbols.at("data_base"), 0x20000);
+    else
+      bench.report.error(0, "no data_base symbol to time the chained store in");
+  }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
