@@ -86,5 +86,8 @@ rtl/axi/pv_axi_ldbuf.sv
 rtl/axi/pv_axi.sv
 rtl/commit/pv_commit_undo.sv
 rtl/commit/pv_commit_fence.sv
+rtl/commit/pv_commit_scan.sv
+rtl/commit/pv_commit_rsp.sv
+rtl/commit/pv_commit_arch.sv
 rtl/commit/pv_commit.sv
 rtl/top/pv_vpu_a.sv

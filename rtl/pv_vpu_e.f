@@ -85,5 +85,8 @@ rtl/range/pv_range.sv
 rtl/tcm/pv_tcm.sv
 rtl/commit/pv_commit_undo.sv
 rtl/commit/pv_commit_fence.sv
+rtl/commit/pv_commit_scan.sv
+rtl/commit/pv_commit_rsp.sv
+rtl/commit/pv_commit_arch.sv
 rtl/commit/pv_commit.sv
 rtl/top/pv_vpu_e.sv

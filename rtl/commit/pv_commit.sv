@@ -105,7 +105,6 @@ module pv_commit
   logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid;
   logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot;
   logic [MIDS-1:0][RQ_W-1:0] mid_rq_index;
-  logic [MIDS-1:0] mid_entered;  // holds a window slot
   logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag;
   logic [RQ_DEPTH-1:0][XLEN-1:0] rq_result;
   logic [RQ_DEPTH-1:0][VL_W-1:0] rq_vl;
@@ -113,10 +112,8 @@ module pv_commit
   logic [RQ_DEPTH-1:0][ELEM_W-1:0] rq_vstart;
 
   // ARCHITECTURAL STATE
-  vtype_t arch_vtype;
   logic [VL_W-1:0] arch_vl;
   logic [ELEM_W-1:0] arch_vstart;
-  logic arch_vxsat;
 
   // TRAP FLOW
   trap_state_e state;
@@ -131,18 +128,6 @@ module pv_commit
   logic [ELEM_W-1:0] trap_vstart;
   logic trap_keep_vstart;  // illegal instruction leaves vstart alone
   logic [SLOTS-1:0] restore_mask;
-
-  // RESPONSE REGISTER
-  logic rsp_valid;
-  rsp_kind_e rsp_kind;
-  logic [TAG_W-1:0] rsp_tag;
-  ret_status_e rsp_status;
-  logic [XLEN-1:0] rsp_scalar;
-  logic [VL_W-1:0] rsp_vl;
-  logic [5:0] rsp_cause;
-  logic [XLEN-1:0] rsp_tval;
-  logic [ELEM_W-1:0] rsp_vstart;
-  logic [4:0] rsp_fflags;
 
   // RESTORE OF THE DISPATCH STATE
   logic restore_pulse;
@@ -170,36 +155,24 @@ module pv_commit
   };
   assign cpl_data = {cpl_st.cpl, cpl_ld.cpl, cpl_perm.cpl, cpl_fpu.cpl, cpl_mul.cpl, cpl_alu.cpl};
 
-  // QUEUE IN PROGRAM ORDER
-  logic [RQ_DEPTH-1:0][RQ_W-1:0] order_index;  // queue entry at each age
-  logic [RQ_DEPTH-1:0]           order_live;
-  logic [RQ_DEPTH-1:0]           entry_live;
-  logic [RQ_DEPTH-1:0][RQ_W-1:0] entry_age;
-
-  always_comb begin
-    entry_live = '0;
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      order_index[k] = rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(k));
-      order_live[k]  = RQ_CNT_W'(k) < rq_count;
-    end
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      if (order_live[k]) entry_live[order_index[k]] = 1'b1;
-    end
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      entry_age[e] = rq_dist(rq_head, RQ_W'(e));
-    end
-  end
-
-  // COMMIT CONDITIONS
-  // Worked out per queue entry, so only single bits pass through the rotation
-  // into program order.
-  logic [RQ_DEPTH-1:0] entry_can;
-  logic [RQ_DEPTH-1:0] entry_trap;     // trap or stop once oldest uncommitted
-  logic [RQ_DEPTH-1:0] can_commit;     // by age
-  logic [RQ_DEPTH-1:0] age_committed;  // by age
-  logic [   SLOTS-1:0] store_translated;
-
-  assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
+  // COMMIT SCAN AND EVENT SELECTION
+  logic        [RQ_DEPTH-1:0][RQ_W-1:0] order_index;  // queue entry at each age
+  logic        [RQ_DEPTH-1:0]           order_live;
+  logic        [RQ_DEPTH-1:0]           entry_live;
+  logic        [RQ_DEPTH-1:0][RQ_W-1:0] entry_age;
+  logic        [RQ_DEPTH-1:0]           commit_now;  // by age
+  logic                                 uc_live;
+  logic                                 uc_valid;
+  logic        [  SLOT_W-1:0]           uc_slot;
+  logic                                 event_now;
+  ret_status_e                          event_status;
+  logic        [         5:0]           event_cause;
+  logic        [    XLEN-1:0]           event_tval;
+  logic        [  ELEM_W-1:0]           event_vstart;
+  logic                                 event_keep_vstart;
+  logic                                 event_slotted;
+  logic        [  SLOT_W-1:0]           event_slot;
+  logic        [    RQ_W-1:0]           event_index;
 
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -207,142 +180,58 @@ module pv_commit
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      store_translated[s] = slot_prog_done[s] ||
-          (mctl.st_prog_valid && mctl.st_prog_done && mctl.st_prog_slot == SLOT_W'(s));
-    end
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      logic [SLOT_W-1:0] s;
-      logic              clean;
-      s     = rq_slot[e];
-      clean = slot_completed[s] && !slot_trap[s] && !slot_stopped[s];
-      if (!rq_slotted[e]) begin
-        entry_can[e]  = !rq_irq[e];
-        entry_trap[e] = rq_irq[e];
-      end else if (!mid_entered[rq_mid[e]]) begin
-        // nothing commits or traps from the dispatch queue
-        entry_can[e]  = 1'b0;
-        entry_trap[e] = 1'b0;
-      end else if (slot_illegal[s]) begin
-        entry_can[e]  = 1'b0;
-        entry_trap[e] = 1'b1;
-      end else if (slot_scalar_ret[s]) begin
-        entry_can[e]  = slot_completed[s] && !slot_trap[s];
-        entry_trap[e] = slot_completed[s] && slot_trap[s];
-      end else if (slot_load[s]) begin
-        entry_can[e]  = clean;
-        entry_trap[e] = slot_completed[s] && (slot_trap[s] || slot_stopped[s]);
-      end else if (slot_store[s]) begin
-        entry_can[e] = clean || (store_translated[s] && !slot_trap[s] && !slot_stopped[s]);
-        entry_trap[e] = slot_completed[s] && (slot_trap[s] || slot_stopped[s]) &&
-                        !store_translated[s];
-      end else begin
-        entry_can[e]  = 1'b1;
-        entry_trap[e] = 1'b0;
-      end
-    end
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      can_commit[k]    = entry_can[order_index[k]];
-      age_committed[k] = rq_committed[order_index[k]];
-    end
-  end
-
-  // COMMIT SCAN
-  // Commit is a prefix of the queue in program order, so several instructions
-  // can commit in one cycle. The first entry left uncommitted is registered
-  // as the commit point, which is where traps and stops are taken.
-  logic [RQ_DEPTH-1:0] commit_now;  // by age
-  logic [    RQ_W-1:0] uc_index;  // commit point, or the tail when all have committed
-  logic [    RQ_W-1:0] uc_index_next;
-  logic                uc_live;
-  logic                event_now;
-
-  always_comb begin
-    logic run;
-    logic prefix;
-    logic settled;
-    logic [RQ_W:0] first_open;
-    run        = (state == ST_RUN);
-    prefix     = 1'b1;
-    settled    = 1'b1;
-    first_open = (RQ_W + 1)'(RQ_DEPTH);
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      logic done;
-      done          = order_live[k] && age_committed[k];
-      prefix        = prefix && order_live[k] && (done || can_commit[k]);
-      commit_now[k] = run && prefix && !done;
-      settled       = settled && (done || commit_now[k]);
-      if (!settled && first_open == (RQ_W + 1)'(RQ_DEPTH)) first_open = (RQ_W + 1)'(k);
-    end
-    uc_index_next = rq_wrap((RQ_W + 1)'(rq_head) + first_open);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) uc_index <= '0;
-    else uc_index <= uc_index_next;
-  end
-
-  assign uc_live   = entry_live[uc_index];
-  assign event_now = (state == ST_RUN) && uc_live && entry_trap[uc_index];
-
-  // OLDEST UNCOMMITTED SLOT
-  logic              uc_valid;
-  logic [SLOT_W-1:0] uc_slot;
-
-  always_comb begin
-    uc_valid = 1'b0;
-    uc_slot  = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      logic [SLOT_W-1:0] s;
-      s = head_ptr[SLOT_W-1:0] + SLOT_W'(k);
-      if (slot_valid[s] && !slot_committed[s] && !slot_dead[s]) begin
-        uc_valid = 1'b1;
-        uc_slot  = s;
-      end
-    end
-  end
-
-  // EVENT DETAILS
-  ret_status_e              event_status;
-  logic        [       5:0] event_cause;
-  logic        [  XLEN-1:0] event_tval;
-  logic        [ELEM_W-1:0] event_vstart;
-  logic                     event_keep_vstart;
-  logic                     event_slotted;
-  logic        [SLOT_W-1:0] event_slot;
-  logic        [  RQ_W-1:0] event_index;
-
-  always_comb begin
-    logic [SLOT_W-1:0] s;
-    event_index       = uc_index;
-    s                 = rq_slot[event_index];
-    event_slotted     = rq_slotted[event_index];
-    event_slot        = s;
-    event_status      = RET_TRAP;
-    event_cause       = slot_cause[s];
-    event_tval        = slot_tval[s];
-    event_vstart      = slot_vstart[s];
-    event_keep_vstart = 1'b0;
-    if (!event_slotted) begin
-      event_status = RET_INTERRUPTED;
-      event_cause  = '0;
-      event_tval   = '0;
-      event_vstart = rq_vstart[event_index];
-    end else if (slot_illegal[s]) begin
-      event_cause       = CAUSE_ILLEGAL;
-      event_tval        = XLEN'(slot_insn[s]);
-      event_keep_vstart = 1'b1;
-    end else if (slot_scalar_ret[s]) begin
-      event_cause  = CAUSE_HW_ERROR;
-      event_tval   = '0;
-      event_vstart = '0;
-    end else if (!slot_trap[s]) begin
-      event_status = RET_INTERRUPTED;
-      event_cause  = '0;
-      event_tval   = '0;
-    end
-  end
+  pv_commit_scan #(
+      .RQ_DEPTH(RQ_DEPTH)
+  ) u_scan (
+      .clk_i              (clk_i),
+      .rst_i              (rst_i),
+      .run_i              (state == ST_RUN),
+      .rq_head_i          (rq_head),
+      .rq_count_i         (rq_count),
+      .rq_committed_i     (rq_committed),
+      .rq_slotted_i       (rq_slotted),
+      .rq_irq_i           (rq_irq),
+      .rq_mid_i           (rq_mid),
+      .rq_slot_i          (rq_slot),
+      .rq_vstart_i        (rq_vstart),
+      .head_ptr_i         (head_ptr),
+      .tail_ptr_i         (ctl.tail_ptr),
+      .slot_valid_i       (slot_valid),
+      .slot_committed_i   (slot_committed),
+      .slot_completed_i   (slot_completed),
+      .slot_dead_i        (slot_dead),
+      .slot_prog_done_i   (slot_prog_done),
+      .slot_load_i        (slot_load),
+      .slot_store_i       (slot_store),
+      .slot_scalar_ret_i  (slot_scalar_ret),
+      .slot_illegal_i     (slot_illegal),
+      .slot_trap_i        (slot_trap),
+      .slot_stopped_i     (slot_stopped),
+      .slot_insn_i        (slot_insn),
+      .slot_cause_i       (slot_cause),
+      .slot_tval_i        (slot_tval),
+      .slot_vstart_i      (slot_vstart),
+      .st_prog_valid_i    (mctl.st_prog_valid),
+      .st_prog_done_i     (mctl.st_prog_done),
+      .st_prog_slot_i     (mctl.st_prog_slot),
+      .order_index_o      (order_index),
+      .order_live_o       (order_live),
+      .entry_live_o       (entry_live),
+      .entry_age_o        (entry_age),
+      .commit_now_o       (commit_now),
+      .uc_live_o          (uc_live),
+      .uc_valid_o         (uc_valid),
+      .uc_slot_o          (uc_slot),
+      .event_now_o        (event_now),
+      .event_status_o     (event_status),
+      .event_cause_o      (event_cause),
+      .event_tval_o       (event_tval),
+      .event_vstart_o     (event_vstart),
+      .event_keep_vstart_o(event_keep_vstart),
+      .event_slotted_o    (event_slotted),
+      .event_slot_o       (event_slot),
+      .event_index_o      (event_index)
+  );
 
   // SQUASH
   logic             squash_now;
@@ -351,128 +240,79 @@ module pv_commit
   assign squash_now  = (state == ST_SQUASH) && trap_slotted;
   assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
 
-  // RESPONSE SELECTION
-  // Early results go first and never wait behind retirement responses. They
-  // are held in the squash cycle, after which no younger entry is left. One
-  // loaded in the cycle the trap reaches the commit point still leaves, and
-  // the core voids it with the trap.
-  logic              load_en;
-  logic              early_enable;
-  logic              early_sel;
+  // RESPONSES
+  logic              retire_load;
+  logic              trap_load;
+  logic              early_load;
   logic [  RQ_W-1:0] early_index;
-  logic              retire_sel;
-  logic              trap_sel;
-  logic              flags_sel;
-  logic              flags_empty;
-  logic              flags_full;
-  logic [ TAG_W-1:0] flags_tag;
-  logic [       4:0] flags_value;
   logic [  RQ_W-1:0] head_index;
   logic [SLOT_W-1:0] head_slot;
-
-  assign load_en = !rsp_valid || rsp_ready_i;
-  assign early_enable = (state != ST_SQUASH);
-  assign head_index = rq_head;
-  assign head_slot = rq_slot[head_index];
-
-  always_comb begin
-    early_sel   = 1'b0;
-    early_index = '0;
-    for (int k = RQ_DEPTH - 1; k >= 0; k--) begin
-      if (order_live[k] && rq_early[order_index[k]]) begin
-        early_sel   = early_enable;
-        early_index = order_index[k];
-      end
-    end
-  end
-
-  assign trap_sel   = !early_sel && (state == ST_RESPOND) && order_live[0] && (head_index == trap_index);
-  assign retire_sel = !early_sel && !trap_sel && order_live[0] && rq_committed[head_index] &&
-                      !rq_early[head_index];
-  assign flags_sel = !early_sel && !trap_sel && !retire_sel && !flags_empty;
-
-  logic            retire_load;
-  logic            trap_load;
-  logic            early_load;
-  logic            flags_load;
-  logic [VL_W-1:0] retire_vl;
-  logic            retire_trim;
-
-  assign retire_load = load_en && retire_sel;
-  assign trap_load   = load_en && trap_sel;
-  assign early_load  = load_en && early_sel;
-  assign flags_load  = load_en && flags_sel;
-  assign retire_trim = rq_slotted[head_index] && slot_trim[head_slot];
-
-  always_comb begin
-    retire_vl = arch_vl;
-    if (rq_vset[head_index]) retire_vl = rq_vl[head_index];
-    else if (retire_trim) retire_vl = VL_W'(slot_vstart[head_slot]);
-  end
-
+  logic              retire_trim;
+  logic [ELEM_W-1:0] retire_vstart;
   logic [ELEM_W-1:0] trap_vstart_final;
+  logic              flags_full;
+  logic              flags_push;
+  logic [ TAG_W-1:0] flags_push_tag;
+  logic [       4:0] flags_push_value;
 
   assign trap_vstart_final = trap_keep_vstart ? arch_vstart : trap_vstart;
 
-  // Retirement resets vstart, except for a CSR access, which may have written it
-  logic [ELEM_W-1:0] retire_vstart;
-
-  assign retire_vstart = rq_csr[head_index] ? arch_vstart : '0;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rsp_valid <= 1'b0;
-    end else if (load_en) begin
-      rsp_valid <= early_sel || trap_sel || retire_sel || flags_sel;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_en) begin
-      rsp_status <= RET_DONE;
-      rsp_scalar <= '0;
-      rsp_vl     <= arch_vl;
-      rsp_cause  <= '0;
-      rsp_tval   <= '0;
-      rsp_vstart <= '0;
-      rsp_fflags <= '0;
-      if (early_sel) begin
-        rsp_kind   <= RSP_EARLY;
-        rsp_tag    <= rq_tag[early_index];
-        rsp_scalar <= rq_result[early_index];
-        rsp_vl     <= rq_vl[early_index];
-      end else if (trap_sel) begin
-        rsp_kind   <= RSP_RETIRE;
-        rsp_tag    <= rq_tag[head_index];
-        rsp_status <= trap_status;
-        rsp_cause  <= trap_cause;
-        rsp_tval   <= trap_tval;
-        rsp_vstart <= trap_vstart_final;
-      end else if (retire_sel) begin
-        rsp_kind   <= RSP_RETIRE;
-        rsp_tag    <= rq_tag[head_index];
-        rsp_vl     <= retire_vl;
-        rsp_vstart <= retire_vstart;
-        if (!rq_slotted[head_index]) rsp_scalar <= rq_result[head_index];
-        else if (slot_scalar_ret[head_slot]) rsp_scalar <= slot_scalar[head_slot];
-      end else begin
-        rsp_kind   <= RSP_FLAGS;
-        rsp_tag    <= flags_tag;
-        rsp_fflags <= flags_value;
-      end
-    end
-  end
-
-  assign rsp_valid_o  = rsp_valid;
-  assign rsp_kind_o   = rsp_kind;
-  assign rsp_tag_o    = rsp_tag;
-  assign rsp_status_o = rsp_status;
-  assign rsp_scalar_o = rsp_scalar;
-  assign rsp_vl_o     = 16'(rsp_vl);
-  assign rsp_cause_o  = rsp_cause;
-  assign rsp_tval_o   = rsp_tval;
-  assign rsp_vstart_o = 16'(rsp_vstart);
-  assign rsp_fflags_o = rsp_fflags;
+  pv_commit_rsp #(
+      .RQ_DEPTH(RQ_DEPTH)
+  ) u_rsp (
+      .clk_i             (clk_i),
+      .rst_i             (rst_i),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_ready_i       (rsp_ready_i),
+      .rsp_kind_o        (rsp_kind_o),
+      .rsp_tag_o         (rsp_tag_o),
+      .rsp_status_o      (rsp_status_o),
+      .rsp_scalar_o      (rsp_scalar_o),
+      .rsp_vl_o          (rsp_vl_o),
+      .rsp_cause_o       (rsp_cause_o),
+      .rsp_tval_o        (rsp_tval_o),
+      .rsp_vstart_o      (rsp_vstart_o),
+      .rsp_fflags_o      (rsp_fflags_o),
+      .flags_pending_o   (flags_pending_o),
+      .early_enable_i    (state != ST_SQUASH),
+      .respond_i         (state == ST_RESPOND),
+      .trap_index_i      (trap_index),
+      .trap_status_i     (trap_status),
+      .trap_cause_i      (trap_cause),
+      .trap_tval_i       (trap_tval),
+      .trap_vstart_i     (trap_vstart_final),
+      .rq_head_i         (rq_head),
+      .order_index_i     (order_index),
+      .order_live_i      (order_live),
+      .rq_early_i        (rq_early),
+      .rq_committed_i    (rq_committed),
+      .rq_slotted_i      (rq_slotted),
+      .rq_vset_i         (rq_vset),
+      .rq_csr_i          (rq_csr),
+      .rq_slot_i         (rq_slot),
+      .rq_tag_i          (rq_tag),
+      .rq_result_i       (rq_result),
+      .rq_vl_i           (rq_vl),
+      .slot_trim_i       (slot_trim),
+      .slot_scalar_ret_i (slot_scalar_ret),
+      .slot_vstart_i     (slot_vstart),
+      .slot_scalar_i     (slot_scalar),
+      .fp_committed_i    (|(slot_valid & slot_committed & slot_fp)),
+      .arch_vl_i         (arch_vl),
+      .arch_vstart_i     (arch_vstart),
+      .flags_push_i      (flags_push),
+      .flags_push_tag_i  (flags_push_tag),
+      .flags_push_value_i(flags_push_value),
+      .flags_full_o      (flags_full),
+      .retire_load_o     (retire_load),
+      .trap_load_o       (trap_load),
+      .early_load_o      (early_load),
+      .early_index_o     (early_index),
+      .head_index_o      (head_index),
+      .head_slot_o       (head_slot),
+      .retire_trim_o     (retire_trim),
+      .retire_vstart_o   (retire_vstart)
+  );
 
   // SLOT RELEASE
   // The head slot leaves once it has committed, completed and answered, or
@@ -480,9 +320,6 @@ module pv_commit
   // because each pushes one flags update.
   logic [SLOTS-1:0] release_now;  // by slot
   logic [ SLOT_W:0] release_count;
-  logic             flags_push;
-  logic [TAG_W-1:0] flags_push_tag;
-  logic [      4:0] flags_push_value;
   logic             vxsat_set;
 
   always_comb begin
@@ -517,28 +354,6 @@ module pv_commit
       end
     end
   end
-
-  pv_common_fifo #(
-      .WIDTH(TAG_W + 5),
-      .DEPTH(SLOTS)
-  ) u_flags_fifo (
-      .clk_i      (clk_i),
-      .rst_i      (rst_i),
-      .flush_i    (1'b0),
-      .push_i     (flags_push),
-      .push_data_i({flags_push_tag, flags_push_value}),
-      .full_o     (flags_full),
-      .pop_i      (flags_load),
-      .pop_data_o ({flags_tag, flags_value}),
-      .empty_o    (flags_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // only full and empty are used
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign flags_pending_o = (|(slot_valid & slot_committed & slot_fp)) || !flags_empty ||
-                           (rsp_valid && rsp_kind == RSP_FLAGS);
 
   // SLOT STATE UPDATE
   always_ff @(posedge clk_i) begin
@@ -762,72 +577,27 @@ module pv_commit
   );
 
   // ARCHITECTURAL STATE AND DISPATCH RESTORE
-  logic csr_write;
-
-  assign csr_write = csr.valid && csr.wen;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      arch_vtype     <= '{vill: 1'b1, default: '0};
-      arch_vl        <= '0;
-      arch_vstart    <= '0;
-      arch_vxsat     <= 1'b0;
-      restore_pulse  <= 1'b0;
-      restore_vtype  <= '{vill: 1'b1, default: '0};
-      restore_vl     <= '0;
-      restore_vstart <= '0;
-    end else begin
-      restore_pulse <= 1'b0;
-      if (vxsat_set) arch_vxsat <= 1'b1;
-      if (csr_write && (csr.addr == CSR_VXSAT || csr.addr == CSR_VCSR)) arch_vxsat <= csr.wdata[0];
-      if (csr_write && csr.addr == CSR_VSTART) arch_vstart <= csr.wdata[ELEM_W-1:0];
-
-      if (retire_load) begin
-        arch_vstart <= retire_vstart;
-        if (rq_vset[head_index]) begin
-          arch_vtype <= rq_vtype[head_index];
-          arch_vl    <= rq_vl[head_index];
-        end
-        if (retire_trim) begin
-          // A fault-only-first trim moves only vl, because dispatch waited for it
-          arch_vl        <= VL_W'(slot_vstart[head_slot]);
-          restore_pulse  <= 1'b1;
-          restore_vtype  <= arch_vtype;
-          restore_vl     <= VL_W'(slot_vstart[head_slot]);
-          restore_vstart <= '0;
-        end
-      end
-
-      if (trap_load) begin
-        arch_vstart    <= trap_vstart_final;
-        restore_pulse  <= 1'b1;
-        restore_vtype  <= arch_vtype;
-        restore_vl     <= arch_vl;
-        restore_vstart <= trap_vstart_final;
-      end
-    end
-  end
-
-  // CSR PORT
-  // Of vcsr this unit answers bit 0 (vxsat) and the issue unit the vxrm field.
-  // The issue unit merges the two hits.
-  always_comb begin
-    csr.hit   = 1'b0;
-    csr.rdata = '0;
-    if (csr.valid) begin
-      unique case (csr.addr)
-        CSR_VSTART: begin
-          csr.hit   = 1'b1;
-          csr.rdata = XLEN'(arch_vstart);
-        end
-        CSR_VXSAT, CSR_VCSR: begin
-          csr.hit   = 1'b1;
-          csr.rdata = XLEN'(arch_vxsat);
-        end
-        default: ;
-      endcase
-    end
-  end
+  pv_commit_arch u_arch (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .csr             (csr),
+      .retire_load_i   (retire_load),
+      .retire_vset_i   (rq_vset[head_index]),
+      .retire_vtype_i  (rq_vtype[head_index]),
+      .retire_vl_i     (rq_vl[head_index]),
+      .retire_vstart_i (retire_vstart),
+      .retire_trim_i   (retire_trim),
+      .trim_vl_i       (VL_W'(slot_vstart[head_slot])),
+      .vxsat_set_i     (vxsat_set),
+      .trap_load_i     (trap_load),
+      .trap_vstart_i   (trap_vstart_final),
+      .arch_vl_o       (arch_vl),
+      .arch_vstart_o   (arch_vstart),
+      .restore_pulse_o (restore_pulse),
+      .restore_vtype_o (restore_vtype),
+      .restore_vl_o    (restore_vl),
+      .restore_vstart_o(restore_vstart)
+  );
 
   // CONTROL BROADCAST
   assign ctl.head_ptr = head_ptr;

@@ -1,0 +1,223 @@
+// Commit conditions, the in-order commit scan and the trap or stop at the commit point.
+module pv_commit_scan
+  import pv_pkg::*;
+#(
+    parameter  int RQ_DEPTH = IQ_DEPTH + DQ_DEPTH + SLOTS,
+    localparam int RQ_W     = $clog2(RQ_DEPTH),
+    localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_i,
+    input logic run_i,  // trap sequence idle
+
+    // RESPONSE QUEUE
+    input logic [    RQ_W-1:0]             rq_head_i,
+    input logic [RQ_CNT_W-1:0]             rq_count_i,
+    input logic [RQ_DEPTH-1:0]             rq_committed_i,
+    input logic [RQ_DEPTH-1:0]             rq_slotted_i,
+    input logic [RQ_DEPTH-1:0]             rq_irq_i,
+    input logic [RQ_DEPTH-1:0][ MID_W-1:0] rq_mid_i,
+    input logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot_i,
+    input logic [RQ_DEPTH-1:0][ELEM_W-1:0] rq_vstart_i,
+
+    // WINDOW
+    input logic [  SLOT_W:0]             head_ptr_i,
+    input logic [ MID_W-1:0]             tail_ptr_i,
+    input logic [ SLOTS-1:0]             slot_valid_i,
+    input logic [ SLOTS-1:0]             slot_committed_i,
+    input logic [ SLOTS-1:0]             slot_completed_i,
+    input logic [ SLOTS-1:0]             slot_dead_i,
+    input logic [ SLOTS-1:0]             slot_prog_done_i,
+    input logic [ SLOTS-1:0]             slot_load_i,
+    input logic [ SLOTS-1:0]             slot_store_i,
+    input logic [ SLOTS-1:0]             slot_scalar_ret_i,
+    input logic [ SLOTS-1:0]             slot_illegal_i,
+    input logic [ SLOTS-1:0]             slot_trap_i,
+    input logic [ SLOTS-1:0]             slot_stopped_i,
+    input logic [ SLOTS-1:0][      31:0] slot_insn_i,
+    input logic [ SLOTS-1:0][       5:0] slot_cause_i,
+    input logic [ SLOTS-1:0][  XLEN-1:0] slot_tval_i,
+    input logic [ SLOTS-1:0][ELEM_W-1:0] slot_vstart_i,
+    input logic                          st_prog_valid_i,
+    input logic                          st_prog_done_i,
+    input logic [SLOT_W-1:0]             st_prog_slot_i,
+
+    // PROGRAM ORDER
+    output logic [RQ_DEPTH-1:0][RQ_W-1:0] order_index_o,  // queue entry at each age
+    output logic [RQ_DEPTH-1:0]           order_live_o,
+    output logic [RQ_DEPTH-1:0]           entry_live_o,
+    output logic [RQ_DEPTH-1:0][RQ_W-1:0] entry_age_o,
+
+    // COMMIT AND EVENT
+    output logic        [RQ_DEPTH-1:0] commit_now_o,         // by age
+    output logic                       uc_live_o,
+    output logic                       uc_valid_o,           // oldest uncommitted slot
+    output logic        [  SLOT_W-1:0] uc_slot_o,
+    output logic                       event_now_o,
+    output ret_status_e                event_status_o,
+    output logic        [         5:0] event_cause_o,
+    output logic        [    XLEN-1:0] event_tval_o,
+    output logic        [  ELEM_W-1:0] event_vstart_o,
+    output logic                       event_keep_vstart_o,
+    output logic                       event_slotted_o,
+    output logic        [  SLOT_W-1:0] event_slot_o,
+    output logic        [    RQ_W-1:0] event_index_o
+);
+
+  function automatic logic [RQ_W-1:0] rq_wrap(input logic [RQ_W:0] sum);
+    return (sum >= (RQ_W + 1)'(RQ_DEPTH)) ? RQ_W'(sum - (RQ_W + 1)'(RQ_DEPTH)) : RQ_W'(sum);
+  endfunction
+
+  // Distance from a to b going forward around the queue
+  function automatic logic [RQ_W-1:0] rq_dist(input logic [RQ_W-1:0] a, input logic [RQ_W-1:0] b);
+    return (b >= a) ? RQ_W'(b - a) : RQ_W'((RQ_W + 1)'(b) + (RQ_W + 1)'(RQ_DEPTH) - (RQ_W + 1)'(a));
+  endfunction
+
+  // QUEUE IN PROGRAM ORDER
+  always_comb begin
+    entry_live_o = '0;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      order_index_o[k] = rq_wrap((RQ_W + 1)'(rq_head_i) + (RQ_W + 1)'(k));
+      order_live_o[k]  = RQ_CNT_W'(k) < rq_count_i;
+    end
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      if (order_live_o[k]) entry_live_o[order_index_o[k]] = 1'b1;
+    end
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      entry_age_o[e] = rq_dist(rq_head_i, RQ_W'(e));
+    end
+  end
+
+  // COMMIT CONDITIONS
+  // Worked out per queue entry, so only single bits pass through the rotation
+  // into program order.
+  logic [RQ_DEPTH-1:0] entry_can;
+  logic [RQ_DEPTH-1:0] entry_trap;  // trap or stop once oldest uncommitted
+  logic [RQ_DEPTH-1:0] can_commit;  // by age
+  logic [RQ_DEPTH-1:0] age_committed;  // by age
+  logic [   SLOTS-1:0] store_translated;
+  logic [    MIDS-1:0] mid_entered;  // holds a window slot
+
+  assign mid_entered = mid_window(head_ptr_i, tail_ptr_i);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      store_translated[s] = slot_prog_done_i[s] ||
+          (st_prog_valid_i && st_prog_done_i && st_prog_slot_i == SLOT_W'(s));
+    end
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      logic [SLOT_W-1:0] s;
+      logic              clean;
+      s     = rq_slot_i[e];
+      clean = slot_completed_i[s] && !slot_trap_i[s] && !slot_stopped_i[s];
+      if (!rq_slotted_i[e]) begin
+        entry_can[e]  = !rq_irq_i[e];
+        entry_trap[e] = rq_irq_i[e];
+      end else if (!mid_entered[rq_mid_i[e]]) begin
+        // nothing commits or traps from the dispatch queue
+        entry_can[e]  = 1'b0;
+        entry_trap[e] = 1'b0;
+      end else if (slot_illegal_i[s]) begin
+        entry_can[e]  = 1'b0;
+        entry_trap[e] = 1'b1;
+      end else if (slot_scalar_ret_i[s]) begin
+        entry_can[e]  = slot_completed_i[s] && !slot_trap_i[s];
+        entry_trap[e] = slot_completed_i[s] && slot_trap_i[s];
+      end else if (slot_load_i[s]) begin
+        entry_can[e]  = clean;
+        entry_trap[e] = slot_completed_i[s] && (slot_trap_i[s] || slot_stopped_i[s]);
+      end else if (slot_store_i[s]) begin
+        entry_can[e] = clean || (store_translated[s] && !slot_trap_i[s] && !slot_stopped_i[s]);
+        entry_trap[e] = slot_completed_i[s] && (slot_trap_i[s] || slot_stopped_i[s]) &&
+                        !store_translated[s];
+      end else begin
+        entry_can[e]  = 1'b1;
+        entry_trap[e] = 1'b0;
+      end
+    end
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      can_commit[k]    = entry_can[order_index_o[k]];
+      age_committed[k] = rq_committed_i[order_index_o[k]];
+    end
+  end
+
+  // COMMIT SCAN
+  // Commit is a prefix of the queue in program order, so several instructions
+  // can commit in one cycle. The first entry left uncommitted is registered
+  // as the commit point, which is where traps and stops are taken.
+  logic [RQ_W-1:0] uc_index;  // commit point, or the tail when all have committed
+  logic [RQ_W-1:0] uc_index_next;
+
+  always_comb begin
+    logic prefix;
+    logic settled;
+    logic [RQ_W:0] first_open;
+    prefix     = 1'b1;
+    settled    = 1'b1;
+    first_open = (RQ_W + 1)'(RQ_DEPTH);
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      logic done;
+      done            = order_live_o[k] && age_committed[k];
+      prefix          = prefix && order_live_o[k] && (done || can_commit[k]);
+      commit_now_o[k] = run_i && prefix && !done;
+      settled         = settled && (done || commit_now_o[k]);
+      if (!settled && first_open == (RQ_W + 1)'(RQ_DEPTH)) first_open = (RQ_W + 1)'(k);
+    end
+    uc_index_next = rq_wrap((RQ_W + 1)'(rq_head_i) + first_open);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) uc_index <= '0;
+    else uc_index <= uc_index_next;
+  end
+
+  assign uc_live_o   = entry_live_o[uc_index];
+  assign event_now_o = run_i && uc_live_o && entry_trap[uc_index];
+
+  // OLDEST UNCOMMITTED SLOT
+  always_comb begin
+    uc_valid_o = 1'b0;
+    uc_slot_o  = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_ptr_i[SLOT_W-1:0] + SLOT_W'(k);
+      if (slot_valid_i[s] && !slot_committed_i[s] && !slot_dead_i[s]) begin
+        uc_valid_o = 1'b1;
+        uc_slot_o  = s;
+      end
+    end
+  end
+
+  // EVENT DETAILS
+  always_comb begin
+    logic [SLOT_W-1:0] s;
+    event_index_o       = uc_index;
+    s                   = rq_slot_i[event_index_o];
+    event_slotted_o     = rq_slotted_i[event_index_o];
+    event_slot_o        = s;
+    event_status_o      = RET_TRAP;
+    event_cause_o       = slot_cause_i[s];
+    event_tval_o        = slot_tval_i[s];
+    event_vstart_o      = slot_vstart_i[s];
+    event_keep_vstart_o = 1'b0;
+    if (!event_slotted_o) begin
+      event_status_o = RET_INTERRUPTED;
+      event_cause_o  = '0;
+      event_tval_o   = '0;
+      event_vstart_o = rq_vstart_i[event_index_o];
+    end else if (slot_illegal_i[s]) begin
+      event_cause_o       = CAUSE_ILLEGAL;
+      event_tval_o        = XLEN'(slot_insn_i[s]);
+      event_keep_vstart_o = 1'b1;
+    end else if (slot_scalar_ret_i[s]) begin
+      event_cause_o  = CAUSE_HW_ERROR;
+      event_tval_o   = '0;
+      event_vstart_o = '0;
+    end else if (!slot_trap_i[s]) begin
+      event_status_o = RET_INTERRUPTED;
+      event_cause_o  = '0;
+      event_tval_o   = '0;
+    end
+  end
+
+endmodule
