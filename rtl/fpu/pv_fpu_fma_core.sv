@@ -42,32 +42,52 @@ module pv_fpu_fma_core
     logic             snan;
   } operand_t;
 
+  // Leading zeros by a tree of pairs, so the depth grows with the log of the
+  // width. Ones pad the value up to a power of two, which makes a zero value
+  // count exactly its own width.
+  localparam int PLZ_N = 1 << $clog2(P);
+  localparam int PLZ_CW = $clog2(PLZ_N) + 1;
+  localparam int LZ_N = 1 << $clog2(W);
+  localparam int LZ_CW = $clog2(LZ_N) + 1;
+
   function automatic logic [PLZ_W-1:0] lead_zeros_sig(input logic [P-1:0] value);
-    logic [PLZ_W-1:0] count;
-    logic             found;
-    count = PLZ_W'(P);
-    found = 1'b0;
-    for (int i = P - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = PLZ_W'(P - 1 - i);
-        found = 1'b1;
+    logic [PLZ_N-1:0]             node_any;
+    logic [PLZ_N-1:0][PLZ_CW-1:0] node_count;
+    for (int i = 0; i < PLZ_N; i++) begin
+      node_any[i]   = (i < P) ? value[(P-1-i)%P] : 1'b1;
+      node_count[i] = node_any[i] ? '0 : PLZ_CW'(1);
+    end
+    for (int level = 0; level < $clog2(PLZ_N); level++) begin
+      for (int j = 0; j < (PLZ_N >> (level + 1)); j++) begin
+        logic [PLZ_CW-1:0] low;
+        low = node_count[2*j+1];
+        if (node_any[2*j]) node_count[j] = node_count[2*j];
+        else if (!node_any[2*j+1]) node_count[j] = PLZ_CW'(1) << (level + 1);
+        else node_count[j] = low | (PLZ_CW'(1) << level);
+        node_any[j] = node_any[2*j] || node_any[2*j+1];
       end
     end
-    return count;
+    return PLZ_W'(node_count[0]);
   endfunction
 
   function automatic logic [LZ_W-1:0] lead_zeros_sum(input logic [W-1:0] value);
-    logic [LZ_W-1:0] count;
-    logic            found;
-    count = LZ_W'(W);
-    found = 1'b0;
-    for (int i = W - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = LZ_W'(W - 1 - i);
-        found = 1'b1;
+    logic [LZ_N-1:0]            node_any;
+    logic [LZ_N-1:0][LZ_CW-1:0] node_count;
+    for (int i = 0; i < LZ_N; i++) begin
+      node_any[i]   = (i < W) ? value[(W-1-i)%W] : 1'b1;
+      node_count[i] = node_any[i] ? '0 : LZ_CW'(1);
+    end
+    for (int level = 0; level < $clog2(LZ_N); level++) begin
+      for (int j = 0; j < (LZ_N >> (level + 1)); j++) begin
+        logic [LZ_CW-1:0] low;
+        low = node_count[2*j+1];
+        if (node_any[2*j]) node_count[j] = node_count[2*j];
+        else if (!node_any[2*j+1]) node_count[j] = LZ_CW'(1) << (level + 1);
+        else node_count[j] = low | (LZ_CW'(1) << level);
+        node_any[j] = node_any[2*j] || node_any[2*j+1];
       end
     end
-    return count;
+    return LZ_W'(node_count[0]);
   endfunction
 
   function automatic logic round_up(input logic [2:0] rm, input logic sign, input logic lsb,
@@ -274,6 +294,16 @@ module pv_fpu_fma_core
   logic                   s3_zero;
   logic        [LZ_W-1:0] s3_lz;
   logic signed [  XW-1:0] s3_exp_base;
+  logic signed [  XW-1:0] s3_limit;
+  logic                   s3_right;
+  logic        [SH_W-1:0] s3_right_amount;
+
+  // The normalizing shift stops at the minimum exponent. The largest left
+  // shift that keeps the result normal and the right shift of a result below
+  // it depend on the exponent alone, so they are formed here beside the add.
+  logic signed [  XW-1:0] limit;
+
+  assign limit = s2_exp_base + XW'(W - 2);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) s3_valid <= 1'b0;
@@ -290,17 +320,19 @@ module pv_fpu_fma_core
     s3_zero           <= sum_zero;
     s3_lz             <= sum_lz;
     s3_exp_base       <= s2_exp_base;
+    s3_limit          <= limit;
+    s3_right          <= limit < 0;
+    s3_right_amount   <= (-limit > XW'(W)) ? SH_W'(W) : SH_W'(-limit);
   end
 
   // STAGE 4 NORMALIZE AND ROUND
   // The top bit of the window is placed at the exponent of the result, or at
   // the minimum exponent for a subnormal result.
-  logic signed [XW-1:0] top;
+  logic normal;
   logic signed [XW-1:0] exp_unbounded;
-  logic signed [XW-1:0] shift;
+  logic [SH_W-1:0] left_amount;
   logic [W-1:0] norm;
   logic [2*W-1:0] right_wide;
-  logic [SH_W-1:0] right_amount;
   logic right_sticky;
   logic [P-1:0] mant;
   logic guard;
@@ -316,15 +348,14 @@ module pv_fpu_fma_core
   logic [4:0] flags;
 
   always_comb begin
+    normal = signed'(XW'(s3_lz)) <= s3_limit;
     exp_unbounded = s3_exp_base + XW'(W - 1) - XW'(s3_lz);
-    top = (exp_unbounded >= 1) ? XW'(W - 1) - XW'(s3_lz) : XW'(1) - s3_exp_base;
-    shift = XW'(W - 1) - top;
+    left_amount = normal ? SH_W'(s3_lz) : SH_W'(s3_limit);
 
-    right_amount = (-shift > XW'(W)) ? SH_W'(W) : SH_W'(-shift);
-    right_wide = {s3_sum, {W{1'b0}}} >> right_amount;
+    right_wide = {s3_sum, {W{1'b0}}} >> s3_right_amount;
     right_sticky = 1'b0;
-    if (shift >= 0) begin
-      norm = s3_sum << shift;
+    if (!s3_right) begin
+      norm = s3_sum << left_amount;
     end else begin
       norm = right_wide[2*W-1:W];
       right_sticky = |right_wide[W-1:0];
@@ -336,7 +367,7 @@ module pv_fpu_fma_core
     inexact = guard || sticky;
     increment = round_up(s3_rm, s3_sign, mant[0], guard, sticky);
 
-    exp_field = mant[P-1] ? EXP_W'(s3_exp_base + top) : '0;
+    exp_field = mant[P-1] ? (normal ? EXP_W'(exp_unbounded) : EXP_W'(1)) : '0;
     rounded = {exp_field, mant[MAN_W-1:0]} + (EXP_W + MAN_W)'(increment);
     overflow = (exp_unbounded >= XW'(EXP_ALL)) || (rounded[EXP_W+MAN_W-1:MAN_W] == EXP_MAX);
 
