@@ -10,7 +10,9 @@ export SDC_FILE      = $(PV_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 # Resource sharing is skipped because its SAT search over the grant logic
 # ran for over a quarter of an hour, and it only trades muxes for adders.
-export SYNTH_ARGS         = -noabc -noshare
+# Multipliers are mapped to Booth-encoded trees, because the default array
+# mapping puts one adder per operand bit in series.
+export SYNTH_ARGS         = -noabc -noshare -booth
 export ADDER_MAP_FILE     =
 export VERILOG_DEFINES    = -D PV_RAM_MACROS
 
@@ -25,7 +27,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*

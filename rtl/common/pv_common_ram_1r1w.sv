@@ -24,11 +24,33 @@ module pv_common_ram_1r1w #(
   // MACRO ARRAY
   // Words wider than one macro are split across macros side by side. The
   // write mask is tied high because every write is a full word.
-  localparam int MACRO_W = 46;
+  localparam int MACRO_W = (DEPTH == 64) ? 64 : 46;
   localparam int MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int WIDE_W = MACROS * MACRO_W;
 
-  if (DEPTH == 32) begin : g_macro
+  if (DEPTH == 64) begin : g_macro_64
+    logic [WIDE_W-1:0] wr_wide;
+    /* verilator lint_off UNUSEDSIGNAL */  // padding bits of the last macro
+    logic [WIDE_W-1:0] rd_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wr_wide   = WIDE_W'(wr_data_i);
+    assign rd_data_o = rd_wide[WIDTH-1:0];
+
+    for (genvar slice = 0; slice < MACROS; slice++) begin : g_slice
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk_i),
+          .ren_in   (rd_en_i),
+          .raddr_in (rd_addr_i),
+          .rdata_out(rd_wide[slice*MACRO_W+:MACRO_W]),
+          .wclk     (clk_i),
+          .wen_in   (wr_en_i),
+          .waddr_in (wr_addr_i),
+          .wdata_in (wr_wide[slice*MACRO_W+:MACRO_W]),
+          .wmask_in ({MACRO_W{1'b1}})
+      );
+    end
+  end else if (DEPTH == 32) begin : g_macro
     logic [WIDE_W-1:0] wr_wide;
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits of the last macro
     logic [WIDE_W-1:0] rd_wide;
