@@ -216,7 +216,7 @@ module pv_mul
       /* verilator lint_off UNUSEDSIGNAL */
       int source_lane;
       /* verilator lint_on UNUSEDSIGNAL */
-      source_lane = rd_ctl.widen ? (int'(rd_step.half) * LANES + l) / 2 : l;
+      source_lane = rd_ctl.widen ? (int'(rd_step.half) * LANES + l) >> 1 : l;
       if (rd_ctl.widen) begin
         a_lanes[l*LANE_W+:LANE_W] = {
           {(LANE_W / 2) {1'b0}}, a_source[(int'(rd_step.half)*LANES+l)*LANE_W/2+:LANE_W/2]

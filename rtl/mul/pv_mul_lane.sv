@@ -35,11 +35,14 @@ module pv_mul_lane
 
   localparam int LEVELS = tree_levels();
 
-  // First bit of every product slot, where carries are dropped
+  // First bit of every product slot, where carries are dropped. The pattern
+  // of each width is a constant, so the width only selects one of four.
   function automatic logic [PROD_W-1:0] slot_starts(input logic [1:0] ew);
-    logic [PROD_W-1:0] starts = '0;
-    for (int k = 0; k < PROD_W; k++) starts[k] = (k % (16 << ew)) == 0;
-    return starts;
+    logic [3:0][PROD_W-1:0] starts;
+    for (int width = 0; width < 4; width++) begin
+      for (int k = 0; k < PROD_W; k++) starts[width][k] = (k % (16 << width)) == 0;
+    end
+    return starts[ew];
   endfunction
 
   // STAGE 1 OPERANDS
