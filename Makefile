@@ -29,7 +29,7 @@ UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
-	synth synth-netlist synth-timing
+	synth synth-netlist synth-timing synth-unit
 .PHONY: harness test-soak test-units test-top-e
 
 all: lint test elab
@@ -146,6 +146,21 @@ synth-netlist:
 synth-timing: synth-netlist
 	rm -f $(SYNTH_DIR)/reports/asap7/pv_vpu_a/base/pv_*.rpt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
+
+# One module with flat ports through the same flow, alone and flattened, with
+# every port taken as registered (syn/unit.sdc). Outside CI.
+SYNTH_UNIT_DIR = $(BUILD_DIR)/synth_unit/$(UNIT)
+SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_UNIT_DIR) NUM_CORES=2 \
+	DESIGN_NAME=$(UNIT) SDC_FILE=$(CURDIR)/syn/unit.sdc SYNTH_CANONICALIZE_TCL=
+
+synth-unit:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(UNIT)" || { echo "UNIT is not set (a module with flat ports)"; exit 1; }
+	$(SYNTH_UNIT_FLOW) synth
+	rm -f $(SYNTH_UNIT_DIR)/reports/asap7/$(UNIT)/base/pv_*.rpt
+	$(SYNTH_UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
+	python3 syn/read_reports.py $(SYNTH_UNIT_DIR) $(UNIT)
 
 # MUTANTS
 mutants:

@@ -43,9 +43,10 @@ def parse(path, lines, patterns):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: read_reports.py SYNTH_DIR")
-    reports = Path(sys.argv[1]) / "reports" / "asap7" / "pv_vpu_a" / "base"
+    if len(sys.argv) not in (2, 3):
+        sys.exit("usage: read_reports.py SYNTH_DIR [DESIGN]")
+    design = sys.argv[2] if len(sys.argv) == 3 else "pv_vpu_a"
+    reports = Path(sys.argv[1]) / "reports" / "asap7" / design / "base"
 
     cells_path = reports / "pv_cells.rpt"
     slack_path = reports / "pv_slack.rpt"
