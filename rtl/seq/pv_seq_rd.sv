@@ -44,30 +44,29 @@ module pv_seq_rd
 );
 
   // READ-AFTER-WRITE CHECK
-  // Each requested group selects one column of the pending-write masks, which
-  // is ANDed with the requester's older-slot vector.
-  logic [SLOTS-1:0]                 v0_pend_wr;
-  logic [ NREQ-1:0]                 raw_hazard;
-  logic [ NREQ-1:0]                 eligible;
-  logic [ NREQ-1:0][BANKS-1:0][1:0] need;  // read ports wanted per bank
+  // The groups that older slots still have to write are gathered per slot from
+  // registered state alone, so the late requested group only selects one bit.
+  logic [SLOTS-1:0][NUM_GROUPS-1:0] blocked;  // blocked[s]: groups pending in slots older than s
+  logic [NREQ-1:0] raw_hazard;
+  logic [NREQ-1:0] eligible;
+  logic [NREQ-1:0][BANKS-1:0][1:0] need;  // read ports wanted per bank
 
   always_comb begin
-    for (int t = 0; t < SLOTS; t++) begin
-      v0_pend_wr[t] = |pend_wr_i[t][GROUPS_PER_REG-1:0];
+    for (int s = 0; s < SLOTS; s++) begin
+      blocked[s] = '0;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (older_i[s][t]) blocked[s] = blocked[s] | pend_wr_i[t];
+      end
     end
   end
 
   always_comb begin
     for (int r = 0; r < NREQ; r++) begin
-      logic [SLOTS-1:0] older_slots;
-      older_slots   = older_i[req_slot_i[r]];
-      raw_hazard[r] = req_mask_en_i[r] && |(v0_pend_wr & older_slots);
+      logic [NUM_GROUPS-1:0] slot_blocked;
+      slot_blocked  = blocked[req_slot_i[r]];
+      raw_hazard[r] = req_mask_en_i[r] && |slot_blocked[GROUPS_PER_REG-1:0];
       for (int i = 0; i < NOPS; i++) begin
-        logic [SLOTS-1:0] column;
-        for (int t = 0; t < SLOTS; t++) begin
-          column[t] = pend_wr_i[t][req_grp_i[r][i]];
-        end
-        raw_hazard[r] = raw_hazard[r] || (req_en_i[r][i] && |(column & older_slots));
+        raw_hazard[r] = raw_hazard[r] || (req_en_i[r][i] && slot_blocked[req_grp_i[r][i]]);
       end
       for (int b = 0; b < BANKS; b++) begin
         need[r][b] = '0;
@@ -82,7 +81,9 @@ module pv_seq_rd
   // OLDEST-FIRST PORT GRANT
   // A slot has at most one requesting unit, and each request is placed at its
   // slot's age, so the grant chain runs over fixed positions. A request that
-  // does not fit in both banks takes no port.
+  // does not fit in both banks takes no port. The port need of a position
+  // leaves out the read check, because it only counts where the position
+  // requests.
   logic [SLOTS-1:0]                 pos_req;
   logic [SLOTS-1:0][BANKS-1:0][1:0] pos_need;
   logic [SLOTS-1:0]                 pos_grant;
@@ -93,9 +94,9 @@ module pv_seq_rd
     pos_need = '0;
     for (int p = 0; p < SLOTS; p++) begin
       for (int r = 0; r < NREQ; r++) begin
-        if (eligible[r] && age_i[req_slot_i[r]] == SLOT_W'(p)) begin
-          pos_req[p]  = 1'b1;
-          pos_need[p] = pos_need[p] | need[r];
+        if (age_i[req_slot_i[r]] == SLOT_W'(p)) begin
+          pos_req[p]  = pos_req[p] || eligible[r];
+          pos_need[p] = pos_need[p] | (req_valid_i[r] ? need[r] : '0);
         end
       end
     end
