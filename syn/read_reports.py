@@ -7,6 +7,7 @@ CELL_LINE = re.compile(r"unit (\S+) cells (\d+) area ([\d.]+)$")
 TOTAL_LINE = re.compile(r"total cells (\d+) macros (\d+)$")
 SLACK_LINE = re.compile(r"worst_slack (-?[\d.]+)$")
 TNS_LINE = re.compile(r"tns (-?[\d.]+)$")
+THROUGH_LINE = re.compile(r"through (?:none|([\d.]+) from (\S+) to (\S+))$")
 PATH_LINE = re.compile(r"path (\S+)->(\S+) slack (-?[\d.]+) endpoints (\d+) from (\S+) to (\S+)$")
 
 
@@ -65,13 +66,17 @@ def main():
 
     worst = None
     tns = None
-    for pattern, match in parse(slack_path, slack["SLACK"], [SLACK_LINE, TNS_LINE]):
+    through = None
+    for pattern, match in parse(slack_path, slack["SLACK"], [SLACK_LINE, TNS_LINE, THROUGH_LINE]):
         if pattern is SLACK_LINE:
             worst = float(match[1])
-        else:
+        elif pattern is TNS_LINE:
             tns = float(match[1])
-    if worst is None or tns is None:
-        sys.exit(f"FAIL synth: {slack_path} lacks the worst slack or the total negative slack")
+        else:
+            through = match
+    if worst is None or tns is None or through is None:
+        sys.exit(f"FAIL synth: {slack_path} lacks the worst slack, the total negative slack "
+                 "or the port-to-port path")
 
     paths = [match for _, match in parse(slack_path, slack["PATHS"], [PATH_LINE])]
 
@@ -86,6 +91,10 @@ def main():
     print(f"{'total':<24} {total[0]:>9}   ({total[1]} macros)")
     print()
     print(f"worst setup slack at the slow corner: {worst:.1f} ps, total negative slack {tns:.1f} ps")
+    if through[1] is None:
+        print("no path from an input port to an output port")
+    else:
+        print(f"longest port-to-port path: {float(through[1]):.1f} ps, {through[2]} -> {through[3]}")
     if paths:
         print()
         print(f"{'from':<12} {'to':<12} {'slack ps':>9} {'endpoints':>10}  worst path")

@@ -66,6 +66,19 @@ if { $worst_slack == "" } {
   error "no constrained path found at the slow corner"
 }
 
+# Port to port, the part of a path that only crosses this design. It matters
+# for a unit timed alone, whose ports meet other units' logic in the chip.
+set through_ends [find_timing_paths -path_delay max -scenes WC -from [all_inputs -no_clocks] \
+  -to [all_outputs] -group_path_count 1 -endpoint_path_count 1]
+set through ""
+foreach path_end $through_ends {
+  set arrival [sta::time_sta_ui [$path_end data_arrival_time]]
+  if { $through == "" || $arrival > [lindex $through 0] } {
+    set through [list $arrival [get_full_name [[[$path_end path] start_path] pin]] \
+      [get_full_name [$path_end pin]]]
+  }
+}
+
 set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0.0]
 
@@ -91,6 +104,11 @@ set out [open $report_dir/pv_slack.rpt w]
 puts $out "== SLACK"
 puts $out [format "worst_slack %.1f" $worst_slack]
 puts $out [format "tns %.1f" $tns]
+if { $through == "" } {
+  puts $out "through none"
+} else {
+  puts $out [format "through %.1f from %s to %s" {*}$through]
+}
 puts $out "== PATHS"
 foreach key [lsort [dict keys $worst]] {
   lassign [dict get $worst $key] slack start_pin end_pin end_object

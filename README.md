@@ -111,6 +111,7 @@ and the end of the program. Other targets:
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
+| `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, outside CI |
 | `make model` | the Murphi models of commit and store release, outside CI |
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which ships the
