@@ -757,13 +757,16 @@ Synthesis
 ``make synth`` runs the stock OpenROAD flow's synthesis of the full-size PV-A
 on ASAP7 and times the netlist at the slow corner with 2,500 ps on ``clk_i``.
 Every other port has 1,000 ps of input or output delay. The register-file
-arrays are built from 64 ``fakeregfile_32x46`` macros, two per 73-bit array.
-Timing is read before placement, with ideal clocks and no wires, and paths
-from ``rst_i`` are left untimed until its tree is buffered.
+arrays are built from 64 ``fakeregfile_32x46`` macros, two per 73-bit array,
+and the 64-beat load data buffer from ``fakeregfile_64x64`` macros.
+Multipliers are mapped to Booth-encoded trees. Timing is read before
+placement, with ideal clocks and no wires, and paths from ``rst_i`` are left
+untimed until its tree is buffered.
 
-The first run was made before the arrays went to macros and before the
-arbiters changed, so its register file is 475,000 cells of flops. The slack
-column is the worst slack of paths that end in the unit.
+The only full run so far was made before the arrays went to macros, before
+the arbiters changed and before the multiply, FP and permute units were
+built, so its register file is 475,000 cells of flops. The slack column is
+the worst slack of paths that end in the unit.
 
 ================  ==========  ============  ===============
 unit              cells       area (um2)    worst slack (ps)
@@ -790,10 +793,39 @@ ends in the load-store unit, the sequencer's pending-read bits or the ALU's
 instruction register. ALU stage 1 meets timing with 547 ps of slack, and the
 issue unit and the write grant have no failing path.
 
-The sequencer's arbiters place each request at its slot's age instead of
-rotating requests by the head pointer, and the read grant chain is evaluated
-in blocks of two positions for every port count an older block can leave.
-Grants are the same as before in every cycle, and no latency has changed.
+A full run of the current RTL has not finished yet (see the known issues).
+Until one does, modules with flat ports are timed alone with ``make
+synth-unit UNIT=<module>``, which runs the same flow on one module and takes
+each of its ports as registered on the other side. The port-to-port column
+is the longest path from an input to an output of the module, which is the
+module's share of a path that crosses it.
+
+=================  ========  ================  =====================
+module             cells     worst slack (ps)  port to port (ps)
+=================  ========  ================  =====================
+pv_commit_scan     7,377     1,161             972
+pv_fpu_fma_core    30,736    593               none
+pv_mul_lane        39,108    1,252             none
+pv_seq_rd          68,420    646               1,838
+=================  ========  ================  =====================
+
+These changes were made for timing, and none of them changes a latency:
+
+- The sequencer's arbiters place each request at its slot's age instead of
+  rotating requests by the head pointer, and the read grant chain is
+  evaluated in blocks of two positions for every port count an older block
+  can leave.
+- The read check gathers, per slot, the groups that older slots still have to
+  write, from registered state only, so the requested group selects one bit
+  late in the cycle. The port need of a position no longer waits for the
+  read check.
+- The FMA counts leading zeros by a tree of pairs in stages 1 and 3. Stage 3
+  forms the largest normalizing left shift and the right shift of a
+  subnormal result from the exponent beside the add, so stage 4 starts its
+  shift after one compare.
+- The multiplier selects the first bit of each product slot from four
+  constant patterns instead of a modulo by a width held in a signal, which
+  had built a divider per bit.
 
 Clock
 -----

@@ -200,21 +200,52 @@ Weaknesses
        over 144 counts per run, not by construction.
      - Top-level directed test.
    * - The operand read path from the load-store unit through the
-       sequencer's port grant fails 2.5 ns. The worst path misses by 761 ps: the
-       load-store unit forms its request from its queue head in about 1.1 ns,
-       the grant takes about 1.7 ns, and the grant returns into the load-store
-       unit's queue count, the ALU's instruction register and the pending-read
-       bits. A second attempt needs a registered request in the load-store
-       unit or a grant one cycle after the request, which changes the operand
+       sequencer's port grant fails 2.5 ns. In the first run the worst path
+       missed by 761 ps: the load-store unit forms its request from its queue
+       head in about 1.1 ns, the grant takes about 1.7 ns, and the grant
+       returns into the load-store unit's queue count, the ALU's instruction
+       register and the pending-read bits. Two attempts have been made in the
+       sequencer: the arbiters place requests by slot age with the grant
+       chain in blocks of two, and the read check takes one bit of a
+       per-slot vector of blocked groups gathered from registered state. The
+       read stage alone still has a port-to-port path of 1,838 ps (operand
+       request or window state to the pending-read clears) with 646 ps of
+       slack inside it, so with the load-store unit's 1.1 ns in front the
+       path cannot close. The fix left is a registered request in every unit
+       or a grant one cycle after the request, which changes the operand
        interface of every unit.
-     - ``make synth`` on the RTL before the sequencer's arbiters were
-       restructured once. The restructured arbiters and the macro build have
-       not been timed yet, because their run had not finished after 45
-       minutes on the shared machine.
+     - ``make synth`` (first run, -761 ps) and ``make synth-unit
+       UNIT=pv_seq_rd`` after both attempts. No full run of either attempt
+       has finished.
    * - The commit unit's path from the window head pointer to the undo log's
-       free count fails 2.5 ns by 258 ps over 6 endpoints.
-     - ``make synth`` (flop arrays). Not attempted, the commit unit is being
-       split and rewritten.
+       free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
+       forms its free count from registered occupancy only, so that path is
+       gone, and the commit scan with the oldest uncommitted slot meets with
+       1,161 ps of slack alone. The whole commit unit has not been through a
+       full run since.
+     - ``make synth`` (first run, flop arrays) and ``make synth-unit
+       UNIT=pv_commit_scan``.
+   * - No full ``make synth`` of the current RTL has finished. The run of
+       the main line that included the multiply, FP and permute units was
+       killed at 18.9 GB in technology mapping, because the product-slot
+       starts of the multiplier took a modulo by a width that was a signal,
+       which builds a divider for every bit. With that fixed and multipliers
+       mapped to Booth trees, a second run took about 40 minutes to reach
+       ABC, which then works through the units one at a time, and it had not
+       finished at the time of writing.
+     - ``make synth``.
+   * - ABC maps without a delay target. The flow reads the clock period out
+       of the SDC for ABC, finds none because ``syn/constraint.sdc`` and
+       ``syn/unit.sdc`` set it through a variable, and leaves
+       ``clock_period.txt`` empty. Setting ``ABC_CLOCK_PERIOD_IN_PS`` in
+       ``syn/config.mk`` would give ABC the 2,500 ps target, but no run has
+       been made that way.
+     - Synthesis logs.
+   * - ``make synth-unit`` takes every port of the module as registered on
+       the other side, so a path that crosses a unit boundary is only timed
+       over its own part there. Modules with interface ports cannot be run
+       alone, because the front end does not take interface ports at the top.
+     - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
      - ``make synth`` constraints.
@@ -241,11 +272,12 @@ Weaknesses
        cycle, one single and one double, both write back in entry order and
        the word can end up poisoned although one copy was correctable.
      - Register-file design.
-   * - Multiplier stage 3 holds a 68-bit spaced add with carry select, then
-       the complement for vnmsac and vnmsub, the vsmul low-bit fix and the
-       result multiplexers. Stage 1 holds a 16 x 16 product behind the
-       operand registers. Either may not close at 400 MHz.
-     - Reasoning by the designer; no synthesis run.
+   * - The multiplier lane has not been timed inside the multiply unit. A
+       lane alone meets 2.5 ns with 1,252 ps of slack (39,108 cells), its
+       longest stage being the 16 x 16 block products of stage 1. The stage 3
+       result leaves the lane unregistered, so the final add and the result
+       selection are timed only together with the unit's write-back.
+     - ``make synth-unit UNIT=pv_mul_lane``.
    * - The divider setup cycle selects the element, negates it and counts its
        leading zeros in one cycle, with small adds on the count behind.
      - Reasoning by the designer; no synthesis run.
@@ -318,12 +350,12 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
-   * - The FMA stages are written behaviourally and have not been through
-       synthesis. FMA 2 holds a full 53 by 53 significand product and FMA 4
-       a normalizing shift, a rounding add and the overflow checks in series,
-       so neither is expected to close at 400 MHz as written. The multiplier
-       needs a partial-product tree split across FMA 1 and FMA 2.
-     - Reasoning by the designer; no synthesis run.
+   * - The FMA has not been timed inside the FPU lane, where the operand
+       unpacking and the FP32 to FP64 widening sit in front of stage 1. The
+       FP64 core alone meets 2.5 ns with 593 ps of slack (30,736 cells), its
+       longest stage being the 53 by 53 significand product of stage 2,
+       mapped to a Booth tree.
+     - ``make synth-unit UNIT=pv_fpu_fma_core``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
        FP64 datapath that splits into two FP32 halves, which costs area.
      - FPU design.

@@ -135,6 +135,10 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 ASAP7 and times it before placement at the slow corner, 2,500 ps on `clk_i`.
 The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
+Register-file arrays and the load data buffer go to the PDK's register-file
+macros, and multipliers to Booth-encoded trees. `make synth-unit
+UNIT=<module>` runs one module with flat ports through the same flow alone,
+with its ports taken as registered, and prints the same report.
 
 The first run, on the RTL before the timing fixes, before the multiply, FP
 and permute units were built and with the register file still in flops, took
@@ -162,8 +166,11 @@ and permute units were built and with the register file still in flops, took
 |---|---|---|---|
 | worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -761 ps, missed | `make synth` |
 
-The register-file macros and the restructured sequencer arbiters have not
-been through a complete run yet. No layout has been run yet.
+No full run of the current RTL, with the register-file macros, the
+restructured sequencer arbiters and the multiply, FP and permute units, has
+finished yet, so the table above is still the only full-design figure. The
+modules timed alone since are listed in `doc/architecture.rst`. No layout has
+been run yet.
 
 ## Release history
 
