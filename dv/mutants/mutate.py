@@ -29,6 +29,34 @@ def code_part(text):
     return text.split("//", 1)[0]
 
 
+def width_spans(code):
+    """Spans of range-select bounds ([a-1:0]) and cast widths ((W + 1)'(x)).
+
+    An operator there changes a width, not the logic, and the mutated copy
+    fails lint instead of a test, so no operator applies inside them.
+    """
+    spans = []
+    stack = []
+    for index, char in enumerate(code):
+        if char == "[":
+            stack.append(index)
+        elif char == "]" and stack:
+            start = stack.pop()
+            inner = code[start + 1:index]
+            if re.search(r"(?<![+-]):", inner):
+                spans.append((start, index))
+    for match in re.finditer(r"\(([^()]*)\)'", code):
+        spans.append((match.start(), match.end()))
+    return spans
+
+
+def operator_matches(code, pattern):
+    spans = width_spans(code)
+    for match in re.finditer(pattern, code):
+        if not any(start <= match.start() <= end for start, end in spans):
+            yield match
+
+
 def skip_line(text):
     stripped = code_part(text).strip()
     if not stripped:
@@ -44,7 +72,7 @@ def skip_line(text):
 def applicable(text):
     code = code_part(text)
     for name, pattern, _ in OPERATORS:
-        if re.search(pattern, code):
+        if next(operator_matches(code, pattern), None):
             yield name
 
 
@@ -63,10 +91,10 @@ def mutate_text(text, operator):
         if name == operator:
             code = code_part(text)
             rest = text[len(code):]
-            new_code, hits = re.subn(pattern, replacement, code, count=1)
-            if hits != 1:
+            match = next(operator_matches(code, pattern), None)
+            if not match:
                 raise SystemExit(f"operator {operator} does not apply to: {text}")
-            return new_code + rest
+            return code[:match.start()] + replacement + code[match.end():] + rest
     raise SystemExit(f"unknown operator {operator}")
 
 
