@@ -53,7 +53,9 @@ module pv_seq_chk
     input logic        [              SLOT_W-1:0]                          oldest_uc_slot,
     input logic                                                            oldest_uc_valid,
     input logic        [               BANKS-1:0]                          undo_alloc,
-    input logic        [$clog2(UNDO_DEPTH+1)-1:0]                          undo_free
+    input logic        [$clog2(UNDO_DEPTH+1)-1:0]                          undo_free,
+    input logic        [              NUM_WB-1:0]                          wr_eligible,
+    input logic        [              NUM_WB-1:0]                          wr_needs_log
 );
 
   // WINDOW VIEW
@@ -259,6 +261,37 @@ module pv_seq_chk
   )) <= 32'(undo_free))
   else $error("undo entries reserved beyond the free count");
 
+  // LAST UNDO ENTRY
+  // Writes are served oldest first, the undo budget included. With one entry
+  // free, a logged write is not granted while an older logged write of the
+  // other bank, which the hazard check let through and no older write beat to
+  // its port, is refused.
+  logic undo_oldest_ok;
+
+  always_comb begin
+    undo_oldest_ok = 1'b1;
+    for (int w = 0; w < NUM_WB; w++) begin
+      for (int v = 0; v < NUM_WB; v++) begin
+        logic port_taken;
+        port_taken = 1'b0;
+        for (int u = 0; u < NUM_WB; u++) begin
+          if (wb_grant[u] && wb_grp[u][0] == wb_grp[v][0] && age[wb_slot[u]] <= age[wb_slot[v]]) begin
+            port_taken = 1'b1;
+          end
+        end
+        if (undo_free == 1 && wb_grant[w] && wr_needs_log[w] && wr_eligible[v] && wr_needs_log[v] &&
+            !wb_grant[v] && wb_grp[v][0] != wb_grp[w][0] && age[wb_slot[v]] < age[wb_slot[w]] &&
+            !port_taken) begin
+          undo_oldest_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_undo_oldest :
+  assert property (@(posedge clk_i) disable iff (rst_i) undo_oldest_ok)
+  else $error("last undo entry granted to a younger write");
+
   // OPERAND TIMING
   logic [BANKS-1:0][2:0] presented_per_bank;
 
@@ -447,54 +480,57 @@ module pv_seq_chk
 endmodule
 
 bind pv_seq pv_seq_chk u_seq_chk (
-    .clk_i          (clk_i),
-    .rst_i          (rst_i),
-    .head_ptr       (ctl.head_ptr),
-    .tail_ptr       (ctl.tail_ptr),
-    .squash_valid   (ctl.squash_valid),
-    .squash_slot    (ctl.squash_slot),
-    .squash_mask    (ctl.squash_mask),
-    .issue_valid    (disp.valid),
-    .issue_ready    (disp.ready),
-    .issue_no_slot  (disp.uop.no_slot),
-    .disp_valid     (enter.valid),
-    .disp_ready     (1'b1),
-    .alloc_slot     (ctl.tail_ptr[SLOT_W-1:0]),
-    .disp_no_slot   (1'b0),
-    .disp_slot      (enter.uop.slot),
-    .disp_fu        (enter.uop.fu),
-    .disp_rd_vd     (enter.uop.rd_vd),
-    .disp_rs_vd     (enter.uop.rs_vd),
-    .disp_rs_vs1    (enter.uop.rs_vs1),
-    .disp_rs_vs2    (enter.uop.rs_vs2),
-    .disp_rs_v0     (enter.uop.rs_v0),
-    .fu_valid       (fu_valid),
-    .fu_ready       (fu_ready),
-    .fu_slot        ({fu_uop[5].slot, fu_uop[4].slot, fu_uop[3].slot, fu_uop[2].slot, fu_uop[1].slot,
-                      fu_uop[0].slot}),
-    .rd_req_valid   (rd_req_valid),
-    .rd_req_slot    (rd_req_slot),
-    .rd_req_en      (rd_req_en),
-    .rd_req_grp     (rd_req_grp),
-    .rd_req_last    (rd_req_last),
-    .rd_req_mask_en (rd_req_mask_en),
-    .rd_grant       (rd_grant),
-    .rd_rsp_valid   (rd_rsp_valid),
-    .mask_req_valid (mask.req_valid),
-    .vrf_rd_valid   (vrf_rd.req_valid),
-    .wb_valid       (wb_valid),
-    .wb_slot        (wb_slot),
-    .wb_grp         (wb_grp),
-    .wb_last        (wb_last),
-    .wb_grant       (wb_grant),
-    .cpl_valid      (cpl_valid),
-    .cpl_slot       (cpl_slot),
-    .rst_valid      (undo.rst_valid),
-    .rst_ready      (undo.rst_ready),
-    .rst_bank       (undo.rst_grp[0]),
-    .vrf_wr_valid   (vrf_wr.valid),
-    .oldest_uc_slot (ctl.oldest_uc_slot),
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .head_ptr(ctl.head_ptr),
+    .tail_ptr(ctl.tail_ptr),
+    .squash_valid(ctl.squash_valid),
+    .squash_slot(ctl.squash_slot),
+    .squash_mask(ctl.squash_mask),
+    .issue_valid(disp.valid),
+    .issue_ready(disp.ready),
+    .issue_no_slot(disp.uop.no_slot),
+    .disp_valid(enter.valid),
+    .disp_ready(1'b1),
+    .alloc_slot(ctl.tail_ptr[SLOT_W-1:0]),
+    .disp_no_slot(1'b0),
+    .disp_slot(enter.uop.slot),
+    .disp_fu(enter.uop.fu),
+    .disp_rd_vd(enter.uop.rd_vd),
+    .disp_rs_vd(enter.uop.rs_vd),
+    .disp_rs_vs1(enter.uop.rs_vs1),
+    .disp_rs_vs2(enter.uop.rs_vs2),
+    .disp_rs_v0(enter.uop.rs_v0),
+    .fu_valid(fu_valid),
+    .fu_ready(fu_ready),
+    .fu_slot({
+      fu_uop[5].slot, fu_uop[4].slot, fu_uop[3].slot, fu_uop[2].slot, fu_uop[1].slot, fu_uop[0].slot
+    }),
+    .rd_req_valid(rd_req_valid),
+    .rd_req_slot(rd_req_slot),
+    .rd_req_en(rd_req_en),
+    .rd_req_grp(rd_req_grp),
+    .rd_req_last(rd_req_last),
+    .rd_req_mask_en(rd_req_mask_en),
+    .rd_grant(rd_grant),
+    .rd_rsp_valid(rd_rsp_valid),
+    .mask_req_valid(mask.req_valid),
+    .vrf_rd_valid(vrf_rd.req_valid),
+    .wb_valid(wb_valid),
+    .wb_slot(wb_slot),
+    .wb_grp(wb_grp),
+    .wb_last(wb_last),
+    .wb_grant(wb_grant),
+    .cpl_valid(cpl_valid),
+    .cpl_slot(cpl_slot),
+    .rst_valid(undo.rst_valid),
+    .rst_ready(undo.rst_ready),
+    .rst_bank(undo.rst_grp[0]),
+    .vrf_wr_valid(vrf_wr.valid),
+    .oldest_uc_slot(ctl.oldest_uc_slot),
     .oldest_uc_valid(ctl.oldest_uc_valid),
-    .undo_alloc     (undo.alloc),
-    .undo_free      (undo.free_count)
+    .undo_alloc(undo.alloc),
+    .undo_free(undo.free_count),
+    .wr_eligible(u_wr.eligible),
+    .wr_needs_log(u_wr.needs_log)
 );
