@@ -30,7 +30,8 @@ UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing
-.PHONY: harness test-soak test-units test-top-e
+.PHONY: harness harness-e test-soak test-units test-top-e test-spike-e \
+	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
 all: lint test elab
 
@@ -63,7 +64,13 @@ elab-e:
 		$(YOSYS) -q -c syn/elab.tcl
 
 # TESTS
-test: test-unit test-spike test-imdct test-top test-directed
+# The two harnesses come first, because every top-level list waits for one of
+# them, and the lists that run longest are started next.
+TOP_UNIT_LISTS := imdct fp perm mul
+TOP_E_LISTS := e_directed e_short
+
+test: harness harness-e test-soak test-units test-directed test-top test-top-e test-unit \
+	test-spike test-imdct
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
@@ -76,35 +83,38 @@ SPIKE_LISTS := short fp mul perm memforms
 test-spike:
 	dv/spike/run.sh $(foreach list,$(SPIKE_LISTS),dv/spike/$(list).list)
 
-# The harness is built once and shared by every list that runs in one call.
+# Each harness is built once per build folder and shared by every list.
 harness:
 	dv/run_top.sh build
 
-test-top test-directed test-long proof-int test-soak: harness
+harness-e:
+	PV_BUILD=e dv/run_top.sh build
+
+test-top test-directed test-long proof-int test-soak $(addprefix test-top-,$(TOP_UNIT_LISTS)): harness
 
 test-top:
 	dv/run_top.sh short
 
-# Random and directed programs of the units, RTL against the model
-TOP_UNIT_LISTS := mul fp perm imdct
+# Random and directed programs of the units, RTL against the model. Each list
+# is a target of its own, so that the lists run side by side.
+test-units: $(addprefix test-top-,$(TOP_UNIT_LISTS))
 
-test-units: harness
-	status=0; for list in $(TOP_UNIT_LISTS); do \
-	  dv/run_top.sh dv/tests/cases/top_$$list.list || status=1; \
-	done; exit $$status
-
-test: test-units
+$(addprefix test-top-,$(TOP_UNIT_LISTS)): test-top-%:
+	dv/run_top.sh dv/tests/cases/top_$*.list
 
 test-directed:
 	dv/run_top.sh dv/tests/cases/top_directed.list
 
-# PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against
+# PV-E: the model against Spike at Zve32f and VLEN 256, and the RTL against
 # the model. Spike results go to a folder of their own, because the PV-A flow
 # names its generated programs the same way.
-test-top-e:
+test-top-e: test-spike-e $(addprefix test-top-,$(TOP_E_LISTS))
+
+test-spike-e:
 	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list
-	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_short.list
-	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_directed.list
+
+$(addprefix test-top-,$(TOP_E_LISTS)): test-top-%: harness-e
+	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_$*.list
 
 # IMDCT programs held to the RMS limit on Spike and on the reference model
 test-imdct:
@@ -116,8 +126,6 @@ test-long:
 # Random programs with one register-file bit flipped every 2,000 cycles
 test-soak:
 	dv/run_top.sh dv/tests/cases/top_soak.list
-
-test: test-soak test-top-e
 
 # Random integer programs: the model against Spike, then the RTL against the model
 proof-int:

@@ -46,18 +46,17 @@ exec 9>"$WORK/build.lock"
 flock 9
 if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
   echo "run_top.sh: building harness in $OBJ"
-  # Under make the C++ compile takes its parallelism from make's jobserver.
-  # Code that runs once at start-up is compiled without optimization, which
-  # takes about a quarter off the compile time.
-  compile_jobs=(-j "$JOBS")
-  [[ " ${MAKEFLAGS:-} " == *" --jobserver-auth="* ]] && compile_jobs=()
+  # The C++ compile runs JOBS jobs of its own rather than waiting for free
+  # job slots, because every list waits for the harness. Code that runs once
+  # at start-up is compiled without optimization, which takes about a quarter
+  # off the compile time.
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module "$TOP" -Mdir "$OBJ" -o pv_tb "${DEFINES[@]/#-D/+define+}" \
       -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "${checkers[@]}" \
       -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp" &&
-      make -C "$OBJ" -f "V$TOP.mk" "${compile_jobs[@]}" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
+      make -C "$OBJ" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
 fi
 
@@ -65,14 +64,22 @@ flock -u 9
 [ "$target" = build ] && exit 0
 source "$DV_DIR/tb/pv_jobs.sh"
 
-RESULTS="$WORK/results.$$"
+# Lists run side by side on one harness, so each call keeps its programs and
+# logs in a folder named after its list.
+case "$target" in
+  short | long) RUNS="$WORK/$LIST_PREFIX$target" ;;
+  case:* | gen:*) RUNS="$WORK/single" ;;
+  *) RUNS="$WORK/$(basename "$target" .list)" ;;
+esac
+mkdir -p "$RUNS"
+RESULTS="$RUNS/results.$$"
 : > "$RESULTS"
 
 # Each run writes one result line, so runs can go in parallel.
 run_one() {
   local name="$1" source="$2"
   shift 2
-  local base="$WORK/$name"
+  local base="$RUNS/$name"
   if ! riscv64-unknown-elf-as -march=rv64gv -I "$DV_DIR/tests/env" -o "$base.o" "$source" > "$base.as.log" 2>&1 ||
      ! riscv64-unknown-elf-ld -T "$DV_DIR/tests/env/link.ld" -o "$base.elf" "$base.o" >> "$base.as.log" 2>&1; then
     echo "FAIL $name" >> "$RESULTS"
@@ -124,18 +131,19 @@ run_line() {
     gen)
       shift 3
       local name="gen_${first}_${second}"
+      [ $# -gt 0 ] && name="${name}_$(printf '%s' "$*" | cksum | cut -d' ' -f1)"
       # Forms this build does not take would only add illegal-instruction traps
       local options=("${GEN_SHAPE[@]}")
       [[ " $* " == *" +mem_forms=1 "* ]] || options+=(--built-forms)
       # +spike_program=1 keeps the program exactly as the Spike flow generates it
       [[ " $* " == *" +spike_program=1 "* ]] || options+=(--arith-restart)
       if ! python3 "$DV_DIR/gen/pv_gen.py" --kind "$first" --seed "$second" "${options[@]}" \
-          -o "$WORK/$name.S"; then
+          -o "$RUNS/$name.S"; then
         echo "FAIL $name" >> "$RESULTS"
         echo "FAIL $name: generator"
         return
       fi
-      launch "$name" "$WORK/$name.S" +seed="$second" "$@" ;;
+      launch "$name" "$RUNS/$name.S" +seed="$second" "$@" ;;
     *)
       echo "run_top.sh: unparsed list line '$*'" >&2
       exit 2 ;;

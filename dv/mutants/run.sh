@@ -23,11 +23,14 @@ if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then export OBJCACH
 # mutant, and as soon as lint fails on the copy. It runs in its own process
 # group so that the stop reaches every simulation it started. The sub-make
 # gets no jobserver, so tokens it held cannot be lost when it is stopped.
+# The model of a mutated copy is compiled without optimization, which halves
+# its build, because a mutant is usually killed early in its test. The
+# run-time library keeps its flags, so that it comes from the cache.
 run_test() {
   local copy=$1 unit_build=$2 file=$3 test=$4 log=$5
   local pid start rc running
   (cd "$copy" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD_DIR="$unit_build" ONLY_WITH="$file" JOBS=2 \
-    setsid make "$test") >"$log" 2>&1 &
+    setsid make "$test" OPT_FAST=-O0 OPT_SLOW=-O0) >"$log" 2>&1 &
   pid=$!
   start=$SECONDS
   while running=" $(jobs -rp | tr '\n' ' ') " && [[ $running == *" $pid "* ]]; do

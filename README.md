@@ -88,9 +88,12 @@ make -j"$(nproc)" lint test elab mutants    # what CI runs
 second command. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
 of each list or mutant table (2 by default, the core count when `CI=true`).
-The harness is built once per build folder and shared by every list.
-Mutated copies compile through ccache when it is installed, so object files
-that a mutation leaves unchanged are reused.
+Each harness is built once per build folder and shared by every list. Both
+harnesses are started first and every top-level list is a target of its own,
+so a list starts as soon as its harness exists and the lists run side by side.
+The Verilator run-time library is compiled through ccache when it is
+installed, so every testbench after the first reuses it. Mutated copies
+compile their model without optimization.
 
 Every top-level run compares the register writes of each retired instruction
 with the reference model, and the whole register file at traps, interrupts
@@ -106,6 +109,8 @@ and the end of the program. Other targets:
 | `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
 | `make test-units` | the top-level lists of the multiply, FP and permute units and the IMDCT programs on the RTL, part of `make test` |
+| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, and `e_short`, `e_directed` on PV-E |
+| `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
