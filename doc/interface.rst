@@ -440,8 +440,13 @@ bits       field
 28 to 24   tag of the instruction (memory events)
 =========  ============================================================
 
-The log holds eight records. A record that arrives when it is full is lost and
-counted in pverrovf.
+The log holds eight records. The last two places are kept for uncorrectable
+register-file errors (kinds 1 and 5), so other records are taken only while at
+least three places are free. A record that arrives when it cannot be taken is
+lost and counted in pverrovf. A poisoned store element dropped while the log
+holds a kind 2 record with the same tag is merged into that record and is not
+counted, so a store that drops many elements takes one place until that record
+is popped.
 
 pvscrub fields: bit 0 enables the scrubber, bits 31 to 16 hold the interval in
 cycles between scrub reads. The reset value enables it with an interval of 64.

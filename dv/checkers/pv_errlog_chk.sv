@@ -12,10 +12,12 @@ module pv_errlog_chk
     input logic       fifo_empty,
     input logic [3:0] fifo_count,
     input logic [3:0] irq_count,
-    input logic       drop
+    input logic       drop,
+    input logic       uncorrectable
 );
 
   localparam int DEPTH = 8;
+  localparam int RESERVED = 2;
 
   // FIFO SANITY
   a_count_bound :
@@ -30,8 +32,13 @@ module pv_errlog_chk
   a_irq_count :
   assert property (@(posedge clk_i) disable iff (rst_i) irq_count <= fifo_count);
 
-  a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (rst_i) drop |-> fifo_full && !fifo_push);
+  a_drop_no_push :
+  assert property (@(posedge clk_i) disable iff (rst_i) drop |-> !fifo_push);
+
+  // Only uncorrectable register-file records enter the reserved places
+  a_reserved :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      fifo_push && !uncorrectable |-> fifo_count - 4'(fifo_pop) < 4'(DEPTH - RESERVED));
 
   // ARBITRATION
   a_one_taken :
@@ -48,15 +55,16 @@ module pv_errlog_chk
 endmodule
 
 bind pv_errlog pv_errlog_chk u_errlog_chk (
-    .clk_i     (clk_i),
-    .rst_i     (rst_i),
-    .src_valid ({src_mem.valid, src_lsu.valid, src_vrf.valid}),
-    .src_ready ({src_mem.ready, src_lsu.ready, src_vrf.ready}),
-    .fifo_push (fifo_push),
-    .fifo_pop  (fifo_pop),
-    .fifo_full (fifo_full),
-    .fifo_empty(fifo_empty),
-    .fifo_count(u_fifo.count),
-    .irq_count (irq_count),
-    .drop      (drop)
+    .clk_i        (clk_i),
+    .rst_i        (rst_i),
+    .src_valid    ({src_mem.valid, src_lsu.valid, src_vrf.valid}),
+    .src_ready    ({src_mem.ready, src_lsu.ready, src_vrf.ready}),
+    .fifo_push    (fifo_push),
+    .fifo_pop     (fifo_pop),
+    .fifo_full    (fifo_full),
+    .fifo_empty   (fifo_empty),
+    .fifo_count   (u_fifo.count),
+    .irq_count    (irq_count),
+    .drop         (drop),
+    .uncorrectable(uncorrectable)
 );

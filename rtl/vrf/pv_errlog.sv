@@ -14,12 +14,14 @@ module pv_errlog
 );
 
   localparam int DEPTH = 8;
+  localparam int RESERVED = 2;  // places kept for uncorrectable register-file errors
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int OVF_W = 32;
   localparam int REC_W = $bits(err_rec_t);
+  localparam int TAGS = 2 ** TAG_W;
 
   // SOURCE SELECTION
-  // Fixed priority vrf, lsu, mem. When the FIFO is full the selected record is
+  // Fixed priority vrf, lsu, mem. A selected record that finds no room is
   // taken and counted as lost, so no source waits on software. The selected
   // source is held only in reset and in a cycle that pops a full FIFO, because
   // the storage cannot take a push then.
@@ -28,12 +30,17 @@ module pv_errlog
   logic                 fifo_empty;
   logic                 fifo_push;
   logic                 fifo_pop;
-  logic     [CNT_W-1:0] fifo_count_unused;
+  logic     [CNT_W-1:0] fifo_count;
   err_rec_t             head;
   err_rec_t             offer;
   logic                 offer_valid;
   logic                 hold;
   logic                 drop;
+  logic                 merge;
+  logic                 room;
+  logic                 uncorrectable;
+  logic     [ TAGS-1:0] drop_held;
+  logic                 head_drop_pop;
 
   assign hold = rst_i || (fifo_full && fifo_pop);
 
@@ -55,8 +62,31 @@ module pv_errlog
     end
   end
 
-  assign fifo_push = offer_valid && !hold && !fifo_full;
-  assign drop      = offer_valid && !hold && fifo_full;
+  // ADMISSION
+  // A poisoned store element that is dropped while the log still holds a drop
+  // record of the same tag is merged into that record, because one masked
+  // store can drop every element and would otherwise fill the log before
+  // software can pop it. The last places are kept for uncorrectable
+  // register-file errors, so that every double-bit error is logged.
+
+  assign head_drop_pop = fifo_pop && head.kind == ERR_POISON_ST;
+  assign merge = offer.kind == ERR_POISON_ST && drop_held[offer.tag] &&
+      !(head_drop_pop && head.tag == offer.tag);
+  assign uncorrectable = offer.kind == ERR_ECC_UNCORR || offer.kind == ERR_SCRUB_UNC;
+  assign room = uncorrectable ? !fifo_full :
+      (fifo_count - CNT_W'(fifo_pop) < CNT_W'(DEPTH - RESERVED));
+
+  assign fifo_push = offer_valid && !hold && !merge && room;
+  assign drop = offer_valid && !hold && !merge && !room;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      drop_held <= '0;
+    end else begin
+      if (head_drop_pop) drop_held[head.tag] <= 1'b0;
+      if (fifo_push && offer.kind == ERR_POISON_ST) drop_held[offer.tag] <= 1'b1;
+    end
+  end
 
   pv_common_fifo #(
       .WIDTH(REC_W),
@@ -71,7 +101,7 @@ module pv_errlog
       .pop_i      (fifo_pop),
       .pop_data_o (head),
       .empty_o    (fifo_empty),
-      .count_o    (fifo_count_unused)
+      .count_o    (fifo_count)
   );
 
   // OVERFLOW AND INTERRUPT COUNTS

@@ -3,6 +3,7 @@ module tb_errlog;
 
   localparam int CYCLES = 20000;
   localparam int DEPTH = 8;
+  localparam int RESERVED = 2;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -28,6 +29,7 @@ module tb_errlog;
   int                    accepted = 0;
   int                    dropped = 0;
   int                    popped = 0;
+  int                    merged = 0;
 
   err_rec_t              model        [$];
   longint unsigned       model_ovf;
@@ -59,7 +61,8 @@ module tb_errlog;
     rec.lane     = 2'(source);
     rec.copy     = 2'($urandom());
     rec.syndrome = 8'($urandom());
-    rec.tag      = 5'($urandom());
+    // few tags for dropped elements, so that drops of one tag meet in the log
+    rec.tag      = (rec.kind == ERR_POISON_ST) ? 5'($urandom_range(3)) : 5'($urandom());
     rec.addr     = {$urandom(), $urandom()};
     rec.irq      = $urandom_range(1);
     return rec;
@@ -80,6 +83,19 @@ module tb_errlog;
       info[63]    = 1'b1;
     end
     return info;
+  endfunction
+
+  // A drop of a tag whose drop record is still in the log is merged into it
+  function automatic bit model_merges(err_rec_t rec);
+    if (rec.kind != ERR_POISON_ST) return 1'b0;
+    foreach (model[index])
+    if (model[index].kind == ERR_POISON_ST && model[index].tag == rec.tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Only uncorrectable register-file records may take the last places
+  function automatic int model_limit(err_rec_t rec);
+    return (rec.kind == ERR_ECC_UNCORR || rec.kind == ERR_SCRUB_UNC) ? DEPTH : DEPTH - RESERVED;
   endfunction
 
   function automatic bit model_irq();
@@ -191,7 +207,9 @@ module tb_errlog;
         if (csr.valid && csr.wen && csr.addr == CSR_ERROVF) model_ovf = 0;
         for (int source = 0; source < 3; source++) begin
           if (taken[source]) begin
-            if (model.size() < DEPTH) begin
+            if (model_merges(src_rec[source])) begin
+              merged++;
+            end else if (model.size() < model_limit(src_rec[source])) begin
               model.push_back(src_rec[source]);
               accepted++;
             end else begin
@@ -204,9 +222,10 @@ module tb_errlog;
       end
     end
 
-    $display("errlog: %0d cycles, %0d accepted, %0d dropped, %0d popped, %0d errors", checks,
-             accepted, dropped, popped, errors);
-    if (errors == 0 && accepted > 100 && dropped > 10 && popped > 100) $display("PASS tb_errlog");
+    $display("errlog: %0d cycles, %0d accepted, %0d merged, %0d dropped, %0d popped, %0d errors",
+             checks, accepted, merged, dropped, popped, errors);
+    if (errors == 0 && accepted > 100 && merged > 10 && dropped > 10 && popped > 100)
+      $display("PASS tb_errlog");
     else $display("FAIL tb_errlog");
     $finish;
   end
