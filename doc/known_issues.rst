@@ -20,7 +20,7 @@ Features not built
    * - Memory run-ahead: the masked load with a poisoned v0 word.
      - With the run-ahead, ``gen mix 2`` of the bit-flip soak fails on the
        masked-load case listed under weaknesses, which the run-ahead timing
-       exposes.
+       exposes. Its line in ``top_soak.list`` is marked ``known``.
    * - Fault-only-first loads are not enabled.
      - The load-store unit trims vl at a fault past element 0, but
        ``MEM_FORMS_PRESENT`` keeps them illegal.
@@ -41,11 +41,6 @@ Features not built
      - The bit-flip soak and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
-   * - Mutant rows.
-     - The table holds 26 rows. M24 and M28 left it because their mutated
-       lines do not build under the lint rules (an out-of-range select and a
-       narrowing cast). M05 and M11 left it because the run-ahead rewrote
-       their lines. No replacement rows have been drawn yet.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -114,12 +109,13 @@ Failing tests
        ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
        the next read burst while the current one sends its last beat, so the
        hang depends on timing.
-   * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
-       copy only (``+flip_copy=4``).
-     - The mask port now logs and repairs the flipped v0 word, but the
-       poisoned mask drops store elements whose records fill the eight-entry
-       log, and 24 records are lost to the full log, which the soak counts
-       as a failure.
+   * - ``make test-soak``, ``known gen mix 4``, ``gen mix 6`` and ``gen mem``
+       1, 2, 5 and 6 with double-bit flips in the v0 copy only
+       (``+flip_copy=4``).
+     - A masked load meets a poisoned v0 word and leaves those elements
+       untouched, where the model writes them or takes a fault on them (see
+       the masked-load weakness below). The register and memory mismatches
+       that follow fail the run. No record is lost in these runs.
 
 Weaknesses
 ----------
@@ -234,6 +230,18 @@ Weaknesses
        the scrubber. A double error that is rewritten before then is never
        logged, although the mask read that met it returned poison.
      - Register-file design.
+   * - The error log merges a dropped poisoned store element into the drop
+       record of the same tag while that record is unpopped, so it names only
+       the first dropped element of a store. A tag that the core reuses while
+       the older record is still in the log has its drops merged into that
+       record.
+     - Error log design.
+   * - Only uncorrectable register-file records are sure of a place in the
+       error log, and only two of them can wait unpopped. Drop records of
+       many instructions, corrected records and write response errors share
+       the other six places, and records past those are lost and counted in
+       ``pverrovf``.
+     - Error log design.
    * - An error found while another entry waits to write back the same row and
        lane is not logged. When the waiting entry holds a corrected word, its
        write-back also clears a double error in the other copy, which then
