@@ -25,7 +25,8 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := issue seq commit vrf alu mul fpu lsu perm range tcm
+# Longest first, so that the unit runs that take several builds in a row start early
+UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
