@@ -2,39 +2,41 @@
 module pv_axi_chk
   import pv_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_i,
-    input logic [$clog2(LDBUF_BEATS):0] lb_space,
-    input logic                         m_axi_arvalid_o,
-    input logic                         m_axi_arready_i,
-    input logic [             PA_W-1:0] m_axi_araddr_o,
-    input logic [                  7:0] m_axi_arlen_o,
-    input logic                         m_axi_awvalid_o,
-    input logic                         m_axi_awready_i,
-    input logic [             PA_W-1:0] m_axi_awaddr_o,
-    input logic [                  7:0] m_axi_awlen_o,
-    input logic                         m_axi_wvalid_o,
-    input logic                         m_axi_wready_i,
-    input logic [           MEM_DW-1:0] m_axi_wdata_o,
-    input logic [           MEM_DB-1:0] m_axi_wstrb_o,
-    input logic                         m_axi_wlast_o,
-    input logic                         m_axi_bvalid_i,
-    input logic                         m_axi_bready_o,
-    input logic                         m_axi_rvalid_i,
-    input logic                         m_axi_rready_o,
-    input logic [                  4:0] rt_count,
-    input logic [                  4:0] aq_count,
-    input logic [                  4:0] db_count,
-    input logic                         rd_fire,
-    input logic                         sa_fire,
-    input logic                         sd_fire,
-    input logic                         aw_load,
-    input logic                         aw_released,
-    input logic                         aw_complete,
-    input logic                         aw_dead,
-    input logic [                  4:0] aw_dist,
-    input logic [                  4:0] w_dist,
-    input logic [                  4:0] fill_dist
+    input logic                                     clk_i,
+    input logic                                     rst_i,
+    input logic [$clog2(LDBUF_BEATS):0]             lb_space,
+    input logic                                     m_axi_arvalid_o,
+    input logic                                     m_axi_arready_i,
+    input logic [             PA_W-1:0]             m_axi_araddr_o,
+    input logic [                  7:0]             m_axi_arlen_o,
+    input logic                                     m_axi_awvalid_o,
+    input logic                                     m_axi_awready_i,
+    input logic [             PA_W-1:0]             m_axi_awaddr_o,
+    input logic [                  7:0]             m_axi_awlen_o,
+    input logic                                     m_axi_wvalid_o,
+    input logic                                     m_axi_wready_i,
+    input logic [           MEM_DW-1:0]             m_axi_wdata_o,
+    input logic [           MEM_DB-1:0]             m_axi_wstrb_o,
+    input logic                                     m_axi_wlast_o,
+    input logic                                     m_axi_bvalid_i,
+    input logic                                     m_axi_bready_o,
+    input logic                                     m_axi_rvalid_i,
+    input logic                                     m_axi_rready_o,
+    input logic [                  4:0]             rt_count,
+    input logic [                  4:0]             aq_count,
+    input logic [                  4:0]             db_count,
+    input logic                                     rd_fire,
+    input logic                                     sa_fire,
+    input logic                                     sd_fire,
+    input logic                                     aw_load,
+    input logic                                     aw_released,
+    input logic                                     aw_complete,
+    input logic                                     aw_dead,
+    input logic [                  4:0]             aw_dist,
+    input logic [                  4:0]             w_dist,
+    input logic [                  4:0]             fill_dist,
+    input logic [   AXI_MAX_BURSTS-1:0]             aq_complete,
+    input logic [   AXI_MAX_BURSTS-1:0][ELEM_W-1:0] aq_elem_last
 );
 
   function automatic logic in_page(input logic [PA_W-1:0] addr, input logic [7:0] len);
@@ -104,6 +106,16 @@ module pv_axi_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       w_dist <= aw_dist && aw_dist <= aq_count && fill_dist <= aq_count);
 
+  // The release point of a burst, its last element, is fixed once all its
+  // data is in, so that the commit count it waits for cannot move.
+  for (genvar i = 0; i < AXI_MAX_BURSTS; i++) begin : g_release_point
+    release_point_stable :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+        aq_complete[i] |=> !aq_complete[i] || $stable(
+        aq_elem_last[i]
+    ));
+  end
+
   // LOAD DATA BUFFER
   // Space is reserved before a read leaves, so read data is never refused.
   rready_high :
@@ -152,5 +164,7 @@ bind pv_axi pv_axi_chk u_pv_axi_chk (
     .aw_dead        (aq_dead[aq_aw]),
     .aw_dist        (aw_dist),
     .w_dist         (w_dist),
-    .fill_dist      (fill_dist)
+    .fill_dist      (fill_dist),
+    .aq_complete    (aq_complete),
+    .aq_elem_last   (aq_elem_last)
 );
