@@ -79,14 +79,23 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time of ten minutes.
-     - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
-       (115 min of CPU) on eight cores with the tools already installed,
-       running ``make -j8 lint test elab mutants`` with the multiply, FP and
-       permute units, PV-E and their lists included. Before the job-slot
-       sharing it took 18 minutes for a smaller suite. The harness builds of
-       both tops, the unit testbench builds (``make test-mul`` alone takes
-       3.5 to 6 minutes on two cores) and the mutant builds are the largest
-       parts.
+     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME`` took
+       42 min 29 s (``make -j8``, with make's ``-k`` so that a surviving
+       mutant did not end the run early). Other builds loaded the eight
+       cores to an average of 10 to 12 on their own and 10 to 29 in total.
+       An earlier run of the same suite before these changes was stopped
+       after 21 minutes at a load of 30 with only a third of the unit
+       testbenches built. The 20 min 38 s measured before that was for 26
+       mutant rows and a shorter soak list, at a load that was not recorded.
+       The harnesses were ready after 8 minutes, the
+       unit runs after 16, the top-level lists after 34 and the mutants
+       after 42, the last 9 minutes of them spent on the survivor M23 (killed
+       since). Compiling testbenches is most of the CPU time: a unit
+       testbench takes 1 to 4 CPU-minutes at ``-Os``, against seconds for
+       each of its runs, and the PV-A harness about 9. A surviving mutant
+       runs its whole test without optimization. The run-time library is
+       the only part that ccache can share, because every testbench embeds
+       the absolute paths of its sources.
 
 Failing tests
 -------------
