@@ -27,6 +27,8 @@ YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
+TOP_UNIT_LISTS := imdct fp perm mul
+TOP_E_LISTS := e_directed e_short
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
@@ -66,10 +68,7 @@ elab-e:
 
 # TESTS
 # The two harnesses come first, because every top-level list waits for one of
-# them, and the lists that run longest are started next.
-TOP_UNIT_LISTS := imdct fp perm mul
-TOP_E_LISTS := e_directed e_short
-
+# them. Make starts the lists once a harness is built and job slots free up.
 test: harness harness-e test-soak test-units test-directed test-top test-top-e test-unit \
 	test-spike test-imdct
 
