@@ -239,6 +239,11 @@ Weaknesses
        the scrubber. A double error that is rewritten before then is never
        logged, although the mask read that met it returned poison.
      - Register-file design.
+   * - At the end of a ``make -j8`` CI run, make reported that 4 of its 8 job
+       tokens had not been returned. The scripts that take tokens
+       (``dv/tb/pv_jobs.sh``) return them as their runs end, and the cause
+       has not been found. Fewer runs then share the slots late in the run.
+     - CI measurement.
    * - The error log merges a dropped poisoned store element into the drop
        record of the same tag while that record is unpopped, so it names only
        the first dropped element of a store. A tag that the core reuses while
