@@ -79,22 +79,25 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time of ten minutes.
-     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME`` took
-       42 min 29 s (``make -j8``, with make's ``-k`` so that a surviving
-       mutant did not end the run early). Other builds loaded the eight
-       cores to an average of 10 to 12 on their own and 10 to 29 in total.
-       An earlier run of the same suite before these changes was stopped
-       after 21 minutes at a load of 30 with only a third of the unit
-       testbenches built. The 20 min 38 s measured before that was for 26
-       mutant rows and a shorter soak list, at a load that was not recorded.
-       The harnesses were ready after 8 minutes, the
-       unit runs after 16, the top-level lists after 34 and the mutants
-       after 42, the last 9 minutes of them spent on the survivor M23 (killed
-       since). Compiling testbenches is most of the CPU time: a unit
-       testbench takes 1 to 4 CPU-minutes at ``-Os``, against seconds for
-       each of its runs, and the PV-A harness about 9. A surviving mutant
-       runs its whole test without optimization. The run-time library is
-       the only part that ccache can share, because every testbench embeds
+     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME`` (``make
+       -j8``, run with make's ``-k`` so that a failure would not end the
+       measurement early) took 35 min 12 s and passed, at a load average of 9
+       to 35 in total. Other builds loaded the eight cores to about 10 on
+       their own. A run of the commit before M23 was killed took 42 min 29 s
+       at a load of 10 to 29. An earlier run of the same suite before these
+       changes was stopped after 21 minutes at a load of 30 with only a third
+       of the unit testbenches built. The 20 min 38 s measured before that was
+       for 26 mutant rows and a shorter soak list, at a load that was not
+       recorded. In the 42-minute run the harnesses were ready after 8
+       minutes, the unit runs after 16, the top-level lists after 34 and the
+       mutants after 42, the last 9 minutes of them spent on the survivor M23.
+       In the 35-minute run the PV-A harness was ready after 14 minutes and
+       the lists after 28. Make queues the lists behind every job that was
+       ready before their harness. Compiling testbenches is most of the CPU
+       time: a unit testbench takes 1 to 4 CPU-minutes at ``-Os``, against
+       seconds for each of its runs, and the PV-A harness about 9. A surviving
+       mutant runs its whole test without optimization. The run-time library
+       is the only part that ccache can share, because every testbench embeds
        the absolute paths of its sources.
 
 Failing tests

@@ -85,9 +85,10 @@ make -j"$(nproc)" lint test elab mutants    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 42 min 29 s in a fresh clone with an empty `HOME`
-(`make -j8` on eight cores that other builds shared at a load average of 10
-to 29), against an aim of ten minutes. The known issues give the breakdown. Under `make -jN` the unit tests, the top-level lists and the
+second command. It took 35 min 12 s and passed in a fresh clone with an
+empty `HOME` (`make -j8` on eight cores that other builds shared at a load
+average of 9 to 35), against an aim of ten minutes. The known issues give the
+breakdown. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
 of each list or mutant table (2 by default, the core count when `CI=true`).
 Each harness is built once per build folder and shared by every list. Both
