@@ -79,8 +79,8 @@ Targets
        read data (page-crossing case).
      - Not yet written as a test. The first-element case passes.
    * - CI time of ten minutes.
-     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME`` (``make
-       -j8``, run with make's ``-k`` so that a failure would not end the
+     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME``
+       (``make -j8``, run with make's ``-k`` so that a failure would not end the
        measurement early) took 35 min 12 s and passed, at a load average of 9
        to 35 in total. Other builds loaded the eight cores to about 10 on
        their own. A run of the commit before M23 was killed took 42 min 29 s
