@@ -42,11 +42,6 @@ Features not built
        ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
-   * - Mutant rows.
-     - The table holds 26 rows. M24 and M28 left it because their mutated
-       lines do not build under the lint rules (an out-of-range select and a
-       narrowing cast). M05 and M11 left it because the run-ahead rewrote
-       their lines. No replacement rows have been drawn yet.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -88,14 +83,26 @@ Targets
      - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
        cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
-     - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
-       (115 min of CPU) on eight cores with the tools already installed,
-       running ``make -j8 lint test elab mutants`` with the multiply, FP and
-       permute units, PV-E and their lists included. Before the job-slot
-       sharing it took 18 minutes for a smaller suite. The harness builds of
-       both tops, the unit testbench builds (``make test-mul`` alone takes
-       3.5 to 6 minutes on two cores) and the mutant builds are the largest
-       parts.
+     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME``
+       (``make -j8``, run with make's ``-k`` so that a failure would not end the
+       measurement early) took 35 min 12 s and passed, at a load average of 9
+       to 35 in total. Other builds loaded the eight cores to about 10 on
+       their own. A run of the commit before M23 was killed took 42 min 29 s
+       at a load of 10 to 29. An earlier run of the same suite before these
+       changes was stopped after 21 minutes at a load of 30 with only a third
+       of the unit testbenches built. The 20 min 38 s measured before that was
+       for 26 mutant rows and a shorter soak list, at a load that was not
+       recorded. In the 42-minute run the harnesses were ready after 8
+       minutes, the unit runs after 16, the top-level lists after 34 and the
+       mutants after 42, the last 9 minutes of them spent on the survivor M23.
+       In the 35-minute run the PV-A harness was ready after 14 minutes and
+       the lists after 28. Make queues the lists behind every job that was
+       ready before their harness. Compiling testbenches is most of the CPU
+       time: a unit testbench takes 1 to 4 CPU-minutes at ``-Os``, against
+       seconds for each of its runs, and the PV-A harness about 9. A surviving
+       mutant runs its whole test without optimization. The run-time library
+       is the only part that ccache can share, because every testbench embeds
+       the absolute paths of its sources.
 
 Failing tests
 -------------
@@ -124,12 +131,13 @@ Failing tests
        writes element 1 with three bits different from the model. The same
        program passes without flips, and the only uncorrectable record names
        v29. The cause is not yet known.
-   * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
-       copy only (``+flip_copy=4``).
-     - The mask port now logs and repairs the flipped v0 word, but the
-       poisoned mask drops store elements whose records fill the eight-entry
-       log, and 24 records are lost to the full log, which the soak counts
-       as a failure.
+   * - ``make test-soak``, ``known gen mix 4``, ``gen mix 6`` and ``gen mem``
+       1, 2, 5 and 6 with double-bit flips in the v0 copy only
+       (``+flip_copy=4``).
+     - A masked load meets a poisoned v0 word and leaves those elements
+       untouched, where the model writes them or takes a fault on them (see
+       the masked-load weakness below). The register and memory mismatches
+       that follow fail the run. No record is lost in these runs.
 
 Weaknesses
 ----------
@@ -304,6 +312,23 @@ Weaknesses
        the scrubber. A double error that is rewritten before then is never
        logged, although the mask read that met it returned poison.
      - Register-file design.
+   * - At the end of a ``make -j8`` CI run, make reported that 4 of its 8 job
+       tokens had not been returned. The scripts that take tokens
+       (``dv/tb/pv_jobs.sh``) return them as their runs end, and the cause
+       has not been found. Fewer runs then share the slots late in the run.
+     - CI measurement.
+   * - The error log merges a dropped poisoned store element into the drop
+       record of the same tag while that record is unpopped, so it names only
+       the first dropped element of a store. A tag that the core reuses while
+       the older record is still in the log has its drops merged into that
+       record.
+     - Error log design.
+   * - Only uncorrectable register-file records are sure of a place in the
+       error log, and only two of them can wait unpopped. Drop records of
+       many instructions, corrected records and write response errors share
+       the other six places, and records past those are lost and counted in
+       ``pverrovf``.
+     - Error log design.
    * - An error found while another entry waits to write back the same row and
        lane is not logged. When the waiting entry holds a corrected word, its
        write-back also clears a double error in the other copy, which then
