@@ -643,6 +643,22 @@ write in program order. Load data is
 reassembled across misaligned beats in a two-beat window and written back
 group by group.
 
+The unit is built from these blocks, joined by queues that a squash empties
+by memory id:
+
+================  ============================================================
+module            job
+================  ============================================================
+``pv_lsu``        entry queue, mask and store-data operand ports, translation
+                  and walker queues, store progress for commit
+``pv_lsu_agen``   instruction select, mask read, start address, contiguous
+                  and element-wise requests to translation
+``pv_lsu_issue``  takes translations, sends read and store-address requests,
+                  keeps the first fault and answers the shootdown drain
+``pv_lsu_ldwb``   load data alignment, register write-back, load completion
+``pv_lsu_stpk``   store data reads, packing into beats, store completion
+================  ============================================================
+
 A fault-only-first load that faults at element k > 0, by translation or by
 a read error, completes without a trap and retires with vl trimmed to k
 (held back by ``MEM_FORMS_PRESENT`` in this build).

@@ -35,8 +35,8 @@ Features not built
      - ``dv/murphi`` still models the window without the dispatch queue. A
        store translated before its slot and a squash with run-ahead reads
        outstanding are not modelled, so ``make model`` does not cover them.
-   * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
-     - Both are still past the size a file should have.
+   * - Split of ``pv_commit.sv``.
+     - It is still past the size a file should have.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file

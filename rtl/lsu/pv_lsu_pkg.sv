@@ -9,6 +9,7 @@ package pv_lsu_pkg;
   localparam int BEAT_W = MEM_BEAT_OFS_W;  // a beat and a group have the same size
   localparam int CHUNK_B = AXI_MAX_BEATS * MEM_DB;  // longest burst
   localparam int CHUNK_W = $clog2(CHUNK_B);
+  localparam int MCHUNK_W = $clog2(VLMAX_MAX / MASK_W);  // mask chunk of one operand response
 
   // Memory instruction taken at dispatch
   typedef struct packed {

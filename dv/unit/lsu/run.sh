@@ -17,6 +17,8 @@ SRC=(
   "$ROOT/rtl/lsu/pv_lsu_piece.sv"
   "$ROOT/rtl/lsu/pv_lsu_ldwb.sv"
   "$ROOT/rtl/lsu/pv_lsu_stpk.sv"
+  "$ROOT/rtl/lsu/pv_lsu_agen.sv"
+  "$ROOT/rtl/lsu/pv_lsu_issue.sv"
   "$ROOT/rtl/lsu/pv_lsu.sv"
   "$ROOT/rtl/xlate/pv_xlate.sv"
   "$ROOT/rtl/axi/pv_axi_ldbuf.sv"

@@ -1,0 +1,577 @@
+// Address generator of the load-store unit: splits each access into translation requests.
+module pv_lsu_agen
+  import pv_pkg::*;
+  import pv_lsu_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_i,
+    input logic             squash_valid_i,
+    input logic [ MIDS-1:0] squash_mask_i,
+    input logic [ MIDS-1:0] live_i,          // id holds a window slot
+    input logic             stop_valid_i,
+    input logic [MID_W-1:0] stop_mid_i,
+
+    // ENTRY QUEUE HEAD
+    input  logic       entry_valid_i,
+    input  logic       entry_dead_i,
+    input  lsu_entry_t entry_i,
+    output logic       entry_pop_o,
+    output logic       accept_o,
+
+    // MASK READS
+    output logic                mask_req_o,
+    output logic                mask_store_o,
+    output logic [   MID_W-1:0] mask_mid_o,
+    output logic [  ELEM_W-1:0] mask_elem_o,
+    input  logic                mask_grant_i,
+    input  logic                mask_rsp_valid_i,
+    input  logic [MCHUNK_W-1:0] mask_rsp_idx_i,
+    input  logic [  MASK_W-1:0] mask_rsp_bits_i,
+    input  logic                mask_rsp_poison_i,
+
+    // FIRST FAULT
+    input logic             fault_valid_i,
+    input logic [MID_W-1:0] fault_mid_i,
+
+    // TRANSLATION REQUESTS
+    output logic                   xl_req_valid_o,
+    input  logic                   xl_req_ready_i,
+    output logic      [  VA_W-1:0] xl_req_vaddr_o,
+    output logic      [       7:0] xl_req_bytes_o,
+    output logic                   xl_req_store_o,
+    output logic      [SLOT_W-1:0] xl_req_slot_o,
+    input  logic                   tq_full_i,
+    output logic                   emit_fire_o,
+    output lsu_desc_t              emit_desc_o,
+
+    // PER-INSTRUCTION CONTEXT
+    output logic [MIDS-1:0][VA_W-1:0] ctx_base_o,
+    output logic [MIDS-1:0][VA_W-1:0] ctx_stride_o,
+
+    // MASK POISON RECORD
+    output logic     mp_valid_o,
+    output err_rec_t mp_rec_o,
+    input  logic     mp_ready_i
+);
+
+  typedef enum logic [2:0] {
+    AG_IDLE,
+    AG_MASK,
+    AG_PREP,
+    AG_PREP2,
+    AG_GEN,
+    AG_END
+  } ag_state_e;
+
+  // ================================================================
+  // DECLARATIONS
+  // ================================================================
+
+  // Instruction select
+  lsu_entry_t nu;
+  logic take_st;
+  logic take;
+  logic accept;
+  logic [1:0] nu_eew;
+  logic nu_overlap;
+  logic [VL_W-1:0] nu_evl;
+  logic nu_whole;
+  logic nu_maskls;
+  logic nu_contig;
+  logic nu_masked;
+  logic nu_empty;
+  logic nu_stop;
+
+  // Current instruction
+  ag_state_e ag_state;
+  logic [MID_W-1:0] cur_mid;
+  logic [TAG_W-1:0] cur_tag;
+  logic cur_store;
+  logic cur_ff;
+  logic cur_contig;
+  logic cur_masked;
+  logic [1:0] cur_eew;
+  logic [4:0] cur_vd;
+  logic [VL_W-1:0] cur_evl;
+  logic [VL_W-1:0] cur_vstart;
+  logic [VA_W-1:0] cur_base;
+  logic [VA_W-1:0] cur_stride;
+  logic cur_overlap;  // strided store whose elements share bytes
+  logic cur_kill;
+  logic stop_hit;
+  logic [VL_W-1:0] end_limit;
+  logic end_stopped;
+  logic [3:0] elem_bytes;
+
+  // Mask
+  logic [VLMAX_MAX-1:0] mask_bits;
+  logic [VLMAX_MAX/MASK_W-1:0] mask_poison;
+  logic [MCHUNK_W:0] m_idx;
+  logic [MCHUNK_W:0] m_last;
+  logic [2:0] m_out;
+  logic m_req;
+  logic m_grant;
+  logic m_rsp;
+
+  // Start address
+  logic [VA_W-1:0] m_cand;
+  logic [VL_W-1:0] m_mult;
+
+  // Contiguous cursor
+  logic [VA_W-1:0] cur_va;
+  logic [VA_W-CHUNK_W-1:0] cur_hi_next;  // upper address bits of the next chunk
+  logic [RO_W-1:0] ro_cur;
+  logic [RO_W-1:0] ro_end;
+  logic [7:0] c_room;
+  logic [RO_W-1:0] c_rem;
+  logic [7:0] c_len;
+  logic c_last;
+  lsu_desc_t c_desc;
+
+  // Element cursor
+  logic [VL_W-1:0] elem;
+  logic part;
+  logic [VA_W-1:0] half_va;
+  logic [BEAT_W-1:0] e_off;
+  logic e_split;
+  logic [2:0] p_lo;
+  logic [3:0] p_hi;
+  logic [VA_W-1:0] p_va;
+  logic e_active;
+  logic e_poisoned;
+  logic join_ok;
+  logic ov;
+  logic [VA_W-BEAT_W-1:0] o_beat;
+  logic [VA_W-1:0] o_pva;
+  logic [VA_W-1:0] o_va0;
+  logic [ELEM_W-1:0] o_e0;
+  logic [ELEM_W-1:0] o_e1;
+  logic [2:0] o_flo;
+  logic [3:0] o_lhi;
+  lsu_desc_t o_desc;
+
+  // Emission
+  logic emit_req;
+  logic emit_end;
+  lsu_desc_t emit_desc;
+  logic emit_room;
+  logic emit_fire;
+  logic e_step;
+  logic e_open;
+  logic e_join;
+  logic e_close;
+  logic go_end;
+  logic [VL_W-1:0] go_end_limit;
+  logic go_end_stopped;
+  logic ag_abort;
+
+  // Mask poison record
+  logic mp_valid;
+  err_rec_t mp_rec;
+
+  // ================================================================
+  // INSTRUCTION SELECT
+  // ================================================================
+
+  assign nu = entry_i;
+
+  // Masked accesses need v0, which only the scoreboard releases, so they
+  // start once they hold a window slot.
+  assign take_st = nu.store;
+  assign take = entry_valid_i && !entry_dead_i && (!nu_masked || live_i[nu.mid]);
+  assign accept = (ag_state == AG_IDLE) && take && !rst_i;
+  assign entry_pop_o = accept || (entry_valid_i && entry_dead_i);
+  assign accept_o = accept;
+
+  assign nu_whole = nu.mop == MOP_UNIT && nu.umop == LUMOP_WHOLE;
+  assign nu_maskls = nu.mop == MOP_UNIT && nu.umop == LUMOP_MASK;
+  assign nu_eew = nu_maskls ? 2'd0 : nu.eew[1:0];
+  assign nu_contig = nu.mop == MOP_UNIT && (nu.vm || nu_whole || nu_maskls);
+  assign nu_masked = !nu.vm && !nu_whole && !nu_maskls;
+
+  always_comb begin
+    if (nu_whole) begin
+      nu_evl = VL_W'((({7'd0, nu.nf} + 10'd1) << $clog2(VLEN / 8)) >> nu_eew);
+    end else if (nu_maskls) begin
+      nu_evl = VL_W'((nu.vl + VL_W'(7)) >> 3);
+    end else begin
+      nu_evl = nu.vl;
+    end
+  end
+
+  // Indexed accesses make no access yet and complete at once.
+  assign nu_empty = VL_W'(nu.vstart) >= nu_evl || nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
+  assign nu_stop = stop_valid_i && stop_mid_i == nu.mid;
+
+  assign stop_hit = stop_valid_i && stop_mid_i == cur_mid;
+  assign cur_kill = squash_mask_i[cur_mid] && ag_state != AG_IDLE;
+  assign ag_abort = fault_valid_i && fault_mid_i == cur_mid && (ag_state == AG_MASK || ag_state == AG_GEN);
+  assign elem_bytes = 4'd1 << cur_eew;
+
+  // A stride below the element size in magnitude (zero included) makes
+  // elements share bytes. Such a store keeps one request per element, because
+  // each element is its own memory access and a shared beat would keep only
+  // the last value of each byte.
+  always_comb begin
+    nu_overlap = 1'b0;
+    if (nu.rs2_val[VA_W-1:4] == '0) begin
+      nu_overlap = {1'b0, nu.rs2_val[3:0]} < (5'd1 << nu_eew);
+    end else if (&nu.rs2_val[VA_W-1:4]) begin
+      nu_overlap = {1'b0, nu.rs2_val[3:0]} > (5'd16 - (5'd1 << nu_eew));
+    end
+    nu_overlap = nu_overlap && take_st && nu.mop == MOP_STRIDE;
+  end
+
+
+  // ================================================================
+  // ADDRESS GENERATION CONTROL
+  // ================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ag_state <= AG_IDLE;
+    end else if (cur_kill) begin
+      ag_state <= AG_IDLE;
+    end else begin
+      case (ag_state)
+        AG_IDLE: begin
+          if (accept) begin
+            if (nu_empty || nu_stop) ag_state <= AG_END;
+            else if (nu_masked) ag_state <= AG_MASK;
+            else ag_state <= AG_PREP;
+          end
+        end
+        AG_MASK: begin
+          if (ag_abort) ag_state <= AG_END;
+          else if (m_idx > m_last && m_out == '0 && !m_rsp) ag_state <= AG_PREP;
+        end
+        AG_PREP:  if (m_mult == '0) ag_state <= AG_PREP2;
+        AG_PREP2: ag_state <= AG_GEN;
+        AG_GEN:   if (go_end || ag_abort) ag_state <= AG_END;
+        AG_END:   if (emit_fire) ag_state <= AG_IDLE;
+        default:  ag_state <= AG_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      cur_mid     <= nu.mid;
+      cur_tag     <= nu.tag;
+      cur_store   <= take_st;
+      cur_ff      <= !take_st && nu.mop == MOP_UNIT && nu.umop == LUMOP_FF;
+      cur_contig  <= nu_contig;
+      cur_masked  <= nu_masked;
+      cur_eew     <= nu_eew;
+      cur_vd      <= nu.vd;
+      cur_evl     <= nu_evl;
+      cur_vstart  <= VL_W'(nu.vstart);
+      cur_base    <= nu.rs1_val;
+      cur_stride  <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      cur_overlap <= nu_overlap;
+      end_limit   <= nu_empty ? nu_evl : VL_W'(nu.vstart);
+      end_stopped <= !nu_empty && nu_stop;
+    end else if (ag_state == AG_GEN && go_end) begin
+      end_limit   <= go_end_limit;
+      end_stopped <= go_end_stopped;
+    end
+  end
+
+  // PER-SLOT CONTEXT
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ctx_base_o[nu.mid]   <= nu.rs1_val;
+      ctx_stride_o[nu.mid] <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+    end
+  end
+
+  // ================================================================
+  // MASK READ
+  // ================================================================
+
+  // The whole mask of the body is read before the first address, one chunk per grant.
+  assign m_req = ag_state == AG_MASK && m_idx <= m_last && !squash_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      m_out <= '0;
+    end else begin
+      m_out <= m_out + 3'(m_grant) - 3'(m_rsp);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      m_idx  <= (MCHUNK_W + 1)'(nu.vstart >> $clog2(MASK_W));
+      m_last <= (MCHUNK_W + 1)'((nu_evl - 1'b1) >> $clog2(MASK_W));
+    end else if (m_grant) begin
+      m_idx <= m_idx + 1'b1;
+    end
+    if (m_rsp) begin
+      mask_bits[MASK_W*mask_rsp_idx_i+:MASK_W] <= mask_rsp_bits_i;
+      mask_poison[mask_rsp_idx_i] <= mask_rsp_poison_i;
+    end
+  end
+
+  assign mask_req_o   = m_req;
+  assign mask_store_o = cur_store;
+  assign mask_mid_o   = cur_mid;
+  assign mask_elem_o  = ELEM_W'(m_idx) << $clog2(MASK_W);
+  assign m_grant      = mask_grant_i && m_req;
+  assign m_rsp        = mask_rsp_valid_i;
+
+  // ================================================================
+  // START ADDRESS
+  // ================================================================
+
+  // base + vstart * stride by shift and add, one add per cycle
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      cur_va <= nu.rs1_val;
+      m_cand <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      m_mult <= VL_W'(nu.vstart);
+    end else if (ag_state == AG_PREP && m_mult != '0) begin
+      if (m_mult[0]) cur_va <= cur_va + m_cand;
+      m_cand <= m_cand << 1;
+      m_mult <= m_mult >> 1;
+    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req) begin
+      cur_va <= c_last ? {cur_va[VA_W-1:CHUNK_W], cur_va[CHUNK_W-1:0] + c_len[CHUNK_W-1:0]}
+                       : {cur_hi_next, CHUNK_W'(0)};
+    end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split) begin
+      cur_va <= cur_va + cur_stride;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ag_state == AG_PREP2) begin
+      cur_hi_next <= cur_va[VA_W-1:CHUNK_W] + 1'b1;
+    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req && !c_last) begin
+      cur_hi_next <= cur_hi_next + 1'b1;
+    end
+  end
+
+  // ================================================================
+  // CONTIGUOUS REQUESTS
+  // ================================================================
+
+  // Chunks end at burst-size boundaries, so a chunk never crosses a page.
+  assign c_room = 8'(CHUNK_B) - 8'(cur_va[CHUNK_W-1:0]);
+  assign c_rem  = ro_end - ro_cur;
+  assign c_last = c_rem <= RO_W'(c_room);
+  assign c_len  = c_last ? 8'(c_rem) : c_room;
+
+  always_comb begin
+    c_desc          = '0;
+    c_desc.mid      = cur_mid;
+    c_desc.tag      = cur_tag;
+    c_desc.store    = cur_store;
+    c_desc.contig   = 1'b1;
+    c_desc.eew      = cur_eew;
+    c_desc.vd       = cur_vd;
+    c_desc.beats    = 3'((9'(cur_va[BEAT_W-1:0]) + 9'(c_len) + 9'(MEM_DB - 1)) >> BEAT_W);
+    c_desc.bo_first = cur_va[BEAT_W-1:0];
+    c_desc.end_last = (BEAT_W + 1)'(BEAT_W'(cur_va[BEAT_W-1:0] + BEAT_W'(c_len) - 1'b1)) + 1'b1;
+    c_desc.ro_lo    = ro_cur;
+    c_desc.ro_hi    = ro_cur + RO_W'(c_len);
+    c_desc.e_first  = ELEM_W'(ro_cur >> cur_eew);
+    c_desc.front    = c_last ? cur_evl : VL_W'((ro_cur + RO_W'(c_len)) >> cur_eew);
+    c_desc.va       = cur_va;
+    c_desc.tval     = cur_base + VA_W'(elem_start(ro_cur, cur_eew));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ag_state == AG_PREP) begin
+      ro_cur <= RO_W'(cur_vstart) << cur_eew;
+      ro_end <= RO_W'(cur_evl) << cur_eew;
+    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req) begin
+      ro_cur <= ro_cur + RO_W'(c_len);
+    end
+  end
+
+  // ================================================================
+  // ELEMENT-WISE REQUESTS
+  // ================================================================
+
+  // An element that crosses a beat is split into two pieces, each translated
+  // on its own, so a page-straddling element gets one translation per page.
+  assign e_off = cur_va[BEAT_W-1:0];
+  assign e_split = !part && (7'(e_off) + 7'(elem_bytes)) > 7'(MEM_DB);
+  assign p_lo = part ? 3'(7'(MEM_DB) - 7'(e_off)) : 3'd0;
+  assign p_hi = e_split ? 4'(7'(MEM_DB) - 7'(e_off)) : elem_bytes;
+  assign p_va = part ? half_va : cur_va;
+  assign e_poisoned = cur_masked && mask_poison[elem[VL_W-2:$clog2(MASK_W)]];
+  assign e_active = !cur_masked || (mask_bits[elem[VL_W-2:0]] && !e_poisoned);
+  assign join_ok    = ov && p_va[VA_W-1:BEAT_W] == o_beat && !part && o_lhi == elem_bytes
+                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap;
+
+  always_comb begin
+    o_desc          = '0;
+    o_desc.mid      = cur_mid;
+    o_desc.tag      = cur_tag;
+    o_desc.store    = cur_store;
+    o_desc.contig   = 1'b0;
+    o_desc.eew      = cur_eew;
+    o_desc.vd       = cur_vd;
+    o_desc.beats    = 3'd1;
+    o_desc.bo_first = o_pva[BEAT_W-1:0];
+    o_desc.ro_lo    = (RO_W'(o_e0) << cur_eew) + RO_W'(o_flo);
+    o_desc.ro_hi    = (RO_W'(o_e1) << cur_eew) + RO_W'(o_lhi);
+    o_desc.e_first  = o_e0;
+    o_desc.e_last   = o_e1;
+    o_desc.first_lo = o_flo;
+    o_desc.last_hi  = o_lhi;
+    o_desc.front    = (o_lhi == elem_bytes) ? VL_W'(o_e1) + 1'b1 : VL_W'(o_e1);
+    o_desc.va       = o_va0;
+    o_desc.tval     = o_va0;
+  end
+
+  // Element step: at most one request leaves per cycle
+  always_comb begin
+    emit_req       = 1'b0;
+    e_step         = 1'b0;
+    e_open         = 1'b0;
+    e_join         = 1'b0;
+    e_close        = 1'b0;
+    go_end         = 1'b0;
+    go_end_limit   = cur_evl;
+    go_end_stopped = 1'b0;
+    if (ag_state == AG_GEN && !ag_abort) begin
+      if (cur_contig) begin
+        if (stop_hit) begin
+          go_end         = 1'b1;
+          go_end_limit   = VL_W'(ro_cur >> cur_eew);
+          go_end_stopped = 1'b1;
+        end else begin
+          emit_req = 1'b1;
+          go_end   = emit_room && c_last;
+        end
+      end else if (stop_hit && !part) begin
+        if (ov) begin
+          emit_req = 1'b1;
+          e_close  = emit_room;
+        end else begin
+          go_end         = 1'b1;
+          go_end_limit   = elem;
+          go_end_stopped = 1'b1;
+        end
+      end else if (elem >= cur_evl) begin
+        if (ov) begin
+          emit_req = 1'b1;
+          e_close  = emit_room;
+        end else begin
+          go_end = 1'b1;
+        end
+      end else if (!e_active) begin
+        emit_req = ov;
+        e_close  = ov && emit_room;
+        e_step   = !ov || emit_room;
+      end else if (join_ok) begin
+        e_join = 1'b1;
+        e_step = 1'b1;
+      end else begin
+        emit_req = ov;
+        e_open   = !ov || emit_room;
+        e_step   = !ov || emit_room;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || accept) begin
+      ov   <= 1'b0;
+      part <= 1'b0;
+    end else if (ag_state == AG_GEN && !cur_contig) begin
+      if (e_open) ov <= 1'b1;
+      else if (e_close) ov <= 1'b0;
+      if (e_step) part <= e_split;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ag_state == AG_PREP) begin
+      elem <= cur_vstart;
+    end else if (ag_state == AG_GEN && e_step && !e_split) begin
+      elem <= elem + 1'b1;
+    end
+    if (ag_state == AG_GEN && e_step && e_split) begin
+      half_va <= {cur_va[VA_W-1:BEAT_W] + 1'b1, BEAT_W'(0)};
+    end
+    if (e_open) begin
+      o_beat <= p_va[VA_W-1:BEAT_W];
+      o_pva  <= p_va;
+      o_va0  <= cur_va;
+      o_e0   <= ELEM_W'(elem);
+      o_e1   <= ELEM_W'(elem);
+      o_flo  <= p_lo;
+      o_lhi  <= p_hi;
+    end else if (e_join) begin
+      o_e1  <= ELEM_W'(elem);
+      o_lhi <= p_hi;
+    end
+  end
+
+  // Mask poison of a store drops the element and is logged once per instruction.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mp_valid <= 1'b0;
+    end else if (ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
+                 && elem < cur_evl && !mp_valid) begin
+      mp_valid <= 1'b1;
+    end else if (mp_valid && mp_ready_i) begin
+      mp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!mp_valid) begin
+      mp_rec      <= '0;
+      mp_rec.kind <= ERR_POISON_ST;
+      mp_rec.vreg <= 5'd0;
+      mp_rec.tag  <= cur_tag;
+      mp_rec.addr <= cur_va;
+      mp_rec.irq  <= 1'b1;
+    end
+  end
+
+  assign mp_valid_o = mp_valid;
+  assign mp_rec_o   = mp_rec;
+
+  // ================================================================
+  // EMISSION TO TRANSLATION
+  // ================================================================
+
+  assign emit_end   = ag_state == AG_END;
+  assign emit_desc  = emit_end ? end_token() : (cur_contig ? c_desc : o_desc);
+  assign emit_room  = !tq_full_i && (emit_end || xl_req_ready_i);
+  assign emit_fire  = (emit_req || emit_end) && emit_room && !cur_kill;
+
+  function automatic lsu_desc_t end_token();
+    lsu_desc_t token;
+    token         = '0;
+    token.is_end  = 1'b1;
+    token.mid     = cur_mid;
+    token.tag     = cur_tag;
+    token.store   = cur_store;
+    token.contig  = cur_contig;
+    token.eew     = cur_eew;
+    token.vd      = cur_vd;
+    token.limit   = end_limit;
+    token.stopped = end_stopped;
+    token.ff      = cur_ff;
+    token.va      = cur_base;
+    return token;
+  endfunction
+
+  assign xl_req_valid_o = emit_req && !tq_full_i && !cur_kill;
+  assign xl_req_vaddr_o = cur_contig ? cur_va : o_pva;
+  assign xl_req_bytes_o = cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
+  assign xl_req_store_o = cur_store;
+  assign xl_req_slot_o = SLOT_W'(cur_mid);
+
+  assign emit_fire_o = emit_fire;
+  assign emit_desc_o = emit_desc;
+
+  logic unused_agen;
+  assign unused_agen = ^{nu, e_off};
+
+endmodule

@@ -1,0 +1,226 @@
+// Issue stage of the load-store unit: takes translations, tracks the first fault and sends requests.
+module pv_lsu_issue
+  import pv_pkg::*;
+  import pv_lsu_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_i,
+    input logic [MIDS-1:0] squash_mask_i,
+
+    // TRANSLATION QUEUE HEAD
+    input  logic      tq_valid_i,
+    input  logic      tq_dead_i,
+    input  lsu_desc_t tq_head_i,
+    output logic      tq_pop_o,
+
+    // TRANSLATION RESPONSES
+    input  logic                  xl_rsp_valid_i,
+    output logic                  xl_rsp_ready_o,
+    input  logic       [PA_W-1:0] xl_rsp_paddr_i,
+    input  mmu_fault_e            xl_rsp_fault_i,
+
+    // FIRST FAULT
+    output logic             fault_valid_o,
+    output logic [MID_W-1:0] fault_mid_o,
+
+    // READ AND STORE-ADDRESS REQUESTS
+    output logic             rd_valid_o,
+    input  logic             rd_ready_i,
+    output logic [ PA_W-1:0] rd_addr_o,
+    output logic [      2:0] rd_beats_o,
+    output logic [MID_W-1:0] rd_mid_o,
+    output logic             sa_valid_o,
+    input  logic             sa_ready_i,
+    output logic [ PA_W-1:0] sa_addr_o,
+    output logic [      2:0] sa_beats_o,
+    output logic [MID_W-1:0] sa_mid_o,
+    output logic [TAG_W-1:0] sa_tag_o,
+    output logic [ VA_W-1:0] sa_vaddr_o,
+
+    // WALKER QUEUES
+    input  logic        ldq_full_i,
+    input  logic        stq_full_i,
+    input  logic        rgq_full_i,
+    output logic        ldq_push_o,
+    output logic        stq_push_o,
+    output logic        s3_valid_o,
+    output lsu_desc_t   walk_desc_o,
+    output lsu_grange_t range_o,
+
+    // SHOOTDOWN DRAIN
+    input  logic drain_req_i,
+    output logic drain_mem_req_o,
+    output logic drain_done_o
+);
+
+  // Issue stage
+  logic s3_valid;
+  lsu_desc_t s3_desc;
+  logic [PA_W-1:0] s3_paddr;
+  mmu_fault_e s3_fault;
+  logic s3_leave;
+  logic s3_load;
+  logic s3_dead;
+  logic s3_dropped;
+  logic s3_faults;
+  logic s3_issue;
+  lsu_desc_t s3_end;
+  lsu_grange_t rgq_in;
+  logic ldq_push;
+  logic stq_push;
+
+  // First fault
+  logic drop_valid;
+  logic [MID_W-1:0] drop_mid;
+  logic [ELEM_W-1:0] drop_elem;
+  logic [5:0] drop_cause;
+  logic [VA_W-1:0] drop_tval;
+
+  // Shootdown drain
+  logic drain_pend;
+  logic s3_old;
+
+  // ================================================================
+  // ISSUE STAGE
+  // ================================================================
+
+  // Translations of squashed requests are still taken off the response port.
+  assign xl_rsp_ready_o = tq_valid_i && !tq_head_i.is_end && (tq_dead_i || !s3_valid || s3_leave) && !rst_i;
+  assign s3_load      = tq_valid_i && !tq_dead_i && (tq_head_i.is_end || xl_rsp_valid_i)
+                     && (!s3_valid || s3_leave);
+  assign tq_pop_o = tq_valid_i && (tq_dead_i ? (tq_head_i.is_end || xl_rsp_valid_i) : s3_load);
+
+  assign s3_dead = squash_mask_i[s3_desc.mid];
+  assign s3_dropped = drop_valid && drop_mid == s3_desc.mid && !s3_desc.is_end;
+  assign s3_faults = !s3_desc.is_end && s3_fault != MMU_OK;
+  assign s3_issue = s3_valid && !s3_dead && !s3_dropped && !s3_faults;
+
+  always_comb begin
+    s3_end = s3_desc;
+    if (drop_valid && drop_mid == s3_desc.mid) begin
+      s3_end.trap    = 1'b1;
+      s3_end.limit   = VL_W'(drop_elem);
+      s3_end.cause   = drop_cause;
+      s3_end.tval    = drop_tval;
+      s3_end.stopped = 1'b0;
+    end
+  end
+
+  always_comb begin
+    s3_leave = 1'b0;
+    if (s3_valid) begin
+      if (!s3_issue) begin
+        s3_leave = 1'b1;
+      end else if (s3_desc.is_end) begin
+        s3_leave = s3_desc.store ? (!stq_full_i && !rgq_full_i) : !ldq_full_i;
+      end else if (s3_desc.store) begin
+        s3_leave = sa_ready_i && !stq_full_i && !rgq_full_i;
+      end else begin
+        s3_leave = rd_ready_i && !ldq_full_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s3_valid <= 1'b0;
+    end else if (!s3_valid || s3_leave) begin
+      s3_valid <= s3_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_load) begin
+      s3_desc  <= tq_head_i;
+      s3_paddr <= xl_rsp_paddr_i;
+      s3_fault <= tq_head_i.is_end ? MMU_OK : xl_rsp_fault_i;
+    end
+  end
+
+  // FIRST FAULT
+  // Requests of a faulting instruction behind the fault are dropped up to its end token.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      drop_valid <= 1'b0;
+    end else if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
+      drop_valid <= 1'b1;
+    end else if ((s3_valid && s3_desc.is_end && s3_leave && drop_mid == s3_desc.mid)
+                 || squash_mask_i[drop_mid]) begin
+      drop_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
+      drop_mid <= s3_desc.mid;
+      drop_elem <= s3_desc.e_first;
+      drop_tval <= s3_desc.tval;
+      drop_cause <= (s3_fault == MMU_PAGE_FAULT)
+                  ? (s3_desc.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE)
+                  : (s3_desc.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
+    end
+  end
+
+  // MEMORY SIDE
+  assign rd_valid_o = s3_issue && !s3_desc.is_end && !s3_desc.store && !ldq_full_i;
+  assign rd_addr_o  = {s3_paddr[PA_W-1:MEM_BEAT_OFS_W], {MEM_BEAT_OFS_W{1'b0}}};
+  assign rd_beats_o = s3_desc.beats;
+  assign rd_mid_o   = s3_desc.mid;
+
+  assign sa_valid_o = s3_issue && !s3_desc.is_end && s3_desc.store && !stq_full_i && !rgq_full_i;
+  assign sa_addr_o  = {s3_paddr[PA_W-1:MEM_BEAT_OFS_W], {MEM_BEAT_OFS_W{1'b0}}};
+  assign sa_beats_o = s3_desc.beats;
+  assign sa_mid_o   = s3_desc.mid;
+  assign sa_tag_o   = s3_desc.tag;
+  assign sa_vaddr_o = s3_desc.tval;
+
+  assign ldq_push   = s3_issue && s3_leave && !s3_desc.store;
+  assign stq_push   = s3_issue && s3_leave && s3_desc.store;
+
+  always_comb begin
+    rgq_in        = '0;
+    rgq_in.is_end = s3_desc.is_end;
+    rgq_in.mid    = s3_desc.mid;
+    rgq_in.vd     = s3_desc.vd;
+    rgq_in.grp_lo = LGRP_W'(s3_desc.ro_lo >> BEAT_W);
+    rgq_in.grp_hi = LGRP_W'((s3_desc.ro_hi - 1'b1) >> BEAT_W);
+  end
+
+  // ================================================================
+  // SHOOTDOWN DRAIN
+  // ================================================================
+
+  // Only the issue stage holds a translated request inside this unit.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      drain_pend <= 1'b0;
+      s3_old     <= 1'b0;
+    end else begin
+      if (drain_req_i) begin
+        drain_pend <= 1'b1;
+      end else if (drain_mem_req_o) begin
+        drain_pend <= 1'b0;
+      end
+      if (drain_req_i) begin
+        s3_old <= s3_valid && !s3_leave;
+      end else if (s3_leave) begin
+        s3_old <= 1'b0;
+      end
+    end
+  end
+
+  assign drain_mem_req_o = drain_pend && !(s3_valid && s3_old);
+  assign drain_done_o    = !drain_pend;
+
+  assign fault_valid_o   = s3_valid && !s3_dead && !s3_dropped && s3_faults;
+  assign fault_mid_o     = s3_desc.mid;
+  assign s3_valid_o      = s3_valid;
+  assign walk_desc_o     = s3_desc.is_end ? s3_end : s3_desc;
+  assign range_o         = rgq_in;
+  assign ldq_push_o      = ldq_push;
+  assign stq_push_o      = stq_push;
+
+  logic unused_issue;
+  assign unused_issue = ^{s3_paddr[MEM_BEAT_OFS_W-1:0]};
+
+endmodule
