@@ -189,6 +189,7 @@ module pv_lsu_tb;
   int unsigned mmu_lat_max = 20;
   int unsigned r_busy_pct = 85;  // chance that a due read beat is driven
   int unsigned stop_pct = 0;  // chance per instruction of an interrupt stop
+  int unsigned ff_pct = 0;  // chance that a unit-stride load is fault-only-first
   bit reissue = 1'b1;  // restart trapped or stopped instructions from vstart
   int first_b_cycle = -1;
   int w_beats_before_b = 0;
@@ -296,6 +297,7 @@ module pv_lsu_tb;
   int      retired = 0;
   int      traps_seen = 0;
   int      stops_seen = 0;
+  int      trims_seen = 0;
   int      squashed_seen = 0;
 
   typedef struct {
@@ -321,6 +323,10 @@ module pv_lsu_tb;
     if (u.mop == MOP_UNIT && u.umop == LUMOP_WHOLE) return ((u.nf + 1) * 64) >> u.eew;
     if (u.mop == MOP_UNIT && u.umop == LUMOP_MASK) return (u.vl + 7) / 8;
     return u.vl;
+  endfunction
+
+  function automatic bit is_ff(uop_t u);
+    return u.is_load && u.mop == MOP_UNIT && u.umop == LUMOP_FF;
   endfunction
 
   function automatic int eew_of(uop_t u);
@@ -444,6 +450,8 @@ module pv_lsu_tb;
       if (k < 0) begin
         fail($sformatf("id %0d: trap at %0d cause %0d, none expected", s.p.id, s.c.vstart, s.c.cause
              ));
+      end else if (is_ff(u) && k > 0) begin
+        fail($sformatf("id %0d: trap at %0d, expected vl trimmed to %0d", s.p.id, s.c.vstart, k));
       end else if (int'(s.c.vstart) != k || s.c.cause != 6'(cause) || s.c.tval != tval) begin
         fail($sformatf(
              "id %0d: trap at %0d cause %0d tval %h, expected %0d cause %0d tval %h",
@@ -454,6 +462,17 @@ module pv_lsu_tb;
              k,
              cause,
              tval
+             ));
+      end
+      ref_apply(u, int'(s.c.vstart));
+    end else if (s.c.trim) begin
+      trims_seen++;
+      if (!is_ff(u) || k <= 0 || int'(s.c.vstart) != k) begin
+        fail($sformatf(
+             "id %0d: vl trimmed to %0d, expected a fault-only-first fault at %0d",
+             s.p.id,
+             s.c.vstart,
+             k
              ));
       end
       ref_apply(u, int'(s.c.vstart));
@@ -1372,7 +1391,9 @@ module pv_lsu_tb;
       emul_regs = 1;
       vl = rnd_range(1, 512);
     end
-    if (mop != MOP_UNIT || umop == LUMOP_UNIT) vm = chance(70);
+    if (ff_pct != 0 && !store && mop == MOP_UNIT && umop == LUMOP_UNIT && chance(ff_pct))
+      umop = LUMOP_FF;
+    if (mop != MOP_UNIT || umop == LUMOP_UNIT || umop == LUMOP_FF) vm = chance(70);
     vd = rnd_range(vm ? 0 : 1, 32 - emul_regs) & ~(emul_regs - 1);
     if (vd == 0 && !vm) vd = emul_regs;
     base = BASE + longint'(rnd_range(0, region_pages * 4096 - 1));
@@ -1406,6 +1427,52 @@ module pv_lsu_tb;
       fail($sformatf("timeout with %0d queued, %0d in flight", prog.size(), win_count()));
     repeat (20) @(posedge clk);
     if (!mctl.wr_idle || !mctl.rd_idle) fail("memory side not idle at the end");
+  endtask
+
+  // Random program with holes in the page table and bus errors
+  task automatic random_program(int holes);
+    int n;
+    setup_region(16);
+    stop_pct = 5;
+    make_holes(holes);
+    n = 150;
+    void'($value$plusargs("n=%d", n));
+    for (int i = 0; i < n; i++) random_insn(16);
+    run_until_idle(400000);
+  endtask
+
+  // A fault-only-first load that runs from one page into the next
+  task automatic ff_across_page(int region_pages);
+    int eew;
+    int vl;
+    int regs;
+    int vd;
+    bit vm;
+    longint page;
+    longint start;
+    eew = rand_eew();
+    regs = 1 << rnd_range(0, 3);
+    vl = rnd_range(2, (regs * 64) >> eew);
+    vm = chance(60);
+    vd = rnd_range(1, 32 / regs - 1) * regs;
+    page = BASE + longint'(rnd_range(1, region_pages - 1)) * 4096;
+    start = page - longint'(rnd_range(1, (vl << eew) - 1));
+    add(mk(0, MOP_UNIT, LUMOP_FF, eew, 0, vm, vd, start, 0, vl, 0));
+  endtask
+
+  task automatic make_holes(int holes);
+    for (int i = 0; i < holes; i++) begin
+      longint vpn;
+      vpn = (BASE >>> 12) + rnd_range(0, 15);
+      if (chance(50)) pt4k[vpn].valid = 0;
+      else if (chance(50)) pt4k[vpn].access_fault = 1;
+      else pt4k[vpn].writable = 0;
+    end
+    for (int i = 0; i < 4; i++) begin
+      longint pa;
+      if (ref_xlate(BASE + rnd_range(0, 16 * 4096 - 1), 0, pa) == MMU_OK)
+        rd_err_beat[pa&~64'd31] = 1;
+    end
   endtask
 
   task automatic final_checks();
@@ -1704,34 +1771,58 @@ module pv_lsu_tb;
         run_until_idle(200000);
       end
 
-      // Random programs with holes in the page table and bus errors
-      default: begin
+      // Fault-only-first loads: element 0 traps, a later fault or read error trims vl
+      "fof": begin
+        longint hole;
+        longint pa;
+        reissue = 0;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        pt4k[hole>>>12].valid = 0;
+        add(mk(0, MOP_UNIT, LUMOP_FF, 2, 0, 1, 8, hole - 64, 0, 32, 0));
+        add(mk(0, MOP_UNIT, LUMOP_FF, 2, 0, 1, 10, hole, 0, 16, 0));
+        add(mk(0, MOP_UNIT, LUMOP_FF, 1, 0, 1, 12, hole - 16, 0, 40, 8));
+        vrf[0] = 8'h20;
+        gold_vrf[0] = 8'h20;
+        add(mk(0, MOP_UNIT, LUMOP_FF, 0, 0, 0, 14, hole - 4, 0, 64, 0));
+        void'(ref_xlate(BASE + 4096 + 64, 0, pa));
+        rd_err_beat[pa] = 1;
+        add(mk(0, MOP_UNIT, LUMOP_FF, 0, 0, 1, 16, BASE + 4096 + 5, 0, 200, 0));
+        add(mk(0, MOP_UNIT, LUMOP_FF, 2, 0, 1, 20, hole - 62, 0, 32, 0));
+        void'(ref_xlate(BASE + 3 * 4096 + 32, 0, pa));
+        rd_err_beat[pa] = 1;
+        add(mk(0, MOP_UNIT, LUMOP_FF, 3, 0, 1, 24, BASE + 3 * 4096 + 32, 0, 4, 0));
+        run_until_idle(40000);
+        checks++;
+        if (trims_seen != 5) fail($sformatf("%0d trims, expected 5", trims_seen));
+        if (traps_seen != 2) fail($sformatf("%0d traps, expected 2", traps_seen));
+      end
+
+      // Random programs with fault-only-first loads across page boundaries. Holes
+      // stay unmapped, because trapped instructions are not restarted.
+      "fof_random": begin
+        reissue = 0;
         setup_region(16);
         stop_pct = 5;
-        for (int i = 0; i < 6; i++) begin
-          longint vpn;
-          vpn = (BASE >>> 12) + rnd_range(0, 15);
-          if (chance(50)) pt4k[vpn].valid = 0;
-          else if (chance(50)) pt4k[vpn].access_fault = 1;
-          else pt4k[vpn].writable = 0;
+        ff_pct   = 30;
+        make_holes(8);
+        for (int i = 0; i < 150; i++) begin
+          if (chance(40)) ff_across_page(16);
+          else random_insn(16);
         end
-        for (int i = 0; i < 4; i++) begin
-          longint pa;
-          if (ref_xlate(BASE + rnd_range(0, 16 * 4096 - 1), 0, pa) == MMU_OK)
-            rd_err_beat[pa&~64'd31] = 1;
-        end
-        n = 150;
-        void'($value$plusargs("n=%d", n));
-        for (int i = 0; i < n; i++) random_insn(16);
         run_until_idle(400000);
+        checks++;
+        if (trims_seen == 0) fail("no load was trimmed");
       end
+
+      default: random_program(6);
     endcase
 
     final_checks();
     $display(
-        "%s seed %0d: %0d retired, %0d traps, %0d stops, %0d squashed, %0d AR, %0d AW, %0d checks",
-        test_name, seed, retired, traps_seen, stops_seen, squashed_seen, ar_count, aw_count,
-        checks);
+        "%s seed %0d: %0d retired, %0d traps, %0d trims, %0d stops, %0d squashed, %0d AR, %0d AW, %0d checks",
+        test_name, seed, retired, traps_seen, trims_seen, stops_seen, squashed_seen, ar_count,
+        aw_count, checks);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, errors);
     $finish;
