@@ -101,6 +101,7 @@ module pv_lsu_agen
   logic stop_hit;
   logic [VL_W-1:0] end_limit;
   logic end_stopped;
+  logic end_poison;  // masked load stopped at a poisoned mask chunk
   logic [3:0] elem_bytes;
 
   // Mask
@@ -163,10 +164,13 @@ module pv_lsu_agen
   logic go_end;
   logic [VL_W-1:0] go_end_limit;
   logic go_end_stopped;
+  logic go_end_poison;
   logic ag_abort;
 
   // Mask poison record
   logic mp_valid;
+  logic mp_start;
+  logic mp_logged;  // this instruction has logged its mask poison
   err_rec_t mp_rec;
 
   // ================================================================
@@ -271,9 +275,11 @@ module pv_lsu_agen
       cur_overlap <= nu_overlap;
       end_limit   <= nu_empty ? nu_evl : VL_W'(nu.vstart);
       end_stopped <= !nu_empty && nu_stop;
+      end_poison  <= 1'b0;
     end else if (ag_state == AG_GEN && go_end) begin
       end_limit   <= go_end_limit;
       end_stopped <= go_end_stopped;
+      end_poison  <= go_end_poison;
     end
   end
 
@@ -435,6 +441,7 @@ module pv_lsu_agen
     go_end         = 1'b0;
     go_end_limit   = cur_evl;
     go_end_stopped = 1'b0;
+    go_end_poison  = 1'b0;
     if (ag_state == AG_GEN && !ag_abort) begin
       if (cur_contig) begin
         if (stop_hit) begin
@@ -460,6 +467,17 @@ module pv_lsu_agen
           e_close  = emit_room;
         end else begin
           go_end = 1'b1;
+        end
+      end else if (e_poisoned && !cur_store && !part) begin
+        // The mask bits of a poisoned chunk are unknown, so a load traps at
+        // its first element instead of skipping it as inactive.
+        if (ov) begin
+          emit_req = 1'b1;
+          e_close  = emit_room;
+        end else begin
+          go_end        = 1'b1;
+          go_end_limit  = elem;
+          go_end_poison = 1'b1;
         end
       end else if (!e_active) begin
         emit_req = ov;
@@ -511,14 +529,24 @@ module pv_lsu_agen
   end
 
   // Mask poison of a store drops the element and is logged once per instruction.
+  assign mp_start = ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
+                 && elem < cur_evl && !mp_valid && !mp_logged;
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       mp_valid <= 1'b0;
-    end else if (ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
-                 && elem < cur_evl && !mp_valid) begin
+    end else if (mp_start) begin
       mp_valid <= 1'b1;
     end else if (mp_valid && mp_ready_i) begin
       mp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || accept) begin
+      mp_logged <= 1'b0;
+    end else if (mp_start) begin
+      mp_logged <= 1'b1;
     end
   end
 
@@ -557,6 +585,8 @@ module pv_lsu_agen
     token.vd      = cur_vd;
     token.limit   = end_limit;
     token.stopped = end_stopped;
+    token.trap    = end_poison;
+    token.cause   = end_poison ? CAUSE_HW_ERROR : '0;
     token.ff      = cur_ff;
     token.va      = cur_base;
     return token;
