@@ -661,9 +661,18 @@ module            job
 
 A fault-only-first load that faults at element k > 0, by translation or by
 a read error, completes without a trap and retires with vl trimmed to k
-(held back by ``MEM_FORMS_PRESENT`` in this build).
-Elements from k on are not written. A fault at element 0 traps as for any
-load. Dispatch holds behind the load until commit has restored the final vl.
+(held back by ``MEM_FORMS_PRESENT`` in this build, as are vlm.v and vsm.v).
+The address generator marks the end token of the load, and the load
+write-back turns the first fault into a trim instead of a trap when its
+element is not element 0. Elements from k on are not written. Requests
+behind a translation fault are not sent, and beats that were already
+requested for later elements are dropped. A fault at element 0 traps as for
+any load. Dispatch holds behind the load until commit has restored the final
+vl.
+
+vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
+length of ceil(vl / 8) bytes. They are never masked, so they read no mask
+and start during run-ahead like other unmasked accesses.
 
 A masked access reads its whole mask before its first address, with one
 poison flag per mask chunk. When the element walk of a load reaches an
@@ -674,6 +683,26 @@ the earlier elements complete and a fault of an earlier request takes
 precedence. A fault-only-first load does not trim vl on this trap. A masked
 store instead drops the poisoned elements and logs one record per
 instruction.
+
+Indexed, segment and masked full-burst accesses are not built yet. We plan
+them within the same in-order address pipeline:
+
+- An indexed access waits for its window slot, like a masked one, and reads
+  its index group through its own operand port, one group at a time, into a
+  one-group buffer. The element address is the base plus the zero-extended
+  index, and every element goes as its own request in element order. An
+  ordered store with repeated indices across a page is therefore written in
+  element order, and a straddling element commits only when both halves are
+  translated. A poisoned index word ends the instruction with a cause-19 trap
+  at that element, as a poisoned mask chunk does.
+- A segment access walks segment by segment, one field per cycle, and the
+  load write-back collects each field in its own group accumulator. A fault
+  in field f of segment s leaves fields 0 to f-1 of segment s written and
+  vstart at s.
+- A masked unit-stride access goes in full bursts, with the mask carried
+  beside each request as byte enables for the write-back and strobes for the
+  store buffer. A burst whose elements are all inactive is not sent, and a
+  fault is taken at the first active element of the faulting request.
 
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately

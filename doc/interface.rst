@@ -352,6 +352,34 @@ The unit implements RVV 1.0 with these choices:
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
 
+Memory access forms
+~~~~~~~~~~~~~~~~~~~
+
+The load-store unit takes these forms of RVV 1.0 loads and stores. A form
+that is not yet built raises an illegal-instruction trap (cause 2).
+
+=========================  ==============================  =========
+form                       instructions                    built
+=========================  ==============================  =========
+unit-stride                vle, vse                        yes
+strided                    vlse, vsse                      yes
+whole register             vl<n>re, vs<n>r                 yes
+fault-only-first           vle<eew>ff                      no
+mask                       vlm.v, vsm.v                    no
+indexed                    vluxei, vloxei, vsuxei, vsoxei  no
+segment                    nf 2 to 8, not whole register   no
+=========================  ==============================  =========
+
+A fault-only-first load is performed like a unit-stride load, masked or not.
+No younger instruction leaves the issue queue until the load's final vl is
+known, so a younger vsetvl-family instruction sends its early result with the
+trimmed vl. Reads for elements past the trim point may already have been
+sent, and their data is discarded. The trap rule is given under Traps.
+
+vlm.v and vsm.v move ceil(vl / 8) bytes from the base address, like a
+unit-stride access at EEW 8 with every element active. Bytes of the
+destination register past that count keep their old values.
+
 Until the units that execute them are built, multiply and divide,
 floating-point and permute instructions raise an illegal-instruction trap
 (see the known issues).

@@ -17,9 +17,13 @@ Features not built
      - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
        ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
        written and pass on Spike but are left out of the lists until then.
-   * - Fault-only-first loads are not enabled.
-     - The load-store unit trims vl at a fault past element 0, but
-       ``MEM_FORMS_PRESENT`` keeps them illegal.
+   * - Fault-only-first loads and mask loads and stores are not enabled.
+     - The load-store unit takes them (``fof`` and ``fof_random`` in ``make
+       test-lsu``, and mask accesses in its random programs), but
+       ``MEM_FORMS_PRESENT`` keeps them illegal. They are enabled together
+       with per-form switches of the harness (``+mem_fof``, ``+mem_mask``),
+       because ``mem_fault`` contains a vle32ff.v that the reference model
+       must then accept as well.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
    * - Directed tests of review rows RA1 to RA3.
