@@ -14,18 +14,28 @@ Features not built
    * - issue
      - reason
    * - Indexed, segment, fault-only-first and mask loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). The top-level programs
-       ``seg_fault_field3``, ``fof_trim`` and ``indexed_store_straddle`` are
-       written and pass on Spike but are left out of the lists until then.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). Each form has its own
+       lists, ``top_mem_<form>.list`` for PV-A and ``top_e_mem_<form>.list``
+       for PV-E (form ``fof``, ``mask``, ``indexed`` or ``segment``), run by
+       ``make test-mem-forms``. The harness switch of each form (``+mem_fof``,
+       ``+mem_mask``, ``+mem_indexed``, ``+mem_segment``) makes it legal in
+       the model alone, so every line of these lists is marked known until
+       its form is built. ``seg_fault_field3``, ``fof_trim`` and
+       ``indexed_store_straddle`` pass on Spike and sit in those lists.
+   * - ``make test-mem-forms`` is not part of ``make test``.
+     - It fails while a per-form list has no passing line, because a list
+       run counts known failures only. It joins ``make test`` once the forms
+       pass. It also runs the fault campaign programs on Spike at VLEN 256
+       (``dv/spike/memforms_e.list``), which pass.
    * - Fault-only-first loads and mask loads and stores are not enabled.
      - The load-store unit takes them (``fof`` and ``fof_random`` in ``make
        test-lsu``, and mask accesses in its random programs), but
-       ``MEM_FORMS_PRESENT`` keeps them illegal. They are enabled together
-       with per-form switches of the harness (``+mem_fof``, ``+mem_mask``),
-       because ``mem_fault`` contains a vle32ff.v that the reference model
-       must then accept as well.
+       ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
+       ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
+       ``top_mem_masked.list`` counts 40 read and 56 write bursts where
+       full bursts need 6 of each.
    * - Directed tests of review rows RA1 to RA3.
      - Not yet written. RA1 and RA2 are checked by the bound assertions
        ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
@@ -92,18 +102,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``make test-top-e``, ``known gen mul 1`` (PV-E).
-     - The first multiply never completes (see Features not built).
-   * - ``make test-top-e``, ``known gen mem 4`` (reset in mid-traffic),
-       ``known gen mem 5`` (64 read error beats) and ``known gen mix 2``
-       (write errors and fences) in ``top_e_directed.list``, and ``known gen
-       mix 2 +spike_program=1`` in ``top_e_short.list`` (PV-E).
-     - PV-E stops responding with every TCM request answered and no request
-       offered. In all of them a whole-register load or store (vl2r.v,
-       vs2r.v, vs8r.v) is among the committed instructions still waiting.
-       ``gen mix 2 +spike_program=1`` passed until ``pv_tcm`` began to take
-       the next read burst while the current one sends its last beat, so the
-       hang depends on timing.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -336,27 +334,21 @@ Weaknesses
        The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
        as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
      - Not yet runnable.
-   * - ``pv_tcm`` takes a read burst no earlier than its second cycle, so a
-       stream of single-beat bursts (strided loads) uses the port in only one
-       cycle of two. Four-beat bursts fill it (1000 beats in 1000 cycles with
-       a TCM that answers within two cycles, ``make test-tcm``).
-     - TCM interface design.
    * - The read buffer holds eight beats and every read beat in flight holds
        a place in it, so reads cannot keep the port busy when the TCM takes
        more than about six cycles to answer.
      - TCM interface design.
-   * - Write beats of released stores go out only in cycles with no read burst
-       waiting, and nothing bounds that wait under a long run of loads.
+   * - ``pv_tcm`` takes a read burst before its read buffer has room for all
+       of the burst's beats, although ``pv_mem_if`` says a read is sent only
+       with that room. The burst waits in the send stage for room beat by
+       beat, and write beats of older stores pass it, so it cannot hold up
+       an older store.
      - TCM interface design.
    * - The TCM must answer writes as well as reads (interface
        specification, Port summary (PV-E)), because a write error needs a way
        back. A TCM model that answers only reads leaves the unit waiting for
        its write responses.
      - TCM interface design.
-   * - A region register keeps only the address bits below 4 GiB. Software
-       that uses ``PV_RGN_ADDR_MASK`` from ``include/pv_vpu_regs.h`` with a
-       larger address reads back a different value.
-     - Range checker design.
    * - The drain logic of ``pv_tcm`` is never started in PV-E, which has no
        shootdown, and its unit testbench holds the drain request low.
      - TCM interface design.
@@ -364,6 +356,42 @@ Weaknesses
        with a nonzero vstart, both of which the unit supports. Those programs
        are checked against the reference model only.
      - Spike comparison.
+   * - The fault campaign puts its faults in the program (unmapped pages,
+       elements past the end of RAM) and in fixed read-error beats, so that
+       Spike and the model see the same faults. The MMU model never faults a
+       mapped page on its own, because whether an access reaches the MMU
+       depends on the micro-TLB, which the model does not follow. A read
+       error beat stays bad, so a load that meets one is skipped by the trap
+       handler and never restarted.
+     - Fault campaign design.
+   * - In PV-E the reference memory checks ranges and ignores the page
+       tables, so unmapped pages do not fault in the PV-E harness. The PV-E
+       campaign takes its range faults only at the end of the TCM window
+       (0x8020_0000), and the range regions are exercised by
+       ``e_range_fault`` alone. ``dv/spike/memforms_e.list`` runs the same
+       programs on Spike and the model with page translation, so there the
+       unmapped pages do fault.
+     - Fault campaign design.
+   * - ``fof_trim`` checks vl values of VLEN 512 and fails its own checks at
+       VLEN 256, and the unmapped pages of ``seg_fault_field3`` and
+       ``indexed_store_straddle`` do not fault in PV-E. In PV-E these corner
+       cases are covered by ``mem_end_faults`` alone, which places them at
+       the end of the TCM window.
+     - Fault campaign design.
+   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst of a
+       run, so they suit only directed programs whose vector accesses are all
+       known and which run without interrupts.
+     - Harness design.
+   * - The bit-flip soak does not expect the hardware-error trap (cause 19)
+       of an indexed access whose index word is poisoned, so the indexed
+       campaign does not run under the soak, and no test poisons an index
+       word on purpose.
+     - Fault campaign design.
+   * - The generator keeps vl as set by the last vsetvli. After a trimmed
+       fault-only-first load the program runs with a smaller vl, so later
+       accesses touch a prefix of the addresses it planned, and a fault it
+       placed at a later element may not be reached.
+     - Fault campaign design.
 
 Reference model and Spike
 -------------------------
