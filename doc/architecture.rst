@@ -660,8 +660,7 @@ module            job
 ================  ============================================================
 
 A fault-only-first load that faults at element k > 0, by translation or by
-a read error, completes without a trap and retires with vl trimmed to k
-(held back by ``MEM_FORMS_PRESENT`` in this build, as are vlm.v and vsm.v).
+a read error, completes without a trap and retires with vl trimmed to k.
 The address generator marks the end token of the load, and the load
 write-back turns the first fault into a trim instead of a trap when its
 element is not element 0. Elements from k on are not written. Requests

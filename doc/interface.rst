@@ -364,8 +364,8 @@ form                       instructions                    built
 unit-stride                vle, vse                        yes
 strided                    vlse, vsse                      yes
 whole register             vl<n>re, vs<n>r                 yes
-fault-only-first           vle<eew>ff                      no
-mask                       vlm.v, vsm.v                    no
+fault-only-first           vle<eew>ff                      yes
+mask                       vlm.v, vsm.v                    yes
 indexed                    vluxei, vloxei, vsuxei, vsoxei  no
 segment                    nf 2 to 8, not whole register   no
 =========================  ==============================  =========

@@ -13,24 +13,23 @@ Features not built
 
    * - issue
      - reason
-   * - Indexed, segment, fault-only-first and mask loads and stores.
+   * - Indexed and segment loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). Each form has its own
        lists, ``top_mem_<form>.list`` for PV-A and ``top_e_mem_<form>.list``
        for PV-E (form ``fof``, ``mask``, ``indexed`` or ``segment``), run by
        ``make test-mem-forms``. The harness switch of each form (``+mem_fof``,
        ``+mem_mask``, ``+mem_indexed``, ``+mem_segment``) makes it legal in
-       the model alone, so every line of these lists is marked known until
-       its form is built. ``seg_fault_field3``, ``fof_trim`` and
+       the model, so the lines of the indexed and segment lists are marked
+       known until their form is built. ``seg_fault_field3`` and
        ``indexed_store_straddle`` pass on Spike and sit in those lists.
+       Fault-only-first and mask accesses are built, and their lists pass.
    * - ``make test-mem-forms`` is not part of ``make test``.
      - It fails while a per-form list has no passing line, because a list
-       run counts known failures only. It joins ``make test`` once the forms
-       pass. It also runs the fault campaign programs on Spike at VLEN 256
+       run counts known failures only. The fault-only-first and mask lists
+       pass but are run only by this target, so ``make test`` checks those
+       forms through ``mem_fault`` and ``make test-lsu`` alone. The target
+       also runs the fault campaign programs on Spike at VLEN 256
        (``dv/spike/memforms_e.list``), which pass.
-   * - Fault-only-first loads and mask loads and stores are not enabled.
-     - The load-store unit takes them (``fof`` and ``fof_random`` in ``make
-       test-lsu``, and mask accesses in its random programs), but
-       ``MEM_FORMS_PRESENT`` keeps them illegal.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in

@@ -33,8 +33,8 @@ AXI.
      error log ──▶ err_irq
 ```
 
-Indexed, segment, fault-only-first and mask accesses are not built yet and
-raise an illegal-instruction trap in both builds.
+Indexed and segment accesses are not built yet and raise an
+illegal-instruction trap in both builds.
 
 PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
 model against Spike at Zve32f and VLEN 256 and runs random programs, reset
@@ -72,7 +72,8 @@ model. The measured results below are PV-A figures.
   estimates and iterative divide and square root, in every rounding mode with
   full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
-  masked, misaligned and across pages, over AXI4 with a 16-entry micro-TLB.
+  masked, misaligned and across pages, fault-only-first loads and mask loads
+  and stores, over AXI4 with a 16-entry micro-TLB.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 - PV-E: the same units at ELEN 32, with physical addresses checked against a
