@@ -351,6 +351,9 @@ The unit implements RVV 1.0 with these choices:
 - Masked-off and prestart elements make no memory access.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
+- Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
+  issued with holds a reserved rounding mode (5 to 7), also where it does
+  not round and where vl is zero.
 
 Memory access forms
 ~~~~~~~~~~~~~~~~~~~
@@ -379,10 +382,6 @@ sent, and their data is discarded. The trap rule is given under Traps.
 vlm.v and vsm.v move ceil(vl / 8) bytes from the base address, like a
 unit-stride access at EEW 8 with every element active. Bytes of the
 destination register past that count keep their old values.
-
-Until the units that execute them are built, multiply and divide,
-floating-point and permute instructions raise an illegal-instruction trap
-(see the known issues).
 
 Traps
 -----
