@@ -27,8 +27,8 @@ YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
-TOP_UNIT_LISTS := imdct fp perm mul
-TOP_E_LISTS := e_directed e_short
+TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked
+TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
@@ -115,17 +115,17 @@ test-directed:
 test-top-e: test-spike-e $(addprefix test-top-,$(TOP_E_LISTS))
 
 test-spike-e:
-	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list
+	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/tests/cases/top_e_spike.list \
+		dv/spike/memforms_e.list
 
 $(addprefix test-top-,$(TOP_E_LISTS)): test-top-%: harness-e
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_$*.list
 
-# Access forms, one list per form, with faults at random elements. Outside
-# make test until the forms are built.
-MEM_FORMS := fof mask indexed segment masked
+# The access forms not yet built, one list per form, with faults at random
+# elements. Outside make test until the forms are built.
+MEM_FORMS := indexed segment
 
 test-mem-forms: harness harness-e
-	PV_BUILD=e BUILD_DIR=$(BUILD_DIR)/spike_e dv/spike/run.sh dv/spike/memforms_e.list
 	status=0; for form in $(MEM_FORMS); do \
 	  dv/run_top.sh dv/tests/cases/top_mem_$$form.list || status=1; \
 	  PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_mem_$$form.list || status=1; \

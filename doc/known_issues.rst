@@ -14,22 +14,15 @@ Features not built
    * - issue
      - reason
    * - Indexed and segment loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). Each form has its own
-       lists, ``top_mem_<form>.list`` for PV-A and ``top_e_mem_<form>.list``
-       for PV-E (form ``fof``, ``mask``, ``indexed`` or ``segment``), run by
-       ``make test-mem-forms``. The harness switch of each form (``+mem_fof``,
-       ``+mem_mask``, ``+mem_indexed``, ``+mem_segment``) makes it legal in
-       the model, so the lines of the indexed and segment lists are marked
-       known until their form is built. ``seg_fault_field3`` and
-       ``indexed_store_straddle`` pass on Spike and sit in those lists.
-       Fault-only-first and mask accesses are built, and their lists pass.
-   * - ``make test-mem-forms`` is not part of ``make test``.
-     - It fails while a per-form list has no passing line, because a list
-       run counts known failures only. The fault-only-first and mask lists
-       pass but are run only by this target, so ``make test`` checks those
-       forms through ``mem_fault`` and ``make test-lsu`` alone. The target
-       also runs the fault campaign programs on Spike at VLEN 256
-       (``dv/spike/memforms_e.list``), which pass.
+     - They decode as illegal (``MEM_FORMS_PRESENT``). Their campaigns,
+       ``top_mem_indexed.list``, ``top_mem_segment.list`` and the PV-E
+       ``top_e_mem_*`` lists of the same forms, run only under
+       ``make test-mem-forms``, outside ``make test``, because every line is
+       marked known until the form is built and a list with no passing line
+       fails. The harness switches ``+mem_indexed`` and ``+mem_segment`` make
+       a form legal in the model. ``seg_fault_field3`` and
+       ``indexed_store_straddle`` pass on Spike and sit in those lists. The
+       fault-only-first, mask and masked lists run in ``make test``.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in

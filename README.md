@@ -115,8 +115,9 @@ and the end of the program. Other targets:
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
 | `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
-| `make test-units` | the top-level lists of the multiply, FP and permute units and the IMDCT programs on the RTL, part of `make test` |
-| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, and `e_short`, `e_directed` on PV-E |
+| `make test-units` | the top-level lists of the multiply, FP and permute units, the IMDCT programs and the fault-only-first, mask and masked access campaigns on the RTL, part of `make test` |
+| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, and `e_short`, `e_directed`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked` on PV-E |
+| `make test-mem-forms` | the indexed and segment access campaigns, outside CI until those forms are built |
 | `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
