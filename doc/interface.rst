@@ -396,7 +396,8 @@ usual, and no element from it on is accessed or written. The trap is taken
 exactly like a fault of that element: a fault or bus error of a lower element
 is reported instead, and a fault-only-first load traps rather than trimming
 vl. A poisoned v0 word that governs only elements below vstart or from vl on
-has no effect.
+has no effect. The load traps again on restart unless the handler has
+rewritten v0.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
 dropped and the drop is logged. Elements dropped for a poisoned mask word are

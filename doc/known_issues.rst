@@ -125,6 +125,10 @@ Weaknesses
        is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
        is the only exact check of the trap element.
      - Bit-flip soak design.
+   * - A masked fault-only-first load that meets a poisoned v0 word past
+       element 0 must trap with cause 19 rather than trim vl. No test covers
+       this, because fault-only-first loads are not enabled yet.
+     - Review of the poisoned-mask rule.
    * - The FPU, multiply and permute units repeat the ALU's step walker and
        write-back queue (``pv_fpu_wbq`` is ``pv_alu_wbq`` with fflags in place
        of vxsat), and their bound checkers repeat the ALU checker's
