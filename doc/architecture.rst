@@ -322,7 +322,7 @@ into 2 x 32, 4 x 16 or 8 x 8 products. Elements of width W produce products of
 2W bits side by side in a 128-bit layout, and the carries at the slot
 boundaries are dropped in every adder, so one array serves every SEW.
 
-=====  ===============================================================
+=====  ======================================================================
 stage  work
 =====  ======================================================================
 0      operand select (vs1 or rs1, vs2 or vd, addend), widening sources
