@@ -184,9 +184,13 @@ Dispatch holds behind a fault-only-first load until its final vl is known.
 Dispatched instructions wait in program order in the dispatch queue. The
 queue head takes a window slot when one is free, one instruction per cycle.
 The last free slot goes to the head only when no instruction in the window is
-uncommitted, so the oldest uncommitted instruction always has a slot. A window
-full of committed instructions that still run (an ordered reduction, an FP64
-divide) therefore never holds back a trap found ahead of the window.
+uncommitted. A load that reaches the queue head as the oldest uncommitted
+instruction therefore gets a slot while seven committed instructions that
+still run (an ordered reduction, an FP64 divide) hold the others. Slots are
+still taken in program order, so eight such instructions ahead of the load
+fill the window: the last of them takes the last slot and commits at once,
+and a trap or interrupt found at the load waits until the first of them
+completes (``ra_window_latency`` in the known issues).
 
 Slots are allocated from a ring in program order, so an instruction's age is
 its distance from the ring head. Every queued or slotted instruction also has
