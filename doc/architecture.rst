@@ -190,7 +190,7 @@ still run (an ordered reduction, an FP64 divide) hold the others. Slots are
 still taken in program order, so eight such instructions ahead of the load
 fill the window: the last of them takes the last slot and commits at once,
 and a trap or interrupt found at the load waits until the first of them
-completes (``ra_window_latency`` in the known issues).
+completes.
 
 Slots are allocated from a ring in program order, so an instruction's age is
 its distance from the ring head. Every queued or slotted instruction also has
