@@ -35,19 +35,11 @@ Features not built
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
        ``top_mem_masked.list`` counts 40 read and 56 write bursts where
        full bursts need 6 of each.
-   * - Directed tests of review rows RA1 to RA3.
-     - Not yet written. RA1 and RA2 are checked by the bound assertions
-       ``a_commit_in_window`` and ``a_last_slot`` in every top-level run.
-       ``ldbuf_squash`` interrupts queued LMUL 8 loads that hold buffer space
-       but does not force a squash with all 64 beats held.
-   * - Murphi pipeline model of the run-ahead.
-     - ``dv/murphi`` still models the window without the dispatch queue. A
-       store translated before its slot and a squash with run-ahead reads
-       outstanding are not modelled, so ``make model`` does not cover them.
    * - Split of ``pv_lsu.sv`` and ``pv_commit.sv``.
      - Both are still past the size a file should have.
    * - PV-E harness parts that PV-A has.
-     - The bit-flip soak and the trap latency, read channel and chained store
+     - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
+       ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
    * - Mutant rows.
@@ -73,15 +65,28 @@ Targets
    * - target
      - status
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Missed. ``chain_fp32`` in ``make test-top`` measures the last write
-       beat 135 cycles after the last read beat, at a fixed read and write
-       latency of 60 cycles with no backpressure, against 20. The cause is not
-       yet analysed. By the FPU pipeline the vfmacc write-back request comes
-       at Rg+10, one cycle later than the plan's Rg+9, which alone would not
-       explain the miss.
+     - Missed by 5 cycles. ``chain_fp32`` in ``make test-top`` puts the last
+       write beat of the vse32 25 cycles after the last read beat, at a fixed
+       read and write latency of 60 cycles with no backpressure. The earlier
+       figure of 133 cycles timed the register dump of the exit code, which
+       is now left out. The chaining keeps its plan. The cycles are lost in
+       load write-back (3, the load data buffer stays on its RAM path once a
+       back-to-back stream has entered it), at a write port shared with the
+       load (1) and in the store path (4, two queues and a burst that is
+       released only when complete), against the data path of the plan,
+       which ends at R15+17. The architecture note's budget section lists
+       the steps. Offering a packed store beat past the empty beat queue
+       gave 24 cycles, but the bit-flip soak (``gen mem 4`` of
+       ``top_soak.list``) then wrote wrong store data, and the change was
+       taken back with its cause not found.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
-     - Not yet written as a test. The first-element case passes.
+     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
+       cycles of the later of the faulting response and the last read beat.
+   * - Trap report within 40 cycles of a fault found during run-ahead, with
+       the window full of committed instructions that still run.
+     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
+       cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
      - Missed. ``.ci/run`` in a fresh clone took 20 min 38 s of wall time
        (115 min of CPU) on eight cores with the tools already installed,
@@ -101,6 +106,24 @@ Failing tests
 
    * - test
      - reason
+   * - ``make test-directed``, ``known case ra_window_latency``.
+     - The last-slot rule does not keep a slot for the oldest uncommitted
+       instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
+       enter the window, and the seventh takes the last free slot because
+       everything older has committed. It commits at once, so the window
+       holds eight committed instructions that still run. The queued load
+       behind them faults at element 16 during run-ahead and can neither
+       write elements 0 to 15 nor trap until the divide completes, 610 cycles
+       after the faulting response. The pipeline model reaches the same state
+       (cover point "oldest uncommitted instruction queued behind a window of
+       committed instructions").
+   * - ``top_mem_fof.list``, ``known gen memfof 9 +mem_fof=1
+       +flip_interval=2000 +flip_double=4 +irq=0.001``, run on the branch
+       that enables fault-only-first loads.
+     - The masked ``vle16ff.v v5, (a0), v0.t`` that trims at the end of RAM
+       writes element 1 with three bits different from the model. The same
+       program passes without flips, and the only uncorrectable record names
+       v29. The cause is not yet known.
    * - ``make test-soak``, ``gen mix 3`` with double-bit flips in the v0
        copy only (``+flip_copy=4``).
      - The mask port now logs and repairs the flipped v0 word, but the
@@ -194,6 +217,34 @@ Weaknesses
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.
      - Permute unit design.
+   * - An interrupt waits for a window slot when the oldest uncommitted
+       instruction is in the dispatch queue behind a window full of committed
+       instructions. In ``ra_irq_full_buffer`` the request is held for about
+       580 cycles, until the FP64 divide ahead completes. The architecture
+       note states that committed instructions never delay an interrupt. No
+       interrupt-latency target is measured, so no test fails.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - An interrupt alone cannot squash queued loads whose beats have all
+       returned. The address pipeline is in program order, so every older
+       uncommitted instruction has sent all its reads, and it completes or
+       faults at its stop point. In ``ra_irq_full_buffer`` the squash with all
+       64 buffer beats held comes from the trap of the queue head while the
+       forced interrupt request is pending. The interrupt is then taken at the
+       next instruction.
+     - Top-level directed test ``ra_irq_full_buffer``.
+   * - ``ra_store_irq`` does not stop the queued store at element 64. The TLB
+       miss that is open when the store takes its slot covers every remaining
+       element, so the store completes. The load and store behind it sent
+       all their translation and read requests during run-ahead, so they
+       complete too, and the interrupt is taken at the CSR read that ends the
+       program, about 2,000 cycles after the request. The test checks memory
+       and registers against the model, not a stop inside the store.
+     - Top-level directed test ``ra_store_irq``.
+   * - The trap-latency measure starts from the last read beat of any load, so
+       beats of younger loads that are squashed later can shorten the figure.
+       The latency programs place no memory instruction after the faulting
+       load.
+     - Harness design.
    * - The harness raises interrupts at random cycles, so ``vcpop_irq``
        places an interrupt after the first mask group of vcpop.m by chance
        over 144 counts per run, not by construction.
@@ -317,6 +368,21 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
+   * - Two cycle savings of the chained FP path put logic in front of a
+       grant that has not been through synthesis: an FPU result that finds
+       the write-back queue empty goes from the entry multiplexers (mask
+       merge and narrowing compaction included) straight to the sequencer's
+       write arbiter, and the load-returned pulse of load write-back feeds
+       the commit scan in the cycle it arrives.
+     - Reasoning by the designer; no synthesis run.
+   * - The commit unit testbench holds the load-returned pulse low, so loads
+       there still commit only at completion. Commit ahead of the last write
+       grant is checked by the top-level lists only.
+     - Commit unit testbench.
+   * - The chained store figure of the harness counts only write beats into
+       the 128 KiB data region, because the exit code dumps the registers
+       with whole-register stores elsewhere.
+     - Harness design.
    * - The FMA stages are written behaviourally and have not been through
        synthesis. FMA 2 holds a full 53 by 53 significand product and FMA 4
        a normalizing shift, a rounding add and the overflow checks in series,
@@ -331,10 +397,6 @@ Weaknesses
        groups of 33 cycles plus a few cycles per group). The FMA pipeline
        never stalls, and commit and traps do not wait for the divide.
      - FPU design.
-   * - A reserved ``frm`` value (5 to 7) is not checked at decode, so FP
-       instructions run with it instead of trapping as illegal. The
-       pre-decode has no ``frm`` input. The generated programs never set one.
-     - Review of the FP decode.
    * - The FPU unit testbench injects no poison and no reset, and checks the
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.
@@ -392,10 +454,10 @@ Weaknesses
        run, so they suit only directed programs whose vector accesses are all
        known and which run without interrupts.
      - Harness design.
-   * - The bit-flip soak does not expect the hardware-error trap (cause 19)
-       of an indexed access whose index word is poisoned, so the indexed
-       campaign does not run under the soak, and no test poisons an index
-       word on purpose.
+   * - No test poisons an index word on purpose. The soak accepts a cause 19
+       trap of an indexed access whenever its index group may hold poison,
+       and one indexed campaign seed runs under the soak
+       (``top_mem_indexed.list``), so a poisoned index is met only by chance.
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later

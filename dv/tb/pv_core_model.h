@@ -157,6 +157,8 @@ class CoreModel {
   std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
   // Whether the v0 of a masked load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> mask_may_be_poisoned;
+  // Whether the index group of an indexed load or store could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -171,6 +173,7 @@ class CoreModel {
     kill_pending_ = false;
     wait_active_ = false;
     irq_ = false;
+    irq_forced_ = false;
     fence_ = false;
     fence_done_ = false;
     fence_has_tag_ = false;
@@ -216,6 +219,13 @@ class CoreModel {
 
   void request_probe() { probe_wanted_ = true; }
 
+  // Raises the interrupt request and holds it until an interrupted response.
+  void force_irq() {
+    irq_ = true;
+    irq_since_ = cycle_;
+    irq_forced_ = true;
+  }
+
   // DRIVE
   void drive() {
     // Up to scalar_per_cycle instructions run each cycle, until the hart stalls.
@@ -242,7 +252,8 @@ class CoreModel {
       irq_ = true;
       irq_since_ = cycle_;
     }
-    if (irq_ && cycle_ - irq_since_ > 400) irq_ = false;
+    if (irq_ && !irq_forced_ && cycle_ - irq_since_ > 400) irq_ = false;
+    irq_forced_ = irq_forced_ && irq_;
     top_.irq_req_i = irq_;
 
     // Fence and shootdown
@@ -338,6 +349,7 @@ class CoreModel {
   uint64_t wait_value_ = 0;
   uint64_t wait_pc_ = 0;
   bool irq_ = false;
+  bool irq_forced_ = false;
   uint64_t irq_since_ = 0;
   bool fence_ = false;
   bool fence_done_ = false;
@@ -816,9 +828,13 @@ class CoreModel {
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
     const bool mask_poisoned = mask_may_be_poisoned && mask_may_be_poisoned(entry.insn, entry.accept_cycle);
     const bool is_store = (entry.insn & 0x7f) == 0x27;
+    const bool index_poisoned = index_may_be_poisoned && index_may_be_poisoned(entry.insn, entry.accept_cycle);
 
     if (status == 2) {
       ++interrupts;
+      if (irq_forced_)
+        std::printf("INFO cycle %llu: forced interrupt taken at %s, vstart %llu\n", (unsigned long long)cycle_,
+                    where.c_str(), (unsigned long long)rsp_vstart);
       irq_ = false;
       // Stopped before its first element: nothing ran, not even the legality
       // checks, because an interrupt and a trap race to the commit point.
@@ -846,9 +862,10 @@ class CoreModel {
     }
 
     // The model does not know about flips. A masked load that met a poisoned
-    // v0 word traps with cause 19, so the model runs only up to the unit's
-    // vstart and must not fault below it.
-    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && mask_poisoned && !is_store) {
+    // v0 word, or an indexed access that met a poisoned index word, traps
+    // with cause 19, so the model runs only up to the unit's vstart and must
+    // not fault below it.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && ((mask_poisoned && !is_store) || index_poisoned)) {
       ++traps;
       ++poison_traps;
       if (top_.rsp_tval_o != 0)
