@@ -201,7 +201,7 @@ design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that d
        reads from the queue into a 64-beat load data buffer (architecture,
        Memory run-ahead). The change was reviewed again, below.
      - ``axpy_fp32`` and its integer stand-in ``axpy_int`` in ``make
-       test-top`` (88.7 percent each, 70.3 percent before the change)
+       test-top`` (90.3 and 90.2 percent, 70.3 percent before the change)
 
 Review of the memory run-ahead change
 -------------------------------------

@@ -152,9 +152,10 @@ Weaknesses
    * - The soak passes its error-log check by timing. Each store that reads a
        poisoned data register logs a record, and the eight-entry log can fill
        before the harness drains it. A probe with a four-beat output stage in
-       the load data buffer (one cycle less on ``chain_fp32``, 89.2 percent on
-       ``axpy_fp32``) lost one record in ``gen mix 1`` of the soak list, so
-       that stage was not kept.
+       the load data buffer, on the RTL before the FPU write-back bypass, lost
+       one record in ``gen mix 1`` of the soak list, so that stage was not
+       kept. It took one cycle off ``chain_fp32`` and raised ``axpy_fp32``
+       from 88.7 to 89.2 percent there.
      - Probe of the load data buffer.
    * - A masked fault-only-first load that meets a poisoned v0 word past
        element 0 must trap with cause 19 rather than trim vl. No test covers
