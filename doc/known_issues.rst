@@ -122,13 +122,22 @@ Failing tests
        writes element 1 with three bits different from the model. The same
        program passes without flips, and the only uncorrectable record names
        v29. The cause is not yet known.
-   * - ``make test-soak``, ``known gen mix 4``, ``gen mix 6`` and ``gen mem``
-       1, 2, 5 and 6 with double-bit flips in the v0 copy only
-       (``+flip_copy=4``).
-     - A masked load meets a poisoned v0 word and leaves those elements
-       untouched, where the model writes them or takes a fault on them (see
-       the masked-load weakness below). The register and memory mismatches
-       that follow fail the run. No record is lost in these runs.
+   * - ``make test-soak``, ``known gen mix 4`` and ``known gen mix 6``
+       with double-bit flips in the v0 copy only (``+flip_copy=4``), and
+       ``top_mem_masked.list``, ``known gen memmasked 7`` under the soak.
+     - A masked store writes bytes that differ from the model's (for example
+       0x01 where the model stores 0x00 at 0x801ff0a0 in ``gen memmasked
+       7``, whole beats of other data in ``gen mix 4``), and the soak's
+       excuse for dropped poisoned elements does not cover them. Whether
+       elements under a poisoned mask word reach memory, which would break
+       the rule that poison never leaves the unit, or the excuse is too
+       narrow is not yet found. These are treated as possible data
+       corruption until then.
+   * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
+       v0 copy only.
+     - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
+       logged nor overwritten by the end of the run, so one uncorrectable
+       error goes unlogged (see the mask repair weakness below).
 
 Weaknesses
 ----------
