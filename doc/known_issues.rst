@@ -74,26 +74,19 @@ Targets
      - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
        cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
-     - Missed. ``.ci/run`` in a fresh clone with an empty ``HOME``
-       (``make -j8``, run with make's ``-k`` so that a failure would not end the
-       measurement early) took 35 min 12 s and passed, at a load average of 9
-       to 35 in total. Other builds loaded the eight cores to about 10 on
-       their own. A run of the commit before M23 was killed took 42 min 29 s
-       at a load of 10 to 29. An earlier run of the same suite before these
-       changes was stopped after 21 minutes at a load of 30 with only a third
-       of the unit testbenches built. The 20 min 38 s measured before that was
-       for 26 mutant rows and a shorter soak list, at a load that was not
-       recorded. In the 42-minute run the harnesses were ready after 8
-       minutes, the unit runs after 16, the top-level lists after 34 and the
-       mutants after 42, the last 9 minutes of them spent on the survivor M23.
-       In the 35-minute run the PV-A harness was ready after 14 minutes and
-       the lists after 28. Make queues the lists behind every job that was
-       ready before their harness. Compiling testbenches is most of the CPU
-       time: a unit testbench takes 1 to 4 CPU-minutes at ``-Os``, against
-       seconds for each of its runs, and the PV-A harness about 9. A surviving
-       mutant runs its whole test without optimization. The run-time library
-       is the only part that ccache can share, because every testbench embeds
-       the absolute paths of its sources.
+     - Missed after two attempts. ``.ci/run`` in a fresh clone with an empty
+       ``HOME`` and the tools already installed took 20 min 17 s and passed,
+       on eight cores with nothing else running (``make -j8``). That run has
+       30 mutant rows, the per-form access campaigns and a longer soak list,
+       where the 20 min 38 s measured before had 28 rows and fewer lists.
+       Compiling testbenches is most of the CPU time: a unit testbench takes
+       1 to 4 CPU-minutes at ``-Os``, against seconds for each of its runs,
+       and the PV-A harness about 9. Make queues the lists behind every job
+       that was ready before their harness. A surviving mutant runs its whole
+       test without optimization. The run-time library is the only part that
+       ccache can share, because every testbench embeds the absolute paths of
+       its sources. At the end of the run make reports that only 2 of its 8
+       job tokens came back, which is not yet explained.
 
 Failing tests
 -------------
@@ -290,8 +283,10 @@ Weaknesses
        starts of the multiplier took a modulo by a width that was a signal,
        which builds a divider for every bit. With that fixed and multipliers
        mapped to Booth trees, a second run took about 40 minutes to reach
-       ABC, which then works through the units one at a time, and it had not
-       finished at the time of writing.
+       ABC, which then works through the units one at a time. It was killed
+       after about two hours while ABC mapped the flattened FPU, so that run
+       left no reports either. Synthesizing the lanes hierarchically, so that
+       each repeated lane module is mapped once, is the next step.
      - ``make synth``.
    * - ABC maps without a delay target. The flow reads the clock period out
        of the SDC for ABC, finds none because ``syn/constraint.sdc`` and

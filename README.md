@@ -89,9 +89,9 @@ make -j"$(nproc)" lint test elab mutants    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 35 min 12 s and passed in a fresh clone with an
-empty `HOME` (`make -j8` on eight cores that other builds shared at a load
-average of 9 to 35), against an aim of ten minutes. The known issues give the
+second command. It took 20 min 17 s and passed in a fresh clone with an
+empty `HOME` (`make -j8` on eight otherwise idle cores, tools installed),
+against an aim of ten minutes. The known issues give the
 breakdown. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
 of each list or mutant table (2 by default, the core count when `CI=true`).
