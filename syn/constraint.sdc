@@ -1,15 +1,15 @@
 current_design pv_vpu_a
 
 # CLOCK
-set clock_period 2500
-create_clock -name core_clock -period $clock_period [get_ports clk_i]
+set clk_period 2500
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
 # PORT DELAYS
 # The host core registers its side of every port and leaves 40 percent of the
 # cycle to its own wiring and logic in each direction.
-set_input_delay -clock core_clock -max [expr 0.4 * $clock_period] [all_inputs -no_clocks]
+set_input_delay -clock core_clock -max [expr 0.4 * $clk_period] [all_inputs -no_clocks]
 set_input_delay -clock core_clock -min 50 [all_inputs -no_clocks]
-set_output_delay -clock core_clock -max [expr 0.4 * $clock_period] [all_outputs]
+set_output_delay -clock core_clock -max [expr 0.4 * $clk_period] [all_outputs]
 set_output_delay -clock core_clock -min 0 [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

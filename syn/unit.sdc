@@ -1,6 +1,6 @@
 # CLOCK
-set clock_period 2500
-create_clock -name core_clock -period $clock_period [get_ports clk_i]
+set clk_period 2500
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
 # PORT DELAYS
 # A unit alone is timed as if every port met a register on the other side, so
