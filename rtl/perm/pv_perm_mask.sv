@@ -18,6 +18,7 @@ module pv_perm_mask
 );
 
   localparam int NB = DLEN_B;
+  localparam int NB_LOG = DLEN_B_LOG;
   localparam int LANE_W_LOG = $clog2(LANE_W);
   localparam int LANE_SEL_W = $clog2(LANES);
 
@@ -63,25 +64,55 @@ module pv_perm_mask
   logic [ VL_W-1:0] scan_first;
   logic [LANES-1:0] scan_poison;  // per lane, including every lane below
 
+  // The count, the first index and the bits seen before each position are
+  // formed by trees, because running loops over 256 bits put one adder or
+  // one OR per bit in series.
   always_comb begin
     logic seen;
     logic [LANES-1:0] source_poison;
-    scan_count = '0;
-    scan_found = 1'b0;
-    scan_first = '0;
-    seen       = found_base;
+    logic [DLEN-1:0] prefix;
+    logic [DLEN-1:0] prefix_next;
+    logic [DLEN-1:0][VL_W:0] tally;
+    logic [DLEN_LOG-1:0] lowest;
+    logic [DLEN-1:0] lowest_any;
+    logic [DLEN-1:0][DLEN_LOG-1:0] lowest_index;
     for (int i = 0; i < DLEN; i++) begin
       scan_active[i] = (POS_W'(i) >= step_i.lo) && (POS_W'(i) < step_i.hi) &&
           (!ctl.masked || data_i[0][i]);
       scan_bits[i] = scan_active[i] && data_i[1][i];
-      seen_before[i] = seen;
-      seen = seen || scan_bits[i];
     end
-    for (int i = DLEN - 1; i >= 0; i--) begin
-      if (scan_bits[i]) scan_first = elem_base + VL_W'(i);
+
+    // Bits seen before each position
+    prefix = scan_bits;
+    for (int distance = 1; distance < DLEN; distance = distance * 2) begin
+      for (int i = 0; i < DLEN; i++) begin
+        prefix_next[i] = (i >= distance) ? (prefix[i] || prefix[i-distance]) : prefix[i];
+      end
+      prefix = prefix_next;
     end
-    for (int i = 0; i < DLEN; i++) scan_count = scan_count + (VL_W + 1)'(scan_bits[i]);
-    scan_found = |scan_bits;
+    for (int i = 0; i < DLEN; i++) seen_before[i] = found_base || ((i > 0) && prefix[i-1]);
+
+    // Population count
+    for (int i = 0; i < DLEN; i++) tally[i] = (VL_W + 1)'(scan_bits[i]);
+    for (int width = DLEN / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) tally[i] = tally[2*i] + tally[2*i+1];
+    end
+    scan_count = tally[0];
+
+    // Lowest set bit
+    for (int i = 0; i < DLEN; i++) begin
+      lowest_any[i]   = scan_bits[i];
+      lowest_index[i] = DLEN_LOG'(i);
+    end
+    for (int width = DLEN / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        lowest_index[i] = lowest_any[2*i] ? lowest_index[2*i] : lowest_index[2*i+1];
+        lowest_any[i]   = lowest_any[2*i] || lowest_any[2*i+1];
+      end
+    end
+    lowest     = lowest_index[0];
+    scan_found = lowest_any[0];
+    scan_first = elem_base + VL_W'(lowest);
 
     for (int i = 0; i < DLEN; i++) begin
       unique case (ctl.mset_fn)
@@ -116,19 +147,26 @@ module pv_perm_mask
   logic [VL_W:0]       iota_count;
   logic                iota_poison;
 
+  // Counts below each element come from a log-depth scan
   always_comb begin
     logic [DLEN_LOG-1:0] bit_offset;
-    logic [VL_W:0] running;
+    logic [NB-1:0][NB_LOG:0] sum;
+    logic [NB-1:0][NB_LOG:0] next;
     bit_offset = DLEN_LOG'(elem_base);
-    running    = count_base;
     for (int e = 0; e < NB; e++) begin
       elem_active[e] = (POS_W'(e) >= step_i.lo) && (POS_W'(e) < step_i.hi) &&
           (!ctl.masked || mask_i[e]);
-      iota_value[e] = 64'(running);
       id_value[e] = 64'(elem_base) + 64'(e);
-      if (elem_active[e] && data_i[1][(32'(bit_offset)+e)%DLEN]) running = running + 1'b1;
+      sum[e] = (NB_LOG + 1)'(elem_active[e] && data_i[1][(32'(bit_offset)+e)%DLEN]);
     end
-    iota_count  = running;
+    for (int distance = 1; distance < NB; distance = distance * 2) begin
+      for (int e = 0; e < NB; e++) next[e] = (e >= distance) ? sum[e] + sum[e-distance] : sum[e];
+      sum = next;
+    end
+    for (int e = 0; e < NB; e++) begin
+      iota_value[e] = 64'(count_base) + ((e == 0) ? 64'd0 : 64'(sum[e-1]));
+    end
+    iota_count  = count_base + (VL_W + 1)'(sum[NB-1]);
     iota_poison = poison_base || poison_i[1][LANE_SEL_W'(bit_offset>>LANE_W_LOG)];
   end
 

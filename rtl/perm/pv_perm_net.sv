@@ -178,52 +178,85 @@ module pv_perm_net
   end
 
   // COMPRESS
-  // Selected elements are packed behind the ones already held. A full group
-  // is written and the overflow is kept for the next group.
-  logic [  DLEN-1:0] pack_q;
-  logic [    NB-1:0] pack_poison_q;
-  logic [  NB_LOG:0] fill_q;
-  logic [ IDX_W-1:0] out_q;
-  logic              select_poison_q;
-  logic [    NB-1:0] select;
-  logic [  NB_LOG:0] total;
-  logic [2*DLEN-1:0] packed_window;
-  logic [  2*NB-1:0] packed_poison;
-  logic [  NB_LOG:0] fill;
-  logic              select_poison;
-  logic              pack_full;
+  // Selected elements are first packed to the bottom of a group by their
+  // prefix count and then moved up behind the elements already held. A full
+  // group is written and the overflow is kept for the next group.
+  logic [  DLEN-1:0]           pack_q;
+  logic [    NB-1:0]           pack_poison_q;
+  logic [  NB_LOG:0]           fill_q;
+  logic [ IDX_W-1:0]           out_q;
+  logic                        select_poison_q;
+  logic [    NB-1:0]           select;
+  logic [    NB-1:0][NB_LOG:0] preceding;
+  logic [  NB_LOG:0]           count;
+  logic [  DLEN-1:0]           compact;
+  logic [    NB-1:0]           compact_poison;
+  logic [  NB_LOG:0]           total;
+  logic [2*DLEN-1:0]           packed_window;
+  logic [  2*NB-1:0]           packed_poison;
+  logic [  NB_LOG:0]           fill;
+  logic                        select_poison;
+  logic                        pack_full;
 
+  // Prefix count
+  // A log-depth scan, because a running count would put one adder per
+  // element in series.
   always_comb begin
     logic [DLEN_LOG-1:0] bit_offset;
-    logic [NB_LOG:0] count;
-    logic [NB-1:0][NB_LOG:0] preceding;
-    logic [NB-1:0][NB_LOG+1:0] target;
-    fill = step_i.first ? '0 : fill_q;
+    logic [NB-1:0][NB_LOG:0] sum;
+    logic [NB-1:0][NB_LOG:0] next;
     bit_offset = DLEN_LOG'(elem_base);
-    select_poison = (!step_i.first && select_poison_q) ||
-        (!step_i.flush && poison_i[0][LANE_SEL_W'(bit_offset >> $clog2(LANE_W))]);
-    count = '0;
     for (int e = 0; e < NB; e++) begin
-      select[e]    = !step_i.flush && body[e] && data_i[0][(32'(bit_offset)+e)%DLEN];
-      preceding[e] = count;
-      count        = count + (NB_LOG + 1)'(select[e]);
+      select[e] = !step_i.flush && body[e] && data_i[0][(32'(bit_offset)+e)%DLEN];
+      sum[e]    = (NB_LOG + 1)'(select[e]);
     end
+    for (int distance = 1; distance < NB; distance = distance * 2) begin
+      for (int e = 0; e < NB; e++) next[e] = (e >= distance) ? sum[e] + sum[e-distance] : sum[e];
+      sum = next;
+    end
+    for (int e = 0; e < NB; e++) preceding[e] = (e == 0) ? '0 : sum[e-1];
+    count = sum[NB-1];
+  end
+
+  // Packing to the bottom
+  // At most one source byte matches each destination byte, so the bytes are
+  // ORed together rather than chained through a priority.
+  always_comb begin
+    logic [NB-1:0] low_bits;
+    low_bits = NB'((1 << sew) - 1);
+    for (int m = 0; m < NB; m++) begin
+      compact[8*m+:8]   = '0;
+      compact_poison[m] = 1'b0;
+      for (int s = 0; s < NB; s++) begin
+        logic match;
+        match = select[s>>sew] && (preceding[s>>sew] == (NB_LOG + 1)'(m >> sew)) &&
+            ((NB'(s ^ m) & low_bits) == '0);
+        if (match) begin
+          compact[8*m+:8]   = compact[8*m+:8] | data_i[1][8*s+:8];
+          compact_poison[m] = compact_poison[m] | poison_i[1][s>>LANE_B_LOG];
+        end
+      end
+    end
+  end
+
+  // Placing behind the held elements
+  always_comb begin
+    logic [2*DLEN-1:0] moved;
+    logic [  2*NB-1:0] moved_poison;
+    logic [NB_LOG+1:0] shift;
+    fill = step_i.first ? '0 : fill_q;
+    select_poison = (!step_i.first && select_poison_q) ||
+        (!step_i.flush && poison_i[0][LANE_SEL_W'(DLEN_LOG'(elem_base) >> $clog2(LANE_W))]);
     total = fill + count;
-    for (int s = 0; s < NB; s++) begin
-      target[s] = ((NB_LOG + 2)'(fill + preceding[s>>sew]) << sew) | (NB_LOG + 2)'(s & ((1 << sew) - 1));
-    end
+    shift = (NB_LOG + 2)'(fill) << sew;
+    moved = {{DLEN{1'b0}}, compact} << {shift, 3'b000};
+    moved_poison = {{NB{1'b0}}, compact_poison} << shift;
     for (int m = 0; m < 2 * NB; m++) begin
-      packed_window[8*m+:8] = '0;
-      packed_poison[m]      = 1'b0;
+      packed_window[8*m+:8] = moved[8*m+:8];
+      packed_poison[m]      = moved_poison[m];
       if (m < NB && (m >> sew) < 32'(fill)) begin
         packed_window[8*m+:8] = pack_q[8*(m%NB)+:8];
         packed_poison[m]      = pack_poison_q[m%NB];
-      end
-      for (int s = 0; s < NB; s++) begin
-        if (select[s>>sew] && target[s] == (NB_LOG + 2)'(m)) begin
-          packed_window[8*m+:8] = data_i[1][8*s+:8];
-          packed_poison[m]      = poison_i[1][s>>LANE_B_LOG];
-        end
       end
     end
     pack_full = !step_i.flush && (total >= elems);
