@@ -208,8 +208,13 @@ module pv_perm_fred
   node_t             node_q;
   logic              node_valid_q;
   node_t             top;
+  node_t             top_q;
+  node_t             below_top;
 
-  assign top = stack_q[sp_q-1'b1];
+  // The top entry is kept in its own register, loaded on every push and pop,
+  // so that no stack read lies in front of the adder and the compare.
+  assign top       = top_q;
+  assign below_top = stack_q[sp_q-SP_W'(2)];
 
   // ADDER
   logic        add_start;
@@ -361,9 +366,11 @@ module pv_perm_fred
               waiting_q <= add_start;
               flags_q   <= flags_now | {combine_invalid, 4'd0};
               sp_q      <= sp_q - 1'b1;
+              top_q     <= below_top;
             end else if (!busy) begin
               stack_q[sp_q] <= node_now;
               sp_q          <= sp_q + 1'b1;
+              top_q         <= node_now;
               node_valid_q  <= 1'b0;
             end
           end else if (leaves_left) begin
@@ -384,6 +391,7 @@ module pv_perm_fred
               if (sp_q != '0) begin
                 node_q       <= top;
                 sp_q         <= sp_q - 1'b1;
+                top_q        <= below_top;
                 node_valid_q <= 1'b1;
               end else begin
                 node_q.present <= 1'b0;
@@ -394,6 +402,7 @@ module pv_perm_fred
               waiting_q <= add_start;
               flags_q   <= flags_now | {combine_invalid, 4'd0};
               sp_q      <= sp_q - 1'b1;
+              top_q     <= below_top;
             end else begin
               state_q <= FR_FINAL;
             end
