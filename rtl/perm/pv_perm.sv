@@ -293,20 +293,48 @@ module pv_perm
     for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
   end
 
-  // EXECUTE
-  perm_step_t rd_step;
-  logic       rd_valid;
-  logic       rd_alive;
-  logic       net_sel;
-  logic       mask_sel;
-  perm_wb_t   net_entry;
-  logic       net_wr;
-  perm_wb_t   mask_entry;
-  logic       mask_wr;
+  // OPERAND STAGE
+  // Operands are registered before the network and the reductions. The
+  // register file's decode and the read port selection take much of the
+  // cycle in which they return, and the compress and gather paths need
+  // nearly all of one.
+  perm_step_t                         rd_step;
+  logic                               rd_valid;
+  logic                               rd_alive_q;
+  logic                               rd_alive;
+  logic       [       2:0][ DLEN-1:0] rd_data;
+  logic       [       2:0][LANES-1:0] rd_poison;
+  logic       [MASK_W-1:0]            rd_mask;
+  logic                               rd_mask_poison;
 
-  assign rd_step = wait_step[RD_LAT-1];
-  assign rd_valid = wait_valid[RD_LAT-1];
-  assign rd_alive = wait_alive[RD_LAT-1] && !squashed(rd_step.slot);
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rd_valid   <= 1'b0;
+      rd_alive_q <= 1'b0;
+    end else begin
+      rd_valid   <= wait_valid[RD_LAT-1];
+      rd_alive_q <= wait_alive[RD_LAT-1] && !squashed(wait_step[RD_LAT-1].slot);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_step        <= wait_step[RD_LAT-1];
+    rd_data        <= op.rsp_data;
+    rd_poison      <= op.rsp_poison;
+    rd_mask        <= op.rsp_mask;
+    rd_mask_poison <= op.rsp_mask_poison;
+  end
+
+  assign rd_alive = rd_alive_q && !squashed(rd_step.slot);
+
+  // EXECUTE
+  logic     net_sel;
+  logic     mask_sel;
+  perm_wb_t net_entry;
+  logic     net_wr;
+  perm_wb_t mask_entry;
+  logic     mask_wr;
+
   assign net_sel  = (rd_step.ctl.op == POP_SLIDEUP) || (rd_step.ctl.op == POP_SLIDEDN) ||
       (rd_step.ctl.op == POP_GATHER) || (rd_step.ctl.op == POP_COMPRESS);
   assign mask_sel = !net_sel && (rd_step.ctl.op != POP_RED);
@@ -316,10 +344,10 @@ module pv_perm
       .rst_i        (rst_i),
       .valid_i      (rd_alive && net_sel && !rd_step.empty),
       .step_i       (rd_step),
-      .data_i       (op.rsp_data),
-      .poison_i     (op.rsp_poison),
-      .mask_i       (op.rsp_mask),
-      .mask_poison_i(op.rsp_mask_poison),
+      .data_i       (rd_data),
+      .poison_i     (rd_poison),
+      .mask_i       (rd_mask),
+      .mask_poison_i(rd_mask_poison),
       .entry_o      (net_entry),
       .wr_o         (net_wr)
   );
@@ -329,10 +357,10 @@ module pv_perm
       .rst_i        (rst_i),
       .valid_i      (rd_alive && mask_sel),
       .step_i       (rd_step),
-      .data_i       (op.rsp_data),
-      .poison_i     (op.rsp_poison),
-      .mask_i       (op.rsp_mask),
-      .mask_poison_i(op.rsp_mask_poison),
+      .data_i       (rd_data),
+      .poison_i     (rd_poison),
+      .mask_i       (rd_mask),
+      .mask_poison_i(rd_mask_poison),
       .entry_o      (mask_entry),
       .wr_o         (mask_wr)
   );
@@ -390,10 +418,10 @@ module pv_perm
       .valid_i       (int_valid),
       .alive_i       (rd_alive),
       .step_i        (rd_step),
-      .data_i        (op.rsp_data),
-      .poison_i      (op.rsp_poison),
-      .mask_i        (op.rsp_mask),
-      .mask_poison_i (op.rsp_mask_poison),
+      .data_i        (rd_data),
+      .poison_i      (rd_poison),
+      .mask_i        (rd_mask),
+      .mask_poison_i (rd_mask_poison),
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (ctl.squash_mask),
       .push_o        (int_push),
@@ -407,10 +435,10 @@ module pv_perm
       .valid_i       (fred_valid),
       .alive_i       (rd_alive),
       .step_i        (rd_step),
-      .data_i        (op.rsp_data),
-      .poison_i      (op.rsp_poison),
-      .mask_i        (op.rsp_mask),
-      .mask_poison_i (op.rsp_mask_poison),
+      .data_i        (rd_data),
+      .poison_i      (rd_poison),
+      .mask_i        (rd_mask),
+      .mask_poison_i (rd_mask_poison),
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (ctl.squash_mask),
       .taken_o       (fred_taken),
