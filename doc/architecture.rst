@@ -465,8 +465,9 @@ vmv.x.s, vmv.s.x, vfmv.f.s, vfmv.s.f        one
 
 ``make test-perm`` measures at VLMAX with every grant given: an LMUL 8
 slide, reduction or compress takes one cycle per group plus a fixed latency
-of about eight cycles, an LMUL 1 gather 12 cycles in PV-A and an LMUL 8
-gather 264 cycles (256 steps).
+of about nine cycles, an LMUL 1 gather 13 cycles in PV-A and an LMUL 8
+gather 265 cycles (256 steps). One cycle of the latency is the operand
+register in front of the network.
 
 Scalar results and poison
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -926,6 +927,9 @@ module             cells     worst slack (ps)  port to port (ps)
 pv_commit_scan     7,377     1,161             972
 pv_fpu_fma_core    30,736    593               none
 pv_mul_lane        39,108    1,252             none
+pv_perm_fred       62,436    190               164
+pv_perm_mask       14,887    824               1,676
+pv_perm_net        59,438    494               2,004
 pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================
 
@@ -946,6 +950,23 @@ These changes were made for timing, and none of them changes a latency:
 - The multiplier selects the first bit of each product slot from four
   constant patterns instead of a modulo by a width held in a signal, which
   had built a divider per bit.
+- The compress step forms its prefix counts by a log-depth scan, packs the
+  selected bytes to the bottom of the group with one OR per destination
+  byte, and then shifts them behind the held elements. The running count
+  and the priority chain it replaced did not finish ABC mapping in 24
+  minutes. vcpop.m, vfirst.m, the set-before-first family and viota.m count
+  and search by trees in the same way.
+- The FP reduction engine keeps the top of its subtree stack in a register
+  of its own, loaded on every push and pop, so the stack read no longer
+  sits in front of the adder. Its worst path now runs from the engine's
+  state through the operand selection into stage 1 of the adder.
+
+One change for timing adds a cycle. The permute unit registers its operands
+before the network and the reductions, because the network alone takes
+1,830 ps from its data inputs to the compress state and its output, which
+leaves too little of the cycle for the register file's decode and the read
+port selection in front of it. Every permute instruction takes one cycle
+more, and neither the chained budget nor AXPY uses the unit.
 
 Clock
 -----

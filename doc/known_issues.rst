@@ -187,30 +187,34 @@ Weaknesses
        first load right behind it, with the TCM ready every cycle, so the
        first request is sent as early as the unit allows.
      - PV-E reset tests.
-   * - The permute network does a whole step in one cycle after the operand
-       read: the compress packing (a prefix count and a 64 by 32 byte
-       crossbar in PV-A), the gather byte crossbar with its index compares,
-       the 256-bit population count of vcpop.m and the prefix counts of
-       viota.m. None of these is likely to close at 400 MHz without an extra
-       stage.
-     - Reasoning by the designer; no synthesis run.
+   * - The permute network still does a whole step in one cycle, now behind
+       the unit's operand register. Alone it meets 2.5 ns with 494 ps of
+       slack (59,438 cells), its longest path running from the step controls
+       through the compress packing into the held compress group, and 2,004
+       ps from the step inputs to its result output. That output passes one
+       multiplexer before the unit's stage 1 register, a path that is only
+       timed whole by a full run, because ``pv_perm`` has interface ports.
+       The mask counts and scans meet with 824 ps (14,887 cells).
+     - ``make synth-unit UNIT=pv_perm_net`` and ``UNIT=pv_perm_mask``.
    * - After an integer reduction the permute unit starts its next
-       instruction only when the result is queued, about eight cycles in
+       instruction only when the result is queued, about nine cycles in
        PV-A, to keep write-back in program order.
      - Permute unit design.
    * - FP reductions run one element at a time through a single lane adder,
        so the tree reductions fall well short of the goal of one element
        group per cycle. vfredosum meets one element per adder latency but
        loses one cycle at every group boundary. ``make test-perm`` measures
-       at VLMAX, LMUL 8 and full grant: vfredusum takes 795 cycles at FP32
-       and 411 at FP64, vfredosum 537 and 281 in PV-A, and 427 and 297
+       at VLMAX, LMUL 8 and full grant: vfredusum takes 796 cycles at FP32
+       and 412 at FP64, vfredosum 538 and 282 in PV-A, and 428 and 298
        cycles at FP32 in PV-E.
      - Permute unit design.
-   * - In the FP reduction engine the top of the subtree stack, selected by
-       the stack pointer, and a sum returning from the adder drive the adder
-       inputs and the min/max compare in the same cycle. This may not close
-       at 400 MHz.
-     - Reasoning by the designer; no synthesis run.
+   * - The FP reduction engine meets 2.5 ns by only 190 ps (62,436 cells with
+       its adder), before placement and wires. The stack top now sits in a
+       register, and the longest path runs from the engine's state through
+       the adder operand selection and the operand unpacking into stage 1
+       of the adder, where a returning sum also enters in the cycle it
+       arrives.
+     - ``make synth-unit UNIT=pv_perm_fred``.
    * - The permute unit testbench checks FP reductions without squashes or
        resets in flight. Squashes of FP reductions are covered only by the
        top-level programs with wrong-path instructions.
