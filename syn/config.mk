@@ -17,10 +17,6 @@ export ADDER_MAP_FILE     =
 export VERILOG_DEFINES    = -D PV_RAM_MACROS
 
 # UNIT BOUNDARIES
-# Modules above the keep size stay whole, so that the four lanes of a unit
-# are mapped once rather than flattened into one large ABC run.
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 5000
 export SYNTH_CANONICALIZE_TCL = $(PV_ROOT)/syn/keep_units.tcl
 export SYNTH_HIER_SEPARATOR   = /
 
