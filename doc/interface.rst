@@ -432,6 +432,11 @@ not translated either, and they are logged in one record per execution of the
 store, with the virtual address of the first such element. Poison never
 leaves the unit.
 
+An arithmetic instruction masked by a poisoned v0 word cannot tell its
+inactive elements either. It writes every body element of the group that the
+word governs, and those lane words are poisoned. The flags (vxsat, fflags)
+are still taken from the elements that the decoded mask marks active.
+
 CSRs
 ----
 

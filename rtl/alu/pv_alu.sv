@@ -223,6 +223,7 @@ module pv_alu
   logic      [MASK_W-1:0] mask_bits;
   logic      [MASK_W-1:0] body;
   logic      [MASK_W-1:0] active;
+  logic      [MASK_W-1:0] write_en;
   logic      [DLEN_B-1:0] lane_mask;
 
   assign rd_step  = wait_step[RD_LAT-1];
@@ -279,6 +280,10 @@ module pv_alu
     end
     active = body & (rd_ctl.mask_wen ? mask_bits : '1);
     for (int b = 0; b < DLEN_B; b++) lane_mask[b] = mask_bits[b>>rd_ctl.lew];
+
+    // A poisoned mask word cannot tell which elements are inactive, so every
+    // body element is written and poisoned rather than left clean and stale.
+    write_en = (rd_ctl.mask_wen && op.rsp_mask_poison) ? body : active;
   end
 
   // LANES
@@ -308,6 +313,7 @@ module pv_alu
   alu_step_t              s1_step;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [MASK_W-1:0] s1_active;
+  logic      [MASK_W-1:0] s1_write_en;
   logic      [ LANES-1:0] s1_poison;
   logic      [  DLEN-1:0] s1_old;
   logic      [ LANES-1:0] s1_old_poison;
@@ -325,6 +331,7 @@ module pv_alu
   always_ff @(posedge clk_i) begin
     s1_step       <= rd_step;
     s1_active     <= active;
+    s1_write_en   <= write_en;
     s1_poison     <= lane_poison;
     s1_old        <= op.rsp_data[2];
     s1_old_poison <= op.rsp_poison[2];
@@ -335,6 +342,7 @@ module pv_alu
   alu_ctl_t              s1_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [DLEN_B-1:0] elem_be;
+  logic     [DLEN_B-1:0] elem_active;
   logic                  step_sat;
   logic                  s2_alive;
 
@@ -342,8 +350,11 @@ module pv_alu
   assign s2_alive = s1_alive && !squashed(s1_step.slot);
 
   always_comb begin
-    for (int b = 0; b < DLEN_B; b++) elem_be[b] = s1_active[b>>s1_ctl.lew];
-    step_sat = |(lane_sat & elem_be);
+    for (int b = 0; b < DLEN_B; b++) begin
+      elem_be[b]     = s1_write_en[b>>s1_ctl.lew];
+      elem_active[b] = s1_active[b>>s1_ctl.lew];
+    end
+    step_sat = |(lane_sat & elem_active);
   end
 
   // STAGE 2 NARROWING

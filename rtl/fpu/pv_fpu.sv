@@ -232,6 +232,7 @@ module pv_fpu
   logic      [MASK_W-1:0] mask_bits;
   logic      [MASK_W-1:0] body;
   logic      [MASK_W-1:0] active;
+  logic      [MASK_W-1:0] write_en;
   logic      [  DLEN-1:0] one_group;
 
   assign rd_step  = wait_step[RD_LAT-1];
@@ -288,6 +289,10 @@ module pv_fpu
       body[i] = (STEP_ELEM_W'(i) >= rd_step.lo) && (STEP_ELEM_W'(i) < rd_step.hi);
     end
     active = body & (rd_ctl.mask_wen ? mask_bits : '1);
+
+    // A poisoned mask word cannot tell which elements are inactive, so every
+    // body element is written and poisoned rather than left clean and stale.
+    write_en = (rd_ctl.mask_wen && op.rsp_mask_poison) ? body : active;
   end
 
   // OPERAND STAGE
@@ -305,6 +310,7 @@ module pv_fpu
   logic                               s0_alive;
   fpu_step_t                          s0_step;
   logic      [MASK_W-1:0]             s0_active;
+  logic      [MASK_W-1:0]             s0_write_en;
   logic      [ LANES-1:0]             s0_poison;
   logic      [  DLEN-1:0]             s0_old;
   logic      [ LANES-1:0]             s0_old_poison;
@@ -366,6 +372,7 @@ module pv_fpu
     end
     s0_step       <= rd_step;
     s0_active     <= active;
+    s0_write_en   <= write_en;
     s0_poison     <= lane_poison;
     s0_old        <= op.rsp_data[2];
     s0_old_poison <= op.rsp_poison[2];
@@ -416,6 +423,7 @@ module pv_fpu
   logic      [FMA_LATENCY-1:0]             pipe_valid;
   logic      [FMA_LATENCY-1:0]             pipe_alive;
   logic      [FMA_LATENCY-1:0][MASK_W-1:0] pipe_active;
+  logic      [FMA_LATENCY-1:0][MASK_W-1:0] pipe_write_en;
   logic      [FMA_LATENCY-1:0][ LANES-1:0] pipe_poison;
   logic      [FMA_LATENCY-1:0][  DLEN-1:0] pipe_old;
   logic      [FMA_LATENCY-1:0][ LANES-1:0] pipe_old_poison;
@@ -437,12 +445,14 @@ module pv_fpu
   always_ff @(posedge clk_i) begin
     pipe_step[0]       <= s0_step;
     pipe_active[0]     <= s0_active;
+    pipe_write_en[0]   <= s0_write_en;
     pipe_poison[0]     <= s0_poison;
     pipe_old[0]        <= s0_old;
     pipe_old_poison[0] <= s0_old_poison;
     for (int i = 1; i < FMA_LATENCY; i++) begin
       pipe_step[i]       <= pipe_step[i-1];
       pipe_active[i]     <= pipe_active[i-1];
+      pipe_write_en[i]   <= pipe_write_en[i-1];
       pipe_poison[i]     <= pipe_poison[i-1];
       pipe_old[i]        <= pipe_old[i-1];
       pipe_old_poison[i] <= pipe_old_poison[i-1];
@@ -456,6 +466,7 @@ module pv_fpu
   logic                               div_alive;
   fpu_step_t                          div_step;
   logic      [MASK_W-1:0]             div_active;
+  logic      [MASK_W-1:0]             div_write_en;
   logic      [ LANES-1:0]             div_poison;
   logic                               div_load;
   logic                               div_load_alive;
@@ -505,6 +516,7 @@ module pv_fpu
     if (div_load) begin
       div_step   <= s0_step;
       div_active <= s0_active;
+      div_write_en <= s0_write_en;
       div_poison <= s0_poison;
     end
   end
@@ -525,6 +537,7 @@ module pv_fpu
   logic                               out_valid;
   logic                               out_alive;
   logic      [MASK_W-1:0]             out_active;
+  logic      [MASK_W-1:0]             out_write_en;
   logic      [ LANES-1:0]             out_poison;
   logic      [  DLEN-1:0]             out_old;
   logic      [ LANES-1:0]             out_old_poison;
@@ -539,13 +552,14 @@ module pv_fpu
   assign out_valid = pipe_valid[FMA_LATENCY-1] || div_push;
   assign out_alive = (div_push ? div_alive : pipe_alive[FMA_LATENCY-1]) && !squashed(out_step.slot);
   assign out_active = div_push ? div_active : pipe_active[FMA_LATENCY-1];
+  assign out_write_en = div_push ? div_write_en : pipe_write_en[FMA_LATENCY-1];
   assign out_poison = div_push ? div_poison : pipe_poison[FMA_LATENCY-1];
   assign group_result = div_push ? div_result : lane_result;
   assign out_old = pipe_old[FMA_LATENCY-1];
   assign out_old_poison = pipe_old_poison[FMA_LATENCY-1];
 
   always_comb begin
-    for (int b = 0; b < DLEN_B; b++) elem_be[b] = out_active[b>>out_ctl.lew];
+    for (int b = 0; b < DLEN_B; b++) elem_be[b] = out_write_en[b>>out_ctl.lew];
     lane_flag  = '0;
     step_flags = '0;
     for (int l = 0; l < LANES; l++) begin

@@ -19,6 +19,7 @@ module pv_mul
     logic [WBQ_IDX_W-1:0] entry;
     logic [GRP_W-1:0]     grp;
     logic [DLEN_B-1:0]    be;
+    logic [DLEN_B-1:0]    active;  // saturation counts only these bytes
     logic [LANES-1:0]     poison;
     logic                 live;
     logic                 ends;
@@ -194,6 +195,7 @@ module pv_mul
   logic      [MASK_W-1:0] body;
   logic      [MASK_W-1:0] active;
   logic      [DLEN_B-1:0] elem_be;
+  logic      [DLEN_B-1:0] elem_active;
   record_t                rd_record;
 
   assign rd_step  = wait_step[RD_LAT-1];
@@ -237,13 +239,20 @@ module pv_mul
       body[i] = (STEP_ELEM_W'(i) >= rd_step.lo) && (STEP_ELEM_W'(i) < rd_step.hi);
     end
     active = body & (rd_ctl.use_mask ? op.rsp_mask : '1);
-    for (int b = 0; b < DLEN_B; b++) elem_be[b] = active[b>>lew];
+
+    // A poisoned mask word cannot tell which elements are inactive, so every
+    // body element is written and poisoned rather than left clean and stale.
+    for (int b = 0; b < DLEN_B; b++) begin
+      elem_active[b] = active[b>>lew];
+      elem_be[b]     = (rd_ctl.use_mask && op.rsp_mask_poison) ? body[b>>lew] : active[b>>lew];
+    end
 
     rd_record       = '0;
     rd_record.slot  = rd_step.slot;
     rd_record.entry = rd_step.entry;
     rd_record.grp   = rd_step.grp;
     rd_record.be    = elem_be;
+    rd_record.active = elem_active;
     rd_record.live  = rd_step.wr;
     rd_record.ends  = rd_step.final_step;
     rd_record.first = rd_step.first;
@@ -309,7 +318,7 @@ module pv_mul
     mul_entry.live   = out_record.live;
     mul_entry.ends   = out_record.ends;
     mul_entry.first  = out_record.first;
-    mul_entry.vxsat  = |(mul_sat & out_record.be);
+    mul_entry.vxsat  = |(mul_sat & out_record.active);
   end
 
   // DIVIDER

@@ -405,8 +405,10 @@ package pv_alu_ref_pkg;
       for (int e = 0; e < evl; e++) begin
         bit body = (e >= t.vstart);
         bit active;
+        bit written;
         m = src[e/8][e%8];
         active = body && (!mask_enables(t) || m);
+        written = active || (body && mask_enables(t) && mask_poison((e / step_elems) * step_elems));
 
         op1 = vs1_is_vector(t) ? '0 : x;
         if (vs1_is_vector(t)) begin
@@ -528,7 +530,7 @@ package pv_alu_ref_pkg;
           end
         endcase
 
-        if (active) put(t.vd, e, deew, r[63:0]);
+        if (written) put(t.vd, e, deew, r[63:0]);
       end
 
       // POISON
@@ -544,7 +546,8 @@ package pv_alu_ref_pkg;
           if (first_pos >= evl) break;
           for (int pos = first_pos; pos < first_pos + LANE_W / deew; pos++) begin
             bit act = (pos >= t.vstart) && (pos < evl);
-            if (act && mask_enables(t)) act = src[pos/8][pos%8];
+            if (act && mask_enables(t))
+              act = src[pos/8][pos%8] || mask_poison((pos / step_elems) * step_elems);
             any |= act;
             all &= act;
             if (vs2_is_read(t)) p |= src_poison[word_of_elem(t.vs2, pos, s2eew)];

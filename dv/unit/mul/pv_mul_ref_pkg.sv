@@ -235,12 +235,13 @@ package pv_mul_ref_pkg;
 
       for (int e = t.vstart; e < t.vl; e++) begin
         bit active = !(!t.vm && !src[e/8][e%8]);
+        bit written = active || (!t.vm && mask_poison(src_poison, (e / step_elems) * step_elems));
         x2 = get(src, t.vs2, e, t.sew);
         x1 = (t.form == FORM_V) ? get(src, t.vs1, e, t.sew) : t.rs1;
         xd = get(src, t.vd, e, deew);
-        if (active) begin
+        if (written) begin
           put(t.vd, e, deew, element(t, x2, x1, xd, sat));
-          if (sat) vxsat = 1;
+          if (sat && active) vxsat = 1;
         end
       end
 
@@ -256,7 +257,8 @@ package pv_mul_ref_pkg;
         if (first_pos >= t.vl) break;
         for (int pos = first_pos; pos < first_pos + LANE_W / deew; pos++) begin
           bit act = (pos >= t.vstart) && (pos < t.vl);
-          if (act && !t.vm) act = src[pos/8][pos%8];
+          if (act && !t.vm)
+            act = src[pos/8][pos%8] || mask_poison(src_poison, (pos / step_elems) * step_elems);
           any |= act;
           all &= act;
           p |= src_poison[word_of_elem(t.vs2, pos, t.sew)];
