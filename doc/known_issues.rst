@@ -117,17 +117,14 @@ Failing tests
        v29. The cause is not yet known.
    * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
-     - Poison leaks out of a masked arithmetic instruction as clean data. The
-       v0 copy word 0 holds a double-bit error when ``vzext.vf4 v24, v8,
-       v0.t`` (e64, m8, vl 58) reads it. The ALU poisons its result lanes,
-       but it writes only the bytes that the undecodable mask bits mark
-       active, and a lane word with no enabled byte keeps its old value and
-       its old, clean poison bit. Element 38 (v28 word 6) therefore keeps
-       0xba3f98d3ea42c8d5 where the model computes 0x9311, and a later
-       whole-register store writes that word to 0x801feff0 unpoisoned. The
-       multiply and FP units build their byte enables the same way. Every
-       body byte governed by a poisoned mask word must be written, so that
-       the word is poisoned. The load-store unit is not involved.
+     - The ALU, multiply and FP units now write and poison every body
+       element governed by a poisoned v0 word, which removed the clean stale
+       word that a later whole-register store sent to memory. The line still
+       fails later in the run: at cycle 8383 v30 word 2 holds
+       0x0000f824a1154892 unpoisoned where the model has 0xcf6cf824a1154892,
+       and at cycle 9310 two words of v8 differ from the model in bits 31
+       and 15. The cause is not yet found, so these are treated as possible
+       data corruption.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
