@@ -115,17 +115,16 @@ Failing tests
        writes element 1 with three bits different from the model. The same
        program passes without flips, and the only uncorrectable record names
        v29. The cause is not yet known.
-   * - ``make test-soak``, ``known gen mix 4`` and ``known gen mix 6``
-       with double-bit flips in the v0 copy only (``+flip_copy=4``), and
-       ``top_mem_masked.list``, ``known gen memmasked 7`` under the soak.
-     - A masked store writes bytes that differ from the model's (for example
-       0x01 where the model stores 0x00 at 0x801ff0a0 in ``gen memmasked
-       7``, whole beats of other data in ``gen mix 4``), and the soak's
-       excuse for dropped poisoned elements does not cover them. Whether
-       elements under a poisoned mask word reach memory, which would break
-       the rule that poison never leaves the unit, or the excuse is too
-       narrow is not yet found. These are treated as possible data
-       corruption until then.
+   * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
+       v0 copy only (``+flip_copy=4``).
+     - The ALU, multiply and FP units now write and poison every body
+       element governed by a poisoned v0 word, which removed the clean stale
+       word that a later whole-register store sent to memory. The line still
+       fails later in the run: at cycle 8383 v30 word 2 holds
+       0x0000f824a1154892 unpoisoned where the model has 0xcf6cf824a1154892,
+       and at cycle 9310 two words of v8 differ from the model in bits 31
+       and 15. The cause is not yet found, so these are treated as possible
+       data corruption.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
@@ -150,6 +149,15 @@ Weaknesses
        is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
        is the only exact check of the trap element.
      - Bit-flip soak design.
+   * - In the soak, an AXI write that differs from the model behind a byte
+       the unit may have dropped for poison is reported at the end of the
+       run, not in its cycle. A younger store's write leaves on commit and
+       can reach AXI before the retirement that gives the model's value, so
+       the comparison waits for that value. ``gen mix 6`` with
+       ``+flip_copy=4`` and ``gen memmasked 7`` failed on this race before.
+       In both, the unit had dropped the poisoned data element and the
+       younger store wrote the model's value.
+     - Bit-flip soak, masked-store mismatches.
    * - The soak passes its error-log check by timing. Each store that reads a
        poisoned data register logs a record, and the eight-entry log can fill
        before the harness drains it. A probe with a four-beat output stage in
