@@ -926,12 +926,19 @@ module             cells     worst slack (ps)  port to port (ps)
 =================  ========  ================  =====================
 pv_commit_scan     7,377     1,161             972
 pv_fpu_fma_core    30,736    593               none
+pv_fpu_lane        64,084    757               none
 pv_mul_lane        39,108    1,252             none
 pv_perm_fred       62,436    190               164
 pv_perm_mask       14,887    824               1,676
 pv_perm_net        59,438    494               2,004
 pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================
+
+The FPU lane and the permute modules were mapped with ABC's 2,500 ps delay
+target, the other rows before it was given. In the FPU lane the FP64
+significand product of stage 2 is the longest stage, and stage 1 keeps 836
+ps of slack with the operand unpacking and the FP32 to FP64 widening in
+front of it.
 
 These changes were made for timing, and none of them changes a latency:
 

@@ -448,12 +448,12 @@ Weaknesses
        the 128 KiB data region, because the exit code dumps the registers
        with whole-register stores elsewhere.
      - Harness design.
-   * - The FMA has not been timed inside the FPU lane, where the operand
-       unpacking and the FP32 to FP64 widening sit in front of stage 1. The
-       FP64 core alone meets 2.5 ns with 593 ps of slack (30,736 cells), its
-       longest stage being the 53 by 53 significand product of stage 2,
-       mapped to a Booth tree.
-     - ``make synth-unit UNIT=pv_fpu_fma_core``.
+   * - The FPU lane has been timed alone only. Its result leaves through the
+       lane's result multiplexer unregistered and passes the unit's result
+       stage, mask merge and narrowing before the write-back bypass, a path
+       that only a full run times. Inside the lane every FMA stage meets (see
+       the architecture note's synthesis section).
+     - ``make synth-unit UNIT=pv_fpu_lane``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
        FP64 datapath that splits into two FP32 halves, which costs area.
      - FPU design.
