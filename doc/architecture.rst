@@ -935,10 +935,10 @@ pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================
 
 The FPU lane and the permute modules were mapped with ABC's 2,500 ps delay
-target, the other rows before it was given. In the FPU lane the FP64
-significand product of stage 2 is the longest stage, and stage 1 keeps 836
-ps of slack with the operand unpacking and the FP32 to FP64 widening in
-front of it.
+target, and the FMA core and the multiplier lane before ABC had one. In the
+FPU lane the FP64 significand product of stage 2 is the longest stage, and
+stage 1 keeps 836 ps of slack with the operand unpacking and the FP32 to
+FP64 widening in front of it.
 
 These changes were made for timing, and none of them changes a latency:
 
