@@ -925,6 +925,7 @@ module's share of a path that crosses it.
 module             cells     worst slack (ps)  port to port (ps)
 =================  ========  ================  =====================
 pv_commit_scan     7,377     1,161             972
+pv_div_lane        9,189     1,216             none
 pv_fpu_fma_core    30,736    593               none
 pv_fpu_lane        64,084    757               none
 pv_mul_lane        39,108    1,252             none
@@ -934,11 +935,14 @@ pv_perm_net        59,438    494               2,004
 pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================
 
-The FPU lane and the permute modules were mapped with ABC's 2,500 ps delay
-target, and the FMA core and the multiplier lane before ABC had one. In the
+The divider lane, the FPU lane and the permute modules were mapped with
+ABC's 2,500 ps delay target, and the FMA core and the multiplier lane before ABC had one. In the
 FPU lane the FP64 significand product of stage 2 is the longest stage, and
 stage 1 keeps 836 ps of slack with the operand unpacking and the FP32 to
-FP64 widening in front of it.
+FP64 widening in front of it. The divider's setup cycle, which selects the
+element, negates it and counts its leading zeros, is not its longest path,
+which runs from the partial remainder through the final negation into the
+result word.
 
 These changes were made for timing, and none of them changes a latency:
 

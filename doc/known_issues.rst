@@ -361,9 +361,6 @@ Weaknesses
        result leaves the lane unregistered, so the final add and the result
        selection are timed only together with the unit's write-back.
      - ``make synth-unit UNIT=pv_mul_lane``.
-   * - The divider setup cycle selects the element, negates it and counts its
-       leading zeros in one cycle, with small adds on the count behind.
-     - Reasoning by the designer; no synthesis run.
    * - A divide group waits for its slowest lane, and three idle cycles
        separate consecutive divide groups. Multiplies behind a divide can run
        at most eight groups ahead of its write-back.
