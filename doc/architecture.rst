@@ -935,14 +935,14 @@ pv_perm_net        59,438    494               2,004
 pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================
 
-The divider lane, the FPU lane and the permute modules were mapped with
-ABC's 2,500 ps delay target, and the FMA core and the multiplier lane before ABC had one. In the
-FPU lane the FP64 significand product of stage 2 is the longest stage, and
-stage 1 keeps 836 ps of slack with the operand unpacking and the FP32 to
-FP64 widening in front of it. The divider's setup cycle, which selects the
-element, negates it and counts its leading zeros, is not its longest path,
-which runs from the partial remainder through the final negation into the
-result word.
+The FMA core was mapped before ABC had the 2,500 ps delay target, and the
+other rows of the arithmetic and permute units with it. The multiplier lane
+gave the same cells and slack both ways. In the FPU lane the FP64
+significand product of stage 2 is the longest stage, and stage 1 keeps 836
+ps of slack with the operand unpacking and the FP32 to FP64 widening in
+front of it. The divider's setup cycle, which selects the element, negates
+it and counts its leading zeros, is not its longest path, which runs from
+the partial remainder through the final negation into the result word.
 
 These changes were made for timing, and none of them changes a latency:
 

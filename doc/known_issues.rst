@@ -358,8 +358,10 @@ Weaknesses
    * - The multiplier lane has not been timed inside the multiply unit. A
        lane alone meets 2.5 ns with 1,252 ps of slack (39,108 cells), its
        longest stage being the 16 x 16 block products of stage 1. The stage 3
-       result leaves the lane unregistered, so the final add and the result
-       selection are timed only together with the unit's write-back.
+       result leaves the lane unregistered and reaches the lane output 1,167
+       ps after the clock, which leaves about 1.3 ns for the write-back
+       queue's storage multiplexer in ``pv_mul``. That part is timed only by
+       a full run.
      - ``make synth-unit UNIT=pv_mul_lane``.
    * - A divide group waits for its slowest lane, and three idle cycles
        separate consecutive divide groups. Multiplies behind a divide can run
@@ -446,10 +448,10 @@ Weaknesses
        with whole-register stores elsewhere.
      - Harness design.
    * - The FPU lane has been timed alone only. Its result leaves through the
-       lane's result multiplexer unregistered and passes the unit's result
-       stage, mask merge and narrowing before the write-back bypass, a path
-       that only a full run times. Inside the lane every FMA stage meets (see
-       the architecture note's synthesis section).
+       lane's result multiplexer unregistered, 415 ps after the clock, and
+       passes the unit's result stage, mask merge and narrowing before the
+       write-back bypass, a path that only a full run times. Inside the lane
+       every FMA stage meets (see the architecture note's synthesis section).
      - ``make synth-unit UNIT=pv_fpu_lane``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
        FP64 datapath that splits into two FP32 halves, which costs area.
