@@ -20,9 +20,14 @@ Features not built
        ``make test-mem-forms``, outside ``make test``, because every line is
        marked known until the form is built and a list with no passing line
        fails. The harness switches ``+mem_indexed`` and ``+mem_segment`` make
-       a form legal in the model. ``seg_fault_field3`` and
-       ``indexed_store_straddle`` pass on Spike and sit in those lists. The
-       fault-only-first, mask and masked lists run in ``make test``.
+       a form legal in the model. ``seg_fault_field3``,
+       ``indexed_store_straddle`` and the directed corners of each form
+       (``indexed_legality``, ``indexed_pages``, ``indexed_repeat_order``,
+       ``segment_legality``, ``segment_forms``, ``segment_indexed`` and
+       ``fof_segment_trim``) pass on Spike and sit in those lists. An
+       indexed segment line needs both switches and passes only once both
+       forms are built. The fault-only-first, mask and masked lists run in
+       ``make test``.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
@@ -126,6 +131,13 @@ Failing tests
        the rule that poison never leaves the unit, or the excuse is too
        narrow is not yet found. These are treated as possible data
        corruption until then.
+   * - ``top_mem_masked.list`` and ``top_e_mem_masked.list``, ``known case
+       masked_store_v0``.
+     - A masked unit-stride or strided store whose data group starts at v0
+       (``vse32.v v0, (s1), v0.t``) reads v0 both as the mask and as data,
+       at two EEWs, which the RISC-V V specification (section 5.2) reserves.
+       The model traps with cause 2, and both builds execute the store and
+       write its active elements.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
@@ -539,6 +551,18 @@ divide, square root and conversions with softfloat in all five modes.
        so the tree order of the architecture note and the unchanged scalar
        are checked against the RTL only.
      - Spike comparison (``perm_ops``).
+   * - Spike executes the encodings that read one register at two EEWs: a
+       masked indexed access with its indices in v0, an indexed store whose
+       data and index groups share a register at different widths, and a
+       masked store of v0. The model traps on them with cause 2.
+       ``indexed_reserved`` and ``masked_store_v0`` hold these cases and run
+       against the model only.
+     - Spike comparison.
+   * - Spike traps on misaligned elements, so the tval and the written
+       fields of elements that straddle a page or the end of RAM are checked
+       against the model only, in ``indexed_straddle_tval`` and
+       ``segment_straddle``.
+     - Spike comparison.
    * - On a fault-only-first segment load trimmed at segment k, Spike writes
        the fields of segment k that precede the faulting field. The model
        leaves every field of segment k untouched, as the interface states.

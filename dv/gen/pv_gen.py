@@ -92,6 +92,9 @@ class Generator:
         self.campaign = None  # kind of a fault campaign, which fixes the forms
         self.forms = set()
         self.rng = random.Random(seed)
+        # Choices added after the kinds had listed seeds draw from their own
+        # stream, so those programs change only where the choice is taken.
+        self.side_rng = random.Random(seed ^ 0x5eed)
         self.seed = seed
         self.vlen = vlen
         self.elen = elen
@@ -533,6 +536,24 @@ class Generator:
         return str(self.rng.randrange(-16, 16))
 
     # MEMORY
+    def restart_point(self, vl):
+        """Starts the next access at a nonzero vstart, as a restart would."""
+        if self.campaign in ("memindexed", "memsegment") and vl > 1 and self.side_rng.random() < 0.1:
+            self.emit(f"csrwi vstart, {self.side_rng.randrange(1, min(vl, 32))}")
+
+    def high_indices(self, base, offsets, eew):
+        """Moves the base down and the indices up by the same amount, so that
+        the indices have their top bit set (or wrap at EEW 64) and the
+        addresses stay the same."""
+        if eew == 64:
+            shift = (1 << 64) - max(offsets) - self.side_rng.randrange(8, 1 << 20, 8)
+        else:
+            shift = 1 << (eew - 1)
+            if max(offsets) >= shift:
+                return base, offsets
+        mask = (1 << 64) - 1
+        return (base - shift) & mask, [(o + shift) & ((1 << eew) - 1) for o in offsets]
+
     def maybe_fault(self, addresses, store):
         """Unmaps the page of one element so that the access faults there."""
         if not addresses or self.rng.random() > self.fault_rate:
@@ -643,6 +664,8 @@ class Generator:
             first_only_rate = 1.0 if focus and self.campaign == "memfof" else self.first_only_rate
             first = "ff" if not store and (nf == 1 or self.segment_first_only) and \
                 self.rng.random() < first_only_rate and self.allows("fof") else ""
+            if nf > 1:
+                self.restart_point(vl)
             self.emit(f"v{kind}{seg}e{eew}{first}.v v{reg}, (a0){suffix}")
             if first:
                 self.emit("csrr a4, vl")
@@ -673,6 +696,8 @@ class Generator:
             if self.campaign:
                 addresses = [base + i * stride + f * eew_bytes for i in range(vl) for f in range(nf)]
             self.maybe_fault(addresses, store)
+            if nf > 1:
+                self.restart_point(vl)
             self.emit(f"v{kind}s{seg}e{eew}.v v{reg}, (a0), a3{suffix}")
         else:
             # Indexed access: index register loaded from a table of offsets
@@ -703,8 +728,14 @@ class Generator:
             else:
                 limit = min(1 << eew, DATA_BYTES - nf * data_bytes)
                 offsets = [self.rng.randrange(0, limit, data_bytes) for _ in range(max(1, vl))]
+            addresses = [base + o for o in offsets[:vl]]
+            if self.campaign:
+                addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
+            indices = offsets
+            if self.campaign == "memindexed" and self.side_rng.random() < 0.25:
+                base, indices = self.high_indices(base, offsets, eew)
             label = f"index_table_{len(self.tables)}"
-            self.tables.append((label, eew, offsets))
+            self.tables.append((label, eew, indices))
             index = self.pick_reg(index_emul)
             data_regs = set(range(reg, reg + nf * group(data_emul)))
             if index in data_regs or (regs(index, index_emul) & data_regs) or (masked and index == 0):
@@ -712,11 +743,9 @@ class Generator:
             self.emit(f"la a5, {label}")
             self.emit(f"vle{eew}.v v{index}, (a5)")
             self.emit(f"li a0, {base:#x}")
-            addresses = [base + o for o in offsets[:vl]]
-            if self.campaign:
-                addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
             self.maybe_fault(addresses, store)
             order = self.rng.choice(["u", "o"])
+            self.restart_point(vl)
             self.emit(f"v{kind}{order}x{seg}ei{eew}.v v{reg}, (a0), v{index}{suffix}")
         if not store:
             self.observe(reg, max(emul, 0))

@@ -410,6 +410,14 @@ Outcome RefModel::exec_memory(uint32_t insn, const Operands &ops, uint64_t limit
       if (!vm && vd == 0) return illegal(insn);
       if (indexed) {
         if (!aligned(vs2, index_emul)) return illegal(insn);
+        // One register may not be read at two EEWs (RISC-V V specification,
+        // section 5.2), and v0 as a mask counts as EEW 1. A masked access
+        // cannot take its indices from v0, and a store cannot take data and
+        // indices of different widths from the same register.
+        if (!vm && vs2 == 0) return illegal(insn);
+        if (store && eew != data_width)
+          for (unsigned f = 0; f < nf; ++f)
+            if (overlap(vd + f * group_regs(data_emul), data_emul, vs2, index_emul)) return illegal(insn);
         // An indexed load may overlap its index group only as the mixed-EEW
         // rules allow, and a segment load not at all.
         if (!store) {
