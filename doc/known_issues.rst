@@ -138,6 +138,15 @@ Failing tests
        at two EEWs, which the RISC-V V specification (section 5.2) reserves.
        The model traps with cause 2, and both builds execute the store and
        write its active elements.
+   * - ``top_mem_indexed.list`` and ``top_e_mem_indexed.list``, ``known
+       case indexed_reserved +mem_indexed=1``, run with the indexed form
+       built.
+     - The unit executes a masked indexed access whose indices are in v0
+       (``vluxei8.v v4, (s0), v0, v0.t``) and an indexed store whose data and
+       index groups share a register at different EEWs (``vsuxei8.v v8, (s1),
+       v8`` at SEW 32). Both read one register at two EEWs, which the RISC-V
+       V specification (section 5.2) reserves, and the model traps with
+       cause 2.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never

@@ -66,11 +66,16 @@ FLOAT_EXTRA = {
 # Kinds that check the multiply, FP and permute units and the access forms,
 # with the codes that seed them
 EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10,
-                  "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15}
+                  "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15,
+                  "memindexedcorner": 16, "memsegmentcorner": 17}
 # Fault campaign kinds: each checks one access form beside the built ones, so
 # that its programs are the same for Spike and for a build with only that form.
 CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexed"}, "memsegment": {"segment"},
                   "memmasked": set()}
+# Campaigns that also restart accesses at a nonzero vstart and give indices
+# their top bit set. They are kinds of their own so that the listed seeds of
+# the plain campaigns keep their programs.
+CORNER_CAMPAIGNS = {"memindexedcorner": "memindexed", "memsegmentcorner": "memsegment"}
 # Sparse v0 patterns, so that whole beats and pages of a masked access are inactive
 SPARSE_MASKS = [0x0, 0x1, 0x8000000000000001, 0xff00, 0xffffffff00000000, 0x00000000000000f0,
                 0x0101010101010101, 0x7777777777777777]
@@ -92,9 +97,10 @@ class Generator:
         self.campaign = None  # kind of a fault campaign, which fixes the forms
         self.forms = set()
         self.rng = random.Random(seed)
-        # Choices added after the kinds had listed seeds draw from their own
-        # stream, so those programs change only where the choice is taken.
+        # The corner choices draw from a stream of their own, so a corner
+        # campaign is its plain campaign with those choices added.
         self.side_rng = random.Random(seed ^ 0x5eed)
+        self.corners = False
         self.seed = seed
         self.vlen = vlen
         self.elen = elen
@@ -538,7 +544,7 @@ class Generator:
     # MEMORY
     def restart_point(self, vl):
         """Starts the next access at a nonzero vstart, as a restart would."""
-        if self.campaign in ("memindexed", "memsegment") and vl > 1 and self.side_rng.random() < 0.1:
+        if self.corners and vl > 1 and self.side_rng.random() < 0.1:
             self.emit(f"csrwi vstart, {self.side_rng.randrange(1, min(vl, 32))}")
 
     def high_indices(self, base, offsets, eew):
@@ -732,7 +738,7 @@ class Generator:
             if self.campaign:
                 addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
             indices = offsets
-            if self.campaign == "memindexed" and self.side_rng.random() < 0.25:
+            if self.corners and self.campaign == "memindexed" and self.side_rng.random() < 0.25:
                 base, indices = self.high_indices(base, offsets, eew)
             label = f"index_table_{len(self.tables)}"
             self.tables.append((label, eew, indices))
@@ -1109,10 +1115,12 @@ def main():
         generator.first_only_rate = 0.5
         generator.segment_first_only = True
         generator.record_vl = True
-    if args.kind in CAMPAIGN_FORMS:
-        generator.campaign = args.kind
-        generator.forms = CAMPAIGN_FORMS[args.kind]
+    campaign = CORNER_CAMPAIGNS.get(args.kind, args.kind)
+    if campaign in CAMPAIGN_FORMS:
+        generator.campaign = campaign
+        generator.forms = CAMPAIGN_FORMS[campaign]
         generator.record_vl = True
+        generator.corners = args.kind in CORNER_CAMPAIGNS
     text = generator.program(args.kind, args.count)
     with open(args.output, "w") as handle:
         handle.write(text)
