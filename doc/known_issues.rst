@@ -147,6 +147,15 @@ Failing tests
        v8`` at SEW 32). Both read one register at two EEWs, which the RISC-V
        V specification (section 5.2) reserves, and the model traps with
        cause 2.
+   * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
+       +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
+       with the indexed form built.
+     - A double-bit flip at cycle 16000 (bank 0, read copy 2, lane 3, row 3)
+       feeds poison, but no uncorrectable record is logged for it by the end
+       of the run. The program is an indexed campaign with restarts at a
+       nonzero vstart and indices with the top bit set. Whether the index
+       fetch reads the word without logging it or the soak's excuse is too
+       narrow is not yet found.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
