@@ -72,9 +72,10 @@ EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10,
 # that its programs are the same for Spike and for a build with only that form.
 CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexed"}, "memsegment": {"segment"},
                   "memmasked": set()}
-# Campaigns that also restart accesses at a nonzero vstart and give indices
-# their top bit set. They are kinds of their own so that the listed seeds of
-# the plain campaigns keep their programs.
+# Campaigns that also restart accesses at a nonzero vstart, give indices
+# their top bit set and put sparse masks under masked accesses. They are kinds
+# of their own so that the listed seeds of the plain campaigns keep their
+# programs.
 CORNER_CAMPAIGNS = {"memindexedcorner": "memindexed", "memsegmentcorner": "memsegment"}
 # Sparse v0 patterns, so that whole beats and pages of a masked access are inactive
 SPARSE_MASKS = [0x0, 0x1, 0x8000000000000001, 0xff00, 0xffffffff00000000, 0x00000000000000f0,
@@ -590,6 +591,9 @@ class Generator:
                 if self.rng.random() < 0.3:
                     self.emit(f"li t1, {self.rng.choice(SPARSE_MASKS):#x}")
                     self.emit("vmv.v.x v0, t1")
+        if self.corners and masked and self.side_rng.random() < 0.3:
+            self.emit(f"li t1, {self.side_rng.choice(SPARSE_MASKS):#x}")
+            self.emit("vmv.v.x v0, t1")
         suffix = ", v0.t" if masked else ""
         eew_bytes = eew // 8
         emul = (eew.bit_length() - sew.bit_length()) + self.lmul
