@@ -140,15 +140,6 @@ Failing tests
        at two EEWs, which the RISC-V V specification (section 5.2) reserves.
        The model traps with cause 2, and both builds execute the store and
        write its active elements.
-   * - ``top_mem_indexed.list`` and ``top_e_mem_indexed.list``, ``known
-       case indexed_reserved +mem_indexed=1``, run with the indexed form
-       built.
-     - The unit executes a masked indexed access whose indices are in v0
-       (``vluxei8.v v4, (s0), v0, v0.t``) and an indexed store whose data and
-       index groups share a register at different EEWs (``vsuxei8.v v8, (s1),
-       v8`` at SEW 32). Both read one register at two EEWs, which the RISC-V
-       V specification (section 5.2) reserves, and the model traps with
-       cause 2.
    * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
        +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
        with the indexed form built.
