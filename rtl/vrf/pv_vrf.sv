@@ -17,7 +17,7 @@ module pv_vrf
   localparam int V0_ROWS = (GROUPS_PER_REG + BANKS - 1) / BANKS;
   localparam int COPIES = RD_PORTS + 2;
   localparam int READERS = RD_PORTS + 1;
-  localparam int ENTRIES = READERS + 1;
+  localparam int ENTRIES = READERS + V0_ROWS * LANES;
   localparam int V0_COPY = RD_PORTS + 1;
   localparam int V0_WORDS = GROUPS_PER_REG * LANES;
   localparam int WORD_IDX_W = $clog2(V0_WORDS);

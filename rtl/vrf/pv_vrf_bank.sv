@@ -6,7 +6,7 @@ module pv_vrf_bank
     localparam int V0_ROWS = (GROUPS_PER_REG + BANKS - 1) / BANKS,
     localparam int COPIES = RD_PORTS + 2,  // read port copies, merge copy, v0 copy
     localparam int READERS = RD_PORTS + 1,  // read ports, merge path
-    localparam int ENTRIES = READERS + 1  // readers, mask reads of the v0 copy
+    localparam int ENTRIES = READERS + V0_ROWS * LANES  // readers, one per word of the v0 copy
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -54,7 +54,7 @@ module pv_vrf_bank
 );
 
   localparam int MERGE = RD_PORTS;  // reader and copy index of the merge path
-  localparam int MASK = READERS;  // entry of the mask reads
+  localparam int MASK = READERS;  // entry of v0 copy word 0
   localparam int V0_COPY = RD_PORTS + 1;
   localparam int LANE_B = LANE_W / 8;
   localparam int LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
@@ -89,8 +89,6 @@ module pv_vrf_bank
   word_t [        LANES-1:0]            s2_old_data;  // decoded old word, or decoded raw word
   logic  [        LANES-1:0]            s2_old_poison;
   cw_t   [        LANES-1:0]            s2_old_cw;  // undo capture
-  cw_t   [        LANES-1:0]            s2_raw_cw;  // raw codeword with a single error repaired
-  logic  [        LANES-1:0]            s2_raw_double;
 
   word_t [        LANES-1:0]            s2_fwd_data;
   logic  [        LANES-1:0]            s2_fwd_poison;
@@ -100,13 +98,11 @@ module pv_vrf_bank
   logic  [        ROW_W-1:0]            s3_row;
   logic  [        LANES-1:0]            s3_lanes;
   cw_t   [        LANES-1:0]            s3_cw;
-  logic  [        LANES-1:0]            s3_force;  // poison a raw word with a double error
 
   logic                                 s4_valid;
   logic  [        ROW_W-1:0]            s4_row;
   logic  [        LANES-1:0]            s4_lanes;
   cw_t   [        LANES-1:0]            s4_cw;
-  logic  [        LANES-1:0]            s4_force;
 
   // ARRAYS
 
@@ -174,15 +170,13 @@ module pv_vrf_bank
         (s4_valid && s4_lanes[lane] && s4_row == row);
   endfunction
 
-  function automatic logic [CW_W:0] fwd_word(input logic [ROW_W-1:0] row,
-                                             input logic [LANE_IDX_W-1:0] lane);
-    // Forced poison bit above the codeword, whose data field is already clean
+  function automatic cw_t fwd_word(input logic [ROW_W-1:0] row, input logic [LANE_IDX_W-1:0] lane);
     if (s2_valid && s2_row == row) begin
-      return {s2_raw && s2_raw_double[lane], s2_cw[lane]};
+      return s2_cw[lane];
     end else if (s3_valid && s3_lanes[lane] && s3_row == row) begin
-      return {s3_force[lane], s3_cw[lane]};
+      return s3_cw[lane];
     end else begin
-      return {s4_force[lane], s4_cw[lane]};
+      return s4_cw[lane];
     end
   endfunction
 
@@ -279,11 +273,11 @@ module pv_vrf_bank
   always_comb begin
     for (int port = 0; port < RD_PORTS; port++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic [CW_W:0] fwd;
+        cw_t fwd;
         fwd = fwd_word(rdr_row[port], LANE_IDX_W'(lane));
         if (rdr_fwd[port][lane]) begin
           rd_data_o[port][lane*LANE_W+:LANE_W] = fwd[LANE_W-1:0];
-          rd_poison_o[port][lane] = fwd[LANE_W] || fwd[CW_W];
+          rd_poison_o[port][lane] = fwd[LANE_W];
         end else begin
           rd_data_o[port][lane*LANE_W+:LANE_W] = dec_data[port][lane];
           rd_poison_o[port][lane] = dec_poison[port][lane];
@@ -326,21 +320,19 @@ module pv_vrf_bank
     s2_be     <= s1_be;
     s2_poison <= s1_poison;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [CW_W:0] fwd;
+      cw_t fwd;
       fwd = fwd_word(s1_row, LANE_IDX_W'(lane));
       if (!s1_raw && fwd_hit(s1_row, LANE_IDX_W'(lane))) begin
         s2_old_data[lane]   <= fwd[LANE_W-1:0];
-        s2_old_poison[lane] <= fwd[LANE_W] || fwd[CW_W];
-        s2_old_cw[lane]     <= fwd[CW_W-1:0];
+        s2_old_poison[lane] <= fwd[LANE_W];
+        s2_old_cw[lane]     <= fwd;
       end else begin
         s2_old_data[lane] <= dec_data[MERGE][lane];
         s2_old_poison[lane] <= dec_poison[MERGE][lane];
         s2_old_cw[lane] <= fwd_hit(
             s1_row, LANE_IDX_W'(lane)
-        ) ? fwd[CW_W-1:0] : ram_rd_cw[MERGE][lane];
+        ) ? fwd : ram_rd_cw[MERGE][lane];
       end
-      s2_raw_cw[lane]     <= dec_cw[MERGE][lane];
-      s2_raw_double[lane] <= dec_double[MERGE][lane];
     end
   end
 
@@ -350,7 +342,9 @@ module pv_vrf_bank
     logic               merged_poison;
     cw_t                merged_cw;
 
-    assign be = s2_be[lane*LANE_B+:LANE_B];
+    // An undo restore rewrites the saved word as decoded, so that a saved
+    // double error comes back as poison and is not logged a second time.
+    assign be = s2_raw ? '0 : s2_be[lane*LANE_B+:LANE_B];
 
     always_comb begin
       for (int byte_index = 0; byte_index < LANE_B; byte_index++) begin
@@ -371,9 +365,9 @@ module pv_vrf_bank
         .cw_o    (merged_cw)
     );
 
-    assign s2_fwd_data[lane]   = s2_raw ? s2_old_data[lane] : merged;
-    assign s2_fwd_poison[lane] = s2_raw ? s2_old_poison[lane] : merged_poison;
-    assign s2_cw[lane]         = s2_raw ? s2_raw_cw[lane] : merged_cw;
+    assign s2_fwd_data[lane]   = merged;
+    assign s2_fwd_poison[lane] = merged_poison;
+    assign s2_cw[lane]         = merged_cw;
   end
 
   assign cap_valid_o = s2_valid && s2_log;
@@ -382,8 +376,11 @@ module pv_vrf_bank
   assign cap_cw_o    = s2_old_cw;
 
   // ECC REPAIR ENTRIES
-  // One entry per reader, and one for mask reads of the v0 copy, holds an
-  // error until its record is logged and its write-back is done or cancelled.
+  // One entry per reader, and one per word of the v0 copy for mask reads,
+  // holds an error until its record is logged and its write-back is done or
+  // cancelled. Mask reads can meet several words of a bank in one cycle, and
+  // a word that returned poison must be logged, so no mask event waits for
+  // another's entry.
   // Any write presented to the row cancels the write-back, because the stored
   // word may already be stale.
 
@@ -447,52 +444,53 @@ module pv_vrf_bank
 
     // Mask reads see the v0 copy through the view, so only words the view did
     // not take from the write pipeline can raise an event.
-    evt_valid[MASK]    = 1'b0;
-    evt_row[MASK]      = '0;
-    evt_lane[MASK]     = '0;
-    evt_copy[MASK]     = 3'(V0_COPY);
-    evt_scrub[MASK]    = 1'b0;
-    evt_double[MASK]   = 1'b0;
-    evt_syndrome[MASK] = '0;
-    evt_cw[MASK]       = '0;
-    for (int word = V0_ROWS * LANES - 1; word >= 0; word--) begin
-      if (v0_read_i[word/LANES][word%LANES] && !v0_fwd[word] &&
-          (v0_single[word] || v0_double[word])) begin
-        evt_valid[MASK]    = 1'b1;
-        evt_row[MASK]      = ROW_W'(word / LANES);
-        evt_lane[MASK]     = LANE_IDX_W'(word % LANES);
-        evt_double[MASK]   = v0_double[word];
-        evt_syndrome[MASK] = v0_syndrome[word];
-        evt_cw[MASK]       = v0_dec_cw[word];
-      end
+    for (int word = 0; word < V0_ROWS * LANES; word++) begin
+      evt_valid[MASK+word] = v0_read_i[word/LANES][word%LANES] && !v0_fwd[word] &&
+          (v0_single[word] || v0_double[word]);
+      evt_row[MASK+word] = ROW_W'(word / LANES);
+      evt_lane[MASK+word] = LANE_IDX_W'(word % LANES);
+      evt_copy[MASK+word] = 3'(V0_COPY);
+      evt_scrub[MASK+word] = 1'b0;
+      evt_double[MASK+word] = v0_double[word];
+      evt_syndrome[MASK+word] = v0_syndrome[word];
+      evt_cw[MASK+word] = v0_dec_cw[word];
     end
   end
 
   // ALLOCATION
+  // An error that another entry already holds for the same copy is not
+  // logged again. An error of another copy is logged, but the word is written
+  // back only once, by the entry that found the word first.
   always_comb begin
     for (int reader = 0; reader < ENTRIES; reader++) begin
-      logic duplicate;
-      duplicate = 1'b0;
+      logic same_error;
+      logic repairing;
+      same_error = 1'b0;
+      repairing  = 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (ent_wb[entry] && ent_row[entry] == evt_row[reader] &&
-            ent_lane[entry] == evt_lane[reader]) begin
-          duplicate = 1'b1;
+        if (ent_row[entry] == evt_row[reader] && ent_lane[entry] == evt_lane[reader]) begin
+          if ((ent_wb[entry] || ent_log[entry]) && ent_copy[entry] == evt_copy[reader]) begin
+            same_error = 1'b1;
+          end
+          if (ent_wb[entry]) repairing = 1'b1;
         end
       end
       ent_free[reader] = !ent_wb[reader] && !ent_log[reader];
-      evt_alloc[reader] = evt_valid[reader] && ent_free[reader] && !duplicate;
+      evt_alloc[reader] = evt_valid[reader] && ent_free[reader] && !same_error;
       // The write itself repairs the merge copy; scrub reads of it need a write-back
       evt_wb[reader] = !(reader == MERGE && s1_valid) &&
           !(s1_valid && s1_row == evt_row[reader]) &&
-          !(wr_valid_i && wr_row_i == evt_row[reader]);
+          !(wr_valid_i && wr_row_i == evt_row[reader]) && !repairing;
       ent_cancel[reader] = wr_valid_i && wr_row_i == ent_row[reader];
     end
 
     // A scrub read of the v0 copy can find the same word in the same cycle.
     // The scrub entry then takes it, to avoid two records of one error.
-    if (scrub_v0_q && evt_alloc[MERGE] && evt_row[MERGE] == evt_row[MASK] &&
-        evt_lane[MERGE] == evt_lane[MASK]) begin
-      evt_alloc[MASK] = 1'b0;
+    for (int word = 0; word < V0_ROWS * LANES; word++) begin
+      if (scrub_v0_q && evt_alloc[MERGE] && evt_row[MERGE] == evt_row[MASK+word] &&
+          evt_lane[MERGE] == evt_lane[MASK+word]) begin
+        evt_alloc[MASK+word] = 1'b0;
+      end
     end
   end
 
@@ -600,24 +598,20 @@ module pv_vrf_bank
       s3_row   <= walk_row_i;
       s3_lanes <= '1;
       s3_cw    <= '0;
-      s3_force <= '0;
     end else if (s2_valid) begin
       s3_row   <= s2_row;
       s3_lanes <= '1;
       s3_cw    <= s2_cw;
-      s3_force <= s2_raw ? s2_raw_double : '0;
     end else begin
       s3_row   <= ent_row[inject_sel];
       s3_lanes <= LANES'(1) << ent_lane[inject_sel];
       for (int lane = 0; lane < LANES; lane++) begin
         s3_cw[lane] <= ent_double[inject_sel] ? inject_poisoned_cw : ent_cw[inject_sel];
       end
-      s3_force <= '0;
     end
     s4_row   <= s3_row;
     s4_lanes <= s3_lanes;
     s4_cw    <= s3_cw;
-    s4_force <= s3_force;
   end
 
   // V0 VIEW
@@ -650,7 +644,7 @@ module pv_vrf_bank
           v0_poison_o[row][lane] = s2_fwd_poison[lane];
         end else if (s3_valid && s3_lanes[lane] && s3_row == ROW_W'(row)) begin
           v0_data_o[row][lane]   = s3_cw[lane][LANE_W-1:0];
-          v0_poison_o[row][lane] = s3_cw[lane][LANE_W] || s3_force[lane];
+          v0_poison_o[row][lane] = s3_cw[lane][LANE_W];
         end else begin
           v0_data_o[row][lane]   = data;
           v0_poison_o[row][lane] = poison;

@@ -645,6 +645,33 @@ module tb_vrf;
     end
   endtask
 
+  // An undo restore of a saved word with a double error stores it poisoned,
+  // so that no reader logs it again
+  task automatic restore_double_error();
+    int  bank;
+    int  row;
+    int  grp;
+    int  first_record;
+    cw_t cw[LANES];
+    bank = 0;
+    row  = 0;
+    grp  = grp_of(bank, row);
+    for (int lane = 0; lane < LANES; lane++) cw[lane] = ref_encode(random_word(), 1'b0);
+    cw[1] ^= cw_t'(1) << 7;
+    cw[1] ^= cw_t'(1) << (CW_W - 3);
+    first_record = count_records();
+    present_raw(bank, row, cw);
+    step();
+    drain(4);
+    for (int port = 0; port < RD_PORTS; port++) present_read(bank, port, row);
+    mask.req_valid[1] = 1'b1;
+    mask.req_elem[1]  = ELEM_W'(v0_elem(grp, 1));
+    step();
+    drain(8);
+    check_record_count("restore of a double error", first_record, 0);
+    check_arrays("restore of a double error");
+  endtask
+
   // MASK PORT ECC CASES
 
   function automatic int v0_elem(int grp, int lane);
@@ -753,6 +780,37 @@ module tb_vrf;
       check_mask_record("mask double error", first_record, grp, lane, stored, 1'b1);
     end
     check_arrays("mask double error");
+  endtask
+
+  // Two mask ports meet errors in two words of one bank in the same cycle, and
+  // both are logged and repaired
+  task automatic mask_two_words();
+    int  bank;
+    int  row;
+    int  grp;
+    int  first_record;
+    cw_t stored[2];
+    bank = 0;
+    row  = 0;
+    grp  = grp_of(bank, row);
+    flip(bank, V0_COPY, row, 0, 5);
+    flip(bank, V0_COPY, row, LANES - 1, CW_W - 1);
+    peek_row(row);
+    stored[0] = peek_word[bank][V0_COPY][0];
+    stored[1] = peek_word[bank][V0_COPY][LANES-1];
+    first_record = count_records();
+    mask.req_valid[0] = 1'b1;
+    mask.req_elem[0]  = ELEM_W'(v0_elem(grp, 0));
+    mask.req_valid[3] = 1'b1;
+    mask.req_elem[3]  = ELEM_W'(v0_elem(grp, LANES - 1));
+    step();
+    drain(10);
+    check_record_count("mask errors in two words", first_record, 2);
+    if (count_records() == first_record + 2) begin
+      check_mask_record("mask error in the low word", first_record, grp, 0, stored[0], 1'b0);
+      check_mask_record("mask error in the high word", first_record + 1, grp, LANES - 1, stored[1], 1'b0);
+    end
+    check_arrays("mask errors in two words");
   endtask
 
   // A mask read finds a single error in the v0 copy, then a write to the word
@@ -891,8 +949,10 @@ module tb_vrf;
     one_copy_flip();
     double_error();
     check_arrays("double error");
+    restore_double_error();
     mask_single_error();
     mask_double_error();
+    mask_two_words();
     for (int delay = 0; delay < 6; delay++) begin
       mask_cancel_race(delay, 1'b0);
       mask_cancel_race(delay, 1'b1);
