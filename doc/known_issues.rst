@@ -115,17 +115,19 @@ Failing tests
        writes element 1 with three bits different from the model. The same
        program passes without flips, and the only uncorrectable record names
        v29. The cause is not yet known.
-   * - ``make test-soak``, ``known gen mix 4`` and ``known gen mix 6``
-       with double-bit flips in the v0 copy only (``+flip_copy=4``), and
-       ``top_mem_masked.list``, ``known gen memmasked 7`` under the soak.
-     - A masked store writes bytes that differ from the model's (for example
-       0x01 where the model stores 0x00 at 0x801ff0a0 in ``gen memmasked
-       7``, whole beats of other data in ``gen mix 4``), and the soak's
-       excuse for dropped poisoned elements does not cover them. Whether
-       elements under a poisoned mask word reach memory, which would break
-       the rule that poison never leaves the unit, or the excuse is too
-       narrow is not yet found. These are treated as possible data
-       corruption until then.
+   * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
+       v0 copy only (``+flip_copy=4``).
+     - Poison leaks out of a masked arithmetic instruction as clean data. The
+       v0 copy word 0 holds a double-bit error when ``vzext.vf4 v24, v8,
+       v0.t`` (e64, m8, vl 58) reads it. The ALU poisons its result lanes,
+       but it writes only the bytes that the undecodable mask bits mark
+       active, and a lane word with no enabled byte keeps its old value and
+       its old, clean poison bit. Element 38 (v28 word 6) therefore keeps
+       0xba3f98d3ea42c8d5 where the model computes 0x9311, and a later
+       whole-register store writes that word to 0x801feff0 unpoisoned. The
+       multiply and FP units build their byte enables the same way. Every
+       body byte governed by a poisoned mask word must be written, so that
+       the word is poisoned. The load-store unit is not involved.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
@@ -150,6 +152,15 @@ Weaknesses
        is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
        is the only exact check of the trap element.
      - Bit-flip soak design.
+   * - In the soak, an AXI write that differs from the model behind a byte
+       the unit may have dropped for poison is reported at the end of the
+       run, not in its cycle. A younger store's write leaves on commit and
+       can reach AXI before the retirement that gives the model's value, so
+       the comparison waits for that value. ``gen mix 6`` with
+       ``+flip_copy=4`` and ``gen memmasked 7`` failed on this race before.
+       In both, the unit had dropped the poisoned data element and the
+       younger store wrote the model's value.
+     - Bit-flip soak, masked-store mismatches.
    * - The soak passes its error-log check by timing. Each store that reads a
        poisoned data register logs a record, and the eight-entry log can fill
        before the harness drains it. A probe with a four-beat output stage in

@@ -49,6 +49,13 @@ class WriteTracker {
       const bool droppable = entry.second.observed.empty() &&
                              std::all_of(entry.second.may_drop.begin(), entry.second.may_drop.end(),
                                          [](bool flag) { return flag; });
+      if (!entry.second.expected.empty() && !entry.second.observed.empty()) {
+        if (shown++ < 4)
+          report.error(cycle, "AXI write of byte " + hex(entry.first) + " carries " +
+                                  hex(entry.second.observed.front()) + ", model stored " +
+                                  hex(entry.second.expected.front()));
+        continue;
+      }
       if (tolerant && (droppable || excused_at(entry.first))) {
         ++excused_bytes;
         dropped_.insert(entry.first);
@@ -112,9 +119,12 @@ class WriteTracker {
     return false;
   }
 
+  // A write of a younger store can leave on commit, before its retirement
+  // gives the model's value. Behind a droppable byte it waits for that value.
   void match(uint64_t pa, Track &track, Report &report, uint64_t cycle) {
     while (!track.expected.empty() && !track.observed.empty()) {
       if (tolerant && skip_dropped(pa, track)) continue;
+      if (tolerant && track.may_drop.front() && track.expected.front() != track.observed.front()) break;
       if (track.expected.front() != track.observed.front())
         report.error(cycle, "AXI write of byte " + hex(pa) + " carries " + hex(track.observed.front()) +
                                 ", model stored " + hex(track.expected.front()));
