@@ -19,15 +19,28 @@ constexpr uint32_t PROBE_INSN = 0xC2002073;        // csrrs x0, vl, x0
 constexpr uint32_t RESET_PROBE_INSN = 0xC21022F3;  // csrrs t0, vtype, x0
 constexpr unsigned NUM_TAGS = 32;
 constexpr unsigned RUN_AHEAD = 16;
+// Cycles after its retirement in which a store may still read data that an
+// older instruction writes
+constexpr uint64_t LATE_WRITE_CYCLES = 2000;
+
+// Where a stored byte comes from, in the bit-flip soak. may_drop marks a
+// byte whose data or mask word may have been poisoned, which the unit drops.
+// A byte from a data word that was clean up to the retirement of its store
+// names that word, because a store can read its data after it retires and an
+// older instruction can still write poison there.
+struct ByteSource {
+  bool may_drop = false;
+  int word = -1;  // register-file word, 8 per 64 bytes of register
+  uint64_t since = 0, until = 0;
+};
 
 // Byte-by-byte comparison of AXI write data with the stores of the model.
 class WriteTracker {
  public:
-  // may_drop marks a byte whose source could be poisoned, which the unit drops.
-  void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle, bool may_drop = false) {
+  void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle, ByteSource source = {}) {
     Track &track = bytes_[pa];
     track.expected.push_back(value);
-    track.may_drop.push_back(may_drop);
+    track.may_drop.push_back(source);
     match(pa, track, report, cycle);
   }
   void observe(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
@@ -48,7 +61,7 @@ class WriteTracker {
       if (entry.second.expected.empty() && entry.second.observed.empty()) continue;
       const bool droppable = entry.second.observed.empty() &&
                              std::all_of(entry.second.may_drop.begin(), entry.second.may_drop.end(),
-                                         [](bool flag) { return flag; });
+                                         [&](const ByteSource &source) { return may_be_dropped(source); });
       if (!entry.second.expected.empty() && !entry.second.observed.empty()) {
         if (shown++ < 4)
           report.error(cycle, "AXI write of byte " + hex(entry.first) + " carries " +
@@ -73,25 +86,28 @@ class WriteTracker {
     dropped_.clear();
   }
 
-  // In the bit-flip soak a stored byte that never arrives is held until the
-  // end, when the dropped poisoned elements in the error log are known.
+  // In the bit-flip soak a store byte whose data word may or may not have
+  // been poisoned when the store read it is held until the end, and excused
+  // only if it never arrives.
   bool tolerant = false;
-  std::vector<std::pair<uint64_t, uint64_t>> excused;  // physical byte ranges
   uint64_t excused_bytes = 0;
+  // Whether a data word may have been poisoned between two cycles
+  std::function<bool(unsigned word, uint64_t since, uint64_t until)> word_may_be_poisoned;
 
-  bool excused_at(uint64_t pa) const {
-    if (dropped_.count(pa)) return true;
-    for (const auto &range : excused)
-      if (pa >= range.first && pa < range.second) return true;
-    return false;
-  }
+  bool excused_at(uint64_t pa) const { return dropped_.count(pa) != 0; }
 
  private:
   struct Track {
     std::deque<uint8_t> expected;
-    std::deque<bool> may_drop;
+    std::deque<ByteSource> may_drop;
     std::deque<uint8_t> observed;
   };
+
+  bool may_be_dropped(const ByteSource &source) const {
+    return source.may_drop ||
+           (source.word >= 0 && word_may_be_poisoned &&
+            word_may_be_poisoned(unsigned(source.word), source.since, source.until));
+  }
   std::map<uint64_t, Track> bytes_;
   std::vector<std::pair<uint64_t, std::string>> suspects_;
   std::set<uint64_t> dropped_;  // bytes excused as stores of possibly poisoned data
@@ -104,7 +120,7 @@ class WriteTracker {
     for (size_t later = 1; later < track.expected.size(); ++later) {
       if (track.expected[later] != track.observed.front()) continue;
       for (size_t skipped = 0; skipped < later; ++skipped) {
-        if (track.may_drop.front()) {
+        if (may_be_dropped(track.may_drop.front())) {
           ++excused_bytes;
           dropped_.insert(pa);
         } else {
@@ -124,7 +140,8 @@ class WriteTracker {
   void match(uint64_t pa, Track &track, Report &report, uint64_t cycle) {
     while (!track.expected.empty() && !track.observed.empty()) {
       if (tolerant && skip_dropped(pa, track)) continue;
-      if (tolerant && track.may_drop.front() && track.expected.front() != track.observed.front()) break;
+      const ByteSource &source = track.may_drop.front();
+      if (tolerant && (source.may_drop || source.word >= 0) && track.expected.front() != track.observed.front()) break;
       if (track.expected.front() != track.observed.front())
         report.error(cycle, "AXI write of byte " + hex(pa) + " carries " + hex(track.observed.front()) +
                                 ", model stored " + hex(track.expected.front()));
@@ -153,8 +170,10 @@ class CoreModel {
   }
 
   // Counters
-  uint64_t poison_traps = 0;  // hardware-error traps excused by possible v0 poison
-  uint64_t poison_skips = 0;  // store mask words the model skipped as possibly poisoned
+  uint64_t poison_traps = 0;   // masked loads trapped on a poisoned v0 word
+  uint64_t mask_drops = 0;     // poisoned v0 words whose store elements the model dropped
+  uint64_t data_drops = 0;     // store bytes the model dropped for poisoned data
+  uint64_t unsure_stores = 0;  // stores whose v0 poison changed while they ran
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
@@ -163,10 +182,12 @@ class CoreModel {
   bool fence_acked_now = false;
   bool remote_requested_now = false;
   bool remote_acked_now = false;
-  // Whether a store's data or mask could have been poisoned since it was accepted
-  std::function<bool(uint32_t insn, uint64_t since)> store_may_drop;
-  // Whether the v0 of a masked load or store could have been poisoned since it was accepted
-  std::function<bool(uint32_t insn, uint64_t since)> mask_may_be_poisoned;
+  // Bit-flip soak: poison of every v0 word and of one data word from a cycle
+  // up to now (Soak::WordState), and the double flips behind a v0 word that
+  // a masked access met
+  std::function<std::vector<unsigned>(uint64_t since)> v0_states;
+  std::function<unsigned(unsigned reg, unsigned word, uint64_t since)> data_state;
+  std::function<void(unsigned word, uint64_t since)> on_v0_read;
   // Whether the index group of an indexed load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
@@ -836,9 +857,10 @@ class CoreModel {
     const uint64_t rsp_vstart = top_.rsp_vstart_o;
     const uint64_t rsp_scalar = top_.rsp_scalar_o;
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
-    const bool mask_poisoned = mask_may_be_poisoned && mask_may_be_poisoned(entry.insn, entry.accept_cycle);
     const bool is_store = (entry.insn & 0x7f) == 0x27;
     const bool index_poisoned = index_may_be_poisoned && index_may_be_poisoned(entry.insn, entry.accept_cycle);
+    const bool soak_store = is_store && data_state && RefModel::is_memory(entry.insn);
+    const std::vector<MaskWord> mask_words = is_store ? std::vector<MaskWord>() : poisoned_mask_words(entry);
 
     if (status == 2) {
       ++interrupts;
@@ -856,13 +878,15 @@ class CoreModel {
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
         const std::vector<uint8_t> before = model_.vreg;
-        Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
-        if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, rsp_vstart);
+        std::vector<ByteSource> may_drop;
+        const Outcome out = soak_store ? run_store(entry, rsp_vstart, may_drop)
+                                       : model_.execute(entry.insn, entry.ops, rsp_vstart);
         if (on_executed) on_executed(before, where);
         if (out.trap)
           report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
                                     " past a fault the model takes at " + std::to_string(model_.vstart) + " in " + where);
-        expect_writes(out, entry);
+        check_mask_words(mask_words, rsp_vstart, where);
+        expect_writes(out, may_drop);
         model_.vstart = rsp_vstart;
       }
       check_csr_state(rsp_vl, where);
@@ -872,14 +896,16 @@ class CoreModel {
     }
 
     // The model does not know about flips. A masked load that met a poisoned
-    // v0 word, or an indexed access that met a poisoned index word, traps
-    // with cause 19, so the model runs only up to the unit's vstart and must
-    // not fault below it.
-    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && ((mask_poisoned && !is_store) || index_poisoned)) {
+    // v0 word traps with cause 19 at the first element at or above vstart
+    // that the word governs, and an indexed access that met a poisoned index
+    // word traps at some element. The model runs only up to the unit's
+    // vstart and must not fault below it.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && (!mask_words.empty() || index_poisoned)) {
       ++traps;
       ++poison_traps;
       if (top_.rsp_tval_o != 0)
         report_.error(cycle_, "hardware-error trap with tval " + hex(top_.rsp_tval_o) + " at " + where);
+      if (!index_poisoned) check_mask_trap(mask_words, entry, rsp_vstart, where);
       const std::vector<uint8_t> before = model_.vreg;
       const uint64_t first = model_.vstart;
       const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
@@ -890,7 +916,7 @@ class CoreModel {
       else if (rsp_vstart < first || model_.vstart != rsp_vstart)
         report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) + " outside the body from " +
                                   std::to_string(first) + " at " + where);
-      expect_writes(out, entry);
+      expect_writes(out, {});
       model_.vstart = rsp_vstart;
       check_csr_state(rsp_vl, where);
       squash_after(entry);
@@ -902,10 +928,12 @@ class CoreModel {
     }
 
     const std::vector<uint8_t> before = model_.vreg;
-    Outcome out = model_.execute(entry.insn, entry.ops);
-    if (mask_poisoned && is_store) out = skip_poisoned_mask(entry, out, ~0ull);
+    const uint64_t vl_before = model_.vl;
+    std::vector<ByteSource> may_drop;
+    const Outcome out = soak_store ? run_store(entry, ~0ull, may_drop) : model_.execute(entry.insn, entry.ops);
     if (on_executed) on_executed(before, where);
-    expect_writes(out, entry);
+    check_mask_words(mask_words, out.trap ? model_.vstart : out.trimmed ? model_.vl : vl_before, where);
+    expect_writes(out, may_drop);
 
     if (status == 1) {
       ++traps;
@@ -947,21 +975,78 @@ class CoreModel {
     if (entry.probe) compare_pending = true;
   }
 
-  // A masked store drops the elements of a poisoned v0 word without
-  // translating them, which the model cannot know in the soak. Where the model
-  // faults on such an element and the unit did not, the model goes on from
-  // that element with the word's mask bits cleared, once per word.
-  Outcome skip_poisoned_mask(const Entry &entry, Outcome out, uint64_t limit) {
-    const std::vector<uint8_t> mask(model_.vreg.begin(), model_.vreg.begin() + model_.vlenb);
+  // BIT-FLIP SOAK
+  // A v0 word that was poisoned, or whose poison changed, between the accept
+  // of a masked access and its retirement, with the first element from
+  // vstart to vl-1 that it governs
+  struct MaskWord {
+    unsigned word;
+    uint64_t first;
+    unsigned state;
+  };
+
+  static bool is_masked_access(uint32_t insn) {
+    const uint32_t opcode = insn & 0x7f;
+    return (opcode == 0x07 || opcode == 0x27) && RefModel::is_memory(insn) && !((insn >> 25) & 1);
+  }
+
+  std::vector<MaskWord> poisoned_mask_words(const Entry &entry) const {
+    std::vector<MaskWord> words;
+    if (!v0_states || !is_masked_access(entry.insn)) return words;
+    const std::vector<unsigned> states = v0_states(entry.accept_cycle);
+    for (unsigned word = 0; word < states.size(); ++word) {
+      const uint64_t first = std::max<uint64_t>(model_.vstart, 64ull * word);
+      if (states[word] != Soak::WORD_CLEAN && first < model_.vl && first < 64ull * (word + 1))
+        words.push_back({word, first, states[word]});
+    }
+    return words;
+  }
+
+  // A hardware-error trap of a masked load is taken at the first element of
+  // a poisoned word, and never past a word that was poisoned all along.
+  void check_mask_trap(const std::vector<MaskWord> &words, const Entry &entry, uint64_t at, const std::string &where) {
+    const MaskWord *hit = nullptr;
+    for (const auto &word : words) {
+      if (word.first == at) hit = &word;
+      if (word.first < at && word.state == Soak::WORD_POISONED)
+        report_.error(cycle_, "hardware-error trap at element " + std::to_string(at) + " past the poisoned v0 word " +
+                                  std::to_string(word.word) + " from element " + std::to_string(word.first) + " at " +
+                                  where);
+    }
+    if (!hit)
+      report_.error(cycle_, "hardware-error trap at element " + std::to_string(at) +
+                                ", where no poisoned v0 word governs its first element, at " + where);
+    else if (on_v0_read)
+      on_v0_read(hit->word, entry.accept_cycle);
+  }
+
+  // Elements below stop were done without a hardware-error trap, so none of
+  // them may be governed by a word that was poisoned all along. An element
+  // that the model faults on may be reported either way.
+  void check_mask_words(const std::vector<MaskWord> &words, uint64_t stop, const std::string &where) {
+    for (const auto &word : words) {
+      if (word.state != Soak::WORD_POISONED || word.first >= stop) continue;
+      report_.error(cycle_, "masked load went past element " + std::to_string(word.first) +
+                                " of the poisoned v0 word " + std::to_string(word.word) + " without a trap at " + where);
+    }
+  }
+
+  // The unit may have dropped the elements of a v0 word whose poison changed
+  // while the store ran. Where the model faults on such an element and the
+  // unit did not, the model goes on from there with the word cleared.
+  Outcome skip_unsure_mask(const Entry &entry, Outcome out, uint64_t limit, const std::vector<MaskWord> &words) {
     std::set<uint64_t> skipped;
     while (out.trap) {
       const bool unit_trap = top_.rsp_status_o == 1;
       if (unit_trap && top_.rsp_cause_o == out.cause && top_.rsp_tval_o == out.tval &&
           top_.rsp_vstart_o == model_.vstart)
         break;
-      const uint64_t word = model_.vstart / 64;
       if (unit_trap && top_.rsp_vstart_o < model_.vstart) break;
-      if (skipped.count(word) || 8 * word + 8 > model_.vlenb) break;
+      const uint64_t word = model_.vstart / 64;
+      const bool unsure = std::any_of(words.begin(), words.end(), [&](const MaskWord &candidate) {
+        return candidate.word == word && candidate.state == Soak::WORD_MIXED;
+      });
+      if (!unsure || skipped.count(word)) break;
       skipped.insert(word);
       std::fill(model_.vreg.begin() + 8 * word, model_.vreg.begin() + 8 * word + 8, 0);
       std::vector<ByteWrite> writes = std::move(out.writes);
@@ -969,8 +1054,151 @@ class CoreModel {
       writes.insert(writes.end(), out.writes.begin(), out.writes.end());
       out.writes = std::move(writes);
     }
-    std::copy(mask.begin(), mask.end(), model_.vreg.begin());
-    poison_skips += skipped.size();
+    return out;
+  }
+
+  // Registers of the data group of a store
+  unsigned data_regs(uint32_t insn) const {
+    const unsigned data = (insn >> 7) & 31;
+    const unsigned mop = (insn >> 26) & 3;
+    const unsigned fields = ((insn >> 29) & 7) + 1;
+    const unsigned lumop = (insn >> 20) & 31;
+    const unsigned width = (insn >> 12) & 7;
+    unsigned regs = 1;
+    if (mop == 0 && lumop == 8) {
+      regs = fields;
+    } else if (!(mop == 0 && lumop == 0xb)) {
+      const int eew_log2 = width == 0 ? 3 : width == 5 ? 4 : width == 6 ? 5 : 6;
+      const int sew_log2 = 3 + int((model_.vtype >> 3) & 7);
+      const int emul_log2 = (mop & 1) ? model_.lmul_log2() : eew_log2 - sew_log2 + model_.lmul_log2();
+      regs = (emul_log2 > 0 ? 1u << emul_log2 : 1u) * fields;
+    }
+    return std::min(regs, 32 - data);
+  }
+
+  struct ModelState {
+    std::vector<uint8_t> vreg;
+    uint64_t vl, vtype, vstart, vxsat, vxrm;
+  };
+
+  ModelState save_model() const {
+    return {model_.vreg, model_.vl, model_.vtype, model_.vstart, model_.vxsat, model_.vxrm};
+  }
+
+  void restore_model(const ModelState &state) {
+    model_.vreg = state.vreg;
+    model_.vl = state.vl;
+    model_.vtype = state.vtype;
+    model_.vstart = state.vstart;
+    model_.vxsat = state.vxsat;
+    model_.vxrm = state.vxrm;
+  }
+
+  // Runs a store as the unit must run it in the soak. Elements governed by a
+  // v0 word that was poisoned all along are dropped without translation, and
+  // elements whose data word was poisoned all along are translated but not
+  // written. Bytes from a data word that may be poisoned in some copy only,
+  // or whose poison changed, may be written or dropped, and so may every
+  // byte of a store whose v0 poison changed while it ran. A second run with
+  // every data byte set to the number of its word tells which word each
+  // stored byte comes from.
+  Outcome run_store(const Entry &entry, uint64_t limit, std::vector<ByteSource> &sources) {
+    const unsigned words_per_reg = model_.vlenb / 8;
+    const unsigned data = (entry.insn >> 7) & 31;
+    const unsigned regs = data_regs(entry.insn);
+    std::vector<unsigned> states;
+    for (unsigned reg = data; reg < data + regs; ++reg)
+      for (unsigned word = 0; word < words_per_reg; ++word)
+        states.push_back(data_state(reg, word, entry.accept_cycle));
+
+    const std::vector<MaskWord> mask_words = poisoned_mask_words(entry);
+    const std::vector<uint8_t> v0(model_.vreg.begin(), model_.vreg.begin() + model_.vlenb);
+    bool unsure = false;
+    for (const auto &word : mask_words) {
+      if (word.state != Soak::WORD_POISONED) {
+        unsure = true;
+        continue;
+      }
+      std::fill(model_.vreg.begin() + 8 * word.word, model_.vreg.begin() + 8 * word.word + 8, 0);
+      ++mask_drops;
+    }
+    if (unsure) ++unsure_stores;
+
+    // Tags in v0 would change the mask of a masked store of v0, so such a
+    // store may drop any byte while one of its data words may be poisoned.
+    const bool tag = !(data == 0 && is_masked_access(entry.insn));
+    if (!tag) unsure = unsure || std::any_of(states.begin(), states.end(), [](unsigned state) { return state != 0; });
+
+    // Tag run
+    const ModelState state = save_model();
+    const std::vector<uint8_t> memory = hart_.mem.bytes;
+    std::vector<ByteWrite> tagged;
+    if (tag) {
+      for (size_t word = 0; word < states.size(); ++word)
+        std::fill(model_.vreg.begin() + 8 * (data * words_per_reg + word),
+                  model_.vreg.begin() + 8 * (data * words_per_reg + word + 1), uint8_t(word + 1));
+      tagged = model_.execute(entry.insn, entry.ops, limit).writes;
+      restore_model(state);
+      hart_.mem.bytes = memory;
+    }
+
+    Outcome out = model_.execute(entry.insn, entry.ops, limit);
+    if (unsure) out = skip_unsure_mask(entry, out, limit, mask_words);
+    std::copy(v0.begin(), v0.end(), model_.vreg.begin());
+
+    // Mask words read before the stop point must be logged
+    const uint64_t stop = out.trap ? model_.vstart : limit;
+    for (const auto &word : mask_words)
+      if (word.state == Soak::WORD_POISONED && word.first < stop && on_v0_read) on_v0_read(word.word, entry.accept_cycle);
+
+    sources.assign(out.writes.size(), ByteSource{unsure});
+    if (unsure || !tag) return out;
+    bool aligned = tagged.size() == out.writes.size();
+    for (size_t i = 0; aligned && i < tagged.size(); ++i)
+      aligned = tagged[i].pa == out.writes[i].pa && tagged[i].value >= 1 && tagged[i].value <= states.size();
+    if (!aligned) {
+      report_.error(cycle_, "cannot tell the data words of the store at " + hex(entry.pc));
+      return out;
+    }
+
+    std::vector<bool> dropped(out.writes.size(), false);
+    std::set<uint64_t> touched;
+    for (size_t i = 0; i < tagged.size(); ++i) {
+      const unsigned word = tagged[i].value - 1;
+      if (states[word] == Soak::WORD_POISONED) {
+        dropped[i] = true;
+        touched.insert(out.writes[i].pa);
+      } else if (states[word] == Soak::WORD_MIXED) {
+        sources[i].may_drop = true;
+      } else {
+        sources[i].word = int(data * words_per_reg + word);
+        sources[i].since = entry.accept_cycle;
+        sources[i].until = cycle_ + LATE_WRITE_CYCLES;
+      }
+    }
+    if (touched.empty()) return out;
+
+    // Dropped bytes keep the memory value from before the store, or a later
+    // element's write to the same byte.
+    for (uint64_t pa : touched) {
+      if (!hart_.mem.contains(pa)) continue;
+      uint8_t value = memory[pa - RAM_BASE];
+      for (size_t i = 0; i < out.writes.size(); ++i)
+        if (out.writes[i].pa == pa && !dropped[i]) value = out.writes[i].value;
+      hart_.mem.bytes[pa - RAM_BASE] = value;
+    }
+    std::vector<ByteWrite> kept;
+    std::vector<ByteSource> kept_sources;
+    for (size_t i = 0; i < out.writes.size(); ++i) {
+      if (dropped[i]) {
+        ++data_drops;
+        continue;
+      }
+      kept.push_back(out.writes[i]);
+      kept_sources.push_back(sources[i]);
+    }
+    out.writes = std::move(kept);
+    sources = std::move(kept_sources);
     return out;
   }
 
@@ -980,9 +1208,10 @@ class CoreModel {
                                 " at " + where);
   }
 
-  void expect_writes(const Outcome &out, const Entry &entry) {
-    const bool may_drop = !out.writes.empty() && store_may_drop && store_may_drop(entry.insn, entry.accept_cycle);
-    for (const auto &write : out.writes) writes_.expect(write.pa, write.value, report_, cycle_, may_drop);
+  void expect_writes(const Outcome &out, const std::vector<ByteSource> &sources) {
+    for (size_t i = 0; i < out.writes.size(); ++i)
+      writes_.expect(out.writes[i].pa, out.writes[i].value, report_, cycle_,
+                     i < sources.size() ? sources[i] : ByteSource{});
   }
 
   // Everything younger than a trapping or interrupted entry is dead. An

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <algorithm>
 #include <functional>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -38,12 +39,17 @@ class Soak {
   static constexpr unsigned COPIES = 5;     // read ports 0 to 2, merge copy 3, v0 copy 4
   static constexpr unsigned MERGE_COPY = 3;
   static constexpr unsigned V0_COPY = 4;
+  static constexpr unsigned REG_WORDS = 8;  // 64-bit words of one register
+  static constexpr unsigned POISON_BIT = DATA_BITS;
+
+  // A register-file word seen over a stretch of cycles
+  enum WordState : unsigned { WORD_CLEAN = 0, WORD_POISONED = 1, WORD_MIXED = 2 };
 
   Soak(Random &random, Report &report, const uint64_t &cycle) : random_(random), report_(report), cycle_(cycle) {}
 
   // Flips one bit of one word of one copy; returns false when the copy cannot be reached.
   std::function<bool(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> flip_bit;
-  // Reads one bit of a read-port or merge copy; -1 when it cannot be reached.
+  // Reads one stored bit of any copy; -1 when it cannot be reached.
   std::function<int(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> peek_bit;
 
   uint64_t interval = 0;      // cycles between flips, 0 when off
@@ -55,16 +61,18 @@ class Soak {
 
   void reset() {
     std::fill(poison_until_, poison_until_ + 32, 0);
+    for (auto &history : v0_history_) history.clear();
+    for (auto &history : word_history_) history.clear();
     poison_writes_.clear();
     fatal_records_.clear();
     flips_.clear();
-    dropped_ranges.clear();
     count_ = 0;
   }
 
   void tick(bool inject_flips) {
     if (!enabled() || cycle_ == 0) return;
     if (cycle_ % 64 == 0) look_for_rewrites();
+    sample_v0();
     if (inject_flips && cycle_ % interval == 0) inject();
   }
 
@@ -75,25 +83,36 @@ class Soak {
   }
 
   // A register write replaces lane words of every copy. The merge copy is
-  // read for a partial write, so only a whole-word write hides its error.
+  // read for a partial write, so only a whole-word write hides its error. A
+  // partial write also keeps the poison that an uncorrectable write-back put
+  // into every copy, so a double counts as gone only after a whole-word
+  // write or once its bits and the poison bit read back clean.
   void on_write(unsigned group, unsigned touched, unsigned whole) {
     const unsigned bank = group % BANKS;
     const unsigned row = group / BANKS;
     for (auto &flip : flips_) {
-      if (flip.resolved || flip.bank != bank) continue;
+      if (flip.clean || flip.bank != bank) continue;
       if (flip.copy != V0_COPY && flip.row != row) continue;
       if (flip.copy == V0_COPY && row != 0) continue;
-      const unsigned lanes = flip.copy == MERGE_COPY ? whole : touched;
-      if (!((lanes >> flip.lane) & 1)) continue;
+      const bool replaced = (whole >> flip.lane) & 1;
+      if (!((touched >> flip.lane) & 1) || (flip.copy == MERGE_COPY && !replaced)) continue;
+      flip.touched = true;
+      if (!flip.resolved) ++overwritten;
       flip.resolved = true;
+      if (!replaced && flip.is_double) continue;
       flip.clean = true;
       flip.clean_cycle = cycle_;
-      ++overwritten;
     }
   }
 
-  // Poison seen on the write monitor, per register
+  // Poison seen on the write monitor, per register and per word
   void on_fresh_poison() { poison_writes_.push_back(cycle_); }
+
+  void on_word_poison(unsigned reg, unsigned word, bool poisoned) {
+    if (reg >= 32 || word >= REG_WORDS) return;
+    auto &history = word_history_[reg * REG_WORDS + word];
+    if (history.empty() ? poisoned : history.back().second != poisoned) history.push_back({cycle_, poisoned});
+  }
 
   void on_poison(unsigned reg, bool poisoned) {
     if (reg >= 32) return;
@@ -111,6 +130,41 @@ class Soak {
       if (flip.is_double && flip_reg == reg && (!flip.clean || flip.clean_cycle >= since)) return true;
     }
     return false;
+  }
+
+  // Poison of v0 word k as the mask ports see it from the given cycle up to
+  // now. The v0 copy holds the poison bit of every write and ECC write-back,
+  // and a word with two of the flips injected into it still present is
+  // uncorrectable.
+  WordState v0_state(unsigned word, uint64_t since) const {
+    return word < REG_WORDS ? state_over(v0_history_[word], since) : WORD_CLEAN;
+  }
+
+  // Marks the double flips behind a poisoned v0 word as met by a mask read,
+  // which must log them.
+  void on_v0_read(unsigned word, uint64_t since) {
+    const unsigned group = word / LANES;
+    for (auto &flip : flips_)
+      if (flip.copy == V0_COPY && flip.is_double && flip.bank == group % BANKS && flip.lane == word % LANES &&
+          (!flip.clean || flip.clean_cycle >= since))
+        flip.read_by_mask = true;
+  }
+
+  // A data word of a store between two cycles: poisoned by the writes the
+  // monitor saw all the while, or possibly poisoned in the copy the store
+  // reads, which the harness cannot tell.
+  WordState data_state(unsigned reg, unsigned word, uint64_t since, uint64_t until = ~0ull) const {
+    if (reg >= 32 || word >= REG_WORDS) return WORD_CLEAN;
+    const WordState written = state_over(word_history_[reg * REG_WORDS + word], since, until);
+    if (written != WORD_CLEAN) return written;
+    const unsigned group = word / LANES;
+    for (const auto &flip : flips_) {
+      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
+      if (flip.is_double && flip_reg == reg && flip.bank == group % BANKS && flip.lane == word % LANES &&
+          flip.cycle <= until && (!flip.clean || flip.clean_cycle >= since))
+        return WORD_MIXED;
+    }
+    return WORD_CLEAN;
   }
 
   // An undo restore writes back the codeword it saved, which can still hold
@@ -136,7 +190,6 @@ class Soak {
     if (kind == ERR_STORE_DROPPED) {
       poison_writes_.push_back(cycle_);
       ++dropped;
-      dropped_ranges.push_back({address, address + 8});
       return;
     }
     if (kind == ERR_WRITE_RESPONSE) return;
@@ -175,30 +228,24 @@ class Soak {
                                 where + " logged as kind " + std::to_string(kind));
     match->resolved = true;
     match->logged = true;
-
-    // A logged word is written back to every copy. Only a scrub write-back of
-    // the v0 copy is taken on trust, because that copy cannot be read back.
-    const bool scrubbed = kind == ERR_SCRUB_CORRECTED || kind == ERR_SCRUB_UNCORRECTABLE;
-    if (match->copy == V0_COPY && scrubbed && !match->clean) {
-      match->clean = true;
-      match->clean_cycle = cycle_;
-    }
-    for (auto &flip : flips_)
-      if (&flip != match && !flip.resolved && flip.copy == V0_COPY && match->row == 0 && flip.bank == match->bank &&
-          flip.lane == match->lane)
-        flip.resolved = true;
   }
 
-  // Every flip must be logged or overwritten by the end of the run. A double
-  // that was overwritten unlogged must not have fed poison, which shows as a
-  // poisoned register write or a dropped store element, with no
-  // uncorrectable record logged after the flip. A drop is logged late, so
-  // it counts until two intervals after the overwrite.
+  // Every flip must be logged or overwritten by the end of the run. Only
+  // mask reads and the scrubber read the v0 copy, so a double there that a
+  // masked access met while it was poisoned all along must be logged. A
+  // double in another copy that was overwritten unlogged must not have fed
+  // poison, which shows as a poisoned register write or a dropped store
+  // element, with no uncorrectable record logged after the flip. A drop is
+  // logged late, so it counts until two intervals after the overwrite.
   void finish() {
     for (const auto &flip : flips_) {
-      if (flip.resolved && flip.is_double && !flip.logged) {
+      if (flip.read_by_mask && !flip.logged)
+        report_.error(cycle_, "double-bit flip at cycle " + std::to_string(flip.cycle) + " in the v0 copy of bank " +
+                                  std::to_string(flip.bank) + " lane " + std::to_string(flip.lane) +
+                                  " governed a masked access but was never logged");
+      if (flip.resolved && flip.is_double && !flip.logged && flip.copy != V0_COPY) {
         const bool fed = std::any_of(poison_writes_.begin(), poison_writes_.end(), [&](uint64_t at) {
-          return at >= flip.cycle && at <= flip.clean_cycle + 2 * interval;
+          return at >= flip.cycle && at <= (flip.clean ? flip.clean_cycle : cycle_) + 2 * interval;
         });
         const bool logged = std::any_of(fatal_records_.begin(), fatal_records_.end(),
                                         [&](uint64_t at) { return at >= flip.cycle; });
@@ -216,9 +263,6 @@ class Soak {
     }
   }
 
-  // Virtual byte ranges of store elements dropped as poisoned
-  std::vector<std::pair<uint64_t, uint64_t>> dropped_ranges;
-
  private:
   struct Flip {
     unsigned bank, copy, lane, row;
@@ -230,7 +274,10 @@ class Soak {
     bool logged = false;
     bool clean = false;     // known to hold no flipped bit, so it may be flipped again
     uint64_t clean_cycle = 0;
+    bool read_by_mask = false;
+    bool touched = false;  // a register write has replaced some of its bytes
   };
+  using History = std::vector<std::pair<uint64_t, bool>>;  // cycles where the poison of a word changed
 
   Random &random_;
   Report &report_;
@@ -240,6 +287,40 @@ class Soak {
   uint64_t poison_until_[32] = {};  // all ones while poisoned
   std::vector<uint64_t> poison_writes_;  // cycles of poisoned register writes and store drops
   std::vector<uint64_t> fatal_records_;  // cycles of uncorrectable records
+  History v0_history_[REG_WORDS];
+  History word_history_[32 * REG_WORDS];
+
+  static WordState state_over(const History &history, uint64_t since, uint64_t until = ~0ull) {
+    bool at_start = false;
+    for (const auto &change : history) {
+      if (change.first <= since) at_start = change.second;
+      else if (change.first <= until) return WORD_MIXED;
+    }
+    return at_start ? WORD_POISONED : WORD_CLEAN;
+  }
+
+  // The v0 copy of PV-A holds one row, so word k sits at address k % LANES
+  // of the bank of group k / LANES.
+  bool v0_poisoned(unsigned word) const {
+    const unsigned bank = (word / LANES) % BANKS;
+    const unsigned lane = word % LANES;
+    std::set<unsigned> flipped;
+    for (const auto &flip : flips_) {
+      if (flip.clean || flip.touched || flip.copy != V0_COPY || flip.bank != bank || flip.lane != lane) continue;
+      for (unsigned i = 0; i < 2; ++i)
+        if (peek_bit(bank, V0_COPY, lane, lane, flip.bits[i]) == flip.flipped[i]) flipped.insert(flip.bits[i]);
+    }
+    const bool poison_bit = (peek_bit(bank, V0_COPY, lane, lane, POISON_BIT) == 1) != (flipped.count(POISON_BIT) != 0);
+    return flipped.size() >= 2 || poison_bit;
+  }
+
+  void sample_v0() {
+    for (unsigned word = 0; word < REG_WORDS; ++word) {
+      const bool poisoned = v0_poisoned(word);
+      auto &history = v0_history_[word];
+      if (history.empty() ? poisoned : history.back().second != poisoned) history.push_back({cycle_, poisoned});
+    }
+  }
 
   // A word is flipped again only once its earlier flip is resolved, so that
   // every double-bit error is one the harness made on purpose. A double
@@ -266,7 +347,7 @@ class Soak {
     flip.bits[1] = flip.is_double ? second : first;
     bool done = flip_bit(flip.bank, flip.copy, flip.lane, address, first);
     if (flip.is_double) done = done && flip_bit(flip.bank, flip.copy, flip.lane, address, second);
-    for (unsigned i = 0; i < 2 && flip.copy != V0_COPY; ++i) {
+    for (unsigned i = 0; i < 2; ++i) {
       flip.flipped[i] = peek_bit(flip.bank, flip.copy, flip.lane, address, flip.bits[i]);
       done = done && flip.flipped[i] >= 0;
     }
@@ -292,14 +373,16 @@ class Soak {
     return false;
   }
 
-  // An ECC or scrub write-back rewrites a word without a register write, so
-  // a read-port or merge copy whose flipped bits changed back is clean.
+  // An ECC or scrub write-back, or a write to another lane of the row,
+  // rewrites a word without a register write to it, so a copy whose flipped
+  // bits changed back is clean.
   void look_for_rewrites() {
     for (auto &flip : flips_) {
-      if (flip.clean || flip.copy == V0_COPY) continue;
-      bool changed = true;
+      if (flip.clean) continue;
+      const unsigned address = flip.copy == V0_COPY ? flip.lane : flip.row;
+      bool changed = !flip.is_double || peek_bit(flip.bank, flip.copy, flip.lane, address, POISON_BIT) == 0;
       for (unsigned i = 0; i < 2; ++i)
-        changed = changed && peek_bit(flip.bank, flip.copy, flip.lane, flip.row, flip.bits[i]) != flip.flipped[i];
+        changed = changed && peek_bit(flip.bank, flip.copy, flip.lane, address, flip.bits[i]) != flip.flipped[i];
       if (!changed) continue;
       if (!flip.resolved) ++rewritten;
       flip.resolved = true;

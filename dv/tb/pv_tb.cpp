@@ -109,6 +109,8 @@ extern "C" void pv_vrf_mon_group(int grp, const svBitVecVal *data, const svBitVe
     bool poisoned = false;
     for (unsigned word = 0; word < VLENB / 8; ++word) poisoned |= shadow_poison[reg * VLENB / 8 + word] != 0;
     soak->on_poison(reg, poisoned);
+    for (unsigned word = 0; word < DLEN_BYTES / 8; ++word)
+      soak->on_word_poison(reg, (offset % VLENB) / 8 + word, shadow_poison[offset / 8 + word] != 0);
   }
 }
 
@@ -147,8 +149,17 @@ bool flip_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned add
   return true;
 }
 
+// The v0 copy is read back through the write monitor, which is bound into the top.
 int peek_register_bit(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit) {
-  const svScope scope = copy == Soak::V0_COPY ? nullptr : copy_scope(bank, copy, lane);
+  if (copy == Soak::V0_COPY) {
+    static const svScope monitor = svGetScopeFromName((std::string(TOP_SCOPE) + ".u_pv_vrf_mon").c_str());
+    if (!monitor || bit >= Soak::CODEWORD_BITS) return -1;
+    svSetScope(monitor);
+    svBitVecVal codeword[(Soak::CODEWORD_BITS + 31) / 32] = {};
+    pv_vrf_mon_v0_word(int(bank), int(address), codeword);
+    return (codeword[bit / 32] >> (bit % 32)) & 1;
+  }
+  const svScope scope = copy_scope(bank, copy, lane);
   if (!scope) return -1;
   svSetScope(scope);
   return pv_ram_peek_bit(address, bit);
@@ -193,8 +204,6 @@ class Testbench {
     soak_.flip_bit = flip_register_bit;
     soak_.peek_bit = peek_register_bit;
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
-    core_.store_may_drop = [this](uint32_t insn, uint64_t since) { return store_may_drop(insn, since); };
-    core_.mask_may_be_poisoned = [this](uint32_t insn, uint64_t since) { return mask_may_be_poisoned(insn, since); };
     core_.index_may_be_poisoned = [this](uint32_t insn, uint64_t since) {
       return index_may_be_poisoned(insn, since);
     };
@@ -222,11 +231,23 @@ class Testbench {
     soak_.interval = interval;
     soak_.double_every = double_every;
     write_check.poison_matches = soak_.enabled();
-    if (soak_.enabled())
-      write_check.excuse = [this](unsigned group, unsigned lane, uint64_t difference) {
-        return soak_.explains(group, lane, difference);
-      };
     writes_.tolerant = soak_.enabled();
+    if (!soak_.enabled()) return;
+    write_check.excuse = [this](unsigned group, unsigned lane, uint64_t difference) {
+      return soak_.explains(group, lane, difference);
+    };
+    core_.v0_states = [this](uint64_t since) {
+      std::vector<unsigned> states;
+      for (unsigned word = 0; word < VLENB / 8; ++word) states.push_back(soak_.v0_state(word, since));
+      return states;
+    };
+    core_.on_v0_read = [this](unsigned word, uint64_t since) { soak_.on_v0_read(word, since); };
+    core_.data_state = [this](unsigned reg, unsigned word, uint64_t since) {
+      return unsigned(soak_.data_state(reg, word, since));
+    };
+    writes_.word_may_be_poisoned = [this](unsigned word, uint64_t since, uint64_t until) {
+      return soak_.data_state(word / Soak::REG_WORDS, word % Soak::REG_WORDS, since, until) != Soak::WORD_CLEAN;
+    };
   }
 
   // Holds reset for the given cycles with every model reset and the program reloaded.
@@ -600,22 +621,6 @@ class Testbench {
     return true;
   }
 
-  // The data group of a store (up to eight registers from vs3) and v0 when masked
-  bool store_may_drop(uint32_t insn, uint64_t since) const {
-    if (!soak_.enabled() || (insn & 0x7f) != 0x27) return false;
-    const unsigned data = (insn >> 7) & 31;
-    for (unsigned reg = data; reg < std::min(data + 8, 32u); ++reg)
-      if (soak_.may_be_poisoned(reg, since)) return true;
-    return !((insn >> 25) & 1) && soak_.may_be_poisoned(0, since);
-  }
-
-  // A masked vector load or store whose v0 could hold poison
-  bool mask_may_be_poisoned(uint32_t insn, uint64_t since) const {
-    const uint32_t opcode = insn & 0x7f;
-    if (!soak_.enabled() || (opcode != 0x07 && opcode != 0x27) || ((insn >> 25) & 1)) return false;
-    return soak_.may_be_poisoned(0, since);
-  }
-
   // An indexed load or store whose index group (up to eight registers from vs2) could hold poison
   bool index_may_be_poisoned(uint32_t insn, uint64_t since) const {
     const uint32_t opcode = insn & 0x7f;
@@ -632,13 +637,6 @@ class Testbench {
     if ((info & 7) == ERR_CORRECTED || (info & 7) == ERR_SCRUB_CORRECTED) return;
     std::printf("INFO cycle %llu: error log record %s address %s\n", (unsigned long long)cycle, hex(info).c_str(),
                 hex(address).c_str());
-    if ((info & 7) != ERR_STORE_DROPPED) return;
-    uint64_t pa = address;
-    unsigned level = 0;
-    if (memory_.translating && memory_.walk(address, true, pa, level) != CAUSE_NONE) pa = address;
-    // The record names one address for the burst, so the burst's bytes in
-    // that page are excused when they never arrive.
-    writes_.excused.push_back({pa, std::min(pa + 4 * BEAT_BYTES, (pa | 0xfff) + 1)});
   }
 
 #ifndef PV_BUILD_E
@@ -704,10 +702,12 @@ class Testbench {
   void finish() {
     writes_.finish(report, cycle);
     if (soak_.enabled())
-      std::printf("INFO soak: %llu stored bytes excused as dropped poisoned elements, %llu masked loads trapped "
-                  "on a poisoned v0 word, %llu store mask words skipped\n",
-                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps,
-                  (unsigned long long)core_.poison_skips);
+      std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
+                  "with a v0 word that changed, %llu bytes that may be poisoned never written, %llu masked loads "
+                  "trapped on a poisoned v0 word\n",
+                  (unsigned long long)core_.data_drops, (unsigned long long)core_.mask_drops,
+                  (unsigned long long)core_.unsure_stores, (unsigned long long)writes_.excused_bytes,
+                  (unsigned long long)core_.poison_traps);
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;

@@ -20,12 +20,21 @@ module pv_vrf_mon
     input bit [LANES-1:0] fresh_poison
   );
 
+  export "DPI-C" function pv_vrf_mon_v0_word;
+
   logic [ DLEN-1:0] shadow     [NUM_GROUPS];
   logic [LANES-1:0] poisoned   [NUM_GROUPS];
 
   // The undo-log controls do not change the architectural state.
   logic             unused_log;
   assign unused_log = ^{wr.log, wr.slot};
+
+  // V0 COPY READ-BACK
+  // The soak reads the stored codewords of the v0 copy, which no port shows.
+  function automatic void pv_vrf_mon_v0_word(input int bank, input int word, output bit [CW_W-1:0] cw);
+    cw = (bank == 0) ? u_vrf.g_bank[0].u_bank.u_v0_copy.mem[word] :
+        u_vrf.g_bank[1].u_bank.u_v0_copy.mem[word];
+  endfunction
 
   // SHADOW UPDATE
   // A raw write restores whole lane words, with data in the low LANE_W bits
