@@ -146,8 +146,9 @@ ECC repair
 
 Every reader decodes its own copy. Each bank has one repair entry per read
 port, one for the write-merge path and its scrub reads, and one for mask
-reads of the v0 copy. An entry that finds a word in error logs one record and
-writes the word back through the array write stage, which writes every copy.
+reads of each word of the v0 copy. An entry that finds a word in error logs
+one record and writes the word back through the array write stage, which
+writes every copy.
 We write back a corrected word clean and an uncorrectable word as a poisoned
 codeword. Later readers on any port then see poison, and no reader logs the
 error again.
@@ -156,17 +157,21 @@ error again.
 - Any write or undo restore of the row presented between the read and the
   write-back cancels the write-back, because the stored word may be stale.
   The record is still logged.
-- While an entry waits for its write-back, an error that any reader finds at
-  the same row and lane is not logged again.
+- While an entry holds an error, the same error found again in the same copy
+  is not logged again. An error of another copy of a word that waits for its
+  write-back is logged, and the waiting entry's write-back serves both.
+- An undo restore stores a saved word with a double error as poison, so
+  readers of the restored word do not log it again.
 - Record fields follow the error log CSRs. A mask read record has copy field 3
   and copy number 4 in ``pverradr``.
 
 Mask reads stay off the bank ports. In the cycle a mask port answers, its
 bank checks each v0 word the answer used that came from the v0 copy itself
-rather than from the write pipeline. The lowest word in error takes the mask
-entry when it is free. Correctable words are logged and repaired on the same
-path as uncorrectable ones. The check sits beside the mask response and ends
-at the entry registers, so the mask port timing is unchanged. A v0 scrub read
+rather than from the write pipeline. Every word in error takes its own
+entry, so errors in several words of one bank are logged from the same
+cycle. Correctable words are logged and repaired on the same path as
+uncorrectable ones. The check sits beside the mask response and ends at the
+entry registers, so the mask port timing is unchanged. A v0 scrub read
 that finds the same word in the same cycle takes it instead, to avoid a
 second record.
 

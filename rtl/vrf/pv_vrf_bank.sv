@@ -329,9 +329,7 @@ module pv_vrf_bank
       end else begin
         s2_old_data[lane] <= dec_data[MERGE][lane];
         s2_old_poison[lane] <= dec_poison[MERGE][lane];
-        s2_old_cw[lane] <= fwd_hit(
-            s1_row, LANE_IDX_W'(lane)
-        ) ? fwd : ram_rd_cw[MERGE][lane];
+        s2_old_cw[lane] <= fwd_hit(s1_row, LANE_IDX_W'(lane)) ? fwd : ram_rd_cw[MERGE][lane];
       end
     end
   end

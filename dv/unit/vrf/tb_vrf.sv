@@ -648,10 +648,10 @@ module tb_vrf;
   // An undo restore of a saved word with a double error stores it poisoned,
   // so that no reader logs it again
   task automatic restore_double_error();
-    int  bank;
-    int  row;
-    int  grp;
-    int  first_record;
+    int bank;
+    int row;
+    int grp;
+    int first_record;
     cw_t cw[LANES];
     bank = 0;
     row  = 0;
@@ -785,10 +785,10 @@ module tb_vrf;
   // Two mask ports meet errors in two words of one bank in the same cycle, and
   // both are logged and repaired
   task automatic mask_two_words();
-    int  bank;
-    int  row;
-    int  grp;
-    int  first_record;
+    int bank;
+    int row;
+    int grp;
+    int first_record;
     cw_t stored[2];
     bank = 0;
     row  = 0;
@@ -800,15 +800,16 @@ module tb_vrf;
     stored[1] = peek_word[bank][V0_COPY][LANES-1];
     first_record = count_records();
     mask.req_valid[0] = 1'b1;
-    mask.req_elem[0]  = ELEM_W'(v0_elem(grp, 0));
+    mask.req_elem[0] = ELEM_W'(v0_elem(grp, 0));
     mask.req_valid[3] = 1'b1;
-    mask.req_elem[3]  = ELEM_W'(v0_elem(grp, LANES - 1));
+    mask.req_elem[3] = ELEM_W'(v0_elem(grp, LANES - 1));
     step();
     drain(10);
     check_record_count("mask errors in two words", first_record, 2);
     if (count_records() == first_record + 2) begin
       check_mask_record("mask error in the low word", first_record, grp, 0, stored[0], 1'b0);
-      check_mask_record("mask error in the high word", first_record + 1, grp, LANES - 1, stored[1], 1'b0);
+      check_mask_record("mask error in the high word", first_record + 1, grp, LANES - 1, stored[1],
+                        1'b0);
     end
     check_arrays("mask errors in two words");
   endtask
