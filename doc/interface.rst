@@ -494,6 +494,20 @@ holds a kind 2 record with the same tag is merged into that record and is not
 counted, so a store that drops many elements takes one place until that record
 is popped.
 
+A register-file error is logged when something reads the word that holds it:
+a read port, the write-merge read of a partial write or undo capture, a mask
+read of the v0 copy, or the scrubber. The word is then written back to every
+copy, corrected or as a poisoned codeword, so later readers see clean data or
+poison and the error is logged once. An undo restore of a saved word with an
+uncorrectable error also stores it as poison. An error in a word that is
+rewritten before any of these reads reaches it is never logged, because no
+consumer can have seen it. Note that a write rewrites every lane word of its
+row in every copy, taking the bytes it does not enable from the corrected
+write-merge read, so a write to one lane of a row also removes errors from
+the read-port and v0 copies of the other lanes. Every mask read that meets
+an uncorrectable word of the v0 copy logs it, unless that error is already
+logged or waiting to be.
+
 pvscrub fields: bit 0 enables the scrubber, bits 31 to 16 hold the interval in
 cycles between scrub reads. The reset value enables it with an interval of 64.
 
@@ -548,6 +562,8 @@ or when it was poisoned before and some of its bytes are kept. A write with
 no enabled byte in a lane word leaves that word and its poison unchanged. A
 raw write (undo restore) replaces whole lane words with the codewords in
 ``raw_cw``, where bits LANE_W-1 to 0 of a codeword hold the data, bit LANE_W
-the poison bit and the bits above the check bits. The architectural register
-file at any moment when the unit is idle equals the result of applying every
-observed write in order to the state after reset.
+the poison bit and the bits above the check bits. The codeword is decoded
+first: a single error is corrected, and a codeword with an uncorrectable
+error restores a poisoned word. The architectural register file at any
+moment when the unit is idle equals the result of applying every observed
+write in order to the state after reset.

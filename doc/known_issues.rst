@@ -108,31 +108,18 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
-   * - ``top_mem_fof.list``, ``known gen memfof 9 +mem_fof=1
-       +flip_interval=2000 +flip_double=4 +irq=0.001``, run on the branch
-       that enables fault-only-first loads.
-     - The masked ``vle16ff.v v5, (a0), v0.t`` that trims at the end of RAM
-       writes element 1 with three bits different from the model. The same
-       program passes without flips, and the only uncorrectable record names
-       v29. The cause is not yet known.
    * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
-     - Poison leaks out of a masked arithmetic instruction as clean data. The
-       v0 copy word 0 holds a double-bit error when ``vzext.vf4 v24, v8,
-       v0.t`` (e64, m8, vl 58) reads it. The ALU poisons its result lanes,
-       but it writes only the bytes that the undecodable mask bits mark
-       active, and a lane word with no enabled byte keeps its old value and
-       its old, clean poison bit. Element 38 (v28 word 6) therefore keeps
-       0xba3f98d3ea42c8d5 where the model computes 0x9311, and a later
-       whole-register store writes that word to 0x801feff0 unpoisoned. The
-       multiply and FP units build their byte enables the same way. Every
-       body byte governed by a poisoned mask word must be written, so that
-       the word is poisoned. The load-store unit is not involved.
-   * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
-       v0 copy only.
-     - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
-       logged nor overwritten by the end of the run, so one uncorrectable
-       error goes unlogged (see the mask repair weakness below).
+     - Register values differ from the model by a few bits, with no poison
+       on the words. At cycle 8383 v30 word 2 holds 0x0000f824a1154892 where
+       the model has 0xcf6cf824a1154892, and the masked strided load
+       ``vlse32.v v8, (a0), a3, v0.t`` at 0x80001168 (retired at cycle 8810)
+       leaves v8 word 5 as 0x1000918e4783cfcc where the model has
+       0x1000918ec7834fcc (bits 15 and 31 of element 10). A double-bit
+       error of v0 word 0 in the v0 copy was logged at cycle 6281. The
+       line failed before on masked arithmetic that left words governed by
+       a poisoned mask word stale and clean. That is fixed, and these
+       differences showed up after it. Their cause is not yet known.
 
 Weaknesses
 ----------
@@ -143,15 +130,32 @@ Weaknesses
 
    * - weakness
      - found by
-   * - The soak model does not know which v0 words are poisoned. While a
-       flip or poison in v0 is possible since a masked access was accepted, it
-       accepts a cause-19 trap of a masked load at any element from vstart on
-       that the model reaches without a fault, and for a masked store it
-       clears the v0 word of an element the model faults on and goes on. A
-       unit that trapped or dropped elements on a clean v0 word in that time
-       is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
-       is the only exact check of the trap element.
+   * - The soak knows the poison of a v0 word or a store data word only over
+       the stretch from the accept of an access to its retirement, because
+       it cannot see when the unit reads the word. A word that is poisoned
+       for part of that stretch may or may not be treated as poisoned: a
+       masked load may trap at its first element or not, and a store may
+       write or drop its elements (every element of the store, for a v0
+       word). A double-bit flip in one read-port copy makes a data word
+       possibly poisoned too, because the harness does not know which copy a
+       store reads. Such bytes must still carry the model's value if they
+       are written.
      - Bit-flip soak design.
+   * - The soak requires a log record for a double-bit flip in the v0 copy
+       only when a masked access met its word while it was poisoned from the
+       accept of that access to its retirement. For a double in any other
+       copy that is gone unlogged, it only requires that no poisoned write or
+       drop record was seen from the flip to two intervals after it was
+       gone, unless some uncorrectable record came after the flip.
+     - Bit-flip soak design.
+   * - A store can read its data after it retires, so a data word that was
+       clean up to the retirement is also excused when it never reaches AXI
+       and the write monitor saw poison in it within 2,000 cycles of the
+       retirement (``LATE_WRITE_CYCLES``). A poisoned word that an older
+       instruction still in flight makes clean again after the retirement
+       would be dropped by the model and written by the unit, which fails
+       the run. No such case has been seen.
+     - Bit-flip soak, ``gen memmasked 7``.
    * - In the soak, an AXI write that differs from the model behind a byte
        the unit may have dropped for poison is reported at the end of the
        run, not in its cycle. A younger store's write leaves on commit and
@@ -324,12 +328,6 @@ Weaknesses
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
-   * - Mask reads share one repair entry per bank. When several v0 words of a
-       bank fail in one cycle, or the entry still waits for its record or
-       write-back, the other words are found again by a later mask read or
-       the scrubber. A double error that is rewritten before then is never
-       logged, although the mask read that met it returned poison.
-     - Register-file design.
    * - At the end of a ``make -j8`` CI run, make reported that 4 of its 8 job
        tokens had not been returned. The scripts that take tokens
        (``dv/tb/pv_jobs.sh``) return them as their runs end, and the cause
@@ -347,12 +345,12 @@ Weaknesses
        the other six places, and records past those are lost and counted in
        ``pverrovf``.
      - Error log design.
-   * - An error found while another entry waits to write back the same row and
-       lane is not logged. When the waiting entry holds a corrected word, its
-       write-back also clears a double error in the other copy, which then
-       never appears in the log. When two copies of one word fail in the same
-       cycle, one single and one double, both write back in entry order and
-       the word can end up poisoned although one copy was correctable.
+   * - When two copies of one word fail in the same cycle, one single and one
+       double, both write back in entry order and the word can end up
+       poisoned although one copy was correctable. An error found while
+       another entry waits to write back the same word is logged but not
+       written back, so the word takes the waiting entry's value, corrected
+       or poisoned.
      - Register-file design.
    * - The multiplier lane has not been timed inside the multiply unit. A
        lane alone meets 2.5 ns with 1,252 ps of slack (39,108 cells), its
@@ -414,18 +412,10 @@ Weaknesses
        program. A word is flipped again only once its earlier flip is known
        to be gone, and never while its register holds poison.
      - Harness design.
-   * - The soak cannot read back the v0 copy, so a flip there that a scrub
-       write-back of another copy removes silently is reported as never
-       logged. The single-bit data difference of a restored codeword that
-       still holds a flip is excused in register compares.
-     - Harness design.
-   * - In the soak a store byte that never reaches AXI is excused when its
-       source or mask registers could have held poison since the store was
-       issued, or when a dropped-element record covers its burst, because
-       the log holds eight records and a poisoned store can drop more
-       elements than that. Every byte that is written must still match the
-       model, and a double-bit flip always includes a data bit, so poisoned
-       data that escapes is seen.
+   * - The soak reads the v0 copy back through the write monitor's DPI
+       function, which reaches into the register file by its instance path
+       (``u_vrf.g_bank[b].u_bank.u_v0_copy``), so a renamed instance stops
+       the harness build.
      - Harness design.
    * - At seven times the soak rate (a flip every 300 cycles), a single-bit
        flip of data bit 31 in the write-merge copy was once logged as

@@ -30,8 +30,6 @@ class RetireCheck {
   uint64_t checked = 0;        // group values matched
   uint64_t limit = 10000;      // cycles a retired value may wait for its write
   bool poison_matches = false;  // a poisoned lane word matches any data (bit-flip soak)
-  // Lane-word differences that a bit flip explains (bit-flip soak)
-  std::function<bool(unsigned group, unsigned lane, uint64_t difference)> excuse;
 
   void reset() {
     for (auto &group : groups_) {
@@ -132,7 +130,7 @@ class RetireCheck {
       uint64_t got = 0, wanted = 0;
       std::memcpy(&got, &data[lane * lane_bytes_], lane_bytes_);
       std::memcpy(&wanted, &expected[lane * lane_bytes_], lane_bytes_);
-      if (got != wanted && !(excuse && excuse(group, lane, got ^ wanted))) return false;
+      if (got != wanted) return false;
     }
     return true;
   }

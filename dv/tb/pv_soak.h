@@ -167,23 +167,6 @@ class Soak {
     return WORD_CLEAN;
   }
 
-  // An undo restore writes back the codeword it saved, which can still hold
-  // a correctable flip, and the write monitor takes its data bits as they
-  // are. A lane word that differs from the model in exactly one flipped data
-  // bit of that word is therefore excused.
-  bool explains(unsigned group, unsigned lane, uint64_t difference) const {
-    if (!difference || (difference & (difference - 1))) return false;
-    const unsigned bank = group % BANKS;
-    const unsigned row = group / BANKS;
-    for (const auto &flip : flips_) {
-      const unsigned flip_row = flip.copy == V0_COPY ? 0 : flip.row;
-      if (flip.bank == bank && flip_row == row && flip.lane == lane && flip.bits[0] < DATA_BITS &&
-          difference == (1ull << flip.bits[0]))
-        return true;
-    }
-    return false;
-  }
-
   // One record from the log: pverrinf and pverradr
   void on_record(uint64_t info, uint64_t address) {
     const unsigned kind = info & 7;

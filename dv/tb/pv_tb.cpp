@@ -233,9 +233,6 @@ class Testbench {
     write_check.poison_matches = soak_.enabled();
     writes_.tolerant = soak_.enabled();
     if (!soak_.enabled()) return;
-    write_check.excuse = [this](unsigned group, unsigned lane, uint64_t difference) {
-      return soak_.explains(group, lane, difference);
-    };
     core_.v0_states = [this](uint64_t since) {
       std::vector<unsigned> states;
       for (unsigned word = 0; word < VLENB / 8; ++word) states.push_back(soak_.v0_state(word, since));
@@ -679,7 +676,6 @@ class Testbench {
       uint64_t got = 0, expected = 0;
       std::memcpy(&got, &shadow[byte], 8);
       std::memcpy(&expected, &model_.vreg[byte], 8);
-      if (soak_.enabled() && soak_.explains(byte / DLEN_BYTES, (byte % DLEN_BYTES) / 8, got ^ expected)) continue;
       if (got != expected && shown++ < 4)
         report.error(cycle, std::string("at ") + when + " v" + std::to_string(byte / VLENB) + " word " +
                                 std::to_string((byte % VLENB) / 8) + " holds " + hex(got) + ", model " + hex(expected));

@@ -29,16 +29,43 @@ module pv_vrf_mon
   logic             unused_log;
   assign unused_log = ^{wr.log, wr.slot};
 
+  // RESTORED WORDS
+  // The register file stores an undo restore's codeword as decoded, so a
+  // saved single error comes back corrected and a double error as poison.
+  logic [BANKS-1:0][LANES-1:0][LANE_W-1:0] raw_data;
+  logic [BANKS-1:0][LANES-1:0]             raw_poison;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_raw_bank
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_raw_lane
+      logic [       CW_W-1:0] unused_cw;
+      logic                   unused_single;
+      logic                   unused_double;
+      logic [ECC_CHECK_W-1:0] unused_syndrome;
+
+      pv_common_secded_dec #(
+          .DATA_W(LANE_W)
+      ) u_dec (
+          .cw_i      (wr.raw_cw[bank][lane]),
+          .data_o    (raw_data[bank][lane]),
+          .poison_o  (raw_poison[bank][lane]),
+          .cw_o      (unused_cw),
+          .single_o  (unused_single),
+          .double_o  (unused_double),
+          .syndrome_o(unused_syndrome)
+      );
+    end
+  end
+
   // V0 COPY READ-BACK
   // The soak reads the stored codewords of the v0 copy, which no port shows.
-  function automatic void pv_vrf_mon_v0_word(input int bank, input int word, output bit [CW_W-1:0] cw);
+  function automatic void pv_vrf_mon_v0_word(input int bank, input int word,
+                                             output bit [CW_W-1:0] cw);
     cw = (bank == 0) ? u_vrf.g_bank[0].u_bank.u_v0_copy.mem[word] :
         u_vrf.g_bank[1].u_bank.u_v0_copy.mem[word];
   endfunction
 
   // SHADOW UPDATE
-  // A raw write restores whole lane words, with data in the low LANE_W bits
-  // of each codeword and the poison bit just above.
+  // A raw write restores whole lane words.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -57,8 +84,8 @@ module pv_vrf_mon
           automatic bit [LANES-1:0] fresh_poison = '0;
           if (wr.raw[b]) begin
             for (int l = 0; l < LANES; l++) begin
-              data[l*LANE_W+:LANE_W] = wr.raw_cw[b][l][LANE_W-1:0];
-              poison[l] = wr.raw_cw[b][l][LANE_W];
+              data[l*LANE_W+:LANE_W] = raw_data[b][l];
+              poison[l] = raw_poison[b][l];
               touched[l] = 1'b1;
               whole[l] = 1'b1;
             end
