@@ -110,16 +110,17 @@ Failing tests
        committed instructions").
    * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
-     - Register values differ from the model by a few bits, with no poison
-       on the words. At cycle 8383 v30 word 2 holds 0x0000f824a1154892 where
-       the model has 0xcf6cf824a1154892, and the masked strided load
-       ``vlse32.v v8, (a0), a3, v0.t`` at 0x80001168 (retired at cycle 8810)
-       leaves v8 word 5 as 0x1000918e4783cfcc where the model has
-       0x1000918ec7834fcc (bits 15 and 31 of element 10). A double-bit
-       error of v0 word 0 in the v0 copy was logged at cycle 6281. The
-       line failed before on masked arithmetic that left words governed by
-       a poisoned mask word stale and clean. That is fixed, and these
-       differences showed up after it. Their cause is not yet known.
+     - The ALU, multiply and FP units now write and poison every body
+       element governed by a poisoned v0 word, which removed the clean stale
+       word that a later whole-register store sent to memory. The line still
+       fails later in the run, with no poison on the words: at cycle 8383 v30
+       word 2 holds 0x0000f824a1154892 where the model has
+       0xcf6cf824a1154892, and the masked strided load ``vlse32.v v8, (a0),
+       a3, v0.t`` at 0x80001168 (retired at cycle 8810) leaves v8 word 5 as
+       0x1000918e4783cfcc where the model has 0x1000918ec7834fcc (bits 15
+       and 31 of element 10). A double-bit error of v0 word 0 in the v0 copy
+       was logged at cycle 6281. The cause is not yet found, so these are
+       treated as possible data corruption.
 
 Weaknesses
 ----------
