@@ -8,6 +8,7 @@ TOTAL_LINE = re.compile(r"total cells (\d+) macros (\d+)$")
 SLACK_LINE = re.compile(r"worst_slack (-?[\d.]+)$")
 TNS_LINE = re.compile(r"tns (-?[\d.]+)$")
 THROUGH_LINE = re.compile(r"through (?:none|([\d.]+) from (\S+) to (\S+))$")
+UNIT_NAME = re.compile(r"(top|u_\w+)$")
 PATH_LINE = re.compile(r"path (\S+)->(\S+) slack (-?[\d.]+) endpoints (\d+) from (\S+) to (\S+)$")
 
 
@@ -63,6 +64,14 @@ def main():
             total = (int(match[1]), int(match[2]))
     if not units or total is None:
         sys.exit(f"FAIL synth: {cells_path} has no cell counts")
+    # Cells are counted by the first name in their hierarchical path, so in
+    # the full design a name the flow escaped or an instance outside the units
+    # shows up here.
+    for name, _, _ in units:
+        if design == "pv_vpu_a" and not UNIT_NAME.match(name):
+            sys.exit(f"FAIL synth: {cells_path} counts cells under '{name}', which is not a unit")
+    if sum(count for _, count, _ in units) != total[0]:
+        sys.exit(f"FAIL synth: the unit counts in {cells_path} do not add up to the total")
 
     worst = None
     tns = None

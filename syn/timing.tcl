@@ -4,20 +4,20 @@ load_design 1_synth.odb 1_synth.sdc
 set report_dir $::env(REPORTS_DIR)
 set block [ord::get_db_block]
 
+# A slash escaped with a backslash is part of a name that synthesis
+# flattened, not a level of the hierarchy.
 proc unit_of { name } {
-  set index [string first "/" $name]
-  if { $index < 0 } {
-    return "top"
+  if { [regexp {^((?:[^/\\]|\\.)*)/} $name -> unit] } {
+    return $unit
   }
-  return [string range $name 0 [expr { $index - 1 }]]
+  return "top"
 }
 
 proc unit_of_pin { name } {
-  set index [string last "/" $name]
-  if { $index < 0 } {
+  if { ![regexp {^(.*[^\\])/[^/]*$} $name -> inst] } {
     return "port"
   }
-  return [unit_of [string range $name 0 [expr { $index - 1 }]]]
+  return [unit_of $inst]
 }
 
 # CELLS PER UNIT
