@@ -879,9 +879,13 @@ on ASAP7 and times the netlist at the slow corner with 2,500 ps on ``clk_i``.
 Every other port has 1,000 ps of input or output delay. The register-file
 arrays are built from 64 ``fakeregfile_32x46`` macros, two per 73-bit array,
 and the 64-beat load data buffer from ``fakeregfile_64x64`` macros.
-Multipliers are mapped to Booth-encoded trees. Timing is read before
-placement, with ideal clocks and no wires, and paths from ``rst_i`` are left
-untimed until its tree is buffered.
+Multipliers are mapped to Booth-encoded trees. Every unit instance
+(``u_*``) and the large blocks listed in ``syn/keep_units.tcl`` (lanes, FMA
+cores, the sequencer's read and write stages, the commit scan and others)
+stay modules of their own, so ABC maps one of them at a time, with the
+2,500 ps clock period as its delay target. Cells are counted per unit
+instance. Timing is read before placement, with ideal clocks and no wires,
+and paths from ``rst_i`` are left untimed until its tree is buffered.
 
 The only full run so far was made before the arrays went to macros, before
 the arbiters changed and before the multiply, FP and permute units were
@@ -918,16 +922,45 @@ Until one does, modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
-module's share of a path that crosses it.
+module's share of a path that crosses it. Every module below meets 2,500 ps
+alone.
 
-=================  ========  ================  =====================
-module             cells     worst slack (ps)  port to port (ps)
-=================  ========  ================  =====================
-pv_commit_scan     7,377     1,161             972
-pv_fpu_fma_core    30,736    593               none
-pv_mul_lane        39,108    1,252             none
-pv_seq_rd          68,420    646               1,838
-=================  ========  ================  =====================
+====================  ========  ================  =====================
+module                cells     worst slack (ps)  port to port (ps)
+====================  ========  ================  =====================
+pv_alu_lane           8,845     1,649             none
+pv_alu_spread         1,915     2,174             326
+pv_commit_rsp         9,732     1,669             690
+pv_commit_scan        7,982     1,100             969
+pv_common_secded_dec  516       1,903             597
+pv_fpu_fma_core       30,736    593               none
+pv_issue_legal        757       1,637             863
+pv_mul_lane           39,108    1,252             none
+pv_seq_rd             68,420    646               1,838
+pv_seq_wr             13,303    1,184             1,289
+====================  ========  ================  =====================
+
+The paths that cross modules are estimated from these figures until a full
+run times them:
+
+- ALU stage 1 takes about 1.9 ns before wiring. The register-file macro's
+  clock to output is 218 ps, the SECDED decoder 558 ps to its data, the
+  spread network 268 ps from its data and the lane 655 ps from its input to
+  the stage 1 sum register. The read-port forwarding select, the sequencer's
+  response select and the vs1 or scalar select sit in between.
+- The issue legality check takes 863 ps from vtype to the check result. It
+  sits between the registered vtype and queue entry select in front and the
+  check register behind, so no failing path is expected there.
+- An operand request reaches the read grant in 1,380 ps from ``req_valid``
+  and 1,508 ps from ``req_grp``. The ALU forms its request from registers
+  and a small group add, which leaves about 0.7 ns for its own use of the
+  grant, but that part has not been timed. The load-store unit needs about
+  1.1 ns for its request, so its path cannot close (see the known issues).
+- The commit scan sends out the oldest uncommitted slot 796 ps after the
+  window head moves. The load-store unit looks up that store's progress,
+  which reaches the commit pulses 886 ps later inside the scan, so the
+  lookup has about 0.7 ns. The load-done pulse takes 891 ps to the commit
+  pulses.
 
 These changes were made for timing, and none of them changes a latency:
 

@@ -260,12 +260,13 @@ Weaknesses
        sequencer: the arbiters place requests by slot age with the grant
        chain in blocks of two, and the read check takes one bit of a
        per-slot vector of blocked groups gathered from registered state. The
-       read stage alone still has a port-to-port path of 1,838 ps (operand
-       request or window state to the pending-read clears) with 646 ps of
-       slack inside it, so with the load-store unit's 1.1 ns in front the
-       path cannot close. The fix left is a registered request in every unit
-       or a grant one cycle after the request, which changes the operand
-       interface of every unit.
+       read stage alone meets with 646 ps of slack, with or without the ABC
+       delay target, but its port-to-port path is 1,838 ps (window state to
+       the pending-read clears). A request reaches the grant in 1,380 ps from
+       ``req_valid`` and 1,508 ps from ``req_grp``, so with the load-store
+       unit's 1.1 ns in front the path cannot close. The fix left is a
+       registered request in every unit or a grant one cycle after the
+       request, which changes the operand interface of every unit.
      - ``make synth`` (first run, -761 ps) and ``make synth-unit
        UNIT=pv_seq_rd`` after both attempts. No full run of either attempt
        has finished.
@@ -273,10 +274,26 @@ Weaknesses
        free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
        forms its free count from registered occupancy only, so that path is
        gone, and the commit scan with the oldest uncommitted slot meets with
-       1,161 ps of slack alone. The whole commit unit has not been through a
-       full run since.
+       1,100 ps of slack alone. One path crosses the load-store unit twice:
+       the scan sends out the oldest uncommitted slot 796 ps after the window
+       head moves, the load-store unit looks up that store's progress, and
+       the progress reaches the commit pulses 886 ps later. The whole commit
+       unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
+   * - ALU stage 1 and the issue legality check have not been timed in a
+       full run of the current RTL. Summed from modules timed alone, ALU
+       stage 1 takes about 1.9 ns before wiring: the register-file macro's
+       218 ps clock to output, 558 ps through the SECDED decoder, 268 ps
+       through the spread network and 655 ps from the lane input to the
+       stage 1 sum, with the read-port forwarding select, the sequencer's
+       response select and the vs1 or scalar select in between. The
+       legality check takes 863 ps from vtype to the check result, between
+       the queue entry select and the check register. Both are estimates
+       until a full run reports them.
+     - ``make synth-unit`` of ``pv_alu_lane``, ``pv_alu_spread``,
+       ``pv_common_secded_dec`` and ``pv_issue_legal``, and the macro's
+       liberty file.
    * - No full ``make synth`` of the current RTL has finished. The run of
        the main line that included the multiply, FP and permute units was
        killed at 18.9 GB in technology mapping, because the product-slot
@@ -285,16 +302,18 @@ Weaknesses
        mapped to Booth trees, a second run took about 40 minutes to reach
        ABC, which then works through the units one at a time. It was killed
        after about two hours while ABC mapped the flattened FPU, so that run
-       left no reports either. Synthesizing the lanes hierarchically, so that
-       each repeated lane module is mapped once, is the next step.
+       left no reports either. The third run keeps the units and the large
+       blocks listed in ``syn/keep_units.tcl`` whole and gives ABC the
+       2,500 ps target. It reached ABC after about 55 minutes at about
+       4.5 GB, and ABC then maps the 73 kept modules and the top one at a
+       time, one to two minutes for an ALU lane. Its reports were not in
+       when the figures in this table were written.
      - ``make synth``.
-   * - ABC maps without a delay target. The flow reads the clock period out
-       of the SDC for ABC, finds none because ``syn/constraint.sdc`` and
-       ``syn/unit.sdc`` set it through a variable, and leaves
-       ``clock_period.txt`` empty. Setting ``ABC_CLOCK_PERIOD_IN_PS`` in
-       ``syn/config.mk`` would give ABC the 2,500 ps target, but no run has
-       been made that way.
-     - Synthesis logs.
+   * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
+       coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
+       multipliers are not mapped to Booth trees. It is not used, and
+       ``syn/keep_units.tcl`` keeps the large blocks whole in its place.
+     - Flow's synthesis script.
    * - ``make synth-unit`` takes every port of the module as registered on
        the other side, so a path that crosses a unit boundary is only timed
        over its own part there. Modules with interface ports cannot be run

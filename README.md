@@ -184,8 +184,10 @@ and permute units were built and with the register file still in flops, took
 No full run of the current RTL, with the register-file macros, the
 restructured sequencer arbiters and the multiply, FP and permute units, has
 finished yet, so the table above is still the only full-design figure. The
-modules timed alone since are listed in `doc/architecture.rst`. No layout has
-been run yet.
+synthesis keeps every unit and the large blocks in `syn/keep_units.tcl`
+whole and gives ABC the 2,500 ps target. The modules timed alone since, all
+of which meet 2,500 ps by themselves, are listed in `doc/architecture.rst`
+with `make synth-unit`. No layout has been run yet.
 
 ## Release history
 
