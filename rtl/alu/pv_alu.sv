@@ -93,6 +93,33 @@ module pv_alu
     if (load_cur) cur_insn <= next_insn;
   end
 
+  // Register groups that one step reads and writes
+  /* verilator lint_off UNUSEDSIGNAL */  // only the register and width fields are read
+  function automatic logic [2:0][GRP_W-1:0] step_groups(input alu_insn_t insn,
+                                                        input logic [ELEM_W-1:0] at);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [GRP_W-1:0] vd_base;
+    logic [2:0][GRP_W-1:0] groups;
+    vd_base   = GRP_W'(insn.vd) * GRP_W'(GROUPS_PER_REG);
+    groups[0] = GRP_W'(insn.vs1) * GRP_W'(GROUPS_PER_REG) + GRP_W'(at >> insn.ctl.vs1_factor);
+    groups[1] = GRP_W'(insn.vs2) * GRP_W'(GROUPS_PER_REG) + GRP_W'(at >> insn.ctl.vs2_factor);
+    if (insn.ctl.mask_dst || insn.ctl.mask_logic)
+      groups[2] = vd_base + GRP_W'(at >> insn.mask_grp_log);
+    else if (insn.ctl.narrow) groups[2] = vd_base + GRP_W'(at >> 1);
+    else groups[2] = vd_base + GRP_W'(at);
+    return groups;
+  endfunction
+
+  // REQUEST GROUPS
+  // The groups of the coming step are registered as the walker moves on, so
+  // the group adds stay out of the read grant's cycle.
+  logic [2:0][GRP_W-1:0] req_groups;
+
+  always_ff @(posedge clk_i) begin
+    if (load_cur) req_groups <= step_groups(next_insn, next_insn.first_step);
+    else if (issue) req_groups <= step_groups(cur_insn, step + 1'b1);
+  end
+
   // STEP GENERATION
   alu_ctl_t                 cur_ctl;
   alu_step_t                new_step;
@@ -100,11 +127,6 @@ module pv_alu
   logic      [         2:0] vs1_limit;
   logic      [         2:0] vs2_limit;
   logic      [         5:0] mask_limit;
-  logic      [   GRP_W-1:0] vd_base;
-  logic      [   GRP_W-1:0] vs1_base;
-  logic      [   GRP_W-1:0] vs2_base;
-  logic      [   GRP_W-1:0] vs1_grp;
-  logic      [   GRP_W-1:0] vs2_grp;
   logic      [CREDIT_W-1:0] credits;
   logic                     credit_ok;
 
@@ -116,11 +138,6 @@ module pv_alu
     vs1_limit = 3'((1 << cur_ctl.vs1_factor) - 1);
     vs2_limit = 3'((1 << cur_ctl.vs2_factor) - 1);
     mask_limit = 6'((1 << cur_insn.mask_grp_log) - 1);
-    vd_base = GRP_W'(cur_insn.vd) * GRP_W'(GROUPS_PER_REG);
-    vs1_base = GRP_W'(cur_insn.vs1) * GRP_W'(GROUPS_PER_REG);
-    vs2_base = GRP_W'(cur_insn.vs2) * GRP_W'(GROUPS_PER_REG);
-    vs1_grp = vs1_base + GRP_W'(step >> cur_ctl.vs1_factor);
-    vs2_grp = vs2_base + GRP_W'(step >> cur_ctl.vs2_factor);
 
     new_step = '0;
     new_step.ctl = cur_ctl;
@@ -141,9 +158,7 @@ module pv_alu
       new_step.hi = '0;
     end
 
-    if (mask_out) new_step.grp = vd_base + GRP_W'(step >> cur_insn.mask_grp_log);
-    else if (cur_ctl.narrow) new_step.grp = vd_base + GRP_W'(step >> 1);
-    else new_step.grp = vd_base + GRP_W'(step);
+    new_step.grp = req_groups[2];
 
     if (cur_insn.empty) new_step.wr = 1'b0;
     else if (mask_out) new_step.wr = new_step.final_step || (new_step.mask_idx == mask_limit);
@@ -159,7 +174,7 @@ module pv_alu
         (credit_ok || !new_step.wr);
     op.req_slot = cur_insn.slot;
     op.req_en = {mask_out && new_step.grp_start, cur_ctl.vs2_vec, cur_ctl.vs1_vec};
-    op.req_grp = {new_step.grp, vs2_grp, vs1_grp};
+    op.req_grp = req_groups;
     op.req_last = {
       1'b1,
       new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
