@@ -3,7 +3,10 @@ PV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export PLATFORM    = asap7
 export DESIGN_NAME = pv_vpu_a
 
-export VERILOG_FILES = $(addprefix $(PV_ROOT)/,$(shell cat $(PV_ROOT)/rtl/pv_vpu_a.f))
+# Units timed alone also see the flat-port wrappers of units with interface
+# ports.
+export VERILOG_FILES = $(addprefix $(PV_ROOT)/,$(shell cat $(PV_ROOT)/rtl/pv_vpu_a.f)) \
+                       $(if $(filter pv_vpu_a,$(DESIGN_NAME)),,$(wildcard $(PV_ROOT)/syn/wrap/*.sv))
 export SDC_FILE      = $(PV_ROOT)/syn/constraint.sdc
 
 # FRONT END
