@@ -927,12 +927,13 @@ Until one does, modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
-module's share of a path that crosses it. Every module below meets 2,500 ps
-alone.
+module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
+a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
 
 ====================  ========  ================  =====================
 module                cells     worst slack (ps)  port to port (ps)
 ====================  ========  ================  =====================
+pv_alu_flat           59,617    1,231             279
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
 pv_commit_rsp         9,732     1,669             690
@@ -948,19 +949,23 @@ pv_seq_wr             13,303    1,184             1,289
 The paths that cross modules are estimated from these figures until a full
 run times them:
 
-- ALU stage 1 takes about 1.9 ns before wiring. The register-file macro's
-  clock to output is 218 ps, the SECDED decoder 558 ps to its data, the
-  spread network 268 ps from its data and the lane 655 ps from its input to
-  the stage 1 sum register. The read-port forwarding select, the sequencer's
-  response select and the vs1 or scalar select sit in between.
+- ALU stage 1 takes about 2.0 ns before wiring. The register-file macro's
+  clock to output is 218 ps and the SECDED decoder takes 558 ps to its data.
+  Inside the ALU, operand data reaches the stage 1 sum register 1,088 ps
+  later, through the vs1 or scalar select, the spread network (268 ps alone)
+  and the lane's add (655 ps alone). The read-port forwarding select and the
+  sequencer's response select sit in between.
 - The issue legality check takes 863 ps from vtype to the check result. It
   sits between the registered vtype and queue entry select in front and the
   check register behind, so no failing path is expected there.
 - An operand request reaches the read grant in 1,380 ps from ``req_valid``
-  and 1,508 ps from ``req_grp``. The ALU forms its request from registers
-  and a small group add, which leaves about 0.7 ns for its own use of the
-  grant, but that part has not been timed. The load-store unit needs about
-  1.1 ns for its request, so its path cannot close (see the known issues).
+  and 1,508 ps from ``req_grp``. The ALU's request groups leave registers
+  after 127 ps and its request valid after 522 ps, and the grant reaches
+  the ALU's step register 341 ps after it arrives, so the ALU's read path
+  is about 2.26 ns before wiring. With the group adds in front of the grant
+  (620 ps to ``req_grp``) it was about 2.44 ns. The load-store unit needs
+  about 1.1 ns for its request, so its path cannot close (see the known
+  issues).
 - The commit scan sends out the oldest uncommitted slot 796 ps after the
   window head moves. The load-store unit looks up that store's progress,
   which reaches the commit pulses 886 ps later inside the scan, so the
@@ -984,6 +989,9 @@ These changes were made for timing, and none of them changes a latency:
 - The multiplier selects the first bit of each product slot from four
   constant patterns instead of a modulo by a width held in a signal, which
   had built a divider per bit.
+- The ALU registers the register groups of its next step whenever its
+  walker moves on, so its operand request leaves registers and the group
+  adds fall outside the read grant's cycle.
 
 Clock
 -----

@@ -318,19 +318,21 @@ Weaknesses
        unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
-   * - ALU stage 1 and the issue legality check have not been timed in a
-       full run of the current RTL. Summed from modules timed alone, ALU
-       stage 1 takes about 1.9 ns before wiring: the register-file macro's
-       218 ps clock to output, 558 ps through the SECDED decoder, 268 ps
-       through the spread network and 655 ps from the lane input to the
-       stage 1 sum, with the read-port forwarding select, the sequencer's
-       response select and the vs1 or scalar select in between. The
-       legality check takes 863 ps from vtype to the check result, between
-       the queue entry select and the check register. Both are estimates
-       until a full run reports them.
-     - ``make synth-unit`` of ``pv_alu_lane``, ``pv_alu_spread``,
-       ``pv_common_secded_dec`` and ``pv_issue_legal``, and the macro's
-       liberty file.
+   * - ALU stage 1, the ALU's operand request and the issue legality check
+       have not been timed in a full run of the current RTL. Summed from
+       modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
+       the register-file macro's 218 ps clock to output, 558 ps through the
+       SECDED decoder and 1,088 ps from the ALU's operand input to its
+       stage 1 sum, with the read-port forwarding select and the sequencer's
+       response select in between. The ALU's request, the read grant and the
+       ALU's step update take about 2.26 ns (522 ps to ``req_valid``, 1,380 ps
+       to the grant, 341 ps to the step register), which leaves about 240 ps
+       for wiring. The legality check takes 863 ps from vtype to the check
+       result, between the queue entry select and the check register. All
+       three are estimates until a full run reports them.
+     - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
+       ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
+       ``pv_issue_legal``, and the macro's liberty file.
    * - No full ``make synth`` of the current RTL has finished. The run of
        the main line that included the multiply, FP and permute units was
        killed at 18.9 GB in technology mapping, because the product-slot
@@ -354,7 +356,9 @@ Weaknesses
    * - ``make synth-unit`` takes every port of the module as registered on
        the other side, so a path that crosses a unit boundary is only timed
        over its own part there. Modules with interface ports cannot be run
-       alone, because the front end does not take interface ports at the top.
+       alone, because the front end does not take interface ports at the
+       top. Such a unit needs a flat-port wrapper in ``syn/wrap``, which the
+       ALU has.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
