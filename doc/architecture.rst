@@ -885,9 +885,13 @@ on ASAP7 and times the netlist at the slow corner with 2,500 ps on ``clk_i``.
 Every other port has 1,000 ps of input or output delay. The register-file
 arrays are built from 64 ``fakeregfile_32x46`` macros, two per 73-bit array,
 and the 64-beat load data buffer from ``fakeregfile_64x64`` macros.
-Multipliers are mapped to Booth-encoded trees. Timing is read before
-placement, with ideal clocks and no wires, and paths from ``rst_i`` are left
-untimed until its tree is buffered.
+Multipliers are mapped to Booth-encoded trees. Every unit instance
+(``u_*``) and the large blocks listed in ``syn/keep_units.tcl`` (lanes, FMA
+cores, the sequencer's read and write stages, the commit scan and others)
+stay modules of their own, so ABC maps one of them at a time, with the
+2,500 ps clock period as its delay target. Cells are counted per unit
+instance. Timing is read before placement, with ideal clocks and no wires,
+and paths from ``rst_i`` are left untimed until its tree is buffered.
 
 The only full run so far was made before the arrays went to macros, before
 the arbiters changed and before the multiply, FP and permute units were
@@ -924,21 +928,55 @@ Until one does, modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
-module's share of a path that crosses it.
+module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
+a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
 
-=================  ========  ================  =====================
-module             cells     worst slack (ps)  port to port (ps)
-=================  ========  ================  =====================
-pv_commit_scan     7,377     1,161             972
-pv_div_lane        9,189     1,216             none
-pv_fpu_fma_core    30,736    593               none
-pv_fpu_lane        64,084    757               none
-pv_mul_lane        39,108    1,252             none
-pv_perm_fred       62,436    190               164
-pv_perm_mask       14,887    824               1,676
-pv_perm_net        59,438    494               2,004
-pv_seq_rd          68,420    646               1,838
-=================  ========  ================  =====================
+====================  ========  ================  =====================
+module                cells     worst slack (ps)  port to port (ps)
+====================  ========  ================  =====================
+pv_alu_flat           59,617    1,231             279
+pv_alu_lane           8,845     1,649             none
+pv_alu_spread         1,915     2,174             326
+pv_commit_rsp         9,732     1,669             690
+pv_commit_scan        7,982     1,100             969
+pv_common_secded_dec  516       1,903             597
+pv_div_lane           9,189     1,216             none
+pv_fpu_fma_core       30,736    593               none
+pv_fpu_lane           64,084    757               none
+pv_issue_legal        757       1,637             863
+pv_mul_lane           39,108    1,252             none
+pv_perm_fred          62,436    190               164
+pv_perm_mask          14,887    824               1,676
+pv_perm_net           59,438    494               2,004
+pv_seq_rd             68,420    646               1,838
+pv_seq_wr             13,303    1,184             1,289
+====================  ========  ================  =====================
+
+The paths that cross modules are estimated from these figures until a full
+run times them:
+
+- ALU stage 1 takes about 2.0 ns before wiring. The register-file macro's
+  clock to output is 218 ps and the SECDED decoder takes 558 ps to its data.
+  Inside the ALU, operand data reaches the stage 1 sum register 1,088 ps
+  later, through the vs1 or scalar select, the spread network (268 ps alone)
+  and the lane's add (655 ps alone). The read-port forwarding select and the
+  sequencer's response select sit in between.
+- The issue legality check takes 863 ps from vtype to the check result. It
+  sits between the registered vtype and queue entry select in front and the
+  check register behind, so no failing path is expected there.
+- An operand request reaches the read grant in 1,380 ps from ``req_valid``
+  and 1,508 ps from ``req_grp``. The ALU's request groups leave registers
+  after 127 ps and its request valid after 522 ps, and the grant reaches
+  the ALU's step register 341 ps after it arrives, so the ALU's read path
+  is about 2.26 ns before wiring. With the group adds in front of the grant
+  (620 ps to ``req_grp``) it was about 2.44 ns. The load-store unit needs
+  about 1.1 ns for its request, so its path cannot close (see the known
+  issues).
+- The commit scan sends out the oldest uncommitted slot 796 ps after the
+  window head moves. The load-store unit looks up that store's progress,
+  which reaches the commit pulses 886 ps later inside the scan, so the
+  lookup has about 0.7 ns. The load-done pulse takes 891 ps to the commit
+  pulses.
 
 The FMA core was mapped before ABC had the 2,500 ps delay target, and the
 other rows of the arithmetic and permute units with it. The multiplier lane
@@ -976,6 +1014,9 @@ These changes were made for timing, and none of them changes a latency:
   of its own, loaded on every push and pop, so the stack read no longer
   sits in front of the adder. Its worst path now runs from the engine's
   state through the operand selection into stage 1 of the adder.
+- The ALU registers the register groups of its next step whenever its
+  walker moves on, so its operand request leaves registers and the group
+  adds fall outside the read grant's cycle.
 
 One change for timing adds a cycle. The permute unit registers its operands
 before the network and the reductions, because the network alone takes
