@@ -80,6 +80,8 @@ rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv
 rtl/lsu/pv_lsu_stpk.sv
+rtl/lsu/pv_lsu_seg.sv
+rtl/lsu/pv_lsu_seg_st.sv
 rtl/lsu/pv_lsu_agen.sv
 rtl/lsu/pv_lsu_issue.sv
 rtl/lsu/pv_lsu.sv

@@ -122,6 +122,24 @@ module pv_lsu
   logic sr_grant;
   logic sr_rsp;
 
+  // Segment accesses
+  logic disp_fire;
+  logic disp_seg;
+  logic disp_ff;
+  logic [3:0] disp_fields;
+  logic [3:0] disp_nregs;
+  logic [1:0] disp_flog;
+  logic pk_valid;
+  logic [MID_W-1:0] pk_mid;
+  logic [GRP_W-1:0] pk_grp;
+  logic pk_grant;
+  logic pk_rsp_valid;
+  logic [DLEN-1:0] pk_rsp_data;
+  logic [LANES-1:0] pk_rsp_poison;
+  pv_wb_if wb_ld_fields ();
+  pv_cpl_if cpl_ld_fields ();
+  pv_cpl_if cpl_st_fields ();
+
   // Logs
   logic sp_err_valid;
   err_rec_t sp_err_rec;
@@ -481,8 +499,81 @@ module pv_lsu
       .rdat_ready_o  (mem.rdat_ready),
       .done_valid_o  (mctl.ld_done_valid),
       .done_slot_o   (mctl.ld_done_slot),
-      .wb            (wb_ld),
-      .cpl           (cpl_ld)
+      .wb            (wb_ld_fields),
+      .cpl           (cpl_ld_fields)
+  );
+
+  // ================================================================
+  // SEGMENT ACCESSES
+  // ================================================================
+
+  // Load write-back and store data reads work on the fields in memory order,
+  // and these two blocks move them to and from the field register groups.
+  assign disp_fire = mdisp.valid && mdisp.ready;
+  assign disp_seg    = mdisp.uop.nf != '0 && !(mdisp.uop.mop == MOP_UNIT
+                    && (mdisp.uop.umop == LUMOP_WHOLE || mdisp.uop.umop == LUMOP_MASK));
+  assign disp_ff = mdisp.uop.mop == MOP_UNIT && mdisp.uop.umop == LUMOP_FF;
+  assign disp_fields = {1'b0, mdisp.uop.nf} + 4'd1;
+  assign disp_nregs = (mdisp.uop.fu == FU_ST) ? mdisp.uop.rs_vd.nregs : mdisp.uop.rd_vd.nregs;
+
+  always_comb begin
+    if (disp_nregs == disp_fields << 3) disp_flog = 2'd3;
+    else if (disp_nregs == disp_fields << 2) disp_flog = 2'd2;
+    else if (disp_nregs == disp_fields << 1) disp_flog = 2'd1;
+    else disp_flog = 2'd0;
+  end
+
+  pv_lsu_seg u_seg (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (mid_dead),
+      .head_ptr_i    (ctl.head_ptr),
+      .disp_valid_i  (disp_fire),
+      .disp_mid_i    (mdisp.mid),
+      .disp_seg_i    (disp_seg),
+      .disp_ff_i     (disp_ff),
+      .disp_nf_i     (mdisp.uop.nf),
+      .disp_eew_i    (mdisp.uop.eew[1:0]),
+      .disp_vd_i     (mdisp.uop.vd),
+      .disp_flog_i   (disp_flog),
+      .wb_in         (wb_ld_fields),
+      .wb_out        (wb_ld),
+      .cpl_in        (cpl_ld_fields),
+      .cpl_out       (cpl_ld)
+  );
+
+  pv_lsu_seg_st u_seg_st (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .squash_valid_i (ctl.squash_valid),
+      .squash_mask_i  (mid_dead),
+      .head_ptr_i     (ctl.head_ptr),
+      .uc_valid_i     (ctl.oldest_uc_valid),
+      .uc_mid_i       (uc_mid),
+      .disp_valid_i   (disp_fire),
+      .disp_mid_i     (mdisp.mid),
+      .disp_seg_i     (disp_seg),
+      .disp_nf_i      (mdisp.uop.nf),
+      .disp_eew_i     (mdisp.uop.eew[1:0]),
+      .disp_vd_i      (mdisp.uop.vd),
+      .disp_flog_i    (disp_flog),
+      .pk_valid_i     (pk_valid),
+      .pk_mid_i       (pk_mid),
+      .pk_grp_i       (pk_grp),
+      .pk_grant_o     (pk_grant),
+      .pk_rsp_valid_o (pk_rsp_valid),
+      .pk_rsp_data_o  (pk_rsp_data),
+      .pk_rsp_poison_o(pk_rsp_poison),
+      .rd_valid_o     (sr_valid),
+      .rd_mid_o       (sr_mid),
+      .rd_grp_o       (sr_grp),
+      .rd_grant_i     (sr_grant),
+      .rsp_valid_i    (sr_rsp),
+      .rsp_data_i     (op_st.rsp_data[2]),
+      .rsp_poison_i   (op_st.rsp_poison[2]),
+      .cpl_in         (cpl_st_fields),
+      .cpl_out        (cpl_st)
   );
 
   // ================================================================
@@ -506,13 +597,13 @@ module pv_lsu
       .range_pop_o   (rgq_pop),
       .front_i       (st_front),
       .final_i       (st_final),
-      .rd_valid_o    (sr_valid),
-      .rd_mid_o      (sr_mid),
-      .rd_grp_o      (sr_grp),
-      .rd_grant_i    (sr_grant),
-      .rsp_valid_i   (sr_rsp),
-      .rsp_data_i    (op_st.rsp_data[2]),
-      .rsp_poison_i  (op_st.rsp_poison[2]),
+      .rd_valid_o    (pk_valid),
+      .rd_mid_o      (pk_mid),
+      .rd_grp_o      (pk_grp),
+      .rd_grant_i    (pk_grant),
+      .rsp_valid_i   (pk_rsp_valid),
+      .rsp_data_i    (pk_rsp_data),
+      .rsp_poison_i  (pk_rsp_poison),
       .sd_valid_o    (mem.sd_valid),
       .sd_ready_i    (mem.sd_ready),
       .sd_data_o     (mem.sd_data),
@@ -520,7 +611,7 @@ module pv_lsu
       .sd_elem_last_o(mem.sd_elem_last),
       .sd_last_o     (mem.sd_last),
       .sd_mid_o      (mem.sd_mid),
-      .cpl           (cpl_st),
+      .cpl           (cpl_st_fields),
       .err_valid_o   (sp_err_valid),
       .err_rec_o     (sp_err_rec),
       .err_ready_i   (sp_err_ready)

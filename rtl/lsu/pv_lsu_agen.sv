@@ -81,6 +81,11 @@ module pv_lsu_agen
   logic nu_masked;
   logic nu_empty;
   logic nu_stop;
+  logic nu_seg;
+  logic [3:0] nu_fields;
+  logic [VL_W-1:0] nu_ievl;  // segment accesses count elements field by field
+  logic [VL_W-1:0] nu_ivstart;
+  logic [VA_W-1:0] nu_stride;
 
   // Current instruction
   ag_state_e ag_state;
@@ -103,6 +108,10 @@ module pv_lsu_agen
   logic end_stopped;
   logic end_poison;  // masked load stopped at a poisoned mask chunk
   logic [3:0] elem_bytes;
+  logic cur_seg;
+  logic [2:0] cur_nf;
+  logic [3:0] cur_fields;
+  logic [VL_W-1:0] cur_svstart;
 
   // Mask
   logic [VLMAX_MAX-1:0] mask_bits;
@@ -128,6 +137,19 @@ module pv_lsu_agen
   logic [7:0] c_len;
   logic c_last;
   lsu_desc_t c_desc;
+
+  // Segment cursor
+  logic [2:0] field;
+  logic [VL_W-1:0] segment;
+  logic [VA_W-1:0] seg_va;
+  logic [VL_W-2:0] mask_elem;
+  logic seg_start;
+  logic [RO_W-1:0] chk_ro;
+  logic [ELEM_W:0] chk_elem;
+  logic [RO_W-1:0] chk_ro2;
+  logic chk_whole;  // chk_ro2 is a segment boundary
+  logic chk_done;
+  logic c_stop_ok;
 
   // Element cursor
   logic [VL_W-1:0] elem;
@@ -192,6 +214,18 @@ module pv_lsu_agen
   assign nu_eew = nu_maskls ? 2'd0 : nu.eew[1:0];
   assign nu_contig = nu.mop == MOP_UNIT && (nu.vm || nu_whole || nu_maskls);
   assign nu_masked = !nu.vm && !nu_whole && !nu_maskls;
+
+  // A segment access walks fields as elements, nf+1 per segment, in memory order.
+  assign nu_seg = nu.nf != '0 && !nu_whole && !nu_maskls;
+  assign nu_fields = nu_seg ? {1'b0, nu.nf} + 4'd1 : 4'd1;
+  assign nu_ievl = VL_W'(times_fields(RO_W'(nu_evl), nu_fields));
+  assign nu_ivstart = VL_W'(times_fields(RO_W'(nu.vstart), nu_fields));
+
+  always_comb begin
+    if (nu.mop == MOP_STRIDE) nu_stride = nu.rs2_val;
+    else if (nu_seg) nu_stride = VA_W'(nu_fields) << nu_eew;
+    else nu_stride = VA_W'(4'd1 << nu_eew);
+  end
 
   always_comb begin
     if (nu_whole) begin
@@ -268,12 +302,16 @@ module pv_lsu_agen
       cur_masked  <= nu_masked;
       cur_eew     <= nu_eew;
       cur_vd      <= nu.vd;
-      cur_evl     <= nu_evl;
-      cur_vstart  <= VL_W'(nu.vstart);
+      cur_evl     <= nu_ievl;
+      cur_vstart  <= nu_ivstart;
+      cur_svstart <= VL_W'(nu.vstart);
+      cur_seg     <= nu_seg;
+      cur_nf      <= nu_seg ? nu.nf : 3'd0;
+      cur_fields  <= nu_fields;
       cur_base    <= nu.rs1_val;
-      cur_stride  <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      cur_stride  <= nu_stride;
       cur_overlap <= nu_overlap;
-      end_limit   <= nu_empty ? nu_evl : VL_W'(nu.vstart);
+      end_limit   <= nu_empty ? nu_ievl : nu_ivstart;
       end_stopped <= !nu_empty && nu_stop;
       end_poison  <= 1'b0;
     end else if (ag_state == AG_GEN && go_end) begin
@@ -287,7 +325,7 @@ module pv_lsu_agen
   always_ff @(posedge clk_i) begin
     if (accept) begin
       ctx_base_o[nu.mid]   <= nu.rs1_val;
-      ctx_stride_o[nu.mid] <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      ctx_stride_o[nu.mid] <= nu_seg ? VA_W'(4'd1 << nu_eew) : nu_stride;
     end
   end
 
@@ -334,7 +372,7 @@ module pv_lsu_agen
   always_ff @(posedge clk_i) begin
     if (accept) begin
       cur_va <= nu.rs1_val;
-      m_cand <= (nu.mop == MOP_STRIDE) ? nu.rs2_val : VA_W'(4'd1 << nu_eew);
+      m_cand <= nu_stride;
       m_mult <= VL_W'(nu.vstart);
     end else if (ag_state == AG_PREP && m_mult != '0) begin
       if (m_mult[0]) cur_va <= cur_va + m_cand;
@@ -344,7 +382,7 @@ module pv_lsu_agen
       cur_va <= c_last ? {cur_va[VA_W-1:CHUNK_W], cur_va[CHUNK_W-1:0] + c_len[CHUNK_W-1:0]}
                        : {cur_hi_next, CHUNK_W'(0)};
     end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split) begin
-      cur_va <= cur_va + cur_stride;
+      cur_va <= (field != cur_nf) ? cur_va + VA_W'(elem_bytes) : seg_va + cur_stride;
     end
   end
 
@@ -394,6 +432,28 @@ module pv_lsu_agen
     end
   end
 
+  // SEGMENT BOUNDARY CHECK
+  // A contiguous segment access stops only where a request ends on a segment
+  // boundary, so that a stopped store never leaves part of a segment behind.
+  // The check takes two cycles, and emission pauses for it while a stop is asked.
+  always_ff @(posedge clk_i) begin
+    chk_ro    <= ro_cur;
+    chk_elem  <= (ELEM_W + 1)'(ro_cur >> cur_eew);
+    chk_ro2   <= chk_ro;
+    chk_whole <= seg_multiple(chk_elem, cur_fields);
+  end
+
+  assign chk_done  = chk_ro2 == ro_cur && chk_ro == ro_cur;
+  assign c_stop_ok = !cur_seg || (chk_done && chk_whole);
+
+  function automatic logic seg_multiple(input logic [ELEM_W:0] value, input logic [3:0] fields);
+    logic [SEG_FRAC_W-1:0] product;
+    logic [  SEG_FRAC_W:0] reciprocal;
+    reciprocal = seg_reciprocal(fields, SEG_FRAC_W);
+    product = SEG_FRAC_W'((SEG_FRAC_W + 1)'(value) * reciprocal);
+    return fields == 4'd1 || (SEG_FRAC_W + 1)'(product) < reciprocal;
+  endfunction
+
   // ================================================================
   // ELEMENT-WISE REQUESTS
   // ================================================================
@@ -405,10 +465,13 @@ module pv_lsu_agen
   assign p_lo = part ? 3'(7'(MEM_DB) - 7'(e_off)) : 3'd0;
   assign p_hi = e_split ? 4'(7'(MEM_DB) - 7'(e_off)) : elem_bytes;
   assign p_va = part ? half_va : cur_va;
-  assign e_poisoned = cur_masked && mask_poison[elem[VL_W-2:$clog2(MASK_W)]];
-  assign e_active = !cur_masked || (mask_bits[elem[VL_W-2:0]] && !e_poisoned);
+  assign mask_elem = cur_seg ? segment[VL_W-2:0] : elem[VL_W-2:0];
+  assign e_poisoned = cur_masked && mask_poison[mask_elem[VL_W-2:$clog2(MASK_W)]];
+  assign e_active = !cur_masked || (mask_bits[mask_elem] && !e_poisoned);
+  assign seg_start = field == '0;
+  // A request never joins two segments, so the walkers step its elements one field apart.
   assign join_ok    = ov && p_va[VA_W-1:BEAT_W] == o_beat && !part && o_lhi == elem_bytes
-                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap;
+                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap && !(cur_seg && seg_start);
 
   always_comb begin
     o_desc          = '0;
@@ -444,15 +507,15 @@ module pv_lsu_agen
     go_end_poison  = 1'b0;
     if (ag_state == AG_GEN && !ag_abort) begin
       if (cur_contig) begin
-        if (stop_hit) begin
+        if (stop_hit && c_stop_ok) begin
           go_end         = 1'b1;
           go_end_limit   = VL_W'(ro_cur >> cur_eew);
           go_end_stopped = 1'b1;
-        end else begin
+        end else if (!(stop_hit && cur_seg && !chk_done)) begin
           emit_req = 1'b1;
           go_end   = emit_room && c_last;
         end
-      end else if (stop_hit && !part) begin
+      end else if (stop_hit && !part && seg_start) begin
         if (ov) begin
           emit_req = 1'b1;
           e_close  = emit_room;
@@ -468,7 +531,7 @@ module pv_lsu_agen
         end else begin
           go_end = 1'b1;
         end
-      end else if (e_poisoned && !cur_store && !part) begin
+      end else if (e_poisoned && !cur_store && !part && seg_start) begin
         // The mask bits of a poisoned chunk are unknown, so a load traps at
         // its first element instead of skipping it as inactive.
         if (ov) begin
@@ -507,9 +570,22 @@ module pv_lsu_agen
 
   always_ff @(posedge clk_i) begin
     if (ag_state == AG_PREP) begin
-      elem <= cur_vstart;
+      elem    <= cur_vstart;
+      field   <= '0;
+      segment <= cur_svstart;
     end else if (ag_state == AG_GEN && e_step && !e_split) begin
       elem <= elem + 1'b1;
+      if (field != cur_nf) begin
+        field <= field + 1'b1;
+      end else begin
+        field   <= '0;
+        segment <= segment + 1'b1;
+      end
+    end
+    if (ag_state == AG_PREP2) begin
+      seg_va <= cur_va;
+    end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split && field == cur_nf) begin
+      seg_va <= seg_va + cur_stride;
     end
     if (ag_state == AG_GEN && e_step && e_split) begin
       half_va <= {cur_va[VA_W-1:BEAT_W] + 1'b1, BEAT_W'(0)};

@@ -83,6 +83,41 @@ package pv_lsu_pkg;
     return (ro >> eew) << eew;
   endfunction
 
+  // SEGMENT ARITHMETIC
+  // Quotients by a field count of 2 to 8 are taken as a product with a
+  // rounded-up reciprocal, which is exact for the dividend widths used here.
+  localparam int SEG_FRAC_W = 16;  // dividends below 2048
+  localparam int SGRP_FRAC_W = 8;  // dividends below 32
+
+  function automatic logic [SEG_FRAC_W:0] seg_reciprocal(input logic [3:0] fields,
+                                                         input int frac_w);
+    logic [SEG_FRAC_W:0] result;
+    result = '0;
+    for (int n = 2; n <= 8; n++) begin
+      if (int'(fields) == n) result = (SEG_FRAC_W + 1)'(((1 << frac_w) / n) + 1);
+    end
+    return result;
+  endfunction
+
+  // Segment of an element counted in fields
+  function automatic logic [ELEM_W-1:0] seg_index(input logic [ELEM_W:0] elem,
+                                                  input logic [3:0] fields);
+    logic [ELEM_W+SEG_FRAC_W+1:0] product;
+    product = (ELEM_W + SEG_FRAC_W + 2)'(elem) *
+        (ELEM_W + SEG_FRAC_W + 2)'(seg_reciprocal(fields, SEG_FRAC_W));
+    return ELEM_W'(product >> SEG_FRAC_W);
+  endfunction
+
+  function automatic logic [RO_W-1:0] times_fields(input logic [RO_W-1:0] value,
+                                                   input logic [3:0] fields);
+    logic [RO_W-1:0] result;
+    result = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (fields[b]) result = result + (value << b);
+    end
+    return result;
+  endfunction
+
   function automatic logic [MEM_DW-1:0] rotate_bytes(input logic [MEM_DW-1:0] data,
                                                      input logic [MEM_BEAT_OFS_W-1:0] amount);
     logic [MEM_DW-1:0] result;

@@ -333,20 +333,64 @@ module pv_lsu_tb;
     return (u.mop == MOP_UNIT && u.umop == LUMOP_MASK) ? 0 : int'(u.eew);
   endfunction
 
+  // SEGMENTS
+  // The model walks a segment access in memory order: element m is field
+  // m % fields of segment m / fields. Other accesses have one field.
+  function automatic bit is_seg(uop_t u);
+    return u.nf != 0 && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK));
+  endfunction
+
+  function automatic int fields_of(uop_t u);
+    return is_seg(u) ? int'(u.nf) + 1 : 1;
+  endfunction
+
+  function automatic int fregs_of(uop_t u);
+    return int'(u.is_store ? u.rs_vd.nregs : u.rd_vd.nregs) / fields_of(u);
+  endfunction
+
+  function automatic int mem_evl(uop_t u);
+    return evl_of(u) * fields_of(u);
+  endfunction
+
+  function automatic int mem_start(uop_t u);
+    return int'(u.vstart) * fields_of(u);
+  endfunction
+
+  function automatic int seg_of(uop_t u, int e);
+    return e / fields_of(u);
+  endfunction
+
   function automatic longint va_of(uop_t u, int e);
-    if (u.mop == MOP_STRIDE) return longint'(u.rs1_val) + longint'(e) * longint'(u.rs2_val);
+    int s;
+    int f;
+    s = e / fields_of(u);
+    f = e % fields_of(u);
+    if (u.mop == MOP_STRIDE)
+      return longint'(u.rs1_val) + longint'(s) * longint'(u.rs2_val) + longint'(f << eew_of(u));
     return longint'(u.rs1_val) + (longint'(e) << eew_of(u));
   endfunction
 
+  function automatic int rbyte_of(uop_t u, int e, int b);
+    int s;
+    int f;
+    s = e / fields_of(u);
+    f = e % fields_of(u);
+    if (!is_seg(u)) return int'(u.vd) * 64 + (e << eew_of(u)) + b;
+    return (int'(u.vd) + f * fregs_of(u)) * 64 + (s << eew_of(u)) + b;
+  endfunction
+
   function automatic bit active_of(uop_t u, int e);
+    int s;
+    s = e / fields_of(u);
     if (u.vm || (u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) return 1;
     // A store element whose mask word is poisoned is dropped.
-    if (u.is_store && poison_word[e/64]) return 0;
-    return gold_vrf[e/8][e%8];
+    if (u.is_store && poison_word[s/64]) return 0;
+    return gold_vrf[s/8][s%8];
   endfunction
 
   function automatic int nregs_of(uop_t u);
     int bytes;
+    if (is_seg(u)) return fields_of(u) * fregs_of(u);
     bytes = evl_of(u) << eew_of(u);
     return (bytes + 63) / 64 == 0 ? 1 : (bytes + 63) / 64;
   endfunction
@@ -371,6 +415,16 @@ module pv_lsu_tb;
     return u;
   endfunction
 
+  // A segment access with fregs registers per field
+  function automatic uop_t mk_seg(bit store, mop_e mop, int eew, int nf, int fregs, bit vm, int vd,
+                                  longint base, longint stride, int vl, int vstart);
+    uop_t u;
+    u = mk(store, mop, LUMOP_UNIT, eew, nf, vm, vd, base, stride, vl, vstart);
+    u.rd_vd = '{en: !store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    u.rs_vd = '{en: store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    return u;
+  endfunction
+
   task automatic add(uop_t u);
     prog.push_back('{u: u, id: next_id});
     next_id++;
@@ -387,8 +441,8 @@ module pv_lsu_tb;
     int kind;
     cause = 0;
     tval  = 0;
-    for (int e = int'(u.vstart); e < evl_of(u); e++) begin
-      if (!u.is_store && !u.vm && poison_word[e/64]
+    for (int e = mem_start(u); e < mem_evl(u); e++) begin
+      if (!u.is_store && !u.vm && poison_word[seg_of(u, e)/64]
           && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) begin
         cause = 19;
         return e;
@@ -416,11 +470,11 @@ module pv_lsu_tb;
     longint pa;
     int kind;
     int rbyte;
-    for (int e = int'(u.vstart); e < last; e++) begin
+    for (int e = mem_start(u); e < last; e++) begin
       if (!active_of(u, e)) continue;
       for (int b = 0; b < (1 << eew_of(u)); b++) begin
         kind  = ref_xlate(va_of(u, e) + b, u.is_store, pa);
-        rbyte = int'(u.vd) * 64 + (e << eew_of(u)) + b;
+        rbyte = rbyte_of(u, e, b);
         if (kind != MMU_OK) begin
           fail($sformatf("reference applies untranslatable element %0d", e));
           continue;
@@ -438,68 +492,73 @@ module pv_lsu_tb;
   function automatic bit has_poison(uop_t u, int first, int last);
     for (int e = first; e < last; e++) begin
       if (!active_of(u, e)) continue;
-      if (poison_word[(int'(u.vd)*64+(e<<eew_of(u)))/8]) return 1;
+      if (poison_word[rbyte_of(u, e, 0)/8]) return 1;
     end
     return 0;
   endfunction
 
   task automatic retire(slot_t s);
     int k;
+    int ks;  // segment of k, or k itself
+    int fields;
     int cause;
     longint tval;
     uop_t u;
     u = s.p.u;
+    fields = fields_of(u);
     k = ref_fault(u, cause, tval);
+    ks = k < 0 ? k : k / fields;
     checks++;
     if (s.c.trap) begin
       traps_seen++;
       if (k < 0) begin
         fail($sformatf("id %0d: trap at %0d cause %0d, none expected", s.p.id, s.c.vstart, s.c.cause
              ));
-      end else if (is_ff(u) && k > 0) begin
-        fail($sformatf("id %0d: trap at %0d, expected vl trimmed to %0d", s.p.id, s.c.vstart, k));
-      end else if (int'(s.c.vstart) != k || s.c.cause != 6'(cause) || s.c.tval != tval) begin
+      end else if (is_ff(u) && ks > 0 && cause != 19) begin
+        fail($sformatf("id %0d: trap at %0d, expected vl trimmed to %0d", s.p.id, s.c.vstart, ks));
+      end else if (int'(s.c.vstart) != ks || s.c.cause != 6'(cause) || s.c.tval != tval) begin
         fail($sformatf(
              "id %0d: trap at %0d cause %0d tval %h, expected %0d cause %0d tval %h",
              s.p.id,
              s.c.vstart,
              s.c.cause,
              s.c.tval,
-             k,
+             ks,
              cause,
              tval
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, k < 0 ? int'(s.c.vstart) * fields : k);
     end else if (s.c.trim) begin
       trims_seen++;
-      if (!is_ff(u) || k <= 0 || int'(s.c.vstart) != k) begin
+      if (!is_ff(u) || ks <= 0 || int'(s.c.vstart) != ks) begin
         fail($sformatf(
              "id %0d: vl trimmed to %0d, expected a fault-only-first fault at %0d",
              s.p.id,
              s.c.vstart,
-             k
+             ks
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, int'(s.c.vstart) * fields);
     end else if (s.c.stopped) begin
       stops_seen++;
-      if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > k)
+      if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > ks)
           || int'(s.c.vstart) > evl_of(
               u
           )) begin
-        fail($sformatf("id %0d: stopped at %0d outside [%0d, %0d]", s.p.id, s.c.vstart, u.vstart, k
+        fail($sformatf("id %0d: stopped at %0d outside [%0d, %0d]", s.p.id, s.c.vstart, u.vstart, ks
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, int'(s.c.vstart) * fields);
     end else begin
       if (k >= 0)
         fail($sformatf(
              "id %0d: completed, expected a trap at element %0d cause %0d", s.p.id, k, cause));
-      ref_apply(u, evl_of(u));
+      ref_apply(u, mem_evl(u));
     end
     if (u.is_store && has_poison(
-            u, int'(u.vstart), s.c.trap || s.c.stopped ? int'(s.c.vstart) : evl_of(u)
+            u, mem_start(u), s.c.trap ? (k < 0 ? int'(s.c.vstart) * fields : k)
+                           : s.c.stopped ? int'(s.c.vstart) * fields : mem_evl(u)
         )) begin
       st_expect_err++;
     end
@@ -923,10 +982,10 @@ module pv_lsu_tb;
   // The trap handler maps the page or clears the bus error, so the retry makes progress.
   task automatic fix_fault(uop_t u, int e);
     longint pa;
-    for (int b = 0; b < (1 << eew_of(u)); b++) begin
+    for (int b = 0; b < (fields_of(u) << eew_of(u)); b++) begin
       longint va;
       longint vpn;
-      va  = va_of(u, e) + b;
+      va  = va_of(u, e * fields_of(u) + (b >> eew_of(u))) + (b % (1 << eew_of(u)));
       vpn = va >>> 12;
       if (ref_xlate(va, u.is_store, pa) != MMU_OK) begin
         if (pt4k.exists(vpn)) begin
@@ -1146,7 +1205,7 @@ module pv_lsu_tb;
     longint pa;
     st_map[s].delete();
     if (!u.is_store) return;
-    for (int e = evl_of(u) - 1; e >= int'(u.vstart); e--) begin
+    for (int e = mem_evl(u) - 1; e >= mem_start(u); e--) begin
       for (int k = 0; k < (1 << eew_of(u)); k++) begin
         if (ref_xlate(va_of(u, e) + k, 1'b1, pa) == MMU_OK) st_map[s][pa] = e;
       end
@@ -1162,7 +1221,7 @@ module pv_lsu_tb;
         int released;
         if (!sl[s].valid || !sl[s].p.u.is_store || !st_map[s].exists(pa + b)) continue;
         released = committed_mask[s] ?
-            evl_of(sl[s].p.u) : (rel_valid_q && rel_slot_q == s) ? rel_count_q : 0;
+            mem_evl(sl[s].p.u) : (rel_valid_q && rel_slot_q == s) ? rel_count_q : 0;
         if (st_map[s][pa+b] < released) found = 1;
       end
       if (!found) begin
@@ -1416,6 +1475,54 @@ module pv_lsu_tb;
       base = BASE + region_pages * 4096 - emul_regs * 64 - rnd_range(0, 63);
     end
     add(mk(store, mop, umop, eew, nf, vm, vd, base, stride, vl, 0));
+  endtask
+
+  // One random segment access on the mapped region
+  task automatic random_seg_insn(int region_pages);
+    int eew;
+    int fields;
+    int fregs;
+    int vl;
+    int vd;
+    int span;
+    bit store;
+    bit vm;
+    longint base;
+    longint stride;
+    mop_e mop;
+    eew = rand_eew();
+    store = chance(45);
+    fields = rnd_range(2, 8);
+    fregs = 1;
+    if (fields <= 4 && chance(40)) fregs = 2;
+    if (fields == 2 && chance(30)) fregs = 4;
+    span = fields * fregs;
+    vl = rnd_range(1, (fregs * 64) >> eew);
+    vm = chance(70);
+    vd = (rnd_range(1, 32 - span) / fregs) * fregs;
+    if (vd == 0) vd = fregs;
+    mop = chance(50) ? MOP_UNIT : MOP_STRIDE;
+    stride = 0;
+    if (mop == MOP_STRIDE) begin
+      case (rnd_range(0, 3))
+        0: stride = longint'(fields << eew);
+        1: stride = -longint'(rnd_range(fields << eew, 200));
+        default: stride = longint'(rnd_range(1, 300));
+      endcase
+    end
+    base = BASE + longint'(rnd_range(0, region_pages * 4096 - 1));
+    if (mop == MOP_STRIDE) begin
+      longint lo;
+      longint hi;
+      lo = base < base + stride * (vl - 1) ? base : base + stride * (vl - 1);
+      hi = (base < base + stride * (vl - 1) ? base + stride * (vl - 1) : base) + (fields << eew);
+      if (hi + 8 >= BASE + region_pages * 4096)
+        base = base - (hi + 8 - BASE - region_pages * 4096) - 64;
+      if (lo < BASE) base = base + (BASE - lo) + 64;
+    end else if (base + (vl * fields << eew) >= BASE + region_pages * 4096) begin
+      base = BASE + region_pages * 4096 - (vl * fields << eew) - rnd_range(0, 63);
+    end
+    add(mk_seg(store, mop, eew, fields - 1, fregs, vm, vd, base, stride, vl, 0));
   endtask
 
   task automatic setup_region(int pages);
@@ -1839,6 +1946,80 @@ module pv_lsu_tb;
         run_until_idle(400000);
         checks++;
         if (trims_seen == 0) fail("no load was trimmed");
+      end
+
+      // Segment accesses of 2, 3 and 8 fields, unit-stride and strided
+      "seg_nf": begin
+        setup_region(8);
+        add(mk_seg(0, MOP_UNIT, 2, 1, 1, 1, 8, BASE + 12, 0, 16, 0));
+        add(mk_seg(1, MOP_UNIT, 2, 1, 1, 1, 8, BASE + 4096 + 20, 0, 16, 0));
+        add(mk_seg(0, MOP_STRIDE, 1, 2, 2, 1, 10, BASE + 2 * 4096 + 6, 40, 50, 0));
+        add(mk_seg(1, MOP_STRIDE, 1, 2, 2, 1, 16, BASE + 3 * 4096 + 100, -24, 60, 0));
+        add(mk_seg(0, MOP_UNIT, 0, 7, 1, 1, 20, BASE + 4 * 4096 - 300, 0, 64, 0));
+        add(mk_seg(1, MOP_UNIT, 0, 7, 1, 1, 20, BASE + 5 * 4096 + 3, 0, 64, 0));
+        add(mk_seg(0, MOP_STRIDE, 3, 7, 1, 0, 24, BASE + 6 * 4096 + 8, 72, 8, 0));
+        add(mk_seg(1, MOP_UNIT, 3, 1, 4, 1, 24, BASE + 7 * 4096 + 64, 0, 32, 0));
+        run_until_idle(40000);
+      end
+
+      // A fault on field 3 of segment 5, load and store, restarted from vstart 5
+      "seg_fault_field3": begin
+        longint hole;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        pt4k[hole>>>12].valid = 0;
+        add(mk_seg(0, MOP_UNIT, 2, 4, 1, 1, 8, hole - 20 * 5 - 12, 0, 12, 0));
+        run_until_idle(40000);
+        pt4k[hole>>>12].valid = 0;
+        add(mk_seg(1, MOP_STRIDE, 2, 4, 1, 1, 8, hole - 64 * 5 - 12, 64, 12, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 2) fail($sformatf("%0d traps, expected 2", traps_seen));
+      end
+
+      // Restart from a vstart in the middle of the vector
+      "seg_restart": begin
+        setup_region(8);
+        add(mk_seg(0, MOP_UNIT, 1, 2, 1, 1, 8, BASE + 100, 0, 40, 13));
+        add(mk_seg(1, MOP_UNIT, 1, 2, 1, 1, 8, BASE + 4096 + 7, 0, 40, 29));
+        add(mk_seg(0, MOP_STRIDE, 2, 5, 1, 0, 12, BASE + 2 * 4096 + 4, 52, 16, 9));
+        add(mk_seg(1, MOP_STRIDE, 0, 1, 4, 1, 20, BASE + 4 * 4096 + 1, 3, 200, 77));
+        run_until_idle(40000);
+      end
+
+      // Fault-only-first segment loads: a fault in segment 0 traps, a later one trims
+      "seg_fof": begin
+        longint hole;
+        uop_t u;
+        reissue = 0;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        pt4k[hole>>>12].valid = 0;
+        u = mk_seg(0, MOP_UNIT, 2, 3, 1, 1, 8, hole - 8, 0, 8, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        u = mk_seg(0, MOP_UNIT, 2, 3, 1, 1, 12, hole - 16 * 3 - 4, 0, 8, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        u = mk_seg(0, MOP_UNIT, 0, 2, 1, 0, 16, hole - 3 * 20 - 1, 0, 40, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        run_until_idle(40000);
+        checks++;
+        if (trims_seen != 2) fail($sformatf("%0d trims, expected 2", trims_seen));
+        if (traps_seen != 1) fail($sformatf("%0d traps, expected 1", traps_seen));
+      end
+
+      // Random segment accesses with other accesses, holes, bus errors and stops
+      "seg_random": begin
+        setup_region(16);
+        stop_pct = 10;
+        make_holes(6);
+        for (int i = 0; i < 120; i++) begin
+          if (chance(60)) random_seg_insn(16);
+          else random_insn(16);
+        end
+        run_until_idle(400000);
       end
 
       default: random_program(6);
