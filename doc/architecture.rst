@@ -664,6 +664,10 @@ module            job
                   keeps the first fault and answers the shootdown drain
 ``pv_lsu_ldwb``   load data alignment, register write-back, load completion
 ``pv_lsu_stpk``   store data reads, packing into beats, store completion
+``pv_lsu_seg``    segment loads: field accumulators between load write-back
+                  and the register file, segment index of the completion
+``pv_lsu_seg_st`` segment stores: field group reads, interleaved groups for
+                  the packer, held completion of a trap or stop
 ================  ============================================================
 
 A fault-only-first load that faults at element k > 0, by translation or by
@@ -690,7 +694,7 @@ precedence. A fault-only-first load does not trim vl on this trap. A masked
 store instead drops the poisoned elements and logs one record per
 instruction.
 
-Indexed, segment and masked full-burst accesses are not built yet. We plan
+Indexed and masked full-burst accesses are not built yet. We plan
 them within the same in-order address pipeline:
 
 - An indexed access waits for its window slot, like a masked one, and reads
@@ -701,10 +705,6 @@ them within the same in-order address pipeline:
   element order, and a straddling element commits only when both halves are
   translated. A poisoned index word ends the instruction with a cause-19 trap
   at that element, as a poisoned mask chunk does.
-- A segment access walks segment by segment, one field per cycle, and the
-  load write-back collects each field in its own group accumulator. A fault
-  in field f of segment s leaves fields 0 to f-1 of segment s written and
-  vstart at s.
 - A masked unit-stride access goes in full bursts, with the mask carried
   beside each request as byte enables for the write-back and strobes for the
   store buffer. A burst whose elements are all inactive is not sent, and a
@@ -721,6 +721,61 @@ when the data is read from the register file and freed at the W handshake.
 This keeps a long write latency from limiting reads, and keeps the data
 buffer from stalling the address pipeline. A load whose bytes overlap a store
 burst waiting for its B response waits for that response.
+
+Segment accesses
+~~~~~~~~~~~~~~~~
+
+A segment access runs through the address pipeline, the load write-back and
+the packer as an access of nf+1 times as many elements, one per field, in
+memory order. Field f of segment s is element s(nf+1)+f, and its register
+offset in that order is the element times the field width, so a unit-stride
+segment access that is not masked is one contiguous run of bytes and goes in
+full bursts like vle. Strided and masked segment accesses take the element
+path. A request there never joins two segments, so the walkers step through
+one segment's fields one field width apart. Masks are read per segment. The
+end token, the first fault and the store progress all count elements in
+memory order, so a fault at field f of segment s stops the access at element
+s(nf+1)+f. The fields before it are written and the rest are not, which is the
+trap rule of the interface.
+
+``pv_lsu_seg`` sits between the load write-back and the register file. The
+groups that the write-back makes are groups of the memory order. A segment
+group (the segments held by one register group, DLEN/EEW of them) spans nf+1
+such groups, and each one is scattered into eight field accumulators of one
+register group each. The scatter is a fixed byte network for each field count
+and element width. When the last group of a segment group has arrived, or a
+later segment group arrives, the accumulators are written out whole, one field
+group per cycle, to field register vd + f EMUL. A fault-only-first load keeps
+a complete segment group until the next one arrives. At the end of the
+instruction, the completion waits in a queue while its element count is
+turned into a segment index by a product with a reciprocal, and the held
+groups are written with the bytes clipped to that index. A trim writes no
+field of the segment it lands in, and a trim inside segment 0 becomes a trap.
+
+``pv_lsu_seg_st`` answers the packer's group reads for segment stores. A read
+in a new segment group first reads its nf+1 field groups from the register
+file into a buffer. Groups of that segment group are then gathered from the
+buffer and returned two cycles after the grant, as a register read would be.
+Poison is carried per lane of the gathered group, so a poisoned word drops
+every element in the same lane of the memory-order group.
+
+Commit releases the store buffer by the element count of the store, and at a
+trap or stop it releases up to the vstart of the completion. That count is a
+segment index, smaller than the element count of the memory order. The
+completion of a segment store that traps or stops is therefore held until the
+store has been the oldest uncommitted instruction for three cycles, by which
+time every beat below the fault has been released by the live count.
+
+An interrupt stops a segment access at a segment boundary. The element path
+stops only at field 0. The contiguous path stops where a request ends on a
+segment boundary, which it finds by a two-cycle check of the register offset,
+pausing emission while the check runs. If no such boundary comes, the access
+runs to its end.
+
+Load throughput is about half a beat per cycle for segment loads, because the
+accumulators drain while new groups wait. Segment stores read nf+1 field
+groups before they serve nf+1 memory-order groups, which also halves their
+rate.
 
 PV-E range checks
 ~~~~~~~~~~~~~~~~~

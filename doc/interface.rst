@@ -351,6 +351,10 @@ The unit implements RVV 1.0 with these choices:
 - Masked-off and prestart elements make no memory access.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
+- An interrupt stops a segment access only between two segments, so a stopped
+  segment access has written whole segments. A unit-stride segment access
+  that is not masked stops only where one of its requests ends on a segment
+  boundary, and it can run to its end before it stops.
 - Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
   issued with holds a reserved rounding mode (5 to 7), also where it does
   not round and where vl is zero.
@@ -361,17 +365,18 @@ Memory access forms
 The load-store unit takes these forms of RVV 1.0 loads and stores. A form
 that is not yet built raises an illegal-instruction trap (cause 2).
 
-=========================  ==============================  =========
-form                       instructions                    built
-=========================  ==============================  =========
-unit-stride                vle, vse                        yes
-strided                    vlse, vsse                      yes
-whole register             vl<n>re, vs<n>r                 yes
-fault-only-first           vle<eew>ff                      yes
-mask                       vlm.v, vsm.v                    yes
-indexed                    vluxei, vloxei, vsuxei, vsoxei  no
-segment                    nf 2 to 8, not whole register   no
-=========================  ==============================  =========
+=========================  ==================================  =========
+form                       instructions                        built
+=========================  ==================================  =========
+unit-stride                vle, vse                            yes
+strided                    vlse, vsse                          yes
+whole register             vl<n>re, vs<n>r                     yes
+fault-only-first           vle<eew>ff                          yes
+mask                       vlm.v, vsm.v                        yes
+indexed                    vluxei, vloxei, vsuxei, vsoxei      no
+segment                    nf 2 to 8, unit-stride and strided  yes
+indexed segment            nf 2 to 8, indexed                  no
+=========================  ==================================  =========
 
 A fault-only-first load is performed like a unit-stride load, masked or not.
 No younger instruction leaves the issue queue until the load's final vl is
@@ -413,8 +418,11 @@ equal to k, and no element from k on is written. This holds whatever vstart
 and the mask are.
 
 For segment accesses, the fields of the faulting segment before the faulting
-field are written and the rest of that segment is not. vstart is the segment
-index.
+field are written and the rest of that segment is not, in registers for a
+load and in memory for a store. vstart is the segment index. For a
+fault-only-first segment load, k above counts segments: a fault in any field
+of segment 0 traps, and a fault in segment k > 0 trims vl to k and leaves
+every field of segment k unwritten.
 
 A masked load cannot tell which elements of a poisoned v0 word are active, so
 it traps with cause 19 at the first element at or above vstart (and below vl)

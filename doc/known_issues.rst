@@ -13,16 +13,19 @@ Features not built
 
    * - issue
      - reason
-   * - Indexed and segment loads and stores.
+   * - Indexed loads and stores, indexed segment forms included.
      - They decode as illegal (``MEM_FORMS_PRESENT``). Their campaigns,
-       ``top_mem_indexed.list``, ``top_mem_segment.list`` and the PV-E
-       ``top_e_mem_*`` lists of the same forms, run only under
-       ``make test-mem-forms``, outside ``make test``, because every line is
-       marked known until the form is built and a list with no passing line
-       fails. The harness switches ``+mem_indexed`` and ``+mem_segment`` make
-       a form legal in the model. ``seg_fault_field3`` and
-       ``indexed_store_straddle`` pass on Spike and sit in those lists. The
-       fault-only-first, mask and masked lists run in ``make test``.
+       ``top_mem_indexed.list`` and ``top_e_mem_indexed.list``, run only
+       under ``make test-mem-forms``, outside ``make test``, because every
+       line is marked known until the form is built and a list with no
+       passing line fails. The harness switch ``+mem_indexed`` makes the
+       form legal in the model, and ``+mem_forms`` turns on every form, so
+       the lines that use it (``mem_end_faults`` and ``gen memforms 7`` in
+       the segment lists) stay known. ``indexed_store_straddle`` passes on
+       Spike. The segment bit of ``MEM_FORMS_PRESENT`` also allows indexed
+       segment forms once the indexed bit is set, but the load-store unit
+       has no indexed segment path, so they must be made illegal or built
+       when indexed accesses land.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
@@ -97,6 +100,12 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, the
+       ``known case mem_end_faults`` lines and ``known gen memforms 7``.
+     - They run with ``+mem_forms=1``, under which the model takes indexed
+       accesses as legal while the unit still decodes them as illegal, so
+       the indexed parts end in cause-2 traps. The segment lines of both
+       lists pass and run in ``make test``.
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
        instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
@@ -187,6 +196,31 @@ Weaknesses
        first load right behind it, with the TCM ready every cycle, so the
        first request is sent as early as the unit allows.
      - PV-E reset tests.
+   * - Segment loads and stores move about half a beat per cycle. The load
+       accumulators drain one field group per cycle while the next
+       memory-order groups wait, and a segment store reads its nf+1 field
+       groups before it serves the same number of memory-order groups. The
+       bus still carries full bursts for unit-stride segments.
+     - Segment design, not measured.
+   * - The byte networks of the segment accumulators (eight field groups
+       filled from one memory-order group) and of the store gather (one
+       memory-order group from eight field groups) have up to 21 candidate
+       source bytes per destination byte in PV-A and are not synthesized yet.
+       The scatter also follows the group split of the write-back queue's
+       head in the same cycle, a product of a 5-bit and a 9-bit value and a
+       subtraction, which may need its own stage at 400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - A segment store gathers poison per lane of the memory-order group,
+       so a poisoned register word also drops the elements of other fields
+       that share the lane in memory order, and they are logged as one drop.
+     - Segment design.
+   * - An interrupt stops an unmasked unit-stride segment access only where
+       one of its requests ends on a segment boundary, so such an access can
+       run to its end before the interrupt is taken. The completion of a
+       segment store that traps or stops is held until the store has been the
+       oldest uncommitted instruction for three cycles, which adds those
+       cycles to its trap report.
+     - Segment design.
    * - The permute network does a whole step in one cycle after the operand
        read: the compress packing (a prefix count and a 64 by 32 byte
        crossbar in PV-A), the gather byte crossbar with its index compares,
