@@ -212,7 +212,9 @@ Weaknesses
      - Reasoning by the designer; no synthesis run.
    * - A segment store gathers poison per lane of the memory-order group,
        so a poisoned register word also drops the elements of other fields
-       that share the lane in memory order, and they are logged as one drop.
+       that share the lane in memory order, and they are logged as one drop
+       whose record names the register of the memory-order group (vd plus the
+       group's register in that order) rather than the field register.
      - Segment design.
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
