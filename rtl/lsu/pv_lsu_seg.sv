@@ -358,6 +358,6 @@ module pv_lsu_seg
   assign cpl_out.cpl = (cpl_in.valid && !cpl_in_seg) ? cpl_in.cpl : end_cpl;
 
   logic unused_seg;
-  assign unused_seg = ^{cq_full, drain_reg};
+  assign unused_seg = cq_full;
 
 endmodule

@@ -351,6 +351,6 @@ module pv_lsu_seg_st
   assign cpl_out.cpl = (cpl_in.valid && !cpl_in_hold) ? cpl_in.cpl : end_cpl;
 
   logic unused_seg_st;
-  assign unused_seg_st = ^{cq_full, buf_poison};
+  assign unused_seg_st = cq_full;
 
 endmodule
