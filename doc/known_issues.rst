@@ -22,10 +22,9 @@ Features not built
        form legal in the model, and ``+mem_forms`` turns on every form, so
        the lines that use it (``mem_end_faults`` and ``gen memforms 7`` in
        the segment lists) stay known. ``indexed_store_straddle`` passes on
-       Spike. The segment bit of ``MEM_FORMS_PRESENT`` also allows indexed
-       segment forms once the indexed bit is set, but the load-store unit
-       has no indexed segment path, so they must be made illegal or built
-       when indexed accesses land.
+       Spike. Indexed segment forms also need ``MEM_INDEXED_SEGMENT``, which
+       is clear because the load-store unit has no indexed segment path, so
+       they stay illegal when the indexed bit is set.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
