@@ -742,8 +742,9 @@ trap rule of the interface.
 groups that the write-back makes are groups of the memory order. A segment
 group (the segments held by one register group, DLEN/EEW of them) spans nf+1
 such groups, and each one is scattered into eight field accumulators of one
-register group each. The scatter is a fixed byte network for each field count
-and element width. When the last group of a segment group has arrived, or a
+register group each. A group is first staged with its segment group and its
+place in it, and the scatter from the staging register is a fixed byte
+network for each field count and element width. When the last group of a segment group has arrived, or a
 later segment group arrives, the accumulators are written out whole, one field
 group per cycle, to field register vd + f EMUL. A fault-only-first load keeps
 a complete segment group until the next one arrives. At the end of the

@@ -213,9 +213,10 @@ Weaknesses
        filled from one memory-order group) and of the store gather (one
        memory-order group from eight field groups) have up to 21 candidate
        source bytes per destination byte in PV-A and are not synthesized yet.
-       The scatter also follows the group split of the write-back queue's
-       head in the same cycle, a product of a 5-bit and a 9-bit value and a
-       subtraction, which may need its own stage at 400 MHz.
+       The scatter starts from a staging register, but on the store side the
+       group split (a product of a 5-bit and a 9-bit value and a subtraction)
+       still decides the packer's grant in the cycle of its request, which
+       may need its own stage at 400 MHz.
      - Reasoning by the designer; no synthesis run.
    * - A segment store gathers poison per lane of the memory-order group,
        so a poisoned register word also drops the elements of other fields

@@ -60,6 +60,18 @@ module pv_lsu_seg
   logic                                            in_take;
   logic                                            in_pass;
 
+  // Staged group
+  logic                                            sg_valid;
+  logic                                            sg_load;
+  logic       [             MID_W-1:0]             sg_mid;
+  logic       [            SGRP_W-1:0]             sg_sgrp;
+  logic       [                   2:0]             sg_pos;
+  logic       [                   3:0]             sg_fields;
+  logic       [                   1:0]             sg_eew;
+  logic       [              DLEN-1:0]             sg_data;
+  logic       [            DLEN_B-1:0]             sg_be;
+  logic                                            sg_kill;
+
   // Field accumulators
   logic                                            acc_any;
   logic       [             MID_W-1:0]             acc_mid;
@@ -141,14 +153,41 @@ module pv_lsu_seg
     in_pos = 3'(in_vgrp - LGRP_W'(times_fields(RO_W'(in_sgrp), in_fields)));
   end
 
-  // Writes of other loads pass straight through while nothing is held, and a
-  // segment group is taken only into empty or matching accumulators.
+  // Writes of other loads pass straight through while nothing is held. A
+  // segment group is staged with its place in the segment group first, so the
+  // scatter starts from registers, and it is taken only into empty or matching
+  // accumulators. The last group of a load may still be staged when its
+  // completion arrives, and it is taken before the completion goes on.
   assign end_kill = squash_valid_i && end_state != END_IDLE && squash_mask_i[cq_mid];
   assign acc_kill = squash_valid_i && acc_any && squash_mask_i[acc_mid];
-  assign in_pass = wb_in.valid && !in_seg && !acc_any && !drain && end_state == END_IDLE
-                && cq_empty;
-  assign in_take = wb_in.valid && in_seg && !drain && end_state == END_IDLE && cq_empty
-                && !squash_valid_i && (!acc_any || (acc_mid == in_mid && acc_sgrp == in_sgrp));
+  assign sg_kill = squash_valid_i && sg_valid && squash_mask_i[sg_mid];
+  assign in_pass = wb_in.valid && !in_seg && !sg_valid && !acc_any && !drain
+                && end_state == END_IDLE && cq_empty;
+  assign in_take = sg_valid && !drain && end_state == END_IDLE && (cq_empty || cq_mid == sg_mid)
+                && !squash_valid_i && (!acc_any || (acc_mid == sg_mid && acc_sgrp == sg_sgrp));
+  assign sg_load = wb_in.valid && in_seg && !squash_valid_i && (!sg_valid || in_take);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || sg_kill) begin
+      sg_valid <= 1'b0;
+    end else if (sg_load) begin
+      sg_valid <= 1'b1;
+    end else if (in_take) begin
+      sg_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sg_load) begin
+      sg_mid    <= in_mid;
+      sg_sgrp   <= in_sgrp;
+      sg_pos    <= in_pos;
+      sg_fields <= in_fields;
+      sg_eew    <= ctx_eew[in_mid];
+      sg_data   <= wb_in.data;
+      sg_be     <= wb_in.be;
+    end
+  end
 
   // SCATTER
   // Byte d of field f holds segment t = d >> eew of the group. In memory order
@@ -164,10 +203,9 @@ module pv_lsu_seg
             if (f < n) begin
               automatic int k = (d >> e) * n + f;
               automatic int src = ((k % (DLEN_B >> e)) << e) + (d % (1 << e));
-              if (int'(in_fields) == n && int'(ctx_eew[in_mid]) == e
-                  && int'(in_pos) == k / (DLEN_B >> e)) begin
-                scat_data[f][8*d+:8] = scat_data[f][8*d+:8] | wb_in.data[8*src+:8];
-                scat_be[f][d] = scat_be[f][d] | wb_in.be[src];
+              if (int'(sg_fields) == n && int'(sg_eew) == e && int'(sg_pos) == k / (DLEN_B >> e)) begin
+                scat_data[f][8*d+:8] = scat_data[f][8*d+:8] | sg_data[8*src+:8];
+                scat_be[f][d] = scat_be[f][d] | sg_be[src];
               end
             end
           end
@@ -188,12 +226,12 @@ module pv_lsu_seg
 
   always_ff @(posedge clk_i) begin
     if (in_take) begin
-      acc_mid    <= in_mid;
-      acc_sgrp   <= in_sgrp;
-      acc_fields <= in_fields;
-      acc_eew    <= ctx_eew[in_mid];
-      acc_vd     <= ctx_vd[in_mid];
-      acc_flog   <= ctx_flog[in_mid];
+      acc_mid    <= sg_mid;
+      acc_sgrp   <= sg_sgrp;
+      acc_fields <= sg_fields;
+      acc_eew    <= sg_eew;
+      acc_vd     <= ctx_vd[sg_mid];
+      acc_flog   <= ctx_flog[sg_mid];
       for (int f = 0; f < FIELDS_MAX; f++) begin
         for (int d = 0; d < DLEN_B; d++) begin
           if (scat_be[f][d]) acc_data[f][8*d+:8] <= scat_data[f][8*d+:8];
@@ -220,9 +258,9 @@ module pv_lsu_seg
     end else if (drain) begin
       if (drain_step && drain_last) drain <= 1'b0;
     end else if (in_take) begin
-      drain <= 3'(in_pos) == 3'(in_fields - 4'd1) && !ctx_ff[in_mid];
-    end else if (acc_any && wb_in.valid && in_seg && acc_mid == in_mid && acc_sgrp != in_sgrp
-                 && end_state == END_IDLE && cq_empty) begin
+      drain <= 3'(sg_pos) == 3'(sg_fields - 4'd1) && !ctx_ff[sg_mid];
+    end else if (acc_any && sg_valid && acc_mid == sg_mid && acc_sgrp != sg_sgrp
+                 && end_state == END_IDLE) begin
       drain <= 1'b1;
     end else if (acc_any && end_state == END_FLUSH) begin
       drain <= 1'b1;
@@ -275,7 +313,7 @@ module pv_lsu_seg
 
   assign wb_out.poison = drain ? '0 : wb_in.poison;
   assign wb_out.last = drain ? 1'b1 : wb_in.last;
-  assign wb_in.grant = in_take || (in_pass && wb_out.grant);
+  assign wb_in.grant = sg_load || (in_pass && wb_out.grant);
 
   // ================================================================
   // COMPLETION
@@ -315,7 +353,11 @@ module pv_lsu_seg
       end_state <= END_IDLE;
     end else begin
       case (end_state)
-        END_IDLE:  if (!cq_empty && !cq_dead && !squash_valid_i) end_state <= END_DIV;
+        END_IDLE: begin
+          if (!cq_empty && !cq_dead && !squash_valid_i && !(sg_valid && sg_mid == cq_mid)) begin
+            end_state <= END_DIV;
+          end
+        end
         END_DIV:   end_state <= END_REM;
         END_REM:   end_state <= END_FLUSH;
         END_FLUSH: if (end_ready) end_state <= END_SEND;
