@@ -72,6 +72,24 @@ module pv_lsu
   logic [1:0] st_tag_sr;
   logic [1:0][MCHUNK_W-1:0] st_tag_idx;
 
+  // Index fetch
+  logic nu_indexed;
+  logic ix_start;
+  logic ix_run;
+  logic ix_busy;
+  logic ix_store;
+  logic ix_req;
+  logic [GRP_W-1:0] ix_grp;
+  logic ix_grant;
+  logic ix_rsp;
+  logic ix_valid;
+  logic [VA_W-1:0] ix_va;
+  logic ix_poison;
+  logic ix_pop;
+  logic [1:0] ld_tag_index;
+  logic [1:0] st_tag_index;
+  logic [MIDS-1:0] mid_indexed;
+
   // Translation queue
   logic emit_fire;
   lsu_desc_t emit_desc;
@@ -153,10 +171,15 @@ module pv_lsu
     eq_in.vd      = mdisp.uop.vd;
     eq_in.nf      = mdisp.uop.nf;
     eq_in.eew     = mdisp.uop.eew;
+    eq_in.ieew    = mdisp.uop.eew[1:0];
+    eq_in.vs2     = mdisp.uop.vs2;
     eq_in.vl      = mdisp.uop.vl;
     eq_in.vstart  = mdisp.uop.vstart;
     eq_in.rs1_val = mdisp.uop.rs1_val;
     eq_in.rs2_val = mdisp.uop.rs2_val;
+    if (mdisp.uop.mop == MOP_INDEX_UO || mdisp.uop.mop == MOP_INDEX_O) begin
+      eq_in.eew = mdisp.uop.vtype.vsew;
+    end
   end
 
   assign mdisp.ready = !eq_full && !ctl.squash_valid && !rst_i;
@@ -207,6 +230,12 @@ module pv_lsu
       .mask_rsp_idx_i   (m_store ? st_tag_idx[1] : ld_tag_idx[1]),
       .mask_rsp_bits_i  (m_rsp_bits),
       .mask_rsp_poison_i(m_rsp_poison),
+      .ix_run_o         (ix_run),
+      .ix_busy_i        (ix_busy),
+      .ix_valid_i       (ix_valid),
+      .ix_va_i          (ix_va),
+      .ix_poison_i      (ix_poison),
+      .ix_pop_o         (ix_pop),
       .fault_valid_i    (fault_valid),
       .fault_mid_i      (fault_mid),
       .xl_req_valid_o   (xl.req_valid),
@@ -225,36 +254,88 @@ module pv_lsu
       .mp_ready_i       (err.ready && !sp_err_valid)
   );
 
+  // INDEX FETCH
+  assign nu_indexed = nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
+  assign ix_start   = accept && nu_indexed;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ix_store <= 1'b0;
+    end else if (ix_start) begin
+      ix_store <= nu.store;
+    end
+  end
+
+  pv_lsu_index u_index (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .start_i     (ix_start),
+      .vs2_i       (nu.vs2),
+      .ieew_i      (nu.ieew),
+      .vstart_i    (VL_W'(nu.vstart)),
+      .evl_i       (nu.vl),
+      .base_i      (nu.rs1_val),
+      .run_i       (ix_run),
+      .busy_o      (ix_busy),
+      .req_o       (ix_req),
+      .req_grp_o   (ix_grp),
+      .grant_i     (ix_grant),
+      .rsp_valid_i (ix_rsp),
+      .rsp_data_i  (ix_store ? op_st.rsp_data[1] : op_ld.rsp_data[0]),
+      .rsp_poison_i(ix_store ? op_st.rsp_poison[1] : op_ld.rsp_poison[0]),
+      .va_valid_o  (ix_valid),
+      .va_o        (ix_va),
+      .poison_o    (ix_poison),
+      .pop_i       (ix_pop)
+  );
+
+  // An indexed store may hold its index and its data in one group, so its
+  // data reads leave the pending-read bits to its completion.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_indexed <= '0;
+    end else if (accept) begin
+      mid_indexed[nu.mid] <= nu_indexed;
+    end
+  end
+
   // OPERAND PORTS
-  // Store data reads go first, since they belong to an older or the same store.
-  assign op_ld.req_valid = m_req && !m_store;
+  // Mask and index reads of one access never overlap, because the mask is
+  // read whole before the first index. Store data reads go first, since they
+  // belong to an older or the same store.
+  assign op_ld.req_valid = (m_req && !m_store) || (ix_req && !ix_store);
   assign op_ld.req_slot = SLOT_W'(m_mid);
-  assign op_ld.req_en = '0;
-  assign op_ld.req_grp = '0;
+  assign op_ld.req_en = {2'b00, ix_req};
+  assign op_ld.req_grp = {{GRP_W{1'b0}}, {GRP_W{1'b0}}, ix_grp};
   assign op_ld.req_last = '0;
-  assign op_ld.req_mask_en = 1'b1;
+  assign op_ld.req_mask_en = !ix_req;
   assign op_ld.req_mask_elem = m_elem;
 
-  assign op_st.req_valid = sr_valid || (m_req && m_store);
+  assign op_st.req_valid = sr_valid || (m_req && m_store) || (ix_req && ix_store);
   assign op_st.req_slot = SLOT_W'(sr_valid ? sr_mid : m_mid);
-  assign op_st.req_en = sr_valid ? 3'b100 : 3'b000;
-  assign op_st.req_grp = {sr_grp, {GRP_W{1'b0}}, {GRP_W{1'b0}}};
-  assign op_st.req_last = sr_valid ? 3'b100 : 3'b000;
-  assign op_st.req_mask_en = !sr_valid;
+  assign op_st.req_en = sr_valid ? 3'b100 : {1'b0, ix_req, 1'b0};
+  assign op_st.req_grp = {sr_grp, ix_grp, {GRP_W{1'b0}}};
+  assign op_st.req_last = (sr_valid && !mid_indexed[sr_mid]) ? 3'b100 : 3'b000;
+  assign op_st.req_mask_en = !sr_valid && !ix_req;
   assign op_st.req_mask_elem = m_elem;
 
   assign sr_grant = op_st.req_grant && sr_valid;
   assign m_grant = m_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
+  assign ix_grant = ix_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       ld_tag_mask <= '0;
       st_tag_mask <= '0;
-      st_tag_sr   <= '0;
+      st_tag_sr <= '0;
+      ld_tag_index <= '0;
+      st_tag_index <= '0;
     end else begin
+      ld_tag_index <= {ld_tag_index[0], ix_grant && ix_req && !ix_store};
+      st_tag_index <= {st_tag_index[0], ix_grant && ix_req && ix_store};
       ld_tag_mask <= {ld_tag_mask[0], op_ld.req_grant && m_req && !m_store};
       st_tag_mask <= {st_tag_mask[0], op_st.req_grant && !sr_valid && m_req && m_store};
-      st_tag_sr   <= {st_tag_sr[0], sr_grant};
+      st_tag_sr <= {st_tag_sr[0], sr_grant};
     end
   end
 
@@ -268,6 +349,7 @@ module pv_lsu
   assign m_rsp_bits = m_store ? op_st.rsp_mask : op_ld.rsp_mask;
   assign m_rsp_poison = m_store ? op_st.rsp_mask_poison : op_ld.rsp_mask_poison;
   assign sr_rsp = op_st.rsp_valid && st_tag_sr[1];
+  assign ix_rsp = ix_store ? (op_st.rsp_valid && st_tag_index[1]) : (op_ld.rsp_valid && ld_tag_index[1]);
 
   assign err.valid = sp_err_valid || mp_valid;
   assign err.rec = sp_err_valid ? sp_err_rec : mp_rec;
@@ -527,8 +609,8 @@ module pv_lsu
   );
   logic unused_lsu;
   assign unused_lsu = ^{s3_valid, mem.rdat_last, mem.rdat_mid, ctl.committed,
-                        ctl.squash_slot, op_ld.rsp_data, op_ld.rsp_poison,
-                        op_st.rsp_data[1:0], op_st.rsp_poison[1:0], nu,
+                        ctl.squash_slot, op_st.rsp_data[0], op_st.rsp_poison[0], op_ld.rsp_data[2:1],
+                        op_ld.rsp_poison[2:1], nu,
                         unused_eq_mid, unused_eq_count};
 
 endmodule

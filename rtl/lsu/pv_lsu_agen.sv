@@ -29,6 +29,14 @@ module pv_lsu_agen
     input  logic [  MASK_W-1:0] mask_rsp_bits_i,
     input  logic                mask_rsp_poison_i,
 
+    // ELEMENT ADDRESSES OF INDEXED ACCESSES
+    output logic            ix_run_o,
+    input  logic            ix_busy_i,
+    input  logic            ix_valid_i,
+    input  logic [VA_W-1:0] ix_va_i,
+    input  logic            ix_poison_i,
+    output logic            ix_pop_o,
+
     // FIRST FAULT
     input logic             fault_valid_i,
     input logic [MID_W-1:0] fault_mid_i,
@@ -79,6 +87,7 @@ module pv_lsu_agen
   logic nu_maskls;
   logic nu_contig;
   logic nu_masked;
+  logic nu_indexed;
   logic nu_empty;
   logic nu_stop;
 
@@ -90,6 +99,7 @@ module pv_lsu_agen
   logic cur_ff;
   logic cur_contig;
   logic cur_masked;
+  logic cur_indexed;
   logic [1:0] cur_eew;
   logic [4:0] cur_vd;
   logic [VL_W-1:0] cur_evl;
@@ -131,6 +141,7 @@ module pv_lsu_agen
 
   // Element cursor
   logic [VL_W-1:0] elem;
+  logic [VA_W-1:0] el_va;  // address of the current element
   logic part;
   logic [VA_W-1:0] half_va;
   logic [BEAT_W-1:0] e_off;
@@ -179,10 +190,11 @@ module pv_lsu_agen
 
   assign nu = entry_i;
 
-  // Masked accesses need v0, which only the scoreboard releases, so they
-  // start once they hold a window slot.
+  // Masked and indexed accesses need v0 or the index register, which only the
+  // scoreboard releases, so they start once they hold a window slot.
   assign take_st = nu.store;
-  assign take = entry_valid_i && !entry_dead_i && (!nu_masked || live_i[nu.mid]);
+  assign take = entry_valid_i && !entry_dead_i && !ix_busy_i &&
+      (!(nu_masked || nu_indexed) || live_i[nu.mid]);
   assign accept = (ag_state == AG_IDLE) && take && !rst_i;
   assign entry_pop_o = accept || (entry_valid_i && entry_dead_i);
   assign accept_o = accept;
@@ -192,6 +204,7 @@ module pv_lsu_agen
   assign nu_eew = nu_maskls ? 2'd0 : nu.eew[1:0];
   assign nu_contig = nu.mop == MOP_UNIT && (nu.vm || nu_whole || nu_maskls);
   assign nu_masked = !nu.vm && !nu_whole && !nu_maskls;
+  assign nu_indexed = nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
 
   always_comb begin
     if (nu_whole) begin
@@ -203,8 +216,7 @@ module pv_lsu_agen
     end
   end
 
-  // Indexed accesses make no access yet and complete at once.
-  assign nu_empty = VL_W'(nu.vstart) >= nu_evl || nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
+  assign nu_empty = VL_W'(nu.vstart) >= nu_evl;
   assign nu_stop = stop_valid_i && stop_mid_i == nu.mid;
 
   assign stop_hit = stop_valid_i && stop_mid_i == cur_mid;
@@ -266,6 +278,7 @@ module pv_lsu_agen
       cur_ff      <= !take_st && nu.mop == MOP_UNIT && nu.umop == LUMOP_FF;
       cur_contig  <= nu_contig;
       cur_masked  <= nu_masked;
+      cur_indexed <= nu_indexed;
       cur_eew     <= nu_eew;
       cur_vd      <= nu.vd;
       cur_evl     <= nu_evl;
@@ -400,15 +413,16 @@ module pv_lsu_agen
 
   // An element that crosses a beat is split into two pieces, each translated
   // on its own, so a page-straddling element gets one translation per page.
-  assign e_off = cur_va[BEAT_W-1:0];
+  assign el_va = cur_indexed ? ix_va_i : cur_va;
+  assign e_off = el_va[BEAT_W-1:0];
   assign e_split = !part && (7'(e_off) + 7'(elem_bytes)) > 7'(MEM_DB);
   assign p_lo = part ? 3'(7'(MEM_DB) - 7'(e_off)) : 3'd0;
   assign p_hi = e_split ? 4'(7'(MEM_DB) - 7'(e_off)) : elem_bytes;
-  assign p_va = part ? half_va : cur_va;
+  assign p_va = part ? half_va : el_va;
   assign e_poisoned = cur_masked && mask_poison[elem[VL_W-2:$clog2(MASK_W)]];
   assign e_active = !cur_masked || (mask_bits[elem[VL_W-2:0]] && !e_poisoned);
   assign join_ok    = ov && p_va[VA_W-1:BEAT_W] == o_beat && !part && o_lhi == elem_bytes
-                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap;
+                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap && !cur_indexed;
 
   always_comb begin
     o_desc          = '0;
@@ -479,10 +493,24 @@ module pv_lsu_agen
           go_end_limit  = elem;
           go_end_poison = 1'b1;
         end
+      end else if (cur_indexed && !part && !ix_valid_i) begin
+        emit_req = ov;
+        e_close  = ov && emit_room;
       end else if (!e_active) begin
         emit_req = ov;
         e_close  = ov && emit_room;
         e_step   = !ov || emit_room;
+      end else if (cur_indexed && !part && ix_poison_i) begin
+        // A poisoned index word cannot become an address, so the access traps
+        // at this element, load or store.
+        if (ov) begin
+          emit_req = 1'b1;
+          e_close  = emit_room;
+        end else begin
+          go_end        = 1'b1;
+          go_end_limit  = elem;
+          go_end_poison = 1'b1;
+        end
       end else if (join_ok) begin
         e_join = 1'b1;
         e_step = 1'b1;
@@ -512,12 +540,12 @@ module pv_lsu_agen
       elem <= elem + 1'b1;
     end
     if (ag_state == AG_GEN && e_step && e_split) begin
-      half_va <= {cur_va[VA_W-1:BEAT_W] + 1'b1, BEAT_W'(0)};
+      half_va <= {el_va[VA_W-1:BEAT_W] + 1'b1, BEAT_W'(0)};
     end
     if (e_open) begin
       o_beat <= p_va[VA_W-1:BEAT_W];
       o_pva  <= p_va;
-      o_va0  <= cur_va;
+      o_va0  <= el_va;
       o_e0   <= ELEM_W'(elem);
       o_e1   <= ELEM_W'(elem);
       o_flo  <= p_lo;
@@ -556,7 +584,7 @@ module pv_lsu_agen
       mp_rec.kind <= ERR_POISON_ST;
       mp_rec.vreg <= 5'd0;
       mp_rec.tag  <= cur_tag;
-      mp_rec.addr <= cur_va;
+      mp_rec.addr <= el_va;
       mp_rec.irq  <= 1'b1;
     end
   end
@@ -597,6 +625,11 @@ module pv_lsu_agen
   assign xl_req_bytes_o = cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
   assign xl_req_store_o = cur_store;
   assign xl_req_slot_o = SLOT_W'(cur_mid);
+
+  // INDEX FETCH
+  assign ix_run_o = cur_indexed && !squash_valid_i &&
+      (ag_state == AG_PREP || ag_state == AG_PREP2 || ag_state == AG_GEN);
+  assign ix_pop_o = ag_state == AG_GEN && cur_indexed && e_step && !e_split;
 
   assign emit_fire_o = emit_fire;
   assign emit_desc_o = emit_desc;

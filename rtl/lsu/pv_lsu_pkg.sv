@@ -21,7 +21,9 @@ package pv_lsu_pkg;
     logic              vm;
     logic [4:0]        vd;
     logic [2:0]        nf;
-    logic [2:0]        eew;
+    logic [2:0]        eew;      // data EEW, SEW for indexed accesses
+    logic [1:0]        ieew;     // index EEW
+    logic [4:0]        vs2;      // index register
     logic [VL_W-1:0]   vl;
     logic [ELEM_W-1:0] vstart;
     logic [XLEN-1:0]   rs1_val;

@@ -108,7 +108,7 @@ package pv_pkg;
   localparam int MEM_FORM_SEGMENT = 1;
   localparam int MEM_FORM_FF = 2;
   localparam int MEM_FORM_MASK = 3;
-  localparam logic [3:0] MEM_FORMS_PRESENT = 4'b1100;
+  localparam logic [3:0] MEM_FORMS_PRESENT = 4'b1101;
 
   // MAJOR OPCODES
   localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
