@@ -191,6 +191,7 @@ module pv_lsu_tb;
   int unsigned stop_pct = 0;  // chance per instruction of an interrupt stop
   int unsigned ff_pct = 0;  // chance that a unit-stride load is fault-only-first
   bit reissue = 1'b1;  // restart trapped or stopped instructions from vstart
+  int unsigned ix_pct = 0;  // chance that a random access is indexed, with its index in v24 to v31
   int first_b_cycle = -1;
   int w_beats_before_b = 0;
 
@@ -329,12 +330,42 @@ module pv_lsu_tb;
     return u.is_load && u.mop == MOP_UNIT && u.umop == LUMOP_FF;
   endfunction
 
+  function automatic bit is_indexed(uop_t u);
+    return u.mop == MOP_INDEX_UO || u.mop == MOP_INDEX_O;
+  endfunction
+
+  // Data EEW: SEW for indexed accesses, whose eew field holds the index EEW
   function automatic int eew_of(uop_t u);
+    if (is_indexed(u)) return int'(u.vtype.vsew);
     return (u.mop == MOP_UNIT && u.umop == LUMOP_MASK) ? 0 : int'(u.eew);
+  endfunction
+
+  // Register-file byte of the index of element e
+  function automatic int index_byte(uop_t u, int e);
+    return int'(u.vs2) * 64 + (e << int'(u.eew));
+  endfunction
+
+  function automatic longint index_of(uop_t u, int e);
+    longint value;
+    value = 0;
+    for (int b = (1 << int'(u.eew)) - 1; b >= 0; b--) begin
+      value = (value << 8) | gold_vrf[index_byte(u, e)+b];
+    end
+    return value;
+  endfunction
+
+  function automatic bit index_poisoned(uop_t u, int e);
+    return poison_word[index_byte(u, e)/8];
+  endfunction
+
+  // Index registers read by an indexed access
+  function automatic int index_regs(uop_t u);
+    return ((u.vl << int'(u.eew)) + 63) / 64 == 0 ? 1 : ((u.vl << int'(u.eew)) + 63) / 64;
   endfunction
 
   function automatic longint va_of(uop_t u, int e);
     if (u.mop == MOP_STRIDE) return longint'(u.rs1_val) + longint'(e) * longint'(u.rs2_val);
+    if (is_indexed(u)) return longint'(u.rs1_val) + index_of(u, e);
     return longint'(u.rs1_val) + (longint'(e) << eew_of(u));
   endfunction
 
@@ -371,6 +402,27 @@ module pv_lsu_tb;
     return u;
   endfunction
 
+  function automatic uop_t mk_ix(bit store, bit ordered, int ieew, int sew, bit vm, int vd, int vs2,
+                                 longint base, int vl, int vstart);
+    uop_t u;
+    u = mk(
+        store,
+        ordered ? MOP_INDEX_O : MOP_INDEX_UO,
+        LUMOP_UNIT,
+        ieew,
+        0,
+        vm,
+        vd,
+        base,
+        0,
+        vl,
+        vstart
+    );
+    u.vtype.vsew = 3'(sew);
+    u.vs2 = 5'(vs2);
+    return u;
+  endfunction
+
   task automatic add(uop_t u);
     prog.push_back('{u: u, id: next_id});
     next_id++;
@@ -394,6 +446,10 @@ module pv_lsu_tb;
         return e;
       end
       if (!active_of(u, e)) continue;
+      if (is_indexed(u) && index_poisoned(u, e)) begin
+        cause = 19;
+        return e;
+      end
       for (int b = 0; b < (1 << eew_of(u)); b++) begin
         kind = ref_xlate(va_of(u, e) + b, u.is_store, pa);
         if (kind != MMU_OK) begin
@@ -573,6 +629,11 @@ module pv_lsu_tb;
         if (grp >= lo && grp < hi) return 1;
         if (!sl[s].p.u.vm && grp <= 1) return 1;
       end
+      if (sl[s].valid && is_indexed(sl[s].p.u) && !sl[s].completed) begin
+        int lo;
+        lo = int'(sl[s].p.u.vs2) * 2;
+        if (grp >= lo && grp < lo + 2 * index_regs(sl[s].p.u)) return 1;
+      end
     end
     return 0;
   endfunction
@@ -583,9 +644,11 @@ module pv_lsu_tb;
 
   always_comb begin
     op_ld.req_grant = op_ld.req_valid && grant_roll_ld &&
-        !raw_hazard(int'(op_ld.req_slot), 0, 1'b1);
+        !(op_ld.req_mask_en && raw_hazard(int'(op_ld.req_slot), 0, 1'b1)) &&
+        !(op_ld.req_en[0] && raw_hazard(int'(op_ld.req_slot), int'(op_ld.req_grp[0]), 1'b0));
     op_st.req_grant = op_st.req_valid && grant_roll_st &&
         !(op_st.req_en[2] && raw_hazard(int'(op_st.req_slot), int'(op_st.req_grp[2]), 1'b0)) &&
+        !(op_st.req_en[1] && raw_hazard(int'(op_st.req_slot), int'(op_st.req_grp[1]), 1'b0)) &&
         !(op_st.req_mask_en && raw_hazard(int'(op_st.req_slot), 0, 1'b1));
     wb_ld.grant = wb_ld.valid && grant_roll_wb && !war_hazard(int'(wb_ld.slot), int'(wb_ld.grp));
   end
@@ -597,7 +660,29 @@ module pv_lsu_tb;
       fail($sformatf(
            "stub granted a read of group %0d with an older write pending", op_st.req_grp[2]));
     end
+    if (!rst && op_ld.req_valid && op_ld.req_grant && op_ld.req_en[0])
+      check_index_read(int'(op_ld.req_slot), int'(op_ld.req_grp[0]));
+    if (!rst && op_st.req_valid && op_st.req_grant && op_st.req_en[1])
+      check_index_read(int'(op_st.req_slot), int'(op_st.req_grp[1]));
   end
+
+  // An index read names a group of the slot's own index register group
+  task automatic check_index_read(int slot, int grp);
+    uop_t u;
+    u = sl[slot].p.u;
+    if (!sl[slot].valid || !is_indexed(u)) begin
+      fail($sformatf("index read of group %0d for slot %0d, which is not indexed", grp, slot));
+    end else if (grp < int'(u.vs2) * 2 || grp >= int'(u.vs2) * 2 + 2 * index_regs(u)) begin
+      fail($sformatf(
+           "index read of group %0d outside v%0d to v%0d",
+           grp,
+           u.vs2,
+           int'(u.vs2) + index_regs(
+               u
+           ) - 1
+           ));
+    end
+  endtask
 
   typedef struct packed {
     logic              valid;
@@ -630,9 +715,14 @@ module pv_lsu_tb;
   endfunction
 
   always @(posedge clk) begin
-    ld_p1 <= op_ld.req_grant ? read_op(1'b0, '0, op_ld.req_mask_en, op_ld.req_mask_elem) : '0;
+    ld_p1 <= op_ld.req_grant ? read_op(
+        op_ld.req_en[0], op_ld.req_grp[0], op_ld.req_mask_en, op_ld.req_mask_elem
+    ) : '0;
     st_p1 <= op_st.req_grant ? read_op(
-        op_st.req_en[2], op_st.req_grp[2], op_st.req_mask_en, op_st.req_mask_elem
+        op_st.req_en[2] || op_st.req_en[1],
+        op_st.req_en[2] ? op_st.req_grp[2] : op_st.req_grp[1],
+        op_st.req_mask_en,
+        op_st.req_mask_elem
     ) : '0;
     ld_p2 <= ld_p1;
     st_p2 <= st_p1;
@@ -644,14 +734,18 @@ module pv_lsu_tb;
   always_comb begin
     op_ld.rsp_valid       = ld_p2.valid;
     op_ld.rsp_data        = '0;
+    op_ld.rsp_data[0]     = ld_p2.data;
     op_ld.rsp_poison      = '0;
+    op_ld.rsp_poison[0]   = ld_p2.poison;
     op_ld.rsp_mask        = ld_p2.mask;
     op_ld.rsp_mask_poison = ld_p2.mask_poison;
     op_st.rsp_valid       = st_p2.valid;
     op_st.rsp_data        = '0;
     op_st.rsp_data[2]     = st_p2.data;
+    op_st.rsp_data[1]     = st_p2.data;
     op_st.rsp_poison      = '0;
     op_st.rsp_poison[2]   = st_p2.poison;
+    op_st.rsp_poison[1]   = st_p2.poison;
     op_st.rsp_mask        = st_p2.mask;
     op_st.rsp_mask_poison = st_p2.mask_poison;
   end
@@ -1351,6 +1445,63 @@ module pv_lsu_tb;
     return rnd_range(0, 3);
   endfunction
 
+  // Index registers v24 to v31 hold 64-bit words below 64 KiB, so an index
+  // of any EEW stays within the 16 pages of a random program or just past it.
+  task automatic fill_index_regs();
+    for (int w = 24 * 8; w < 32 * 8; w++) begin
+      longint value;
+      value = longint'(rnd_range(0, 65535));
+      for (int b = 0; b < 8; b++) begin
+        vrf[w*8+b] = byte'(value >> (8 * b));
+        gold_vrf[w*8+b] = vrf[w*8+b];
+      end
+    end
+  endtask
+
+  // One random indexed access with its index group in v24 to v31
+  task automatic random_indexed();
+    int sew;
+    int ieew;
+    int regs;
+    int iregs;
+    int vl;
+    int vd;
+    int vs2;
+    bit store;
+    bit vm;
+    sew   = rand_eew();
+    ieew  = rand_eew();
+    store = chance(45);
+    vm    = chance(70);
+    regs  = 1 << rnd_range(0, 3);
+    vl    = rnd_range(1, (regs * 64) >> sew);
+    if (vl > (512 >> ieew)) vl = 512 >> ieew;
+    iregs = 1;
+    while (iregs * 64 < (vl << ieew)) iregs = iregs * 2;
+    vs2 = 24 + rnd_range(0, 8 / iregs - 1) * iregs;
+    vd  = rnd_range(vm ? 0 : 1, (store ? 32 : 24) - regs) & ~(regs - 1);
+    if (vd == 0 && !vm) vd = regs;
+    add(mk_ix(
+        store,
+        chance(
+            50
+        ),
+        ieew,
+        sew,
+        vm,
+        vd,
+        vs2,
+        BASE + longint'(rnd_range(
+            0, 255
+        )),
+        vl,
+        chance(
+            10
+        ) ? rnd_range(
+            0, vl - 1) : 0
+        ));
+  endtask
+
   // One random instruction on the mapped region
   task automatic random_insn(int region_pages);
     int eew;
@@ -1365,6 +1516,10 @@ module pv_lsu_tb;
     int nf;
     mop_e mop;
     logic [4:0] umop;
+    if (ix_pct != 0 && chance(ix_pct)) begin
+      random_indexed();
+      return;
+    end
     eew = rand_eew();
     store = chance(45);
     kind = rnd_range(0, 9);
@@ -1400,7 +1555,7 @@ module pv_lsu_tb;
     if (ff_pct != 0 && !store && mop == MOP_UNIT && umop == LUMOP_UNIT && chance(ff_pct))
       umop = LUMOP_FF;
     if (mop != MOP_UNIT || umop == LUMOP_UNIT || umop == LUMOP_FF) vm = chance(70);
-    vd = rnd_range(vm ? 0 : 1, 32 - emul_regs) & ~(emul_regs - 1);
+    vd = rnd_range(vm ? 0 : 1, (ix_pct != 0 && !store ? 24 : 32) - emul_regs) & ~(emul_regs - 1);
     if (vd == 0 && !vm) vd = emul_regs;
     base = BASE + longint'(rnd_range(0, region_pages * 4096 - 1));
     if (mop == MOP_STRIDE && stride < 0) base = base + (-stride) * vl;
@@ -1839,6 +1994,109 @@ module pv_lsu_tb;
         run_until_idle(400000);
         checks++;
         if (trims_seen == 0) fail("no load was trimmed");
+      end
+
+      // Every index EEW with every data SEW, masked and unmasked, ordered and not
+      "indexed": begin
+        setup_region(17);
+        fill_index_regs();
+        for (int ieew = 0; ieew < 4; ieew++) begin
+          for (int sew = 0; sew < 4; sew++) begin
+            for (int store = 0; store < 2; store++) begin
+              int vl;
+              int vd;
+              vl = rnd_range(1, 64 >> (ieew > sew ? ieew : sew)) * (store + 1);
+              vd = 8 * rnd_range(1, 2);
+              add(mk_ix(
+                  store,
+                  (ieew + sew) % 2,
+                  ieew,
+                  sew,
+                  chance(
+                      50
+                  ),
+                  vd,
+                  24,
+                  BASE + 64 * ieew,
+                  vl,
+                  chance(
+                      25
+                  ) ? rnd_range(
+                      0, vl - 1) : 0
+                  ));
+            end
+          end
+        end
+        run_until_idle(80000);
+      end
+
+      // Ordered stores with repeated indices on elements that straddle a page,
+      // the second time into an unmapped page that the trap handler maps
+      "indexed_repeat": begin
+        longint offsets[8] = '{
+            64'hff8,
+            64'hffc,
+            64'hff8,
+            64'hffc,
+            64'h1000,
+            64'hffc,
+            64'hff8,
+            64'hffe
+        };
+        setup_region(2);
+        pt4k[(BASE>>>12)+2] = '{
+            valid: 0,
+            readable: 1,
+            writable: 1,
+            access_fault: 0,
+            ppn: 64'h6666,
+            size: PAGE_4K
+        };
+        for (int e = 0; e < 8; e++) begin
+          for (int b = 0; b < 8; b++) begin
+            vrf[24*64+8*e+b] = byte'(offsets[e] >> (8 * b));
+            gold_vrf[24*64+8*e+b] = vrf[24*64+8*e+b];
+          end
+        end
+        add(mk_ix(1, 1, 3, 3, 1, 8, 24, BASE, 8, 0));
+        add(mk_ix(0, 0, 3, 3, 1, 16, 24, BASE, 8, 0));
+        add(mk_ix(1, 1, 3, 3, 1, 9, 24, BASE + 4096, 8, 0));
+        add(mk_ix(1, 1, 3, 2, 1, 10, 24, BASE + 4096 + 2, 8, 0));
+        add(mk_ix(0, 1, 3, 3, 1, 17, 24, BASE + 4096, 8, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 1) fail($sformatf("%0d traps, expected 1", traps_seen));
+      end
+
+      // A poisoned index word of an active element traps with cause 19 at that
+      // element, load or store; an inactive or prestart element does not trap
+      "index_poison": begin
+        reissue = 0;
+        setup_region(17);
+        fill_index_regs();
+        poison_word[24*8+1] = 1;
+        add(mk_ix(0, 0, 3, 2, 1, 8, 24, BASE, 6, 0));
+        add(mk_ix(1, 1, 0, 3, 1, 9, 24, BASE, 20, 0));
+        add(mk_ix(1, 0, 1, 1, 1, 10, 24, BASE, 20, 2));
+        add(mk_ix(0, 1, 3, 3, 1, 16, 24, BASE, 8, 2));
+        vrf[0] = 8'hff;
+        vrf[1] = 8'h00;
+        vrf[2] = 8'hff;
+        gold_vrf[0] = 8'hff;
+        gold_vrf[1] = 8'h00;
+        gold_vrf[2] = 8'hff;
+        add(mk_ix(0, 0, 0, 0, 0, 4, 24, BASE, 24, 0));
+        add(mk_ix(1, 1, 0, 1, 0, 5, 24, BASE, 24, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 3) fail($sformatf("%0d traps, expected 3", traps_seen));
+      end
+
+      // Random programs with indexed accesses among the other forms
+      "indexed_random": begin
+        ix_pct = 40;
+        fill_index_regs();
+        random_program(6);
       end
 
       default: random_program(6);
