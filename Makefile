@@ -27,8 +27,8 @@ YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
-TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked
-TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked
+TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_indexed
+TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
@@ -123,7 +123,7 @@ $(addprefix test-top-,$(TOP_E_LISTS)): test-top-%: harness-e
 
 # The access forms not yet built, one list per form, with faults at random
 # elements. Outside make test until the forms are built.
-MEM_FORMS := indexed segment
+MEM_FORMS := segment
 
 test-mem-forms: harness harness-e
 	status=0; for form in $(MEM_FORMS); do \
