@@ -286,9 +286,9 @@ side run ahead of the window instead of growing it.
   detection, store address queue entries and read requests start while the
   instruction waits in the dispatch queue, up to eight instructions ahead of
   the window.
-- Masked accesses (and indexed accesses once built) need v0 or an index
-  register, which only the scoreboard may release, so they start address
-  generation only once they hold a slot. Younger memory instructions wait
+- Masked and indexed accesses need v0 or an index register, which only the
+  scoreboard may release, so they start address generation only once they
+  hold a slot. Younger memory instructions wait
   behind them, because the address pipeline is in order.
 - Read data goes into a 64-beat load data buffer (16 bursts of 4) behind a RAM
   wrapper. A read burst is sent only with buffer space reserved for all its
@@ -660,6 +660,8 @@ module            job
                   and walker queues, store progress for commit
 ``pv_lsu_agen``   instruction select, mask read, start address, contiguous
                   and element-wise requests to translation
+``pv_lsu_index``  index group reads and element addresses of indexed
+                  accesses
 ``pv_lsu_issue``  takes translations, sends read and store-address requests,
                   keeps the first fault and answers the shootdown drain
 ``pv_lsu_ldwb``   load data alignment, register write-back, load completion
@@ -690,17 +692,30 @@ precedence. A fault-only-first load does not trim vl on this trap. A masked
 store instead drops the poisoned elements and logs one record per
 instruction.
 
-Indexed, segment and masked full-burst accesses are not built yet. We plan
-them within the same in-order address pipeline:
+An indexed access waits for its window slot, like a masked one. After its
+mask, if any, ``pv_lsu_index`` reads the index groups through the load or
+store operand port, one group per grant and up to four groups ahead, into a
+four-group buffer. A group is requested only when a buffer place is free for
+it, because operand data cannot be held off. Store data reads keep priority
+on the store port. One stage then picks the index of the next element from
+the head group and adds the base, so the element walk receives one address
+per cycle. Every element goes as its own request (two for an element that
+crosses a beat) in element order and never joins its neighbour, so repeated
+indices are written in element order and a straddling element commits only
+when both halves are translated. Inactive elements consume their index
+without an access. An active element whose index word is poisoned closes the
+instruction with a cause-19 trap at that element, load or store, in the same
+way as a poisoned mask chunk of a load.
 
-- An indexed access waits for its window slot, like a masked one, and reads
-  its index group through its own operand port, one group at a time, into a
-  one-group buffer. The element address is the base plus the zero-extended
-  index, and every element goes as its own request in element order. An
-  ordered store with repeated indices across a page is therefore written in
-  element order, and a straddling element commits only when both halves are
-  translated. A poisoned index word ends the instruction with a cause-19 trap
-  at that element, as a poisoned mask chunk does.
+Index reads leave their pending-read bits to the instruction's completion,
+and so do the data reads of an indexed store, whose data and index may share
+a group. A younger writer of the index register therefore waits for the
+indexed access to complete. The next instruction is taken by the address
+generator only when no index read is outstanding, so no index data of one
+instruction can land in the buffer of the next.
+
+Segment and masked full-burst accesses are not built yet. We plan them within
+the same in-order address pipeline:
 - A segment access walks segment by segment, one field per cycle, and the
   load write-back collects each field in its own group accumulator. A fault
   in field f of segment s leaves fields 0 to f-1 of segment s written and

@@ -369,7 +369,7 @@ strided                    vlse, vsse                      yes
 whole register             vl<n>re, vs<n>r                 yes
 fault-only-first           vle<eew>ff                      yes
 mask                       vlm.v, vsm.v                    yes
-indexed                    vluxei, vloxei, vsuxei, vsoxei  no
+indexed                    vluxei, vloxei, vsuxei, vsoxei  yes
 segment                    nf 2 to 8, not whole register   no
 =========================  ==============================  =========
 
@@ -382,6 +382,14 @@ sent, and their data is discarded. The trap rule is given under Traps.
 vlm.v and vsm.v move ceil(vl / 8) bytes from the base address, like a
 unit-stride access at EEW 8 with every element active. Bytes of the
 destination register past that count keep their old values.
+
+An indexed access moves data elements of SEW bits, and its width field gives
+the EEW of the indices in vs2. The address of element i is the base plus
+index i zero-extended to 64 bits. The index group has EMUL = EEW / SEW x LMUL,
+which must lie between 1/8 and 8, or the instruction is illegal (cause 2).
+Index EEW 64 is illegal in PV-E, whose ELEN is 32. Ordered and unordered forms
+behave alike: elements are accessed one by one in element order, so repeated
+addresses end with the value of the last active element.
 
 Traps
 -----
@@ -425,6 +433,11 @@ is reported instead, and a fault-only-first load traps rather than trimming
 vl. A poisoned v0 word that governs only elements below vstart or from vl on
 has no effect. The load traps again on restart unless the handler has
 rewritten v0.
+
+An indexed access whose active element has a poisoned index word traps with
+cause 19 (tval 0) at that element, load or store. Elements below it are
+written, and no element from it on is accessed. A poisoned index word of an
+element that is masked off or below vstart has no effect.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
 dropped and the drop is logged. Elements dropped for a poisoned mask word are

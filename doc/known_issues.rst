@@ -13,16 +13,15 @@ Features not built
 
    * - issue
      - reason
-   * - Indexed and segment loads and stores.
+   * - Segment loads and stores.
      - They decode as illegal (``MEM_FORMS_PRESENT``). Their campaigns,
-       ``top_mem_indexed.list``, ``top_mem_segment.list`` and the PV-E
-       ``top_e_mem_*`` lists of the same forms, run only under
-       ``make test-mem-forms``, outside ``make test``, because every line is
-       marked known until the form is built and a list with no passing line
-       fails. The harness switches ``+mem_indexed`` and ``+mem_segment`` make
-       a form legal in the model. ``seg_fault_field3`` and
-       ``indexed_store_straddle`` pass on Spike and sit in those lists. The
-       fault-only-first, mask and masked lists run in ``make test``.
+       ``top_mem_segment.list`` and ``top_e_mem_segment.list``, run only
+       under ``make test-mem-forms``, outside ``make test``, because every
+       line is marked known until the form is built and a list with no
+       passing line fails. The harness switch ``+mem_segment`` makes the form
+       legal in the model. ``seg_fault_field3`` passes on Spike and sits in
+       that list. The fault-only-first, mask, masked and indexed lists run in
+       ``make test``.
    * - Masked unit-stride accesses in full bursts with byte strobes.
      - Not built. Masked accesses still go element by element.
        ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
@@ -158,6 +157,25 @@ Weaknesses
        kept. It took one cycle off ``chain_fp32`` and raised ``axpy_fp32``
        from 88.7 to 89.2 percent there.
      - Probe of the load data buffer.
+   * - Indexed accesses send every element as its own single-beat burst (two
+       for an element that crosses a beat), even when neighbouring elements
+       fall in one beat, so an indexed stream moves at most one element per
+       beat and takes one of the 16 bursts per element.
+     - Design choice for element order, by reasoning.
+   * - Index reads and the data reads of an indexed store keep their
+       pending-read bits until the access completes, so a younger instruction
+       that writes the index register (or the data of an indexed store) waits
+       for the whole access instead of for the last read of each group.
+     - Design choice, by reasoning.
+   * - The element stage of ``pv_lsu_index`` (buffer head select, a byte
+       shift of the group and a 64-bit add) has not been timed alone with
+       ``make synth-unit``.
+     - Not yet run.
+   * - The store-release check of the load-store unit testbench maps every
+       byte to the first element of the store that writes it. With repeated
+       indices a byte of a later element that left before that element
+       committed would not be flagged there.
+     - Review of the testbench.
    * - A masked fault-only-first load that meets a poisoned v0 word past
        element 0 must trap with cause 19 rather than trim vl. No test covers
        this, because fault-only-first loads are not enabled yet.
@@ -507,10 +525,12 @@ Weaknesses
        run, so they suit only directed programs whose vector accesses are all
        known and which run without interrupts.
      - Harness design.
-   * - No test poisons an index word on purpose. The soak accepts a cause 19
-       trap of an indexed access whenever its index group may hold poison,
-       and one indexed campaign seed runs under the soak
-       (``top_mem_indexed.list``), so a poisoned index is met only by chance.
+   * - No top-level test poisons an index word on purpose. The soak accepts
+       a cause 19 trap of an indexed access whenever its index group may hold
+       poison, and one indexed campaign seed runs under the soak
+       (``top_mem_indexed.list``), so a poisoned index is met there only by
+       chance. The load-store unit testbench poisons index words on purpose
+       (``index_poison`` in ``make test-lsu``).
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later

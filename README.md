@@ -33,8 +33,8 @@ AXI.
      error log ──▶ err_irq
 ```
 
-Indexed and segment accesses are not built yet and raise an
-illegal-instruction trap in both builds.
+Segment accesses are not built yet and raise an illegal-instruction trap in
+both builds.
 
 PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
 model against Spike at Zve32f and VLEN 256 and runs random programs, reset
@@ -74,6 +74,9 @@ model. The measured results below are PV-A figures.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, fault-only-first loads and mask loads
   and stores, over AXI4 with a 16-entry micro-TLB.
+- Ordered and unordered indexed loads and stores at every index EEW and SEW
+  of the build, masked or not, with index groups read ahead of the element
+  walk and one element address per cycle.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 - PV-E: the same units at ELEN 32, with physical addresses checked against a
@@ -115,9 +118,9 @@ and the end of the program. Other targets:
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
 | `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
-| `make test-units` | the top-level lists of the multiply, FP and permute units, the IMDCT programs and the fault-only-first, mask and masked access campaigns on the RTL, part of `make test` |
-| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, and `e_short`, `e_directed`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked` on PV-E |
-| `make test-mem-forms` | the indexed and segment access campaigns, outside CI until those forms are built |
+| `make test-units` | the top-level lists of the multiply, FP and permute units, the IMDCT programs and the fault-only-first, mask, masked and indexed access campaigns on the RTL, part of `make test` |
+| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, `mem_indexed`, and `e_short`, `e_directed`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked`, `e_mem_indexed` on PV-E |
+| `make test-mem-forms` | the segment access campaigns, outside CI until that form is built |
 | `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
