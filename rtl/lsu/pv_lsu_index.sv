@@ -35,9 +35,7 @@ module pv_lsu_index
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int GOFS_W = $clog2(DLEN_B);  // byte within a group
-  localparam int LOCAL_W = $clog2(
-      8 * GROUPS_PER_REG
-  ) + 1;  // group within the index group, one past
+  localparam int LOCAL_W = $clog2(16 * GROUPS_PER_REG);  // group within the index group, one past
   localparam int IBYTE_W = VL_W + 3;  // byte offset of an index in its register group
   localparam int LANE_B_W = $clog2(LANE_W / 8);
 
