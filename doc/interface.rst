@@ -388,8 +388,8 @@ the EEW of the indices in vs2. The address of element i is the base plus
 index i zero-extended to 64 bits. The index group has EMUL = EEW / SEW x LMUL,
 which must lie between 1/8 and 8, or the instruction is illegal (cause 2).
 Index EEW 64 is illegal in PV-E, whose ELEN is 32. Ordered and unordered forms
-behave alike: elements are accessed one by one in element order, so repeated
-addresses end with the value of the last active element.
+behave alike, so a store with repeated addresses leaves the value of the last
+active element.
 
 Traps
 -----
