@@ -705,7 +705,10 @@ indices are written in element order and a straddling element commits only
 when both halves are translated. Inactive elements consume their index
 without an access. An active element whose index word is poisoned closes the
 instruction with a cause-19 trap at that element, load or store, in the same
-way as a poisoned mask chunk of a load.
+way as a poisoned mask chunk of a load. The address held by
+``pv_lsu_index`` is the base plus index i and advances only when the element
+walk pops it, so an indexed segment access can add the field offset to it and
+pop it after the last field of segment i.
 
 Index reads leave their pending-read bits to the instruction's completion,
 and so do the data reads of an indexed store, whose data and index may share
@@ -716,6 +719,7 @@ instruction can land in the buffer of the next.
 
 Segment and masked full-burst accesses are not built yet. We plan them within
 the same in-order address pipeline:
+
 - A segment access walks segment by segment, one field per cycle, and the
   load write-back collects each field in its own group accumulator. A fault
   in field f of segment s leaves fields 0 to f-1 of segment s written and

@@ -1,4 +1,4 @@
-// Index fetch of indexed accesses: reads index groups ahead and forms one element address per cycle.
+// Index fetch of indexed accesses, which reads index groups ahead and forms one element address per cycle.
 module pv_lsu_index
   import pv_pkg::*;
   import pv_lsu_pkg::*;
