@@ -944,6 +944,7 @@ module             cells     worst slack (ps)  port to port (ps)
 =================  ========  ================  =====================
 pv_commit_scan     7,377     1,161             972
 pv_fpu_fma_core    30,736    593               none
+pv_lsu_index      8,467     1,345             78
 pv_mul_lane        39,108    1,252             none
 pv_seq_rd          68,420    646               1,838
 =================  ========  ================  =====================

@@ -167,10 +167,6 @@ Weaknesses
        that writes the index register (or the data of an indexed store) waits
        for the whole access instead of for the last read of each group.
      - Design choice, by reasoning.
-   * - The element stage of ``pv_lsu_index`` (buffer head select, a byte
-       shift of the group and a 64-bit add) has not been timed alone with
-       ``make synth-unit``.
-     - Not yet run.
    * - The store-release check of the load-store unit testbench maps every
        byte to the first element of the store that writes it. With repeated
        indices a byte of a later element that left before that element
