@@ -114,6 +114,22 @@ module pv_issue_legal
   );
   assign v0_ok = !(pd_i.vd_wr && !vm && !pd_i.v0_dest_ok && vd == 5'd0);
 
+  // INDEXED SOURCES
+  // One register read at two EEWs is reserved, and a mask counts as EEW 1. So
+  // a masked access cannot take its indices from v0, and a store cannot take
+  // data and indices of different widths from one register.
+  logic indexed;
+  logic index_in_v0;
+  logic index_in_data;
+  logic index_ok;
+
+  assign indexed = (pd_i.is_load || pd_i.is_store) && pd_i.vs2_rd;
+  assign index_in_v0 = !vm && vs2 == 5'd0;
+  assign index_in_data = pd_i.is_store && pd_i.eew != sew && overlaps(
+      vd, vd_span, vs2, regnum_t'(vs2_group.nregs)
+  );
+  assign index_ok = !indexed || !(index_in_v0 || index_in_data);
+
   // VTYPE RULES
   logic fp_sew;
   logic fp_wide;
@@ -153,7 +169,7 @@ module pv_issue_legal
   assign frm_ok      = !fp_encoding || (frm_i <= 3'd4);
 
   assign dynamic_ok = (!pd_i.uses_vtype || vtype_ok) && vd_ok && vs2_ok && vs1_ok &&
-      vs2_overlap_ok && vs1_overlap_ok && v0_ok && frm_ok &&
+      vs2_overlap_ok && vs1_overlap_ok && v0_ok && index_ok && frm_ok &&
       !(pd_i.vstart_zero && vstart_i != '0);
 
   // RESULT

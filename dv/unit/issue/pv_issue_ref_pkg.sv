@@ -1063,6 +1063,10 @@ package pv_issue_ref_pkg;
     if (ok && !whole) begin
       if (nf * data_regs > 8 || vd + nf * data_regs > 32) ok = 0;
       if (load && !vm && vd == 0) ok = 0;
+      // One register read at two EEWs is reserved, and a mask counts as EEW 1
+      if (indexed && !vm && vs2 == 0) ok = 0;
+      if (indexed && !load && eew != sew && overlapped(vd, nf * data_regs, vs2, regs_of(index_e8)))
+        ok = 0;
       if (load && indexed) begin
         if (nf > 1) begin
           if (overlapped(vd, nf * data_regs, vs2, regs_of(index_e8))) ok = 0;
