@@ -387,7 +387,10 @@ An indexed access moves data elements of SEW bits, and its width field gives
 the EEW of the indices in vs2. The address of element i is the base plus
 index i zero-extended to 64 bits. The index group has EMUL = EEW / SEW x LMUL,
 which must lie between 1/8 and 8, or the instruction is illegal (cause 2).
-Index EEW 64 is illegal in PV-E, whose ELEN is 32. Ordered and unordered forms
+Index EEW 64 is illegal in PV-E, whose ELEN is 32. A register read at two
+EEWs is illegal too, with v0 read as a mask counted as EEW 1, so a masked
+access cannot take its indices from v0 and a store cannot take data and
+indices of different EEWs from one register. Ordered and unordered forms
 behave alike, so a store with repeated addresses leaves the value of the last
 active element.
 
