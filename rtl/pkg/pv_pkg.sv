@@ -108,7 +108,7 @@ package pv_pkg;
   localparam int MEM_FORM_SEGMENT = 1;
   localparam int MEM_FORM_FF = 2;
   localparam int MEM_FORM_MASK = 3;
-  localparam logic [3:0] MEM_FORMS_PRESENT = 4'b1110;
+  localparam logic [3:0] MEM_FORMS_PRESENT = 4'b1111;
 
   // Indexed segment forms also need this bit; without it they decode as illegal.
   localparam bit MEM_INDEXED_SEGMENT = 1'b0;
