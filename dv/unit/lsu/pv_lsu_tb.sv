@@ -453,6 +453,9 @@ module pv_lsu_tb;
     u = mk(store, mop, LUMOP_UNIT, eew, nf, vm, vd, base, stride, vl, vstart);
     u.rd_vd = '{en: !store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
     u.rs_vd = '{en: store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    return u;
+  endfunction
+
   function automatic uop_t mk_ix(bit store, bit ordered, int ieew, int sew, bit vm, int vd, int vs2,
                                  longint base, int vl, int vstart);
     uop_t u;
