@@ -2,7 +2,8 @@ set top $::env(TOP)
 set flist $::env(FLIST)
 set defines $::env(DEFINES)
 
-yosys read_slang {*}$defines -f $flist --top $top
+# The segment byte networks unroll past the front end's default limit of 4,000.
+yosys read_slang {*}$defines -f $flist --top $top --unroll-limit 65536
 yosys hierarchy -check -top $top
 yosys proc
 yosys flatten
