@@ -660,6 +660,8 @@ module            job
                   and walker queues, store progress for commit
 ``pv_lsu_agen``   instruction select, mask read, start address, contiguous
                   and element-wise requests to translation
+``pv_lsu_mask``   active bytes of each block of a masked unit-stride access
+                  and its burst requests
 ``pv_lsu_issue``  takes translations, sends read and store-address requests,
                   keeps the first fault and answers the shootdown drain
 ``pv_lsu_ldwb``   load data alignment, register write-back, load completion
@@ -690,8 +692,34 @@ precedence. A fault-only-first load does not trim vl on this trap. A masked
 store instead drops the poisoned elements and logs one record per
 instruction.
 
-Indexed, segment and masked full-burst accesses are not built yet. We plan
-them within the same in-order address pipeline:
+A masked unit-stride access goes in full bursts through ``pv_lsu_mask``. The
+contiguous cursor walks the body in 128-byte blocks as for an unmasked access.
+For each block the mask block works out, in one cycle, which bytes belong to
+active elements and which of the four beats hold one, and it then sends one
+request per run of active beats, one run per cycle. A block with no active
+beat costs one cycle and makes no request, so it is neither translated nor
+read. Each request carries its active bytes (128 bits) through translation to
+the walker queues, where the load write-back uses them as byte enables and
+the store packer as strobes. Bytes of inactive elements in a beat that is read
+are dropped at write-back, so inactive elements keep their old values.
+
+- The mask window holds the mask bits from the element at byte 0 of the
+  current block. It is placed by one shift after the start address is known,
+  with one block of empty elements below element 0 for a base that is not
+  block aligned, and it moves by one block of elements per block.
+- The request's first element and tval are those of its first active byte,
+  so a translation fault is taken at the first active element of the
+  faulting request, and a bus error at the first active element with a byte
+  in the failing beat.
+- A poisoned mask chunk makes a load take no element from the first element
+  it governs. The block's runs below that element are sent, and the end
+  token then carries the cause-19 trap at that element. A store drops the
+  elements of the chunk, and the first dropped element's address is logged
+  once per execution. The store's end token waits until that record has
+  been taken by the log.
+
+Indexed and segment accesses are not built yet. We plan them within the same
+in-order address pipeline:
 
 - An indexed access waits for its window slot, like a masked one, and reads
   its index group through its own operand port, one group at a time, into a
@@ -705,10 +733,6 @@ them within the same in-order address pipeline:
   load write-back collects each field in its own group accumulator. A fault
   in field f of segment s leaves fields 0 to f-1 of segment s written and
   vstart at s.
-- A masked unit-stride access goes in full bursts, with the mask carried
-  beside each request as byte enables for the write-back and strobes for the
-  store buffer. A burst whose elements are all inactive is not sent, and a
-  fault is taken at the first active element of the faulting request.
 
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately

@@ -261,6 +261,10 @@ The unit is an AXI4 master with 256-bit data and 56-bit addresses.
   responses return in request order.
 - Bursts are INCR with 1 to 4 beats of 32 bytes (size 5), start on a beat
   boundary and never cross a 4 KiB boundary.
+- A unit-stride or whole-register access sends one burst for each 128-byte
+  aligned block that its bytes touch. A masked unit-stride access sends, in
+  each such block, one burst for every run of consecutive beats that hold an
+  active element.
 - At most 16 read bursts and 16 write bursts are outstanding.
 - ``m_axi_rready_o`` is high whenever the unit is out of reset, because a read
   is sent only with load-buffer space for all its beats. The unit may hold
@@ -348,7 +352,12 @@ The unit implements RVV 1.0 with these choices:
   exception. An element that straddles a beat is assembled from both beats.
 - The vsetvl family sets vl to the smaller of AVL and VLMAX. With rs1 and rd
   both x0, vl becomes the smaller of the old vl and the new VLMAX.
-- Masked-off and prestart elements make no memory access.
+- Masked-off and prestart elements make no memory access. A masked
+  unit-stride access moves whole beats that hold at least one active element.
+  A load reads the bytes of inactive elements in those beats and discards
+  them, and a store sends them with their strobes low. A beat with no active
+  element is never read or written, so a page that holds no active element is
+  not translated and cannot fault.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
 - Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was

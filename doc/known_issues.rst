@@ -23,11 +23,6 @@ Features not built
        a form legal in the model. ``seg_fault_field3`` and
        ``indexed_store_straddle`` pass on Spike and sit in those lists. The
        fault-only-first, mask and masked lists run in ``make test``.
-   * - Masked unit-stride accesses in full bursts with byte strobes.
-     - Not built. Masked accesses still go element by element.
-       ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
-       ``top_mem_masked.list`` counts 40 read and 56 write bursts where
-       full bursts need 6 of each.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
        ``+irq_at_beat``) and the trap latency, read channel and chained store
@@ -514,9 +509,10 @@ Weaknesses
        cases are covered by ``mem_end_faults`` alone, which places them at
        the end of the TCM window.
      - Fault campaign design.
-   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst of a
-       run, so they suit only directed programs whose vector accesses are all
-       known and which run without interrupts.
+   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst in
+       the data region, which leaves out the register dump of the exit code.
+       They suit only directed programs whose vector accesses are all known
+       and which run without interrupts.
      - Harness design.
    * - No test poisons an index word on purpose. The soak accepts a cause 19
        trap of an indexed access whenever its index group may hold poison,

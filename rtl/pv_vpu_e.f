@@ -80,6 +80,7 @@ rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
 rtl/lsu/pv_lsu_ldwb.sv
 rtl/lsu/pv_lsu_stpk.sv
+rtl/lsu/pv_lsu_mask.sv
 rtl/lsu/pv_lsu_agen.sv
 rtl/lsu/pv_lsu_issue.sv
 rtl/lsu/pv_lsu.sv

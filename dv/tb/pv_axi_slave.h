@@ -37,6 +37,8 @@ class AxiSlave {
   uint64_t write_errors = 0;
   uint64_t read_bursts = 0;     // AR accepted
   uint64_t write_bursts = 0;    // AW accepted
+  uint64_t timed_read_bursts = 0;   // AR and AW of bursts in [timed_low, timed_high)
+  uint64_t timed_write_bursts = 0;
   uint64_t write_responses = 0;  // B taken
 
   void reset() {
@@ -180,6 +182,7 @@ class AxiSlave {
     check_burst("AR", address, len, top_.m_axi_arsize_o, top_.m_axi_arburst_o);
     if (reads_.size() >= MAX_BURSTS) report_.error(cycle_, "more than 16 read bursts outstanding");
     ++read_bursts;
+    if (address >= timed_low && address < timed_high) ++timed_read_bursts;
     Burst burst;
     burst.address = address & ~uint64_t(BEAT_BYTES - 1);
     burst.beats = (len & 3) + 1;
@@ -200,6 +203,7 @@ class AxiSlave {
     burst.beats = (len & 3) + 1;
     writes_.push_back(burst);
     ++write_bursts;
+    if (address >= timed_low && address < timed_high) ++timed_write_bursts;
   }
 
   void accept_write_beat() {

@@ -388,18 +388,22 @@ class Testbench {
 #endif
   }
 
-  // Burst counts of a directed program whose accesses must go in full bursts
+  // Burst counts of a directed program whose accesses must go in full bursts.
+  // Only bursts in the data region count, which leaves out the register dump.
   void check_bursts(uint64_t read_max, uint64_t write_max) {
     if (!read_max && !write_max) return;
 #ifdef PV_BUILD_E
     report.error(cycle, "burst counts are measured on PV-A only");
 #else
-    std::printf("INFO %llu read and %llu write bursts\n", (unsigned long long)axi_.read_bursts,
+    const uint64_t reads = axi_.timed_read_bursts;
+    const uint64_t writes = axi_.timed_write_bursts;
+    std::printf("INFO %llu read and %llu write bursts in the data region, %llu and %llu in all\n",
+                (unsigned long long)reads, (unsigned long long)writes, (unsigned long long)axi_.read_bursts,
                 (unsigned long long)axi_.write_bursts);
-    if (read_max && axi_.read_bursts > read_max)
-      report.error(cycle, std::to_string(axi_.read_bursts) + " read bursts, over " + std::to_string(read_max));
-    if (write_max && axi_.write_bursts > write_max)
-      report.error(cycle, std::to_string(axi_.write_bursts) + " write bursts, over " + std::to_string(write_max));
+    if (read_max && reads > read_max)
+      report.error(cycle, std::to_string(reads) + " read bursts, over " + std::to_string(read_max));
+    if (write_max && writes > write_max)
+      report.error(cycle, std::to_string(writes) + " write bursts, over " + std::to_string(write_max));
 #endif
   }
 
@@ -808,11 +812,11 @@ int main(int argc, char **argv) {
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
-  if (chain_gap_max) {
+  if (chain_gap_max || read_bursts_max || write_bursts_max) {
     if (image.symbols.count("data_base"))
       bench.time_writes_in(image.symbols.at("data_base"), 0x20000);
     else
-      bench.report.error(0, "no data_base symbol to time the chained store in");
+      bench.report.error(0, "no data_base symbol to time the chained store or count bursts in");
   }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);

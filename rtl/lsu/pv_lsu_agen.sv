@@ -79,6 +79,7 @@ module pv_lsu_agen
   logic nu_maskls;
   logic nu_contig;
   logic nu_masked;
+  logic nu_mburst;
   logic nu_empty;
   logic nu_stop;
 
@@ -90,6 +91,7 @@ module pv_lsu_agen
   logic cur_ff;
   logic cur_contig;
   logic cur_masked;
+  logic cur_mburst;  // masked unit-stride in bursts
   logic [1:0] cur_eew;
   logic [4:0] cur_vd;
   logic [VL_W-1:0] cur_evl;
@@ -127,7 +129,23 @@ module pv_lsu_agen
   logic [RO_W-1:0] c_rem;
   logic [7:0] c_len;
   logic c_last;
+  logic c_adv;
   lsu_desc_t c_desc;
+
+  // Masked bursts
+  logic mb_run;
+  logic mb_req;
+  lsu_desc_t mb_desc;
+  logic [VA_W-1:0] mb_xl_va;
+  logic [7:0] mb_xl_bytes;
+  logic mb_adv;
+  logic mb_end;
+  logic [VL_W-1:0] mb_end_limit;
+  logic mb_end_stopped;
+  logic mb_end_poison;
+  logic mb_drop_pend;
+  logic [VA_W-1:0] mb_drop_va;
+  logic mb_drop_ack;
 
   // Element cursor
   logic [VL_W-1:0] elem;
@@ -190,8 +208,9 @@ module pv_lsu_agen
   assign nu_whole = nu.mop == MOP_UNIT && nu.umop == LUMOP_WHOLE;
   assign nu_maskls = nu.mop == MOP_UNIT && nu.umop == LUMOP_MASK;
   assign nu_eew = nu_maskls ? 2'd0 : nu.eew[1:0];
-  assign nu_contig = nu.mop == MOP_UNIT && (nu.vm || nu_whole || nu_maskls);
+  assign nu_contig = (nu.mop == MOP_UNIT && (nu.vm || nu_whole || nu_maskls)) || nu_mburst;
   assign nu_masked = !nu.vm && !nu_whole && !nu_maskls;
+  assign nu_mburst = nu_masked && nu.mop == MOP_UNIT && nu.nf == '0;
 
   always_comb begin
     if (nu_whole) begin
@@ -266,6 +285,7 @@ module pv_lsu_agen
       cur_ff      <= !take_st && nu.mop == MOP_UNIT && nu.umop == LUMOP_FF;
       cur_contig  <= nu_contig;
       cur_masked  <= nu_masked;
+      cur_mburst  <= nu_mburst;
       cur_eew     <= nu_eew;
       cur_vd      <= nu.vd;
       cur_evl     <= nu_evl;
@@ -340,7 +360,7 @@ module pv_lsu_agen
       if (m_mult[0]) cur_va <= cur_va + m_cand;
       m_cand <= m_cand << 1;
       m_mult <= m_mult >> 1;
-    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req) begin
+    end else if (ag_state == AG_GEN && cur_contig && c_adv) begin
       cur_va <= c_last ? {cur_va[VA_W-1:CHUNK_W], cur_va[CHUNK_W-1:0] + c_len[CHUNK_W-1:0]}
                        : {cur_hi_next, CHUNK_W'(0)};
     end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split) begin
@@ -351,7 +371,7 @@ module pv_lsu_agen
   always_ff @(posedge clk_i) begin
     if (ag_state == AG_PREP2) begin
       cur_hi_next <= cur_va[VA_W-1:CHUNK_W] + 1'b1;
-    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req && !c_last) begin
+    end else if (ag_state == AG_GEN && cur_contig && c_adv && !c_last) begin
       cur_hi_next <= cur_hi_next + 1'b1;
     end
   end
@@ -365,6 +385,7 @@ module pv_lsu_agen
   assign c_rem  = ro_end - ro_cur;
   assign c_last = c_rem <= RO_W'(c_room);
   assign c_len  = c_last ? 8'(c_rem) : c_room;
+  assign c_adv  = cur_mburst ? mb_adv : emit_fire && emit_req;
 
   always_comb begin
     c_desc          = '0;
@@ -385,11 +406,48 @@ module pv_lsu_agen
     c_desc.tval     = cur_base + VA_W'(elem_start(ro_cur, cur_eew));
   end
 
+  // MASKED BURSTS
+  assign mb_run = ag_state == AG_GEN && cur_mburst && !ag_abort && !cur_kill;
+  assign mb_drop_ack = mb_drop_pend && !mp_valid;
+
+  pv_lsu_mask u_mask (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .eew_i        (cur_eew),
+      .store_i      (cur_store),
+      .evl_i        (cur_evl),
+      .base_i       (cur_base),
+      .mask_i       (mask_bits),
+      .poison_i     (mask_poison),
+      .place_i      (ag_state == AG_PREP2 && cur_mburst),
+      .clear_i      (cur_kill),
+      .run_i        (mb_run),
+      .va_i         (cur_va),
+      .ro_i         (ro_cur),
+      .len_i        (c_len),
+      .last_i       (c_last),
+      .stop_i       (stop_hit),
+      .chunk_desc_i (c_desc),
+      .req_o        (mb_req),
+      .desc_o       (mb_desc),
+      .xl_va_o      (mb_xl_va),
+      .xl_bytes_o   (mb_xl_bytes),
+      .room_i       (emit_room),
+      .adv_o        (mb_adv),
+      .end_o        (mb_end),
+      .end_limit_o  (mb_end_limit),
+      .end_stopped_o(mb_end_stopped),
+      .end_poison_o (mb_end_poison),
+      .drop_pend_o  (mb_drop_pend),
+      .drop_va_o    (mb_drop_va),
+      .drop_ack_i   (mb_drop_ack)
+  );
+
   always_ff @(posedge clk_i) begin
     if (ag_state == AG_PREP) begin
       ro_cur <= RO_W'(cur_vstart) << cur_eew;
       ro_end <= RO_W'(cur_evl) << cur_eew;
-    end else if (ag_state == AG_GEN && cur_contig && emit_fire && emit_req) begin
+    end else if (ag_state == AG_GEN && cur_contig && c_adv) begin
       ro_cur <= ro_cur + RO_W'(c_len);
     end
   end
@@ -443,7 +501,13 @@ module pv_lsu_agen
     go_end_stopped = 1'b0;
     go_end_poison  = 1'b0;
     if (ag_state == AG_GEN && !ag_abort) begin
-      if (cur_contig) begin
+      if (cur_mburst) begin
+        emit_req       = mb_req;
+        go_end         = mb_end;
+        go_end_limit   = mb_end_limit;
+        go_end_stopped = mb_end_stopped;
+        go_end_poison  = mb_end_poison;
+      end else if (cur_contig) begin
         if (stop_hit) begin
           go_end         = 1'b1;
           go_end_limit   = VL_W'(ro_cur >> cur_eew);
@@ -529,8 +593,8 @@ module pv_lsu_agen
   end
 
   // Mask poison of a store drops the element and is logged once per instruction.
-  assign mp_start = ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
-                 && elem < cur_evl && !mp_valid && !mp_logged;
+  assign mp_start = ((ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
+                   && elem < cur_evl && !mp_valid) || mb_drop_ack) && !mp_logged;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -556,22 +620,23 @@ module pv_lsu_agen
       mp_rec.kind <= ERR_POISON_ST;
       mp_rec.vreg <= 5'd0;
       mp_rec.tag  <= cur_tag;
-      mp_rec.addr <= cur_va;
+      mp_rec.addr <= cur_mburst ? mb_drop_va : cur_va;
       mp_rec.irq  <= 1'b1;
     end
   end
 
   assign mp_valid_o = mp_valid;
-  assign mp_rec_o   = mp_rec;
+  assign mp_rec_o = mp_rec;
 
   // ================================================================
   // EMISSION TO TRANSLATION
   // ================================================================
 
-  assign emit_end   = ag_state == AG_END;
-  assign emit_desc  = emit_end ? end_token() : (cur_contig ? c_desc : o_desc);
-  assign emit_room  = !tq_full_i && (emit_end || xl_req_ready_i);
-  assign emit_fire  = (emit_req || emit_end) && emit_room && !cur_kill;
+  // A masked store ends only after its drop record has been started
+  assign emit_end = ag_state == AG_END && !mb_drop_pend;
+  assign emit_desc = emit_end ? end_token() : (cur_mburst ? mb_desc : cur_contig ? c_desc : o_desc);
+  assign emit_room = !tq_full_i && (emit_end || xl_req_ready_i);
+  assign emit_fire = (emit_req || emit_end) && emit_room && !cur_kill;
 
   function automatic lsu_desc_t end_token();
     lsu_desc_t token;
@@ -593,8 +658,8 @@ module pv_lsu_agen
   endfunction
 
   assign xl_req_valid_o = emit_req && !tq_full_i && !cur_kill;
-  assign xl_req_vaddr_o = cur_contig ? cur_va : o_pva;
-  assign xl_req_bytes_o = cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
+  assign xl_req_vaddr_o = cur_mburst ? mb_xl_va : cur_contig ? cur_va : o_pva;
+  assign xl_req_bytes_o = cur_mburst ? mb_xl_bytes : cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
   assign xl_req_store_o = cur_store;
   assign xl_req_slot_o = SLOT_W'(cur_mid);
 

@@ -40,6 +40,7 @@ module pv_lsu_ldwb
   lsu_piece_t              piece;
   logic       [ELEM_W-1:0] piece_elem;
   logic       [  VA_W-1:0] piece_va;
+  logic       [       2:0] piece_beat;
   logic                    beat_first;
   logic                    advance;
   logic                    restart;
@@ -65,6 +66,12 @@ module pv_lsu_ldwb
   logic       [MEM_DW-1:0] rot;
   logic       [DLEN_B-1:0] en_lo;
   logic       [DLEN_B-1:0] en_hi;
+  logic       [MEM_DB-1:0] beat_act;  // memory bytes of active elements
+  logic       [DLEN_B-1:0] act_pos;  // the same by group position
+  logic       [MEM_DB-1:0] err_cand;
+  logic       [MEM_DB-1:0] err_upto;
+  logic       [BEAT_W-1:0] err_pos;
+  logic       [  RO_W-1:0] err_ro;  // first active byte of the beat
   logic                    fills_group;
   logic                    jump;
   logic                    is_req;
@@ -104,6 +111,7 @@ module pv_lsu_ldwb
       .piece_o     (piece),
       .elem_o      (piece_elem),
       .elem_va_o   (piece_va),
+      .beat_o      (piece_beat),
       .beat_first_o(beat_first)
   );
 
@@ -120,10 +128,26 @@ module pv_lsu_ldwb
   assign piece_pos = piece.ro[BEAT_W-1:0];
   assign rot = rotate_bytes(rdat_data_i, piece.bo - piece_pos);
 
+  // MASKED BURSTS
+  // Bytes of inactive elements in a masked burst are read but not written.
+  always_comb begin
+    beat_act = '1;
+    if (desc_i.masked) beat_act = MEM_DB'(desc_i.act >> (MEM_DB * int'(piece_beat)));
+    act_pos  = rotate_enables(beat_act, piece.bo - piece_pos);
+    err_cand = beat_act & ({MEM_DB{1'b1}} << piece.bo);
+    err_upto = err_cand;
+    for (int s = 1; s < MEM_DB; s = s * 2) err_upto = err_upto | (err_upto << s);
+    err_pos = '0;
+    for (int j = 0; j < MEM_DB; j++) begin
+      if (err_cand[j] && !(j > 0 && err_upto[j-1])) err_pos = err_pos | BEAT_W'(j);
+    end
+    err_ro = piece.ro + RO_W'(err_pos - piece.bo);
+  end
+
   always_comb begin
     for (int j = 0; j < DLEN_B; j++) begin
-      en_lo[j] = (j >= int'(piece_pos)) && (j < int'(piece_pos) + int'(piece.len));
-      en_hi[j] = (j + DLEN_B < int'(piece_pos) + int'(piece.len));
+      en_lo[j] = (j >= int'(piece_pos)) && (j < int'(piece_pos) + int'(piece.len)) && act_pos[j];
+      en_hi[j] = (j + DLEN_B < int'(piece_pos) + int'(piece.len)) && act_pos[j];
     end
   end
 
@@ -198,9 +222,9 @@ module pv_lsu_ldwb
     if (advance) begin
       ip_mid <= desc_i.mid;
       if (beat_err && !err_seen) begin
-        err_elem <= desc_i.contig ? ELEM_W'(piece.ro >> desc_i.eew) : piece_elem;
+        err_elem <= desc_i.contig ? ELEM_W'(err_ro >> desc_i.eew) : piece_elem;
         err_tval <= desc_i.contig ? ctx_base_i[desc_i.mid] + VA_W'(elem_start(
-            piece.ro, desc_i.eew
+            err_ro, desc_i.eew
         )) : piece_va;
       end
       if (!skip) begin

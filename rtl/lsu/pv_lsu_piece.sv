@@ -12,6 +12,7 @@ module pv_lsu_piece
     output lsu_piece_t              piece_o,
     output logic       [ELEM_W-1:0] elem_o,       // element of the piece, element-wise requests
     output logic       [  VA_W-1:0] elem_va_o,    // its address
+    output logic       [       2:0] beat_o,       // beat of the piece within its request
     output logic                    beat_first_o  // first piece of its beat
 );
 
@@ -67,6 +68,7 @@ module pv_lsu_piece
   assign unused_desc = ^desc_i;
 
   assign elem_o    = elem;
+  assign beat_o    = beat;
   assign elem_va_o = va;
 
   // PROGRESS

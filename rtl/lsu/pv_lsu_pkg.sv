@@ -32,32 +32,34 @@ package pv_lsu_pkg;
   // bytes (unit-stride, whole-register) or a run of consecutive elements that
   // share one beat. An end token closes an instruction.
   typedef struct packed {
-    logic              is_end;
-    logic [MID_W-1:0]  mid;
-    logic [TAG_W-1:0]  tag;
-    logic              store;
-    logic              contig;
-    logic [1:0]        eew;
-    logic [4:0]        vd;
+    logic is_end;
+    logic [MID_W-1:0] mid;
+    logic [TAG_W-1:0] tag;
+    logic store;
+    logic contig;
+    logic [1:0] eew;
+    logic [4:0] vd;
     // request
-    logic [2:0]        beats;
+    logic [2:0] beats;
     logic [BEAT_W-1:0] bo_first;  // first body byte in the first beat
-    logic [BEAT_W:0]   end_last;  // one past the last body byte in the last beat
-    logic [RO_W-1:0]   ro_lo;     // register offset of the first byte
-    logic [RO_W-1:0]   ro_hi;     // register offset one past the last byte
+    logic [BEAT_W:0] end_last;  // one past the last body byte in the last beat
+    logic [RO_W-1:0] ro_lo;  // register offset of the first byte
+    logic [RO_W-1:0] ro_hi;  // register offset one past the last byte
     logic [ELEM_W-1:0] e_first;
     logic [ELEM_W-1:0] e_last;
-    logic [2:0]        first_lo;  // element-wise: first byte taken of e_first
-    logic [3:0]        last_hi;   // element-wise: one past the last byte taken of e_last
-    logic [VL_W-1:0]   front;     // elements below this are translated once this request is
-    logic [VA_W-1:0]   va;        // element-wise: address of e_first; end: base address
-    logic [VA_W-1:0]   tval;      // address of the first element, reported on a fault
+    logic [2:0] first_lo;  // element-wise: first byte taken of e_first
+    logic [3:0] last_hi;  // element-wise: one past the last byte taken of e_last
+    logic [VL_W-1:0] front;  // elements below this are translated once this request is
+    logic [VA_W-1:0] va;  // element-wise: address of e_first; end: base address
+    logic [VA_W-1:0] tval;  // address of the first element, reported on a fault
+    logic masked;  // contiguous: only the bytes set in act belong to active elements
+    logic [CHUNK_B-1:0] act;  // per byte of the request's beats, from its first beat
     // end token
-    logic [VL_W-1:0]   limit;     // first element not done
-    logic              stopped;
-    logic              trap;
-    logic              ff;        // fault-only-first: a fault past element 0 trims vl
-    logic [5:0]        cause;
+    logic [VL_W-1:0] limit;  // first element not done
+    logic stopped;
+    logic trap;
+    logic ff;  // fault-only-first: a fault past element 0 trims vl
+    logic [5:0] cause;
   } lsu_desc_t;
 
   // Groups of store data a request needs
@@ -81,6 +83,15 @@ package pv_lsu_pkg;
   // Register offset of the first byte of the element holding byte ro
   function automatic logic [RO_W-1:0] elem_start(input logic [RO_W-1:0] ro, input logic [1:0] eew);
     return (ro >> eew) << eew;
+  endfunction
+
+  function automatic logic [MEM_DB-1:0] rotate_enables(input logic [MEM_DB-1:0] bits,
+                                                       input logic [MEM_BEAT_OFS_W-1:0] amount);
+    logic [MEM_DB-1:0] result;
+    for (int j = 0; j < MEM_DB; j++) begin
+      result[j] = bits[(j+int'(amount))%MEM_DB];
+    end
+    return result;
   endfunction
 
   function automatic logic [MEM_DW-1:0] rotate_bytes(input logic [MEM_DW-1:0] data,

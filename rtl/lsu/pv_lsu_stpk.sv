@@ -195,6 +195,9 @@ module pv_lsu_stpk
   lsu_piece_t                piece;
   logic       [  ELEM_W-1:0] unused_piece_elem;
   logic       [    VA_W-1:0] unused_piece_va;
+  logic       [         2:0] piece_beat;
+  logic       [  MEM_DB-1:0] beat_act;
+  logic       [  MEM_DB-1:0] take_act;
   logic                      beat_first;
   logic                      advance;
   logic                      restart;
@@ -268,6 +271,7 @@ module pv_lsu_stpk
       .piece_o     (piece),
       .elem_o      (unused_piece_elem),
       .elem_va_o   (unused_piece_va),
+      .beat_o      (piece_beat),
       .beat_first_o(beat_first)
   );
 
@@ -328,7 +332,12 @@ module pv_lsu_stpk
   assign win_kill = squash_valid_i && (lo_valid || hi_valid) && squash_mask_i[win_mid];
 
   // BYTE SELECTION
+  // Inactive bytes of a masked burst keep their strobes low and are never
+  // counted as poison drops.
   always_comb begin
+    beat_act = '1;
+    if (desc_i.masked) beat_act = MEM_DB'(desc_i.act >> (MEM_DB * int'(piece_beat)));
+    take_act = rotate_enables(beat_act, piece.bo);
     win_data = {eff_hi.data, eff_lo.data};
     for (int l = 0; l < LANES; l++) begin
       win_poison[LANE_B*l+:LANE_B]        = {LANE_B{eff_lo.poison[l]}};
@@ -337,12 +346,12 @@ module pv_lsu_stpk
     take_data   = MEM_DW'(win_data >> (8 * piece_pos));
     take_poison = MEM_DB'(win_poison >> piece_pos);
     for (int i = 0; i < MEM_DB; i++) begin
-      take_keep[i] = (i < int'(piece.len)) && !take_poison[i]
+      take_keep[i] = (i < int'(piece.len)) && !take_poison[i] && take_act[i]
                   && ((RO_W + 3)'(piece.ro) + (RO_W + 3)'(i) < clip_limit);
     end
     poison_drop = 1'b0;
     for (int i = 0; i < MEM_DB; i++) begin
-      if (i < int'(piece.len) && take_poison[i]) poison_drop = 1'b1;
+      if (i < int'(piece.len) && take_poison[i] && take_act[i]) poison_drop = 1'b1;
     end
     place_data = rotate_bytes(take_data, MEM_BEAT_OFS_W'(MEM_DB) - piece.bo);
     place_strb = rotate_bits(take_keep, MEM_BEAT_OFS_W'(MEM_DB) - piece.bo);

@@ -1783,6 +1783,53 @@ module pv_lsu_tb;
         if (lsu_err_count == 0) fail("poisoned store mask was not logged");
       end
 
+      // Sparse masks go in full bursts of active beats only. The upper half of
+      // each access lies on an unmapped page with every element inactive, so
+      // it must not fault. A poisoned mask word then traps a masked load at
+      // its first element and makes a masked store drop and log its elements.
+      "masked_burst": begin
+        int ar_before;
+        int aw_before;
+        reissue = 0;
+        setup_region(4);
+        pt4k[(BASE>>>12)+2].valid = 0;
+        for (int i = 0; i < 64; i++) begin
+          vrf[i] = 8'h00;
+        end
+        vrf[0]  = 8'h08;  // element 3
+        vrf[5]  = 8'h01;  // element 40
+        vrf[8]  = 8'h40;  // element 70
+        vrf[16] = 8'h04;  // element 130
+        vrf[25] = 8'h01;  // element 200
+        vrf[31] = 8'h04;  // element 250
+        for (int i = 0; i < 64; i++) gold_vrf[i] = vrf[i];
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 8, BASE + 2 * 4096 - 256, 0, 512, 0));
+        add(mk(1, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 16, BASE + 2 * 4096 - 256, 0, 512, 0));
+        run_until_idle(40000);
+        checks++;
+        if (ar_count != 3 || aw_count != 3)
+          fail($sformatf("%0d read and %0d write bursts, expected 3 and 3", ar_count, aw_count));
+        if (traps_seen != 0) fail("an inactive element faulted");
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 2, 0, 0, 24, BASE + 4096 + 3, 0, 64, 0));
+        add(mk(1, MOP_UNIT, LUMOP_UNIT, 1, 0, 0, 8, BASE + 3 * 4096 + 1001, 0, 100, 1));
+        add(mk(0, MOP_UNIT, LUMOP_FF, 3, 0, 0, 16, BASE + 2 * 4096 - 40, 0, 64, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 0 || trims_seen != 1) fail("the masked fault-only-first load did not trim at element 40");
+        ar_before = ar_count;
+        aw_before = aw_count;
+        poison_word[1] = 1;
+        add(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 24, BASE + 100, 0, 300, 0));
+        add(mk(1, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 24, BASE + 3 * 4096 + 7, 0, 300, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 1) fail($sformatf("%0d traps, expected one on the poisoned mask", traps_seen));
+        if (lsu_err_count == 0) fail("poisoned store mask was not logged");
+        if (ar_count - ar_before != 2 || aw_count - aw_before != 4)
+          fail($sformatf("%0d read and %0d write bursts around the poisoned word, expected 2 and 4",
+                         ar_count - ar_before, aw_count - aw_before));
+      end
+
       // Random program on one 2 MiB page
       "big_page": begin
         pt2m[BASE>>>21] = '{

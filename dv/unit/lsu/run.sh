@@ -17,6 +17,7 @@ SRC=(
   "$ROOT/rtl/lsu/pv_lsu_piece.sv"
   "$ROOT/rtl/lsu/pv_lsu_ldwb.sv"
   "$ROOT/rtl/lsu/pv_lsu_stpk.sv"
+  "$ROOT/rtl/lsu/pv_lsu_mask.sv"
   "$ROOT/rtl/lsu/pv_lsu_agen.sv"
   "$ROOT/rtl/lsu/pv_lsu_issue.sv"
   "$ROOT/rtl/lsu/pv_lsu.sv"
@@ -33,7 +34,7 @@ verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module pv_lsu_tb -Mdir "$OBJ" -o pv_lsu_tb "${SRC[@]}" > "$BUILD/lsu_build.log" 2>&1 \
   || { tail -30 "$BUILD/lsu_build.log"; echo "FAIL build"; exit 1; }
 
-TESTS=${TESTS:-"stride_store_128 fault_elem64 slot_reuse free_at_w load_after_store strides overlap_store straddle shootdown bus_errors stops reset_mid big_page mask_poison mask_poison_load stream stream_st fof fof_random:1 fof_random:2 fof_random:3 random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8"}
+TESTS=${TESTS:-"stride_store_128 fault_elem64 slot_reuse free_at_w load_after_store strides overlap_store straddle shootdown bus_errors stops reset_mid big_page mask_poison mask_poison_load masked_burst stream stream_st fof fof_random:1 fof_random:2 fof_random:3 random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8"}
 fails=0
 for t in $TESTS; do
   name=${t%%:*}

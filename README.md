@@ -73,7 +73,9 @@ model. The measured results below are PV-A figures.
   full subnormal support and fflags in program order.
 - Unit-stride, strided and whole-register loads and stores at every EEW,
   masked, misaligned and across pages, fault-only-first loads and mask loads
-  and stores, over AXI4 with a 16-entry micro-TLB.
+  and stores, over AXI4 with a 16-entry micro-TLB. Masked unit-stride
+  accesses go in full bursts of the beats that hold an active element, with
+  byte enables on write-back and strobes on store.
 - In-order commit with per-element store release, precise traps and
   interrupts with an eight-group undo log, fence and shootdown handshakes.
 - PV-E: the same units at ELEN 32, with physical addresses checked against a
