@@ -694,11 +694,13 @@ instruction.
 
 A masked unit-stride access goes in full bursts through ``pv_lsu_mask``. The
 contiguous cursor walks the body in 128-byte blocks as for an unmasked access.
-For each block the mask block works out, in one cycle, which bytes belong to
-active elements and which of the four beats hold one, and it then sends one
-request per run of active beats, one run per cycle. A block with no active
-beat costs one cycle and makes no request, so it is neither translated nor
-read. Each request carries its active bytes (128 bits) through translation to
+Each block takes three cycles before its first request. The mask block takes
+the block's bounds from the cursor, then works out which bytes belong to
+active elements and which of the four beats hold one, and then finds the
+first active element of each beat. It sends one request per run of active
+beats, one run per cycle. A block with no active beat makes no request, so
+it is neither translated nor read. A masked access therefore moves at most
+four beats in four cycles, and an inactive page costs 96 cycles. Each request carries its active bytes (128 bits) through translation to
 the walker queues, where the load write-back uses them as byte enables and
 the store packer as strobes. Bytes of inactive elements in a beat that is read
 are dropped at write-back, so inactive elements keep their old values.

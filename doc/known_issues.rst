@@ -147,6 +147,28 @@ Weaknesses
        is therefore not caught, and ``mask_poison_load`` in ``make test-lsu``
        is the only exact check of the trap element.
      - Bit-flip soak design.
+   * - Every request descriptor carries the 128 active-byte bits of a masked
+       burst, used or not, through the translation queue (8 entries), the
+       issue stage and the walker queues (24 and 16). That is about 6,300
+       flops in PV-A, where a side queue for masked requests alone would be
+       smaller. The mask window of ``pv_lsu_mask`` adds 640 flops and a
+       640-bit shifter that places it.
+     - Design of the masked burst path.
+   * - A masked unit-stride access spends three cycles on each 128-byte
+       block before its first request, so an inactive page holds the address
+       pipeline for 96 cycles, and younger memory instructions wait behind
+       it. An interrupt stops the access only between blocks.
+     - Design of the masked burst path.
+   * - The mask block of a store scans ahead of translation, so the drop
+       record of a poisoned mask chunk can be logged although an earlier
+       request of the same store then faults and the dropped elements would
+       not have been reached. The element-wise path behaves the same way.
+     - Reasoning on the masked burst path.
+   * - ``pv_lsu_mask`` has not been through synthesis. Its longest path by
+       estimate is the scan, from the mask window through the poison flags,
+       a 128-bit prefix OR and the byte expansion to the active-byte
+       register, about 20 gate levels.
+     - Reasoning by the designer; no synthesis run.
    * - In the soak, an AXI write that differs from the model behind a byte
        the unit may have dropped for poison is reported at the end of the
        run, not in its cycle. A younger store's write leaves on commit and

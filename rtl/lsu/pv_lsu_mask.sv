@@ -53,10 +53,12 @@ module pv_lsu_mask
   localparam int NSEG = (MASK_W + CHUNK_B - 2) / MASK_W + 1;  // mask chunks one data chunk can touch
   localparam int EXP_W = CHUNK_B + 8;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MB_IDLE,
     MB_FILL,
+    MB_TAKE,
     MB_SCAN,
+    MB_HOLD,
     MB_EMIT
   } mb_state_e;
 
@@ -81,55 +83,56 @@ module pv_lsu_mask
   // DECLARATIONS
   // ================================================================
 
-  mb_state_e                             mb_state;
-  logic        [  WIN_W-1:0]             win;  // mask bits from the element at chunk byte 0
-  logic        [   SH_W-1:0]             win_shift;
-  logic signed [   EC_W-1:0]             ecur;  // element at chunk byte 0
-  logic        [        2:0]             mis;  // bytes of that element below the chunk
-  logic        [        7:0]             chunk_elems;
+  mb_state_e                           mb_state;
+  logic        [  WIN_W-1:0]           win;  // mask bits from the element at chunk byte 0
+  logic        [   SH_W-1:0]           win_shift;
+  logic signed [   EC_W-1:0]           ecur;  // element at chunk byte 0
+  logic signed [   EC_W-1:0]           ecur_next;
+  logic        [        2:0]           mis;  // bytes of that element below the chunk
+  logic        [        7:0]           chunk_elems;
+  logic        [   NSEG-1:0]           seg_poison;  // mask chunks from the one of ecur on
+
+  // Chunk taken from the cursor
+  logic        [CHUNK_W-1:0]           lo;
+  logic        [  CHUNK_W:0]           hi;
+  logic        [CHUNK_W-1:0]           lo_q;
+  logic        [  CHUNK_W:0]           hi_q;
+  logic        [  CHUNK_W:0]           r_lo_q;  // elements with a body byte in the chunk
+  logic        [  CHUNK_W:0]           r_hi_q;
+  logic        [   RO_W-1:0]           ro_q;
+  logic                                last_q;
 
   // Scan
-  logic        [CHUNK_W-1:0]             lo;
-  logic        [  CHUNK_W:0]             hi;
-  logic        [  CHUNK_W:0]             r_lo;
-  logic        [  CHUNK_W:0]             r_hi;
-  logic        [ LOG_MW-1:0]             q;
-  logic signed [   EC_W-1:0]             wf;
-  logic        [   NSEG-1:0]             seg_poison;
-  logic        [CHUNK_B-1:0]             body_e;
-  logic        [CHUNK_B-1:0]             pw;
-  logic        [CHUNK_B-1:0]             pb;
-  logic        [CHUNK_B-1:0]             pb_upto;
-  logic        [CHUNK_B-1:0]             ea;
-  logic        [  EXP_W-1:0]             ex;
-  logic        [CHUNK_B-1:0]             act;
-  logic        [     NB-1:0]             beat_act;
-  logic        [     NB-1:0][BEAT_W-1:0] beat_first;
-  logic                                  poison_hit;
-  logic        [   VL_W-1:0]             poison_elem;
+  logic        [ LOG_MW-1:0]           q;
+  logic        [CHUNK_B-1:0]           body_e;
+  logic        [CHUNK_B-1:0]           pw;
+  logic        [CHUNK_B-1:0]           pb;
+  logic        [CHUNK_B-1:0]           pb_upto;
+  logic        [CHUNK_B-1:0]           ea;
+  logic        [  EXP_W-1:0]           ex;
+  logic        [CHUNK_B-1:0]           act;
+  logic        [     NB-1:0]           beat_act;
+  logic        [   VL_W-1:0]           poison_elem;
 
   // Chunk held for emission
-  logic        [CHUNK_B-1:0]             act_q;
-  logic        [     NB-1:0]             left_q;
-  logic        [     NB-1:0][  VL_W-1:0] first_q;  // first active element of each beat
-  logic        [CHUNK_W-1:0]             lo_q;
-  logic        [  CHUNK_W:0]             hi_q;
-  logic        [   RO_W-1:0]             ro_q;
-  logic                                  last_q;
-  logic                                  pstop_q;  // load stops at a poisoned mask chunk
-  logic        [   VL_W-1:0]             pelem_q;
+  logic        [CHUNK_B-1:0]           act_q;
+  logic        [     NB-1:0]           left_q;
+  logic        [     NB-1:0][VL_W-1:0] first_q;  // first active element of each beat
+  logic                                pstop_q;  // load stops at a poisoned mask chunk
+  logic        [   VL_W-1:0]           pelem_q;
 
   // Run
-  logic        [     NB-1:0]             run;
-  logic        [   NB_W-1:0]             k0;
-  logic        [   NB_W-1:0]             k1;
-  logic        [  CHUNK_W:0]             run_lo;
-  logic        [  CHUNK_W:0]             run_hi;
-  logic                                  run_rest;  // the run takes every beat left
-  logic                                  fire;
-  logic        [   VL_W-1:0]             run_first;
+  logic        [     NB-1:0]           run;
+  logic        [   NB_W-1:0]           k0;
+  logic        [   NB_W-1:0]           k1;
+  logic        [  CHUNK_W:0]           run_lo;
+  logic        [  CHUNK_W:0]           run_hi;
+  logic                                run_rest;  // the run takes every beat left
+  logic                                fire;
+  logic        [   VL_W-1:0]           run_first;
 
-  logic                                  drop_seen;
+  logic                                drop_seen;
+  logic        [   VL_W-1:0]           drop_elem;
 
   // ================================================================
   // MASK WINDOW
@@ -137,6 +140,8 @@ module pv_lsu_mask
 
   // Register offset of chunk byte 0 can be below zero when the base is not
   // chunk-aligned, so the window keeps one chunk of empty elements below element 0.
+  assign ecur_next = ecur + EC_W'(chunk_elems);
+
   always_ff @(posedge clk_i) begin
     if (place_i) begin
       logic signed [RO_W+1:0] ro_base;
@@ -147,37 +152,60 @@ module pv_lsu_mask
       win_shift <= SH_W'(e_base + (RO_W + 2)'(CHUNK_B));
       mis       <= 3'(ro_base) & ((3'd1 << eew_i) - 3'd1);
     end else if (adv_o) begin
-      ecur <= ecur + EC_W'(chunk_elems);
+      ecur <= ecur_next;
     end
     if (mb_state == MB_FILL) begin
-      win <= WIN_W'({mask_i, CHUNK_B'(0)} >> win_shift);
+      win        <= WIN_W'({mask_i, CHUNK_B'(0)} >> win_shift);
+      seg_poison <= chunks_from(ecur);
     end else if (adv_o) begin
-      win <= win >> chunk_elems;
+      win        <= win >> chunk_elems;
+      seg_poison <= chunks_from(ecur_next);
     end
   end
 
   assign chunk_elems = 8'(CHUNK_B >> eew_i);
 
+  // Poison flags of the mask chunks that hold element e and the ones above it
+  function automatic logic [NSEG-1:0] chunks_from(input logic signed [EC_W-1:0] e);
+    logic signed [EC_W-1:0] first;
+    logic signed [EC_W-1:0] chunk;
+    logic [NSEG-1:0] flags;
+    first = e >>> LOG_MW;
+    for (int k = 0; k < NSEG; k++) begin
+      chunk = first + EC_W'(k);
+      flags[k] = chunk >= 0 && chunk < EC_W'(MASK_CHUNKS) &&
+          poison_i[chunk[$clog2(MASK_CHUNKS)-1:0]];
+    end
+    return flags;
+  endfunction
+
+  // ================================================================
+  // CHUNK TAKE
+  // ================================================================
+
+  assign lo = va_i[CHUNK_W-1:0];
+  assign hi = (CHUNK_W + 1)'(9'(lo) + 9'(len_i));
+
+  always_ff @(posedge clk_i) begin
+    if (mb_state == MB_TAKE) begin
+      lo_q   <= lo;
+      hi_q   <= hi;
+      r_lo_q <= ((CHUNK_W + 1)'(lo) + (CHUNK_W + 1)'(mis)) >> eew_i;
+      r_hi_q <= (hi - 1'b1 + (CHUNK_W + 1)'(mis)) >> eew_i;
+      ro_q   <= ro_i;
+      last_q <= last_i;
+    end
+  end
+
   // ================================================================
   // SCAN
   // ================================================================
 
-  assign lo   = va_i[CHUNK_W-1:0];
-  assign hi   = (CHUNK_W + 1)'(9'(lo) + 9'(len_i));
-  assign r_lo = ((CHUNK_W + 1)'(lo) + (CHUNK_W + 1)'(mis)) >> eew_i;
-  assign r_hi = (hi - 1'b1 + (CHUNK_W + 1)'(mis)) >> eew_i;
-  assign q    = ecur[LOG_MW-1:0];
-  assign wf   = ecur >>> LOG_MW;
+  assign q = ecur[LOG_MW-1:0];
 
   always_comb begin
-    for (int k = 0; k < NSEG; k++) begin
-      logic signed [EC_W-1:0] chunk;
-      chunk = wf + EC_W'(k);
-      seg_poison[k] = chunk >= 0 && chunk < EC_W'(MASK_CHUNKS) &&
-          poison_i[chunk[$clog2(MASK_CHUNKS)-1:0]];
-    end
     for (int r = 0; r < CHUNK_B; r++) begin
-      body_e[r] = (CHUNK_W + 1)'(r) >= r_lo && (CHUNK_W + 1)'(r) <= r_hi;
+      body_e[r] = (CHUNK_W + 1)'(r) >= r_lo_q && (CHUNK_W + 1)'(r) <= r_hi_q;
       pw[r]     = seg_poison[(int'(q)+r)>>LOG_MW];
     end
   end
@@ -191,16 +219,39 @@ module pv_lsu_mask
   always_comb begin
     for (int k = 0; k < EXP_W; k++) ex[k] = ea[CHUNK_W'(k>>eew_i)] && (k >> eew_i) < CHUNK_B;
     for (int p = 0; p < CHUNK_B; p++) begin
-      act[p] = ex[p+int'(mis)] && (CHUNK_W + 1)'(p) >= (CHUNK_W + 1)'(lo) && (CHUNK_W + 1)'(p) < hi;
+      act[p] = ex[p+int'(mis)] && (CHUNK_W + 1)'(p) >= (CHUNK_W + 1)'(lo_q) &&
+          (CHUNK_W + 1)'(p) < hi_q;
     end
-    for (int b = 0; b < NB; b++) begin
-      beat_act[b]   = |act[b*MEM_DB+:MEM_DB];
-      beat_first[b] = BEAT_W'(lowest(CHUNK_B'(act[b*MEM_DB+:MEM_DB])));
+    for (int b = 0; b < NB; b++) beat_act[b] = |act[b*MEM_DB+:MEM_DB];
+  end
+
+  assign poison_elem = VL_W'(ecur + EC_W'(lowest(pb)));
+
+  always_ff @(posedge clk_i) begin
+    if (mb_state == MB_SCAN) begin
+      act_q   <= act;
+      pstop_q <= pb != '0 && !store_i;
+      pelem_q <= poison_elem;
     end
   end
 
-  assign poison_hit  = |pb;
-  assign poison_elem = VL_W'(ecur + EC_W'(lowest(pb)));
+  // The first active element of each beat is found a cycle after the scan
+  always_ff @(posedge clk_i) begin
+    if (mb_state == MB_HOLD) begin
+      for (int b = 0; b < NB; b++) begin
+        first_q[b] <= VL_W'(ecur + EC_W'((b * MEM_DB + int'(lowest(CHUNK_B'(act_q[b*MEM_DB+:MEM_DB])
+                                                            )) + int'(mis)) >> eew_i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mb_state == MB_SCAN) begin
+      left_q <= beat_act;
+    end else if (fire) begin
+      left_q <= left_q & ~run;
+    end
+  end
 
   // ================================================================
   // CHUNK STATE
@@ -211,42 +262,22 @@ module pv_lsu_mask
       mb_state <= MB_IDLE;
     end else if (place_i) begin
       mb_state <= MB_FILL;
-    end else begin
+    end else if (run_i) begin
       case (mb_state)
-        MB_FILL: mb_state <= MB_SCAN;
-        MB_SCAN: begin
-          if (run_i && end_o) mb_state <= MB_IDLE;
-          else if (run_i && !stop_i && beat_act != '0) mb_state <= MB_EMIT;
+        MB_FILL: mb_state <= MB_TAKE;
+        MB_TAKE: mb_state <= end_o ? MB_IDLE : MB_SCAN;
+        MB_SCAN: mb_state <= MB_HOLD;
+        MB_HOLD: begin
+          if (end_o) mb_state <= MB_IDLE;
+          else if (adv_o) mb_state <= MB_TAKE;
+          else mb_state <= MB_EMIT;
         end
         MB_EMIT: begin
           if (end_o) mb_state <= MB_IDLE;
-          else if (adv_o) mb_state <= MB_SCAN;
+          else if (adv_o) mb_state <= MB_TAKE;
         end
         default: mb_state <= MB_IDLE;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mb_state == MB_SCAN && run_i) begin
-      act_q   <= act;
-      lo_q    <= lo;
-      hi_q    <= hi;
-      ro_q    <= ro_i;
-      last_q  <= last_i;
-      pstop_q <= poison_hit && !store_i;
-      pelem_q <= poison_elem;
-      for (int b = 0; b < NB; b++) begin
-        first_q[b] <= VL_W'(ecur + EC_W'((b * MEM_DB + int'(beat_first[b]) + int'(mis)) >> eew_i));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mb_state == MB_SCAN && run_i) begin
-      left_q <= beat_act;
-    end else if (fire) begin
-      left_q <= left_q & ~run;
     end
   end
 
@@ -304,29 +335,18 @@ module pv_lsu_mask
   assign req_o = run_i && mb_state == MB_EMIT;
   assign fire  = req_o && room_i;
 
+  // An interrupt stops the access only between chunks
   always_comb begin
     adv_o         = 1'b0;
     end_o         = 1'b0;
     end_limit_o   = evl_i;
     end_stopped_o = 1'b0;
     end_poison_o  = 1'b0;
-    if (run_i && mb_state == MB_SCAN) begin
-      if (stop_i) begin
-        end_o         = 1'b1;
-        end_limit_o   = VL_W'(ro_i >> eew_i);
-        end_stopped_o = 1'b1;
-      end else if (beat_act == '0) begin
-        if (poison_hit && !store_i) begin
-          end_o        = 1'b1;
-          end_limit_o  = poison_elem;
-          end_poison_o = 1'b1;
-        end else if (last_i) begin
-          end_o = 1'b1;
-        end else begin
-          adv_o = 1'b1;
-        end
-      end
-    end else if (fire && run_rest) begin
+    if (run_i && mb_state == MB_TAKE && stop_i) begin
+      end_o         = 1'b1;
+      end_limit_o   = VL_W'(ro_i >> eew_i);
+      end_stopped_o = 1'b1;
+    end else if ((run_i && mb_state == MB_HOLD && left_q == '0) || (fire && run_rest)) begin
       if (pstop_q) begin
         end_o        = 1'b1;
         end_limit_o  = pelem_q;
@@ -349,7 +369,7 @@ module pv_lsu_mask
     if (rst_i || clear_i || place_i) begin
       drop_pend_o <= 1'b0;
       drop_seen   <= 1'b0;
-    end else if (run_i && mb_state == MB_SCAN && !stop_i && store_i && poison_hit && !drop_seen) begin
+    end else if (mb_state == MB_SCAN && store_i && pb != '0 && !drop_seen) begin
       drop_pend_o <= 1'b1;
       drop_seen   <= 1'b1;
     end else if (drop_ack_i) begin
@@ -358,9 +378,9 @@ module pv_lsu_mask
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_i && mb_state == MB_SCAN && !drop_seen) begin
-      drop_va_o <= base_i + (VA_W'(poison_elem) << eew_i);
-    end
+    if (mb_state == MB_SCAN && !drop_seen) drop_elem <= poison_elem;
   end
+
+  assign drop_va_o = base_i + (VA_W'(drop_elem) << eew_i);
 
 endmodule
