@@ -110,19 +110,22 @@ Failing tests
        writes element 1 with three bits different from the model. The same
        program passes without flips, and the only uncorrectable record names
        v29. The cause is not yet known.
-   * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
-       v0 copy only (``+flip_copy=4``).
-     - Poison leaks out of a masked arithmetic instruction as clean data. The
-       v0 copy word 0 holds a double-bit error when ``vzext.vf4 v24, v8,
-       v0.t`` (e64, m8, vl 58) reads it. The ALU poisons its result lanes,
-       but it writes only the bytes that the undecodable mask bits mark
-       active, and a lane word with no enabled byte keeps its old value and
-       its old, clean poison bit. Element 38 (v28 word 6) therefore keeps
-       0xba3f98d3ea42c8d5 where the model computes 0x9311, and a later
-       whole-register store writes that word to 0x801feff0 unpoisoned. The
-       multiply and FP units build their byte enables the same way. Every
-       body byte governed by a poisoned mask word must be written, so that
-       the word is poisoned. The load-store unit is not involved.
+   * - ``make test-soak``, ``known gen mix 3`` and ``known gen mix 5`` with
+       double-bit flips in the v0 copy only (``+flip_copy=4``), and
+       ``top_mem_fof.list``, ``known gen memfof 10``.
+     - These pass on main and fail since masked unit-stride accesses go in
+       bursts, which moves the timing of every run and so where the flips
+       land. In ``gen mix 3`` the masked ``vle32.v v8, (a0), v0.t`` at
+       0x80001520 writes v15 word 0 with byte enables for element 113 only
+       (0xf0 in that lane, seen on the write-back port), yet the word then
+       holds 0xffff in bytes 2 and 3 of the inactive element 112, where the
+       old value 0xdffb belongs. The partial-word merge in the register file
+       took a stale old word, so the fault is outside the load-store unit,
+       but it is not yet found. ``gen mix 5`` loses five error-log records to
+       a full log (see the log margin weakness below). In ``gen memfof 10``
+       the last load write to v17 word 0 enables byte 0 only, yet bytes 3
+       and 4 of the word end two bits off the model (0xb172f9ba4869eb78
+       against 0xb172f9be5869eb78), which points at the same merge.
    * - ``make test-soak``, ``known gen mem 6`` with double-bit flips in the
        v0 copy only.
      - A double-bit flip of v0's copy (bank 0, lane 1, row 0) is never
