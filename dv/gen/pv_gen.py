@@ -66,11 +66,17 @@ FLOAT_EXTRA = {
 # Kinds that check the multiply, FP and permute units and the access forms,
 # with the codes that seed them
 EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10,
-                  "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15}
+                  "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15,
+                  "memindexedcorner": 16, "memsegmentcorner": 17}
 # Fault campaign kinds: each checks one access form beside the built ones, so
 # that its programs are the same for Spike and for a build with only that form.
 CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexed"}, "memsegment": {"segment"},
                   "memmasked": set()}
+# Campaigns that also restart accesses at a nonzero vstart, give indices
+# their top bit set and put sparse masks under masked accesses. They are kinds
+# of their own so that the listed seeds of the plain campaigns keep their
+# programs.
+CORNER_CAMPAIGNS = {"memindexedcorner": "memindexed", "memsegmentcorner": "memsegment"}
 # Sparse v0 patterns, so that whole beats and pages of a masked access are inactive
 SPARSE_MASKS = [0x0, 0x1, 0x8000000000000001, 0xff00, 0xffffffff00000000, 0x00000000000000f0,
                 0x0101010101010101, 0x7777777777777777]
@@ -92,6 +98,10 @@ class Generator:
         self.campaign = None  # kind of a fault campaign, which fixes the forms
         self.forms = set()
         self.rng = random.Random(seed)
+        # The corner choices draw from a stream of their own, so a corner
+        # campaign is its plain campaign with those choices added.
+        self.side_rng = random.Random(seed ^ 0x5eed)
+        self.corners = False
         self.seed = seed
         self.vlen = vlen
         self.elen = elen
@@ -533,6 +543,24 @@ class Generator:
         return str(self.rng.randrange(-16, 16))
 
     # MEMORY
+    def restart_point(self, vl):
+        """Starts the next access at a nonzero vstart, as a restart would."""
+        if self.corners and vl > 1 and self.side_rng.random() < 0.1:
+            self.emit(f"csrwi vstart, {self.side_rng.randrange(1, min(vl, 32))}")
+
+    def high_indices(self, base, offsets, eew):
+        """Moves the base down and the indices up by the same amount, so that
+        the indices have their top bit set (or wrap at EEW 64) and the
+        addresses stay the same."""
+        if eew == 64:
+            shift = (1 << 64) - max(offsets) - self.side_rng.randrange(8, 1 << 20, 8)
+        else:
+            shift = 1 << (eew - 1)
+            if max(offsets) >= shift:
+                return base, offsets
+        mask = (1 << 64) - 1
+        return (base - shift) & mask, [(o + shift) & ((1 << eew) - 1) for o in offsets]
+
     def maybe_fault(self, addresses, store):
         """Unmaps the page of one element so that the access faults there."""
         if not addresses or self.rng.random() > self.fault_rate:
@@ -563,6 +591,9 @@ class Generator:
                 if self.rng.random() < 0.3:
                     self.emit(f"li t1, {self.rng.choice(SPARSE_MASKS):#x}")
                     self.emit("vmv.v.x v0, t1")
+        if self.corners and masked and self.side_rng.random() < 0.3:
+            self.emit(f"li t1, {self.side_rng.choice(SPARSE_MASKS):#x}")
+            self.emit("vmv.v.x v0, t1")
         suffix = ", v0.t" if masked else ""
         eew_bytes = eew // 8
         emul = (eew.bit_length() - sew.bit_length()) + self.lmul
@@ -643,6 +674,8 @@ class Generator:
             first_only_rate = 1.0 if focus and self.campaign == "memfof" else self.first_only_rate
             first = "ff" if not store and (nf == 1 or self.segment_first_only) and \
                 self.rng.random() < first_only_rate and self.allows("fof") else ""
+            if nf > 1:
+                self.restart_point(vl)
             self.emit(f"v{kind}{seg}e{eew}{first}.v v{reg}, (a0){suffix}")
             if first:
                 self.emit("csrr a4, vl")
@@ -673,6 +706,8 @@ class Generator:
             if self.campaign:
                 addresses = [base + i * stride + f * eew_bytes for i in range(vl) for f in range(nf)]
             self.maybe_fault(addresses, store)
+            if nf > 1:
+                self.restart_point(vl)
             self.emit(f"v{kind}s{seg}e{eew}.v v{reg}, (a0), a3{suffix}")
         else:
             # Indexed access: index register loaded from a table of offsets
@@ -703,8 +738,14 @@ class Generator:
             else:
                 limit = min(1 << eew, DATA_BYTES - nf * data_bytes)
                 offsets = [self.rng.randrange(0, limit, data_bytes) for _ in range(max(1, vl))]
+            addresses = [base + o for o in offsets[:vl]]
+            if self.campaign:
+                addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
+            indices = offsets
+            if self.corners and self.campaign == "memindexed" and self.side_rng.random() < 0.25:
+                base, indices = self.high_indices(base, offsets, eew)
             label = f"index_table_{len(self.tables)}"
-            self.tables.append((label, eew, offsets))
+            self.tables.append((label, eew, indices))
             index = self.pick_reg(index_emul)
             data_regs = set(range(reg, reg + nf * group(data_emul)))
             if index in data_regs or (regs(index, index_emul) & data_regs) or (masked and index == 0):
@@ -712,11 +753,9 @@ class Generator:
             self.emit(f"la a5, {label}")
             self.emit(f"vle{eew}.v v{index}, (a5)")
             self.emit(f"li a0, {base:#x}")
-            addresses = [base + o for o in offsets[:vl]]
-            if self.campaign:
-                addresses = [base + o + f * data_bytes for o in offsets[:vl] for f in range(nf)]
             self.maybe_fault(addresses, store)
             order = self.rng.choice(["u", "o"])
+            self.restart_point(vl)
             self.emit(f"v{kind}{order}x{seg}ei{eew}.v v{reg}, (a0), v{index}{suffix}")
         if not store:
             self.observe(reg, max(emul, 0))
@@ -1080,10 +1119,12 @@ def main():
         generator.first_only_rate = 0.5
         generator.segment_first_only = True
         generator.record_vl = True
-    if args.kind in CAMPAIGN_FORMS:
-        generator.campaign = args.kind
-        generator.forms = CAMPAIGN_FORMS[args.kind]
+    campaign = CORNER_CAMPAIGNS.get(args.kind, args.kind)
+    if campaign in CAMPAIGN_FORMS:
+        generator.campaign = campaign
+        generator.forms = CAMPAIGN_FORMS[campaign]
         generator.record_vl = True
+        generator.corners = args.kind in CORNER_CAMPAIGNS
     text = generator.program(args.kind, args.count)
     with open(args.output, "w") as handle:
         handle.write(text)
