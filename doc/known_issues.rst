@@ -124,9 +124,20 @@ Failing tests
        the last load write to v17 word 0 enables byte 0 only, yet bytes 3
        and 4 of the word end two bits off the model (0xb172f9ba4869eb78
        against 0xb172f9be5869eb78), which points at the same merge.
+   * - ``make test-soak``, ``known gen mix 1`` with double-bit flips in the
+       v0 copy only (``+flip_copy=4``).
+     - It passes on main and fails here, with the exact soak excuse of main,
+       since masked unit-stride accesses go in bursts. The unit writes
+       0x801ff040 and the following bytes, which the model does not store
+       because it takes their v0 or data word as poisoned from accept to
+       retirement. Whether the unit read that word clean or the excuse
+       misjudges the stretch is not yet found, so this is treated as a
+       possible leak of poisoned elements.
    * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
-     - The ALU, multiply and FP units now write and poison every body
+     - With masked bursts the line fails with stored bytes at 0x801de400
+       that the unit never writes, not yet analysed. On main it fails as
+       follows. The ALU, multiply and FP units now write and poison every body
        element governed by a poisoned v0 word, which removed the clean stale
        word that a later whole-register store sent to memory. The line still
        fails later in the run, with no poison on the words: at cycle 8383 v30
