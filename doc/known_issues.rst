@@ -268,30 +268,34 @@ Weaknesses
        first load right behind it, with the TCM ready every cycle, so the
        first request is sent as early as the unit allows.
      - PV-E reset tests.
-   * - The permute network does a whole step in one cycle after the operand
-       read: the compress packing (a prefix count and a 64 by 32 byte
-       crossbar in PV-A), the gather byte crossbar with its index compares,
-       the 256-bit population count of vcpop.m and the prefix counts of
-       viota.m. None of these is likely to close at 400 MHz without an extra
-       stage.
-     - Reasoning by the designer; no synthesis run.
+   * - The permute network still does a whole step in one cycle, now behind
+       the unit's operand register. Alone it meets 2.5 ns with 494 ps of
+       slack (59,438 cells), its longest path running from the step controls
+       through the compress packing into the held compress group, and 2,004
+       ps from the step inputs to its result output. That output passes one
+       multiplexer before the unit's stage 1 register, a path that is only
+       timed whole by a full run, because ``pv_perm`` has interface ports.
+       The mask counts and scans meet with 824 ps (14,887 cells).
+     - ``make synth-unit UNIT=pv_perm_net`` and ``UNIT=pv_perm_mask``.
    * - After an integer reduction the permute unit starts its next
-       instruction only when the result is queued, about eight cycles in
+       instruction only when the result is queued, about nine cycles in
        PV-A, to keep write-back in program order.
      - Permute unit design.
    * - FP reductions run one element at a time through a single lane adder,
        so the tree reductions fall well short of the goal of one element
        group per cycle. vfredosum meets one element per adder latency but
        loses one cycle at every group boundary. ``make test-perm`` measures
-       at VLMAX, LMUL 8 and full grant: vfredusum takes 795 cycles at FP32
-       and 411 at FP64, vfredosum 537 and 281 in PV-A, and 427 and 297
+       at VLMAX, LMUL 8 and full grant: vfredusum takes 796 cycles at FP32
+       and 412 at FP64, vfredosum 538 and 282 in PV-A, and 428 and 298
        cycles at FP32 in PV-E.
      - Permute unit design.
-   * - In the FP reduction engine the top of the subtree stack, selected by
-       the stack pointer, and a sum returning from the adder drive the adder
-       inputs and the min/max compare in the same cycle. This may not close
-       at 400 MHz.
-     - Reasoning by the designer; no synthesis run.
+   * - The FP reduction engine meets 2.5 ns by only 190 ps (62,436 cells with
+       its adder), before placement and wires. The stack top now sits in a
+       register, and the longest path runs from the engine's state through
+       the adder operand selection and the operand unpacking into stage 1
+       of the adder, where a returning sum also enters in the cycle it
+       arrives.
+     - ``make synth-unit UNIT=pv_perm_fred``.
    * - The permute unit testbench checks FP reductions without squashes or
        resets in flight. Squashes of FP reductions are covered only by the
        top-level programs with wrong-path instructions.
@@ -341,12 +345,13 @@ Weaknesses
        sequencer: the arbiters place requests by slot age with the grant
        chain in blocks of two, and the read check takes one bit of a
        per-slot vector of blocked groups gathered from registered state. The
-       read stage alone still has a port-to-port path of 1,838 ps (operand
-       request or window state to the pending-read clears) with 646 ps of
-       slack inside it, so with the load-store unit's 1.1 ns in front the
-       path cannot close. The fix left is a registered request in every unit
-       or a grant one cycle after the request, which changes the operand
-       interface of every unit.
+       read stage alone meets with 646 ps of slack, with or without the ABC
+       delay target, but its port-to-port path is 1,838 ps (window state to
+       the pending-read clears). A request reaches the grant in 1,380 ps from
+       ``req_valid`` and 1,508 ps from ``req_grp``, so with the load-store
+       unit's 1.1 ns in front the path cannot close. The fix left is a
+       registered request in every unit or a grant one cycle after the
+       request, which changes the operand interface of every unit.
      - ``make synth`` (first run, -761 ps) and ``make synth-unit
        UNIT=pv_seq_rd`` after both attempts. No full run of either attempt
        has finished.
@@ -354,10 +359,28 @@ Weaknesses
        free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
        forms its free count from registered occupancy only, so that path is
        gone, and the commit scan with the oldest uncommitted slot meets with
-       1,161 ps of slack alone. The whole commit unit has not been through a
-       full run since.
+       1,100 ps of slack alone. One path crosses the load-store unit twice:
+       the scan sends out the oldest uncommitted slot 796 ps after the window
+       head moves, the load-store unit looks up that store's progress, and
+       the progress reaches the commit pulses 886 ps later. The whole commit
+       unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
+   * - ALU stage 1, the ALU's operand request and the issue legality check
+       have not been timed in a full run of the current RTL. Summed from
+       modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
+       the register-file macro's 218 ps clock to output, 558 ps through the
+       SECDED decoder and 1,088 ps from the ALU's operand input to its
+       stage 1 sum, with the read-port forwarding select and the sequencer's
+       response select in between. The ALU's request, the read grant and the
+       ALU's step update take about 2.26 ns (522 ps to ``req_valid``, 1,380 ps
+       to the grant, 341 ps to the step register), which leaves about 240 ps
+       for wiring. The legality check takes 863 ps from vtype to the check
+       result, between the queue entry select and the check register. All
+       three are estimates until a full run reports them.
+     - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
+       ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
+       ``pv_issue_legal``, and the macro's liberty file.
    * - No full ``make synth`` of the current RTL has finished. The run of
        the main line that included the multiply, FP and permute units was
        killed at 18.9 GB in technology mapping, because the product-slot
@@ -366,20 +389,24 @@ Weaknesses
        mapped to Booth trees, a second run took about 40 minutes to reach
        ABC, which then works through the units one at a time. It was killed
        after about two hours while ABC mapped the flattened FPU, so that run
-       left no reports either. Synthesizing the lanes hierarchically, so that
-       each repeated lane module is mapped once, is the next step.
+       left no reports either. The third run keeps the units and the large
+       blocks listed in ``syn/keep_units.tcl`` whole and gives ABC the
+       2,500 ps target. It reached ABC after about 55 minutes at about
+       4.5 GB, and ABC then maps the 73 kept modules and the top one at a
+       time, one to two minutes for an ALU lane. Its reports were not in
+       when the figures in this table were written.
      - ``make synth``.
-   * - ABC maps without a delay target. The flow reads the clock period out
-       of the SDC for ABC, finds none because ``syn/constraint.sdc`` and
-       ``syn/unit.sdc`` set it through a variable, and leaves
-       ``clock_period.txt`` empty. Setting ``ABC_CLOCK_PERIOD_IN_PS`` in
-       ``syn/config.mk`` would give ABC the 2,500 ps target, but no run has
-       been made that way.
-     - Synthesis logs.
+   * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
+       coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
+       multipliers are not mapped to Booth trees. It is not used, and
+       ``syn/keep_units.tcl`` keeps the large blocks whole in its place.
+     - Flow's synthesis script.
    * - ``make synth-unit`` takes every port of the module as registered on
        the other side, so a path that crosses a unit boundary is only timed
        over its own part there. Modules with interface ports cannot be run
-       alone, because the front end does not take interface ports at the top.
+       alone, because the front end does not take interface ports at the
+       top. Such a unit needs a flat-port wrapper in ``syn/wrap``, which the
+       ALU has.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
@@ -421,12 +448,11 @@ Weaknesses
    * - The multiplier lane has not been timed inside the multiply unit. A
        lane alone meets 2.5 ns with 1,252 ps of slack (39,108 cells), its
        longest stage being the 16 x 16 block products of stage 1. The stage 3
-       result leaves the lane unregistered, so the final add and the result
-       selection are timed only together with the unit's write-back.
+       result leaves the lane unregistered and reaches the lane output 1,167
+       ps after the clock, which leaves about 1.3 ns for the write-back
+       queue's storage multiplexer in ``pv_mul``. That part is timed only by
+       a full run.
      - ``make synth-unit UNIT=pv_mul_lane``.
-   * - The divider setup cycle selects the element, negates it and counts its
-       leading zeros in one cycle, with small adds on the count behind.
-     - Reasoning by the designer; no synthesis run.
    * - A divide group waits for its slowest lane, and three idle cycles
        separate consecutive divide groups. Multiplies behind a divide can run
        at most eight groups ahead of its write-back.
@@ -503,12 +529,12 @@ Weaknesses
        the 128 KiB data region, because the exit code dumps the registers
        with whole-register stores elsewhere.
      - Harness design.
-   * - The FMA has not been timed inside the FPU lane, where the operand
-       unpacking and the FP32 to FP64 widening sit in front of stage 1. The
-       FP64 core alone meets 2.5 ns with 593 ps of slack (30,736 cells), its
-       longest stage being the 53 by 53 significand product of stage 2,
-       mapped to a Booth tree.
-     - ``make synth-unit UNIT=pv_fpu_fma_core``.
+   * - The FPU lane has been timed alone only. Its result leaves through the
+       lane's result multiplexer unregistered, 415 ps after the clock, and
+       passes the unit's result stage, mask merge and narrowing before the
+       write-back bypass, a path that only a full run times. Inside the lane
+       every FMA stage meets (see the architecture note's synthesis section).
+     - ``make synth-unit UNIT=pv_fpu_lane``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
        FP64 datapath that splits into two FP32 halves, which costs area.
      - FPU design.
