@@ -93,10 +93,11 @@ module pv_vrf_mon
             for (int i = 0; i < DLEN_B; i++) begin
               if (wr.be[b][i]) data[8*i+:8] = wr.data[b][8*i+:8];
             end
+            // A lane word keeps its poison when some of its bytes are kept
             for (int l = 0; l < LANES; l++) begin
-              if (|wr.be[b][l*(LANE_W/8)+:(LANE_W/8)]) poison[l] = wr.poison[b][l];
               touched[l] = |wr.be[b][l*(LANE_W/8)+:(LANE_W/8)];
               whole[l] = &wr.be[b][l*(LANE_W/8)+:(LANE_W/8)];
+              if (touched[l]) poison[l] = wr.poison[b][l] || (poison[l] && !whole[l]);
               fresh_poison[l] = touched[l] && wr.poison[b][l];
             end
           end
