@@ -228,6 +228,11 @@ class CoreModel {
   // Records are read and popped through the CSRs, one sequence at a time.
   std::function<void(uint64_t info, uint64_t address)> on_log_record;
   uint64_t log_reads = 0;
+  // The bit-flip soak lets records be lost to a full log, because its flip
+  // accounting already requires every uncorrectable error that a reader met
+  // to be logged. Elsewhere a lost record is an error.
+  bool log_loss_allowed = false;
+  uint64_t records_lost = 0;
 
   bool log_draining() const { return log_draining_; }
 
@@ -627,7 +632,13 @@ class CoreModel {
         break;
       case CSR_PVERROVF:
         if (value) {
-          report_.error(cycle_, std::to_string(value) + " error log records lost to a full log");
+          if (log_loss_allowed) {
+            records_lost += value;
+            std::printf("INFO cycle %llu: %llu error log records lost to a full log\n", (unsigned long long)cycle_,
+                        (unsigned long long)value);
+          } else {
+            report_.error(cycle_, std::to_string(value) + " error log records lost to a full log");
+          }
           push_log({CSR_PVERROVF | LOG_WRITE});
         }
         log_draining_ = false;

@@ -233,6 +233,7 @@ class Testbench {
     write_check.poison_matches = soak_.enabled();
     writes_.tolerant = soak_.enabled();
     if (!soak_.enabled()) return;
+    core_.log_loss_allowed = true;
     core_.v0_states = [this](uint64_t since) {
       std::vector<unsigned> states;
       for (unsigned word = 0; word < VLENB / 8; ++word) states.push_back(soak_.v0_state(word, since));
@@ -614,11 +615,13 @@ class Testbench {
     soak_.finish();
     if (top.err_irq_o) report.error(cycle, "error interrupt still high after the log was drained");
     std::printf("INFO soak: %llu single and %llu double flips, %llu corrected and %llu uncorrectable records, "
-                "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads\n",
+                "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads, "
+                "%llu records lost\n",
                 (unsigned long long)soak_.singles, (unsigned long long)soak_.doubles,
                 (unsigned long long)soak_.corrected, (unsigned long long)soak_.uncorrectable,
                 (unsigned long long)soak_.dropped, (unsigned long long)soak_.overwritten,
-                (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads);
+                (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads,
+                (unsigned long long)core_.records_lost);
     return true;
   }
 
