@@ -112,7 +112,10 @@ module pv_issue_legal
   assign vs1_overlap_ok = !(pd_i.vd_wr && pd_i.vs1_rd) || overlap_ok(
       pd_i.vs1_ovl, vs1, vs1_group.emul, vs1_group.nregs
   );
-  assign v0_ok = !(pd_i.vd_wr && !vm && !pd_i.v0_dest_ok && vd == 5'd0);
+  // A masked store from a data group at v0 reads v0 both as the mask and as
+  // data, two EEWs for one register, which is reserved.
+  assign v0_ok = !(!vm && vd == 5'd0 &&
+      ((pd_i.vd_wr && !pd_i.v0_dest_ok) || (pd_i.is_store && pd_i.vd_rd)));
 
   // VTYPE RULES
   logic fp_sew;

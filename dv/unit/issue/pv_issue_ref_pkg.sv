@@ -1062,7 +1062,7 @@ package pv_issue_ref_pkg;
     data_regs = regs_of(data_e8);
     if (ok && !whole) begin
       if (nf * data_regs > 8 || vd + nf * data_regs > 32) ok = 0;
-      if (load && !vm && vd == 0) ok = 0;
+      if (!vm && vd == 0) ok = 0;
       if (load && indexed) begin
         if (nf > 1) begin
           if (overlapped(vd, nf * data_regs, vs2, regs_of(index_e8))) ok = 0;
