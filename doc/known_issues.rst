@@ -108,22 +108,6 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
-   * - ``make test-soak``, ``known gen mix 3`` and ``known gen mix 5`` with
-       double-bit flips in the v0 copy only (``+flip_copy=4``), and
-       ``top_mem_fof.list``, ``known gen memfof 10``.
-     - These pass on main and fail since masked unit-stride accesses go in
-       bursts, which moves the timing of every run and so where the flips
-       land. In ``gen mix 3`` the masked ``vle32.v v8, (a0), v0.t`` at
-       0x80001520 writes v15 word 0 with byte enables for element 113 only
-       (0xf0 in that lane, seen on the write-back port), yet the word then
-       holds 0xffff in bytes 2 and 3 of the inactive element 112, where the
-       old value 0xdffb belongs. The partial-word merge in the register file
-       took a stale old word, so the fault is outside the load-store unit,
-       but it is not yet found. ``gen mix 5`` loses five error-log records to
-       a full log (see the log margin weakness below). In ``gen memfof 10``
-       the last load write to v17 word 0 enables byte 0 only, yet bytes 3
-       and 4 of the word end two bits off the model (0xb172f9ba4869eb78
-       against 0xb172f9be5869eb78), which points at the same merge.
    * - ``make test-soak``, ``known gen mix 1`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
      - It passes on main and fails here, with the exact soak excuse of main,
@@ -133,28 +117,6 @@ Failing tests
        retirement. Whether the unit read that word clean or the excuse
        misjudges the stretch is not yet found, so this is treated as a
        possible leak of poisoned elements.
-   * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
-       v0 copy only (``+flip_copy=4``).
-     - With masked bursts the line fails with stored bytes at 0x801de400
-       that the unit never writes, not yet analysed. On main it fails as
-       follows. The ALU, multiply and FP units now write and poison every body
-       element governed by a poisoned v0 word, which removed the clean stale
-       word that a later whole-register store sent to memory. The line still
-       fails later in the run, with no poison on the words: at cycle 8383 v30
-       word 2 holds 0x0000f824a1154892 where the model has
-       0xcf6cf824a1154892, and the masked strided load ``vlse32.v v8, (a0),
-       a3, v0.t`` at 0x80001168 (retired at cycle 8810) leaves v8 word 5 as
-       0x1000918e4783cfcc where the model has 0x1000918ec7834fcc (bits 15
-       and 31 of element 10). A double-bit error of v0 word 0 in the v0 copy
-       was logged at cycle 6281. The cause is not yet found, so these are
-       treated as possible data corruption.
-   * - ``top_mem_masked.list`` and ``top_e_mem_masked.list``, ``known case
-       masked_store_v0``.
-     - A masked unit-stride or strided store whose data group starts at v0
-       (``vse32.v v0, (s1), v0.t``) reads v0 both as the mask and as data,
-       at two EEWs, which the RISC-V V specification (section 5.2) reserves.
-       The model traps with cause 2, and both builds execute the store and
-       write its active elements.
    * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
        +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
        with the indexed form built.
@@ -231,14 +193,16 @@ Weaknesses
        In both, the unit had dropped the poisoned data element and the
        younger store wrote the model's value.
      - Bit-flip soak, masked-store mismatches.
-   * - The soak passes its error-log check by timing. Each store that reads a
-       poisoned data register logs a record, and the eight-entry log can fill
-       before the harness drains it. A probe with a four-beat output stage in
-       the load data buffer, on the RTL before the FPU write-back bypass, lost
-       one record in ``gen mix 1`` of the soak list, so that stage was not
-       kept. It took one cycle off ``chain_fp32`` and raised ``axpy_fp32``
-       from 88.7 to 89.2 percent there.
-     - Probe of the load data buffer.
+   * - The soak lets error-log records be lost to a full log. Each masked
+       store that meets a poisoned v0 or data word logs a drop record, and
+       masked bursts run such stores faster than the harness drains the log
+       through the CSRs (``gen mix 3`` and ``gen mix 5`` of the soak list
+       lose 7 and 3). The soak still requires a record for every double-bit
+       flip that a mask read met, and for every one that fed poison, but a
+       lost drop record no longer counts as poison fed, so that second check
+       is weaker in a run that loses records. Outside the soak a lost record
+       fails the run.
+     - Bit-flip soak, masked-burst runs.
    * - A masked fault-only-first load that meets a poisoned v0 word past
        element 0 must trap with cause 19 rather than trim vl. No test covers
        this, because fault-only-first loads are not enabled yet.
