@@ -27,13 +27,13 @@ YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
-TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked
-TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked
+TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_indexed
+TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing synth-unit
-.PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e test-mem-forms \
+.PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
 all: lint test elab
@@ -120,16 +120,6 @@ test-spike-e:
 
 $(addprefix test-top-,$(TOP_E_LISTS)): test-top-%: harness-e
 	PV_BUILD=e dv/run_top.sh dv/tests/cases/top_$*.list
-
-# The access forms not yet built, one list per form, with faults at random
-# elements. Outside make test until the forms are built.
-MEM_FORMS := indexed segment
-
-test-mem-forms: harness harness-e
-	status=0; for form in $(MEM_FORMS); do \
-	  dv/run_top.sh dv/tests/cases/top_mem_$$form.list || status=1; \
-	  PV_BUILD=e dv/run_top.sh dv/tests/cases/top_e_mem_$$form.list || status=1; \
-	done; exit $$status
 
 # IMDCT programs held to the RMS limit on Spike and on the reference model
 test-imdct:

@@ -291,9 +291,9 @@ side run ahead of the window instead of growing it.
   detection, store address queue entries and read requests start while the
   instruction waits in the dispatch queue, up to eight instructions ahead of
   the window.
-- Masked accesses (and indexed accesses once built) need v0 or an index
-  register, which only the scoreboard may release, so they start address
-  generation only once they hold a slot. Younger memory instructions wait
+- Masked and indexed accesses need v0 or an index register, which only the
+  scoreboard may release, so they start address generation only once they
+  hold a slot. Younger memory instructions wait
   behind them, because the address pipeline is in order.
 - Read data goes into a 64-beat load data buffer (16 bursts of 4) behind a RAM
   wrapper. A read burst is sent only with buffer space reserved for all its
@@ -668,10 +668,16 @@ module            job
                   and element-wise requests to translation
 ``pv_lsu_mask``   active bytes of each block of a masked unit-stride access
                   and its burst requests
+``pv_lsu_index``  index group reads and element addresses of indexed
+                  accesses
 ``pv_lsu_issue``  takes translations, sends read and store-address requests,
                   keeps the first fault and answers the shootdown drain
 ``pv_lsu_ldwb``   load data alignment, register write-back, load completion
 ``pv_lsu_stpk``   store data reads, packing into beats, store completion
+``pv_lsu_seg``    segment loads: field accumulators between load write-back
+                  and the register file, segment index of the completion
+``pv_lsu_seg_st`` segment stores: field group reads, interleaved groups for
+                  the packer, held completion of a trap or stop
 ================  ============================================================
 
 A fault-only-first load that faults at element k > 0, by translation or by
@@ -706,9 +712,10 @@ active elements and which of the four beats hold one, and then finds the
 first active element of each beat. It sends one request per run of active
 beats, one run per cycle. A block with no active beat makes no request, so
 it is neither translated nor read. A masked access therefore moves at most
-four beats in four cycles, and an inactive page costs 96 cycles. Each request carries its active bytes (128 bits) through translation to
-the walker queues, where the load write-back uses them as byte enables and
-the store packer as strobes. Bytes of inactive elements in a beat that is read
+four beats in four cycles, and an inactive page costs 96 cycles. Each
+request carries its active bytes (128 bits) through translation to the walker
+queues, where the load write-back uses them as byte enables and the store
+packer as strobes. Bytes of inactive elements in a beat that is read
 are dropped at write-back, so inactive elements keep their old values.
 
 - The mask window holds the mask bits from the element at byte 0 of the
@@ -726,21 +733,30 @@ are dropped at write-back, so inactive elements keep their old values.
   once per execution. The store's end token waits until that record has
   been taken by the log.
 
-Indexed and segment accesses are not built yet. We plan them within the same
-in-order address pipeline:
+An indexed access waits for its window slot, like a masked one. After its
+mask, if any, ``pv_lsu_index`` reads the index groups through the load or
+store operand port, one group per grant and up to four groups ahead, into a
+four-group buffer. A group is requested only when a buffer place is free for
+it, because operand data cannot be held off. Store data reads keep priority
+on the store port. One stage then picks the index of the next element from
+the head group and adds the base, so the element walk receives one address
+per cycle. Every element goes as its own request (two for an element that
+crosses a beat) in element order and never joins its neighbour, so repeated
+indices are written in element order and a straddling element commits only
+when both halves are translated. Inactive elements consume their index
+without an access. An active element whose index word is poisoned closes the
+instruction with a cause-19 trap at that element, load or store, in the same
+way as a poisoned mask chunk of a load. The address held by
+``pv_lsu_index`` is the base plus index i and advances only when the element
+walk pops it, so an indexed segment access can add the field offset to it and
+pop it after the last field of segment i.
 
-- An indexed access waits for its window slot, like a masked one, and reads
-  its index group through its own operand port, one group at a time, into a
-  one-group buffer. The element address is the base plus the zero-extended
-  index, and every element goes as its own request in element order. An
-  ordered store with repeated indices across a page is therefore written in
-  element order, and a straddling element commits only when both halves are
-  translated. A poisoned index word ends the instruction with a cause-19 trap
-  at that element, as a poisoned mask chunk does.
-- A segment access walks segment by segment, one field per cycle, and the
-  load write-back collects each field in its own group accumulator. A fault
-  in field f of segment s leaves fields 0 to f-1 of segment s written and
-  vstart at s.
+Index reads leave their pending-read bits to the instruction's completion,
+and so do the data reads of an indexed store, whose data and index may share
+a group. A younger writer of the index register therefore waits for the
+indexed access to complete. The next instruction is taken by the address
+generator only when no index read is outstanding, so no index data of one
+instruction can land in the buffer of the next.
 
 ``pv_xlate`` answers from a 16-entry fully associative micro-TLB with 4 KiB,
 2 MiB and 1 GiB entries. Read and write permission are learned separately
@@ -753,6 +769,62 @@ when the data is read from the register file and freed at the W handshake.
 This keeps a long write latency from limiting reads, and keeps the data
 buffer from stalling the address pipeline. A load whose bytes overlap a store
 burst waiting for its B response waits for that response.
+
+Segment accesses
+~~~~~~~~~~~~~~~~
+
+A segment access runs through the address pipeline, the load write-back and
+the packer as an access of nf+1 times as many elements, one per field, in
+memory order. Field f of segment s is element s(nf+1)+f, and its register
+offset in that order is the element times the field width, so a unit-stride
+segment access that is not masked is one contiguous run of bytes and goes in
+full bursts like vle. Strided and masked segment accesses take the element
+path. A request there never joins two segments, so the walkers step through
+one segment's fields one field width apart. Masks are read per segment. The
+end token, the first fault and the store progress all count elements in
+memory order, so a fault at field f of segment s stops the access at element
+s(nf+1)+f. The fields before it are written and the rest are not, which is the
+trap rule of the interface.
+
+``pv_lsu_seg`` sits between the load write-back and the register file. The
+groups that the write-back makes are groups of the memory order. A segment
+group (the segments held by one register group, DLEN/EEW of them) spans nf+1
+such groups, and each one is scattered into eight field accumulators of one
+register group each. A group is first staged with its segment group and its
+place in it, and the scatter from the staging register is a fixed byte
+network for each field count and element width. When the last group of a segment group has arrived, or a
+later segment group arrives, the accumulators are written out whole, one field
+group per cycle, to field register vd + f EMUL. A fault-only-first load keeps
+a complete segment group until the next one arrives. At the end of the
+instruction, the completion waits in a queue while its element count is
+turned into a segment index by a product with a reciprocal, and the held
+groups are written with the bytes clipped to that index. A trim writes no
+field of the segment it lands in, and a trim inside segment 0 becomes a trap.
+
+``pv_lsu_seg_st`` answers the packer's group reads for segment stores. A read
+in a new segment group first reads its nf+1 field groups from the register
+file into a buffer. Groups of that segment group are then gathered from the
+buffer and returned two cycles after the grant, as a register read would be.
+Poison is carried per lane of the gathered group, so a poisoned word drops
+every element in the same lane of the memory-order group.
+
+Commit releases the store buffer by the element count of the store, and at a
+trap or stop it releases up to the vstart of the completion. That count is a
+segment index, smaller than the element count of the memory order. The
+completion of a segment store that traps or stops is therefore held until the
+store has been the oldest uncommitted instruction for three cycles, by which
+time every beat below the fault has been released by the live count.
+
+An interrupt stops a segment access at a segment boundary. The element path
+stops only at field 0. The contiguous path stops where a request ends on a
+segment boundary, which it finds by a two-cycle check of the register offset,
+pausing emission while the check runs. If no such boundary comes, the access
+runs to its end.
+
+Load throughput is about half a beat per cycle for segment loads, because the
+accumulators drain while new groups wait. Segment stores read nf+1 field
+groups before they serve nf+1 memory-order groups, which also halves their
+rate.
 
 PV-E range checks
 ~~~~~~~~~~~~~~~~~
@@ -957,62 +1029,7 @@ is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
 a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
 
-====================  ========  ================  =====================
-module                cells     worst slack (ps)  port to port (ps)
-====================  ========  ================  =====================
-pv_alu_flat           59,617    1,231             279
-pv_alu_lane           8,845     1,649             none
-pv_alu_spread         1,915     2,174             326
-pv_commit_rsp         9,732     1,669             690
-pv_commit_scan        7,982     1,100             969
-pv_common_secded_dec  516       1,903             597
-pv_div_lane           9,189     1,216             none
-pv_fpu_fma_core       30,736    593               none
-pv_fpu_lane           64,084    757               none
-pv_issue_legal        757       1,637             863
-pv_mul_lane           39,108    1,252             none
-pv_perm_fred          62,436    190               164
-pv_perm_mask          14,887    824               1,676
-pv_perm_net           59,438    494               2,004
-pv_seq_rd             68,420    646               1,838
-pv_seq_wr             13,303    1,184             1,289
-====================  ========  ================  =====================
-
-The paths that cross modules are estimated from these figures until a full
-run times them:
-
-- ALU stage 1 takes about 2.0 ns before wiring. The register-file macro's
-  clock to output is 218 ps and the SECDED decoder takes 558 ps to its data.
-  Inside the ALU, operand data reaches the stage 1 sum register 1,088 ps
-  later, through the vs1 or scalar select, the spread network (268 ps alone)
-  and the lane's add (655 ps alone). The read-port forwarding select and the
-  sequencer's response select sit in between.
-- The issue legality check takes 863 ps from vtype to the check result. It
-  sits between the registered vtype and queue entry select in front and the
-  check register behind, so no failing path is expected there.
-- An operand request reaches the read grant in 1,380 ps from ``req_valid``
-  and 1,508 ps from ``req_grp``. The ALU's request groups leave registers
-  after 127 ps and its request valid after 522 ps, and the grant reaches
-  the ALU's step register 341 ps after it arrives, so the ALU's read path
-  is about 2.26 ns before wiring. With the group adds in front of the grant
-  (620 ps to ``req_grp``) it was about 2.44 ns. The load-store unit needs
-  about 1.1 ns for its request, so its path cannot close (see the known
-  issues).
-- The commit scan sends out the oldest uncommitted slot 796 ps after the
-  window head moves. The load-store unit looks up that store's progress,
-  which reaches the commit pulses 886 ps later inside the scan, so the
-  lookup has about 0.7 ns. The load-done pulse takes 891 ps to the commit
-  pulses.
-
-The FMA core was mapped before ABC had the 2,500 ps delay target, and the
-other rows of the arithmetic and permute units with it. The multiplier lane
-gave the same cells and slack both ways. In the FPU lane the FP64
-significand product of stage 2 is the longest stage, and stage 1 keeps 836
-ps of slack with the operand unpacking and the FP32 to FP64 widening in
-front of it. The divider's setup cycle, which selects the element, negates
-it and counts its leading zeros, is not its longest path, which runs from
-the partial remainder through the final negation into the result word.
-
+====================  ========  ================  ==============
 These changes were made for timing, and none of them changes a latency:
 
 - The sequencer's arbiters place each request at its slot's age instead of

@@ -360,6 +360,10 @@ The unit implements RVV 1.0 with these choices:
   not translated and cannot fault.
 - Segment accesses are performed segment by segment, field by field. vstart
   counts segments.
+- An interrupt stops a segment access only between two segments, so a stopped
+  segment access has written whole segments. A unit-stride segment access
+  that is not masked stops only where one of its requests ends on a segment
+  boundary, and it can run to its end before it stops.
 - Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
   issued with holds a reserved rounding mode (5 to 7), also where it does
   not round and where vl is zero.
@@ -370,18 +374,7 @@ Memory access forms
 The load-store unit takes these forms of RVV 1.0 loads and stores. A form
 that is not yet built raises an illegal-instruction trap (cause 2).
 
-=========================  ==============================  =========
-form                       instructions                    built
-=========================  ==============================  =========
-unit-stride                vle, vse                        yes
-strided                    vlse, vsse                      yes
-whole register             vl<n>re, vs<n>r                 yes
-fault-only-first           vle<eew>ff                      yes
-mask                       vlm.v, vsm.v                    yes
-indexed                    vluxei, vloxei, vsuxei, vsoxei  no
-segment                    nf 2 to 8, not whole register   no
-=========================  ==============================  =========
-
+=========================  ==================================  ==
 A fault-only-first load is performed like a unit-stride load, masked or not.
 No younger instruction leaves the issue queue until the load's final vl is
 known, so a younger vsetvl-family instruction sends its early result with the
@@ -391,6 +384,17 @@ sent, and their data is discarded. The trap rule is given under Traps.
 vlm.v and vsm.v move ceil(vl / 8) bytes from the base address, like a
 unit-stride access at EEW 8 with every element active. Bytes of the
 destination register past that count keep their old values.
+
+An indexed access moves data elements of SEW bits, and its width field gives
+the EEW of the indices in vs2. The address of element i is the base plus
+index i zero-extended to 64 bits. The index group has EMUL = EEW / SEW x LMUL,
+which must lie between 1/8 and 8, or the instruction is illegal (cause 2).
+Index EEW 64 is illegal in PV-E, whose ELEN is 32. A register read at two
+EEWs is illegal too, with v0 read as a mask counted as EEW 1, so a masked
+access cannot take its indices from v0 and a store cannot take data and
+indices of different EEWs from one register. Ordered and unordered forms
+behave alike, so a store with repeated addresses leaves the value of the last
+active element.
 
 Traps
 -----
@@ -422,8 +426,11 @@ equal to k, and no element from k on is written. This holds whatever vstart
 and the mask are.
 
 For segment accesses, the fields of the faulting segment before the faulting
-field are written and the rest of that segment is not. vstart is the segment
-index.
+field are written and the rest of that segment is not, in registers for a
+load and in memory for a store. vstart is the segment index. For a
+fault-only-first segment load, k above counts segments: a fault in any field
+of segment 0 traps, and a fault in segment k > 0 trims vl to k and leaves
+every field of segment k unwritten.
 
 A masked load cannot tell which elements of a poisoned v0 word are active, so
 it traps with cause 19 at the first element at or above vstart (and below vl)
@@ -434,6 +441,11 @@ is reported instead, and a fault-only-first load traps rather than trimming
 vl. A poisoned v0 word that governs only elements below vstart or from vl on
 has no effect. The load traps again on restart unless the handler has
 rewritten v0.
+
+An indexed access whose active element has a poisoned index word traps with
+cause 19 (tval 0) at that element, load or store. Elements below it are
+written, and no element from it on is accessed. A poisoned index word of an
+element that is masked off or below vstart has no effect.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
 dropped and the drop is logged. Elements dropped for a poisoned mask word are

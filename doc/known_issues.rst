@@ -13,21 +13,11 @@ Features not built
 
    * - issue
      - reason
-   * - Indexed and segment loads and stores.
-     - They decode as illegal (``MEM_FORMS_PRESENT``). Their campaigns,
-       ``top_mem_indexed.list``, ``top_mem_segment.list`` and the PV-E
-       ``top_e_mem_*`` lists of the same forms, run only under
-       ``make test-mem-forms``, outside ``make test``, because every line is
-       marked known until the form is built and a list with no passing line
-       fails. The harness switches ``+mem_indexed`` and ``+mem_segment`` make
-       a form legal in the model. ``seg_fault_field3``,
-       ``indexed_store_straddle`` and the directed corners of each form
-       (``indexed_legality``, ``indexed_pages``, ``indexed_repeat_order``,
-       ``segment_legality``, ``segment_forms``, ``segment_indexed`` and
-       ``fof_segment_trim``) pass on Spike and sit in those lists. An
-       indexed segment line needs both switches and passes only once both
-       forms are built. The fault-only-first, mask and masked lists run in
-       ``make test``.
+   * - Indexed segment loads and stores.
+     - They decode as illegal, because ``MEM_INDEXED_SEGMENT`` is clear: the
+       load-store unit has no indexed segment path yet. The lines that need
+       them stay known in ``top_mem_segment.list`` and
+       ``top_e_mem_segment.list``. ``segment_indexed`` passes on Spike.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
        ``+irq_at_beat``) and the trap latency, read channel and chained store
@@ -97,6 +87,13 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, the
+       ``known case mem_end_faults`` lines, ``known gen memforms 7`` and the
+       ``known case segment_indexed`` lines.
+     - They run with ``+mem_forms=1`` or ``+mem_indexed=1``, under which the
+       model takes indexed accesses as legal while the unit still decodes
+       them as illegal, so the indexed parts end in cause-2 traps. The other
+       lines of both lists pass and run in ``make test``.
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
        instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
@@ -203,6 +200,21 @@ Weaknesses
        is weaker in a run that loses records. Outside the soak a lost record
        fails the run.
      - Bit-flip soak, masked-burst runs.
+   * - Indexed accesses send every element as its own single-beat burst (two
+       for an element that crosses a beat), even when neighbouring elements
+       fall in one beat, so an indexed stream moves at most one element per
+       beat and takes one of the 16 bursts per element.
+     - Design choice for element order, by reasoning.
+   * - Index reads and the data reads of an indexed store keep their
+       pending-read bits until the access completes, so a younger instruction
+       that writes the index register (or the data of an indexed store) waits
+       for the whole access instead of for the last read of each group.
+     - Design choice, by reasoning.
+   * - The store-release check of the load-store unit testbench maps every
+       byte to the first element of the store that writes it. With repeated
+       indices a byte of a later element that left before that element
+       committed would not be flagged there.
+     - Review of the testbench.
    * - A masked fault-only-first load that meets a poisoned v0 word past
        element 0 must trap with cause 19 rather than trim vl. No test covers
        this, because fault-only-first loads are not enabled yet.
@@ -232,6 +244,34 @@ Weaknesses
        first load right behind it, with the TCM ready every cycle, so the
        first request is sent as early as the unit allows.
      - PV-E reset tests.
+   * - Segment loads and stores move about half a beat per cycle. The load
+       accumulators drain one field group per cycle while the next
+       memory-order groups wait, and a segment store reads its nf+1 field
+       groups before it serves the same number of memory-order groups. The
+       bus still carries full bursts for unit-stride segments.
+     - Segment design, not measured.
+   * - The byte networks of the segment accumulators (eight field groups
+       filled from one memory-order group) and of the store gather (one
+       memory-order group from eight field groups) have up to 21 candidate
+       source bytes per destination byte in PV-A and are not synthesized yet.
+       The scatter starts from a staging register, but on the store side the
+       group split (a product of a 5-bit and a 9-bit value and a subtraction)
+       still decides the packer's grant in the cycle of its request, which
+       may need its own stage at 400 MHz.
+     - Reasoning by the designer; no synthesis run.
+   * - A segment store gathers poison per lane of the memory-order group,
+       so a poisoned register word also drops the elements of other fields
+       that share the lane in memory order, and they are logged as one drop
+       whose record names the register of the memory-order group (vd plus the
+       group's register in that order) rather than the field register.
+     - Segment design.
+   * - An interrupt stops an unmasked unit-stride segment access only where
+       one of its requests ends on a segment boundary, so such an access can
+       run to its end before the interrupt is taken. The completion of a
+       segment store that traps or stops is held until the store has been the
+       oldest uncommitted instruction for three cycles, which adds those
+       cycles to its trap report.
+     - Segment design.
    * - The permute network still does a whole step in one cycle, now behind
        the unit's operand register. Alone it meets 2.5 ns with 494 ps of
        slack (59,438 cells), its longest path running from the step controls
@@ -565,10 +605,12 @@ Weaknesses
        They suit only directed programs whose vector accesses are all known
        and which run without interrupts.
      - Harness design.
-   * - No test poisons an index word on purpose. The soak accepts a cause 19
-       trap of an indexed access whenever its index group may hold poison,
-       and one indexed campaign seed runs under the soak
-       (``top_mem_indexed.list``), so a poisoned index is met only by chance.
+   * - No top-level test poisons an index word on purpose. The soak accepts
+       a cause 19 trap of an indexed access whenever its index group may hold
+       poison, and one indexed campaign seed runs under the soak
+       (``top_mem_indexed.list``), so a poisoned index is met there only by
+       chance. The load-store unit testbench poisons index words on purpose
+       (``index_poison`` in ``make test-lsu``).
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later

@@ -21,7 +21,9 @@ package pv_lsu_pkg;
     logic              vm;
     logic [4:0]        vd;
     logic [2:0]        nf;
-    logic [2:0]        eew;
+    logic [2:0]        eew;      // data EEW, SEW for indexed accesses
+    logic [1:0]        ieew;     // index EEW
+    logic [4:0]        vs2;      // index register
     logic [VL_W-1:0]   vl;
     logic [ELEM_W-1:0] vstart;
     logic [XLEN-1:0]   rs1_val;
@@ -90,6 +92,41 @@ package pv_lsu_pkg;
     logic [MEM_DB-1:0] result;
     for (int j = 0; j < MEM_DB; j++) begin
       result[j] = bits[(j+int'(amount))%MEM_DB];
+    end
+    return result;
+  endfunction
+
+  // SEGMENT ARITHMETIC
+  // Quotients by a field count of 2 to 8 are taken as a product with a
+  // rounded-up reciprocal, which is exact for the dividend widths used here.
+  localparam int SEG_FRAC_W = 16;  // dividends below 2048
+  localparam int SGRP_FRAC_W = 8;  // dividends below 32
+
+  function automatic logic [SEG_FRAC_W:0] seg_reciprocal(input logic [3:0] fields,
+                                                         input int frac_w);
+    logic [SEG_FRAC_W:0] result;
+    result = '0;
+    for (int n = 2; n <= 8; n++) begin
+      if (int'(fields) == n) result = (SEG_FRAC_W + 1)'(((1 << frac_w) / n) + 1);
+    end
+    return result;
+  endfunction
+
+  // Segment of an element counted in fields
+  function automatic logic [ELEM_W-1:0] seg_index(input logic [ELEM_W:0] elem,
+                                                  input logic [3:0] fields);
+    logic [ELEM_W+SEG_FRAC_W+1:0] product;
+    product = (ELEM_W + SEG_FRAC_W + 2)'(elem) *
+        (ELEM_W + SEG_FRAC_W + 2)'(seg_reciprocal(fields, SEG_FRAC_W));
+    return ELEM_W'(product >> SEG_FRAC_W);
+  endfunction
+
+  function automatic logic [RO_W-1:0] times_fields(input logic [RO_W-1:0] value,
+                                                   input logic [3:0] fields);
+    logic [RO_W-1:0] result;
+    result = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (fields[b]) result = result + (value << b);
     end
     return result;
   endfunction

@@ -1043,6 +1043,7 @@ package pv_issue_ref_pkg;
     if (mop == 0 && umop == 16 && !forms_en[MEM_FORM_FF]) ok = 0;
     if (mask_form && !forms_en[MEM_FORM_MASK]) ok = 0;
     if (nf > 1 && !whole && !forms_en[MEM_FORM_SEGMENT]) ok = 0;
+    if (nf > 1 && indexed && !MEM_INDEXED_SEGMENT) ok = 0;
 
     sew   = 8 << st.vtype.vsew;
     lmul8 = lmul_eighths(st.vtype);
@@ -1062,7 +1063,11 @@ package pv_issue_ref_pkg;
     data_regs = regs_of(data_e8);
     if (ok && !whole) begin
       if (nf * data_regs > 8 || vd + nf * data_regs > 32) ok = 0;
+      // One register read at two EEWs is reserved, and a mask counts as EEW 1
       if (!vm && vd == 0) ok = 0;
+      if (indexed && !vm && vs2 == 0) ok = 0;
+      if (indexed && !load && eew != sew && overlapped(vd, nf * data_regs, vs2, regs_of(index_e8)))
+        ok = 0;
       if (load && indexed) begin
         if (nf > 1) begin
           if (overlapped(vd, nf * data_regs, vs2, regs_of(index_e8))) ok = 0;

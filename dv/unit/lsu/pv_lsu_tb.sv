@@ -191,6 +191,7 @@ module pv_lsu_tb;
   int unsigned stop_pct = 0;  // chance per instruction of an interrupt stop
   int unsigned ff_pct = 0;  // chance that a unit-stride load is fault-only-first
   bit reissue = 1'b1;  // restart trapped or stopped instructions from vstart
+  int unsigned ix_pct = 0;  // chance that a random access is indexed, with its index in v24 to v31
   int first_b_cycle = -1;
   int w_beats_before_b = 0;
 
@@ -329,24 +330,98 @@ module pv_lsu_tb;
     return u.is_load && u.mop == MOP_UNIT && u.umop == LUMOP_FF;
   endfunction
 
+  function automatic bit is_indexed(uop_t u);
+    return u.mop == MOP_INDEX_UO || u.mop == MOP_INDEX_O;
+  endfunction
+
+  // Data EEW: SEW for indexed accesses, whose eew field holds the index EEW
   function automatic int eew_of(uop_t u);
+    if (is_indexed(u)) return int'(u.vtype.vsew);
     return (u.mop == MOP_UNIT && u.umop == LUMOP_MASK) ? 0 : int'(u.eew);
   endfunction
 
+  // SEGMENTS
+  // The model walks a segment access in memory order: element m is field
+  // m % fields of segment m / fields. Other accesses have one field.
+  function automatic bit is_seg(uop_t u);
+    return u.nf != 0 && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK));
+  endfunction
+
+  function automatic int fields_of(uop_t u);
+    return is_seg(u) ? int'(u.nf) + 1 : 1;
+  endfunction
+
+  function automatic int fregs_of(uop_t u);
+    return int'(u.is_store ? u.rs_vd.nregs : u.rd_vd.nregs) / fields_of(u);
+  endfunction
+
+  function automatic int mem_evl(uop_t u);
+    return evl_of(u) * fields_of(u);
+  endfunction
+
+  function automatic int mem_start(uop_t u);
+    return int'(u.vstart) * fields_of(u);
+  endfunction
+
+  function automatic int seg_of(uop_t u, int e);
+    return e / fields_of(u);
+  endfunction
+
+  // Register-file byte of the index of element e
+  function automatic int index_byte(uop_t u, int e);
+    return int'(u.vs2) * 64 + (e << int'(u.eew));
+  endfunction
+
+  function automatic longint index_of(uop_t u, int e);
+    longint value;
+    value = 0;
+    for (int b = (1 << int'(u.eew)) - 1; b >= 0; b--) begin
+      value = (value << 8) | gold_vrf[index_byte(u, e)+b];
+    end
+    return value;
+  endfunction
+
+  function automatic bit index_poisoned(uop_t u, int e);
+    return poison_word[index_byte(u, e)/8];
+  endfunction
+
+  // Index registers read by an indexed access
+  function automatic int index_regs(uop_t u);
+    return ((u.vl << int'(u.eew)) + 63) / 64 == 0 ? 1 : ((u.vl << int'(u.eew)) + 63) / 64;
+  endfunction
+
   function automatic longint va_of(uop_t u, int e);
-    if (u.mop == MOP_STRIDE) return longint'(u.rs1_val) + longint'(e) * longint'(u.rs2_val);
+    int s;
+    int f;
+    s = e / fields_of(u);
+    f = e % fields_of(u);
+    if (u.mop == MOP_STRIDE)
+      return longint'(u.rs1_val) + longint'(s) * longint'(u.rs2_val) + longint'(f << eew_of(u));
+    if (is_indexed(u)) return longint'(u.rs1_val) + index_of(u, e);
     return longint'(u.rs1_val) + (longint'(e) << eew_of(u));
   endfunction
 
+  function automatic int rbyte_of(uop_t u, int e, int b);
+    int s;
+    int f;
+    s = e / fields_of(u);
+    f = e % fields_of(u);
+    if (!is_seg(u)) return int'(u.vd) * 64 + (e << eew_of(u)) + b;
+    return (int'(u.vd) + f * fregs_of(u)) * 64 + (s << eew_of(u)) + b;
+  endfunction
+
   function automatic bit active_of(uop_t u, int e);
+    int s;
+    s = e / fields_of(u);
     if (u.vm || (u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) return 1;
     // A store element whose mask word is poisoned is dropped.
-    if (u.is_store && poison_word[e/64]) return 0;
-    return gold_vrf[e/8][e%8];
+    if (u.is_store && poison_word[s/64]) return 0;
+    return gold_vrf[s/8][s%8];
   endfunction
 
   function automatic int nregs_of(uop_t u);
     int bytes;
+    if (is_seg(u)) return fields_of(u) * fregs_of(u);
     bytes = evl_of(u) << eew_of(u);
     return (bytes + 63) / 64 == 0 ? 1 : (bytes + 63) / 64;
   endfunction
@@ -371,6 +446,34 @@ module pv_lsu_tb;
     return u;
   endfunction
 
+  // A segment access with fregs registers per field
+  function automatic uop_t mk_seg(bit store, mop_e mop, int eew, int nf, int fregs, bit vm, int vd,
+                                  longint base, longint stride, int vl, int vstart);
+    uop_t u;
+    u = mk(store, mop, LUMOP_UNIT, eew, nf, vm, vd, base, stride, vl, vstart);
+    u.rd_vd = '{en: !store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    u.rs_vd = '{en: store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+  function automatic uop_t mk_ix(bit store, bit ordered, int ieew, int sew, bit vm, int vd, int vs2,
+                                 longint base, int vl, int vstart);
+    uop_t u;
+    u = mk(
+        store,
+        ordered ? MOP_INDEX_O : MOP_INDEX_UO,
+        LUMOP_UNIT,
+        ieew,
+        0,
+        vm,
+        vd,
+        base,
+        0,
+        vl,
+        vstart
+    );
+    u.vtype.vsew = 3'(sew);
+    u.vs2 = 5'(vs2);
+    return u;
+  endfunction
+
   task automatic add(uop_t u);
     prog.push_back('{u: u, id: next_id});
     next_id++;
@@ -387,13 +490,17 @@ module pv_lsu_tb;
     int kind;
     cause = 0;
     tval  = 0;
-    for (int e = int'(u.vstart); e < evl_of(u); e++) begin
-      if (!u.is_store && !u.vm && poison_word[e/64]
+    for (int e = mem_start(u); e < mem_evl(u); e++) begin
+      if (!u.is_store && !u.vm && poison_word[seg_of(u, e)/64]
           && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) begin
         cause = 19;
         return e;
       end
       if (!active_of(u, e)) continue;
+      if (is_indexed(u) && index_poisoned(u, e)) begin
+        cause = 19;
+        return e;
+      end
       for (int b = 0; b < (1 << eew_of(u)); b++) begin
         kind = ref_xlate(va_of(u, e) + b, u.is_store, pa);
         if (kind != MMU_OK) begin
@@ -416,11 +523,11 @@ module pv_lsu_tb;
     longint pa;
     int kind;
     int rbyte;
-    for (int e = int'(u.vstart); e < last; e++) begin
+    for (int e = mem_start(u); e < last; e++) begin
       if (!active_of(u, e)) continue;
       for (int b = 0; b < (1 << eew_of(u)); b++) begin
         kind  = ref_xlate(va_of(u, e) + b, u.is_store, pa);
-        rbyte = int'(u.vd) * 64 + (e << eew_of(u)) + b;
+        rbyte = rbyte_of(u, e, b);
         if (kind != MMU_OK) begin
           fail($sformatf("reference applies untranslatable element %0d", e));
           continue;
@@ -438,68 +545,73 @@ module pv_lsu_tb;
   function automatic bit has_poison(uop_t u, int first, int last);
     for (int e = first; e < last; e++) begin
       if (!active_of(u, e)) continue;
-      if (poison_word[(int'(u.vd)*64+(e<<eew_of(u)))/8]) return 1;
+      if (poison_word[rbyte_of(u, e, 0)/8]) return 1;
     end
     return 0;
   endfunction
 
   task automatic retire(slot_t s);
     int k;
+    int ks;  // segment of k, or k itself
+    int fields;
     int cause;
     longint tval;
     uop_t u;
     u = s.p.u;
+    fields = fields_of(u);
     k = ref_fault(u, cause, tval);
+    ks = k < 0 ? k : k / fields;
     checks++;
     if (s.c.trap) begin
       traps_seen++;
       if (k < 0) begin
         fail($sformatf("id %0d: trap at %0d cause %0d, none expected", s.p.id, s.c.vstart, s.c.cause
              ));
-      end else if (is_ff(u) && k > 0) begin
-        fail($sformatf("id %0d: trap at %0d, expected vl trimmed to %0d", s.p.id, s.c.vstart, k));
-      end else if (int'(s.c.vstart) != k || s.c.cause != 6'(cause) || s.c.tval != tval) begin
+      end else if (is_ff(u) && ks > 0 && cause != 19) begin
+        fail($sformatf("id %0d: trap at %0d, expected vl trimmed to %0d", s.p.id, s.c.vstart, ks));
+      end else if (int'(s.c.vstart) != ks || s.c.cause != 6'(cause) || s.c.tval != tval) begin
         fail($sformatf(
              "id %0d: trap at %0d cause %0d tval %h, expected %0d cause %0d tval %h",
              s.p.id,
              s.c.vstart,
              s.c.cause,
              s.c.tval,
-             k,
+             ks,
              cause,
              tval
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, k < 0 ? int'(s.c.vstart) * fields : k);
     end else if (s.c.trim) begin
       trims_seen++;
-      if (!is_ff(u) || k <= 0 || int'(s.c.vstart) != k) begin
+      if (!is_ff(u) || ks <= 0 || int'(s.c.vstart) != ks) begin
         fail($sformatf(
              "id %0d: vl trimmed to %0d, expected a fault-only-first fault at %0d",
              s.p.id,
              s.c.vstart,
-             k
+             ks
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, int'(s.c.vstart) * fields);
     end else if (s.c.stopped) begin
       stops_seen++;
-      if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > k)
+      if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > ks)
           || int'(s.c.vstart) > evl_of(
               u
           )) begin
-        fail($sformatf("id %0d: stopped at %0d outside [%0d, %0d]", s.p.id, s.c.vstart, u.vstart, k
+        fail($sformatf("id %0d: stopped at %0d outside [%0d, %0d]", s.p.id, s.c.vstart, u.vstart, ks
              ));
       end
-      ref_apply(u, int'(s.c.vstart));
+      ref_apply(u, int'(s.c.vstart) * fields);
     end else begin
       if (k >= 0)
         fail($sformatf(
              "id %0d: completed, expected a trap at element %0d cause %0d", s.p.id, k, cause));
-      ref_apply(u, evl_of(u));
+      ref_apply(u, mem_evl(u));
     end
     if (u.is_store && has_poison(
-            u, int'(u.vstart), s.c.trap || s.c.stopped ? int'(s.c.vstart) : evl_of(u)
+            u, mem_start(u), s.c.trap ? (k < 0 ? int'(s.c.vstart) * fields : k)
+                           : s.c.stopped ? int'(s.c.vstart) * fields : mem_evl(u)
         )) begin
       st_expect_err++;
     end
@@ -573,6 +685,11 @@ module pv_lsu_tb;
         if (grp >= lo && grp < hi) return 1;
         if (!sl[s].p.u.vm && grp <= 1) return 1;
       end
+      if (sl[s].valid && is_indexed(sl[s].p.u) && !sl[s].completed) begin
+        int lo;
+        lo = int'(sl[s].p.u.vs2) * 2;
+        if (grp >= lo && grp < lo + 2 * index_regs(sl[s].p.u)) return 1;
+      end
     end
     return 0;
   endfunction
@@ -583,9 +700,11 @@ module pv_lsu_tb;
 
   always_comb begin
     op_ld.req_grant = op_ld.req_valid && grant_roll_ld &&
-        !raw_hazard(int'(op_ld.req_slot), 0, 1'b1);
+        !(op_ld.req_mask_en && raw_hazard(int'(op_ld.req_slot), 0, 1'b1)) &&
+        !(op_ld.req_en[0] && raw_hazard(int'(op_ld.req_slot), int'(op_ld.req_grp[0]), 1'b0));
     op_st.req_grant = op_st.req_valid && grant_roll_st &&
         !(op_st.req_en[2] && raw_hazard(int'(op_st.req_slot), int'(op_st.req_grp[2]), 1'b0)) &&
+        !(op_st.req_en[1] && raw_hazard(int'(op_st.req_slot), int'(op_st.req_grp[1]), 1'b0)) &&
         !(op_st.req_mask_en && raw_hazard(int'(op_st.req_slot), 0, 1'b1));
     wb_ld.grant = wb_ld.valid && grant_roll_wb && !war_hazard(int'(wb_ld.slot), int'(wb_ld.grp));
   end
@@ -597,7 +716,29 @@ module pv_lsu_tb;
       fail($sformatf(
            "stub granted a read of group %0d with an older write pending", op_st.req_grp[2]));
     end
+    if (!rst && op_ld.req_valid && op_ld.req_grant && op_ld.req_en[0])
+      check_index_read(int'(op_ld.req_slot), int'(op_ld.req_grp[0]));
+    if (!rst && op_st.req_valid && op_st.req_grant && op_st.req_en[1])
+      check_index_read(int'(op_st.req_slot), int'(op_st.req_grp[1]));
   end
+
+  // An index read names a group of the slot's own index register group
+  task automatic check_index_read(int slot, int grp);
+    uop_t u;
+    u = sl[slot].p.u;
+    if (!sl[slot].valid || !is_indexed(u)) begin
+      fail($sformatf("index read of group %0d for slot %0d, which is not indexed", grp, slot));
+    end else if (grp < int'(u.vs2) * 2 || grp >= int'(u.vs2) * 2 + 2 * index_regs(u)) begin
+      fail($sformatf(
+           "index read of group %0d outside v%0d to v%0d",
+           grp,
+           u.vs2,
+           int'(u.vs2) + index_regs(
+               u
+           ) - 1
+           ));
+    end
+  endtask
 
   typedef struct packed {
     logic              valid;
@@ -630,9 +771,14 @@ module pv_lsu_tb;
   endfunction
 
   always @(posedge clk) begin
-    ld_p1 <= op_ld.req_grant ? read_op(1'b0, '0, op_ld.req_mask_en, op_ld.req_mask_elem) : '0;
+    ld_p1 <= op_ld.req_grant ? read_op(
+        op_ld.req_en[0], op_ld.req_grp[0], op_ld.req_mask_en, op_ld.req_mask_elem
+    ) : '0;
     st_p1 <= op_st.req_grant ? read_op(
-        op_st.req_en[2], op_st.req_grp[2], op_st.req_mask_en, op_st.req_mask_elem
+        op_st.req_en[2] || op_st.req_en[1],
+        op_st.req_en[2] ? op_st.req_grp[2] : op_st.req_grp[1],
+        op_st.req_mask_en,
+        op_st.req_mask_elem
     ) : '0;
     ld_p2 <= ld_p1;
     st_p2 <= st_p1;
@@ -644,14 +790,18 @@ module pv_lsu_tb;
   always_comb begin
     op_ld.rsp_valid       = ld_p2.valid;
     op_ld.rsp_data        = '0;
+    op_ld.rsp_data[0]     = ld_p2.data;
     op_ld.rsp_poison      = '0;
+    op_ld.rsp_poison[0]   = ld_p2.poison;
     op_ld.rsp_mask        = ld_p2.mask;
     op_ld.rsp_mask_poison = ld_p2.mask_poison;
     op_st.rsp_valid       = st_p2.valid;
     op_st.rsp_data        = '0;
     op_st.rsp_data[2]     = st_p2.data;
+    op_st.rsp_data[1]     = st_p2.data;
     op_st.rsp_poison      = '0;
     op_st.rsp_poison[2]   = st_p2.poison;
+    op_st.rsp_poison[1]   = st_p2.poison;
     op_st.rsp_mask        = st_p2.mask;
     op_st.rsp_mask_poison = st_p2.mask_poison;
   end
@@ -923,10 +1073,10 @@ module pv_lsu_tb;
   // The trap handler maps the page or clears the bus error, so the retry makes progress.
   task automatic fix_fault(uop_t u, int e);
     longint pa;
-    for (int b = 0; b < (1 << eew_of(u)); b++) begin
+    for (int b = 0; b < (fields_of(u) << eew_of(u)); b++) begin
       longint va;
       longint vpn;
-      va  = va_of(u, e) + b;
+      va  = va_of(u, e * fields_of(u) + (b >> eew_of(u))) + (b % (1 << eew_of(u)));
       vpn = va >>> 12;
       if (ref_xlate(va, u.is_store, pa) != MMU_OK) begin
         if (pt4k.exists(vpn)) begin
@@ -1146,7 +1296,7 @@ module pv_lsu_tb;
     longint pa;
     st_map[s].delete();
     if (!u.is_store) return;
-    for (int e = evl_of(u) - 1; e >= int'(u.vstart); e--) begin
+    for (int e = mem_evl(u) - 1; e >= mem_start(u); e--) begin
       for (int k = 0; k < (1 << eew_of(u)); k++) begin
         if (ref_xlate(va_of(u, e) + k, 1'b1, pa) == MMU_OK) st_map[s][pa] = e;
       end
@@ -1162,7 +1312,7 @@ module pv_lsu_tb;
         int released;
         if (!sl[s].valid || !sl[s].p.u.is_store || !st_map[s].exists(pa + b)) continue;
         released = committed_mask[s] ?
-            evl_of(sl[s].p.u) : (rel_valid_q && rel_slot_q == s) ? rel_count_q : 0;
+            mem_evl(sl[s].p.u) : (rel_valid_q && rel_slot_q == s) ? rel_count_q : 0;
         if (st_map[s][pa+b] < released) found = 1;
       end
       if (!found) begin
@@ -1351,6 +1501,63 @@ module pv_lsu_tb;
     return rnd_range(0, 3);
   endfunction
 
+  // Index registers v24 to v31 hold 64-bit words below 64 KiB, so an index
+  // of any EEW stays within the 16 pages of a random program or just past it.
+  task automatic fill_index_regs();
+    for (int w = 24 * 8; w < 32 * 8; w++) begin
+      longint value;
+      value = longint'(rnd_range(0, 65535));
+      for (int b = 0; b < 8; b++) begin
+        vrf[w*8+b] = byte'(value >> (8 * b));
+        gold_vrf[w*8+b] = vrf[w*8+b];
+      end
+    end
+  endtask
+
+  // One random indexed access with its index group in v24 to v31
+  task automatic random_indexed();
+    int sew;
+    int ieew;
+    int regs;
+    int iregs;
+    int vl;
+    int vd;
+    int vs2;
+    bit store;
+    bit vm;
+    sew   = rand_eew();
+    ieew  = rand_eew();
+    store = chance(45);
+    vm    = chance(70);
+    regs  = 1 << rnd_range(0, 3);
+    vl    = rnd_range(1, (regs * 64) >> sew);
+    if (vl > (512 >> ieew)) vl = 512 >> ieew;
+    iregs = 1;
+    while (iregs * 64 < (vl << ieew)) iregs = iregs * 2;
+    vs2 = 24 + rnd_range(0, 8 / iregs - 1) * iregs;
+    vd  = rnd_range(vm ? 0 : 1, (store ? 32 : 24) - regs) & ~(regs - 1);
+    if (vd == 0 && !vm) vd = regs;
+    add(mk_ix(
+        store,
+        chance(
+            50
+        ),
+        ieew,
+        sew,
+        vm,
+        vd,
+        vs2,
+        BASE + longint'(rnd_range(
+            0, 255
+        )),
+        vl,
+        chance(
+            10
+        ) ? rnd_range(
+            0, vl - 1) : 0
+        ));
+  endtask
+
   // One random instruction on the mapped region
   task automatic random_insn(int region_pages);
     int eew;
@@ -1365,6 +1572,10 @@ module pv_lsu_tb;
     int nf;
     mop_e mop;
     logic [4:0] umop;
+    if (ix_pct != 0 && chance(ix_pct)) begin
+      random_indexed();
+      return;
+    end
     eew = rand_eew();
     store = chance(45);
     kind = rnd_range(0, 9);
@@ -1400,7 +1611,7 @@ module pv_lsu_tb;
     if (ff_pct != 0 && !store && mop == MOP_UNIT && umop == LUMOP_UNIT && chance(ff_pct))
       umop = LUMOP_FF;
     if (mop != MOP_UNIT || umop == LUMOP_UNIT || umop == LUMOP_FF) vm = chance(70);
-    vd = rnd_range(vm ? 0 : 1, 32 - emul_regs) & ~(emul_regs - 1);
+    vd = rnd_range(vm ? 0 : 1, (ix_pct != 0 && !store ? 24 : 32) - emul_regs) & ~(emul_regs - 1);
     if (vd == 0 && !vm) vd = emul_regs;
     base = BASE + longint'(rnd_range(0, region_pages * 4096 - 1));
     if (mop == MOP_STRIDE && stride < 0) base = base + (-stride) * vl;
@@ -1416,6 +1627,54 @@ module pv_lsu_tb;
       base = BASE + region_pages * 4096 - emul_regs * 64 - rnd_range(0, 63);
     end
     add(mk(store, mop, umop, eew, nf, vm, vd, base, stride, vl, 0));
+  endtask
+
+  // One random segment access on the mapped region
+  task automatic random_seg_insn(int region_pages);
+    int eew;
+    int fields;
+    int fregs;
+    int vl;
+    int vd;
+    int span;
+    bit store;
+    bit vm;
+    longint base;
+    longint stride;
+    mop_e mop;
+    eew = rand_eew();
+    store = chance(45);
+    fields = rnd_range(2, 8);
+    fregs = 1;
+    if (fields <= 4 && chance(40)) fregs = 2;
+    if (fields == 2 && chance(30)) fregs = 4;
+    span = fields * fregs;
+    vl = rnd_range(1, (fregs * 64) >> eew);
+    vm = chance(70);
+    vd = (rnd_range(1, 32 - span) / fregs) * fregs;
+    if (vd == 0) vd = fregs;
+    mop = chance(50) ? MOP_UNIT : MOP_STRIDE;
+    stride = 0;
+    if (mop == MOP_STRIDE) begin
+      case (rnd_range(0, 3))
+        0: stride = longint'(fields << eew);
+        1: stride = -longint'(rnd_range(fields << eew, 200));
+        default: stride = longint'(rnd_range(1, 300));
+      endcase
+    end
+    base = BASE + longint'(rnd_range(0, region_pages * 4096 - 1));
+    if (mop == MOP_STRIDE) begin
+      longint lo;
+      longint hi;
+      lo = base < base + stride * (vl - 1) ? base : base + stride * (vl - 1);
+      hi = (base < base + stride * (vl - 1) ? base + stride * (vl - 1) : base) + (fields << eew);
+      if (hi + 8 >= BASE + region_pages * 4096)
+        base = base - (hi + 8 - BASE - region_pages * 4096) - 64;
+      if (lo < BASE) base = base + (BASE - lo) + 64;
+    end else if (base + (vl * fields << eew) >= BASE + region_pages * 4096) begin
+      base = BASE + region_pages * 4096 - (vl * fields << eew) - rnd_range(0, 63);
+    end
+    add(mk_seg(store, mop, eew, fields - 1, fregs, vm, vd, base, stride, vl, 0));
   endtask
 
   task automatic setup_region(int pages);
@@ -1886,6 +2145,183 @@ module pv_lsu_tb;
         run_until_idle(400000);
         checks++;
         if (trims_seen == 0) fail("no load was trimmed");
+      end
+
+      // Segment accesses of 2, 3 and 8 fields, unit-stride and strided
+      "seg_nf": begin
+        setup_region(8);
+        add(mk_seg(0, MOP_UNIT, 2, 1, 1, 1, 8, BASE + 12, 0, 16, 0));
+        add(mk_seg(1, MOP_UNIT, 2, 1, 1, 1, 8, BASE + 4096 + 20, 0, 16, 0));
+        add(mk_seg(0, MOP_STRIDE, 1, 2, 2, 1, 10, BASE + 2 * 4096 + 6, 40, 50, 0));
+        add(mk_seg(1, MOP_STRIDE, 1, 2, 2, 1, 16, BASE + 3 * 4096 + 100, -24, 60, 0));
+        add(mk_seg(0, MOP_UNIT, 0, 7, 1, 1, 20, BASE + 4 * 4096 - 300, 0, 64, 0));
+        add(mk_seg(1, MOP_UNIT, 0, 7, 1, 1, 20, BASE + 5 * 4096 + 3, 0, 64, 0));
+        add(mk_seg(0, MOP_STRIDE, 3, 7, 1, 0, 24, BASE + 6 * 4096 + 8, 72, 8, 0));
+        add(mk_seg(1, MOP_UNIT, 3, 1, 4, 1, 24, BASE + 7 * 4096 + 64, 0, 32, 0));
+        run_until_idle(40000);
+      end
+
+      // A fault on field 3 of segment 5, load and store, restarted from vstart 5
+      "seg_fault_field3": begin
+        longint hole;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        pt4k[hole>>>12].valid = 0;
+        add(mk_seg(0, MOP_UNIT, 2, 4, 1, 1, 8, hole - 20 * 5 - 12, 0, 12, 0));
+        run_until_idle(40000);
+        pt4k[hole>>>12].valid = 0;
+        add(mk_seg(1, MOP_STRIDE, 2, 4, 1, 1, 8, hole - 64 * 5 - 12, 64, 12, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 2) fail($sformatf("%0d traps, expected 2", traps_seen));
+      end
+
+      // Restart from a vstart in the middle of the vector
+      "seg_restart": begin
+        setup_region(8);
+        add(mk_seg(0, MOP_UNIT, 1, 2, 1, 1, 8, BASE + 100, 0, 40, 13));
+        add(mk_seg(1, MOP_UNIT, 1, 2, 1, 1, 8, BASE + 4096 + 7, 0, 40, 29));
+        add(mk_seg(0, MOP_STRIDE, 2, 5, 1, 0, 12, BASE + 2 * 4096 + 4, 52, 16, 9));
+        add(mk_seg(1, MOP_STRIDE, 0, 1, 4, 1, 20, BASE + 4 * 4096 + 1, 3, 200, 77));
+        run_until_idle(40000);
+      end
+
+      // Fault-only-first segment loads: a fault in segment 0 traps, a later one trims
+      "seg_fof": begin
+        longint hole;
+        uop_t u;
+        reissue = 0;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        pt4k[hole>>>12].valid = 0;
+        u = mk_seg(0, MOP_UNIT, 2, 3, 1, 1, 8, hole - 8, 0, 8, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        u = mk_seg(0, MOP_UNIT, 2, 3, 1, 1, 12, hole - 16 * 3 - 4, 0, 8, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        u = mk_seg(0, MOP_UNIT, 0, 2, 1, 0, 16, hole - 3 * 20 - 1, 0, 40, 0);
+        u.umop = LUMOP_FF;
+        add(u);
+        run_until_idle(40000);
+        checks++;
+        if (trims_seen != 2) fail($sformatf("%0d trims, expected 2", trims_seen));
+        if (traps_seen != 1) fail($sformatf("%0d traps, expected 1", traps_seen));
+      end
+
+      // Random segment accesses with other accesses, holes, bus errors and stops
+      "seg_random": begin
+        setup_region(16);
+        stop_pct = 10;
+        make_holes(6);
+        for (int i = 0; i < 120; i++) begin
+          if (chance(60)) random_seg_insn(16);
+          else random_insn(16);
+        end
+        run_until_idle(400000);
+      end
+
+      // Every index EEW with every data SEW, masked and unmasked, ordered and not
+      "indexed": begin
+        setup_region(17);
+        fill_index_regs();
+        for (int ieew = 0; ieew < 4; ieew++) begin
+          for (int sew = 0; sew < 4; sew++) begin
+            for (int store = 0; store < 2; store++) begin
+              int vl;
+              int vd;
+              vl = rnd_range(1, 64 >> (ieew > sew ? ieew : sew)) * (store + 1);
+              vd = 8 * rnd_range(1, 2);
+              add(mk_ix(
+                  store,
+                  (ieew + sew) % 2,
+                  ieew,
+                  sew,
+                  chance(
+                      50
+                  ),
+                  vd,
+                  24,
+                  BASE + 64 * ieew,
+                  vl,
+                  chance(
+                      25
+                  ) ? rnd_range(
+                      0, vl - 1) : 0
+                  ));
+            end
+          end
+        end
+        run_until_idle(80000);
+      end
+
+      // Ordered stores with repeated indices on elements that straddle a page,
+      // the second time into an unmapped page that the trap handler maps
+      "indexed_repeat": begin
+        longint offsets[8] = '{
+            64'hff8,
+            64'hffc,
+            64'hff8,
+            64'hffc,
+            64'h1000,
+            64'hffc,
+            64'hff8,
+            64'hffe
+        };
+        setup_region(2);
+        pt4k[(BASE>>>12)+2] = '{
+            valid: 0,
+            readable: 1,
+            writable: 1,
+            access_fault: 0,
+            ppn: 64'h6666,
+            size: PAGE_4K
+        };
+        for (int e = 0; e < 8; e++) begin
+          for (int b = 0; b < 8; b++) begin
+            vrf[24*64+8*e+b] = byte'(offsets[e] >> (8 * b));
+            gold_vrf[24*64+8*e+b] = vrf[24*64+8*e+b];
+          end
+        end
+        add(mk_ix(1, 1, 3, 3, 1, 8, 24, BASE, 8, 0));
+        add(mk_ix(0, 0, 3, 3, 1, 16, 24, BASE, 8, 0));
+        add(mk_ix(1, 1, 3, 3, 1, 9, 24, BASE + 4096, 8, 0));
+        add(mk_ix(1, 1, 3, 2, 1, 10, 24, BASE + 4096 + 2, 8, 0));
+        add(mk_ix(0, 1, 3, 3, 1, 17, 24, BASE + 4096, 8, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 1) fail($sformatf("%0d traps, expected 1", traps_seen));
+      end
+
+      // A poisoned index word of an active element traps with cause 19 at that
+      // element, load or store; an inactive or prestart element does not trap
+      "index_poison": begin
+        reissue = 0;
+        setup_region(17);
+        fill_index_regs();
+        poison_word[24*8+1] = 1;
+        add(mk_ix(0, 0, 3, 2, 1, 8, 24, BASE, 6, 0));
+        add(mk_ix(1, 1, 0, 3, 1, 9, 24, BASE, 20, 0));
+        add(mk_ix(1, 0, 1, 1, 1, 10, 24, BASE, 20, 2));
+        add(mk_ix(0, 1, 3, 3, 1, 16, 24, BASE, 8, 2));
+        vrf[0] = 8'hff;
+        vrf[1] = 8'h00;
+        vrf[2] = 8'hff;
+        gold_vrf[0] = 8'hff;
+        gold_vrf[1] = 8'h00;
+        gold_vrf[2] = 8'hff;
+        add(mk_ix(0, 0, 0, 0, 0, 4, 24, BASE, 24, 0));
+        add(mk_ix(1, 1, 0, 1, 0, 5, 24, BASE, 24, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 3) fail($sformatf("%0d traps, expected 3", traps_seen));
+      end
+
+      // Random programs with indexed accesses among the other forms
+      "indexed_random": begin
+        ix_pct = 40;
+        fill_index_regs();
+        random_program(6);
       end
 
       default: random_program(6);
