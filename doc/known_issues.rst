@@ -107,13 +107,17 @@ Failing tests
        committed instructions").
    * - ``make test-soak``, ``known gen mix 1`` with double-bit flips in the
        v0 copy only (``+flip_copy=4``).
-     - It passes on main and fails here, with the exact soak excuse of main,
-       since masked unit-stride accesses go in bursts. The unit writes
-       0x801ff040 and the following bytes, which the model does not store
-       because it takes their v0 or data word as poisoned from accept to
-       retirement. Whether the unit read that word clean or the excuse
-       misjudges the stretch is not yet found, so this is treated as a
-       possible leak of poisoned elements.
+     - It passes on main and fails with masked bursts, which move the timing
+       of the run. The failure is in the soak's excuse, not a leak. The
+       whole-register store ``vs8r.v v8`` at 0x80000e00 retires at cycle 8488
+       while the older ``vadc.vim v8, v0, 1, v0`` at 0x80000df0, which
+       committed at once, is still writing its result. v9 word 0 was poisoned
+       from cycle 4528, so the model takes it as poisoned from the store's
+       accept to its retirement and drops bytes 0x801ff040 to 0x801ff047. The
+       vadc writes that word clean at cycle 8502, the store reads it after
+       that, as chaining requires, and writes the bytes with the model's
+       values at cycle 8517. See the weakness on stores that read their data
+       after retirement.
    * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
        +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
        with the indexed form built.
@@ -157,8 +161,11 @@ Weaknesses
        retirement (``LATE_WRITE_CYCLES``). A poisoned word that an older
        instruction still in flight makes clean again after the retirement
        would be dropped by the model and written by the unit, which fails
-       the run. No such case has been seen.
-     - Bit-flip soak, ``gen memmasked 7``.
+       the run (``known gen mix 1`` with ``+flip_copy=4``, see Failing
+       tests). The excuse would have to hold such a byte open until the
+       older writers of its word have completed, which the harness cannot
+       see at the store's retirement.
+     - Bit-flip soak, ``gen memmasked 7`` and ``gen mix 1``.
    * - Every request descriptor carries the 128 active-byte bits of a masked
        burst, used or not, through the translation queue (8 entries), the
        issue stage and the walker queues (24 and 16). That is about 6,300
