@@ -392,7 +392,8 @@ which must lie between 1/8 and 8, or the instruction is illegal (cause 2).
 Index EEW 64 is illegal in PV-E, whose ELEN is 32. A register read at two
 EEWs is illegal too, with v0 read as a mask counted as EEW 1, so a masked
 access cannot take its indices from v0 and a store cannot take data and
-indices of different EEWs from one register. Ordered and unordered forms
+indices of different EEWs from one register. The same rule makes every
+masked store whose data group starts at v0 illegal. Ordered and unordered forms
 behave alike, so a store with repeated addresses leaves the value of the last
 active element.
 
