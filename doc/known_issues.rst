@@ -105,19 +105,6 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
-   * - ``make test-soak``, ``known gen mix 1`` with double-bit flips in the
-       v0 copy only (``+flip_copy=4``).
-     - It passes on main and fails with masked bursts, which move the timing
-       of the run. The failure is in the soak's excuse, not a leak. The
-       whole-register store ``vs8r.v v8`` at 0x80000e00 retires at cycle 8488
-       while the older ``vadc.vim v8, v0, 1, v0`` at 0x80000df0, which
-       committed at once, is still writing its result. v9 word 0 was poisoned
-       from cycle 4528, so the model takes it as poisoned from the store's
-       accept to its retirement and drops bytes 0x801ff040 to 0x801ff047. The
-       vadc writes that word clean at cycle 8502, the store reads it after
-       that, as chaining requires, and writes the bytes with the model's
-       values at cycle 8517. See the weakness on stores that read their data
-       after retirement.
    * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
        +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
        with the indexed form built.
@@ -158,13 +145,14 @@ Weaknesses
    * - A store can read its data after it retires, so a data word that was
        clean up to the retirement is also excused when it never reaches AXI
        and the write monitor saw poison in it within 2,000 cycles of the
-       retirement (``LATE_WRITE_CYCLES``). A poisoned word that an older
-       instruction still in flight makes clean again after the retirement
-       would be dropped by the model and written by the unit, which fails
-       the run (``known gen mix 1`` with ``+flip_copy=4``, see Failing
-       tests). The excuse would have to hold such a byte open until the
-       older writers of its word have completed, which the harness cannot
-       see at the store's retirement.
+       retirement (``LATE_WRITE_CYCLES``). A word poisoned up to the
+       retirement is taken as poisoned, and its bytes dropped, only when no
+       older retired instruction still has a value to write to it. Otherwise
+       its bytes may be written or dropped, so a leak of such a byte is
+       caught only if its value differs from the model. ``gen mix 1`` with
+       ``+flip_copy=4`` has such a store, a ``vs8r.v`` whose data an older
+       ``vadc.vim`` writes clean after the store retires. An older writer
+       whose value equals the old one is not seen as pending.
      - Bit-flip soak, ``gen memmasked 7`` and ``gen mix 1``.
    * - Every request descriptor carries the 128 active-byte bits of a masked
        burst, used or not, through the translation queue (8 entries), the

@@ -187,6 +187,8 @@ class CoreModel {
   // a masked access met
   std::function<std::vector<unsigned>(uint64_t since)> v0_states;
   std::function<unsigned(unsigned reg, unsigned word, uint64_t since)> data_state;
+  // Whether an older retired instruction still has to write the word
+  std::function<bool(unsigned reg, unsigned word)> data_pending;
   std::function<void(unsigned word, uint64_t since)> on_v0_read;
   // Whether the index group of an indexed load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
@@ -1118,9 +1120,15 @@ class CoreModel {
     const unsigned data = (entry.insn >> 7) & 31;
     const unsigned regs = data_regs(entry.insn);
     std::vector<unsigned> states;
+    // A store reads its data only after the older writers of that data, so a
+    // word poisoned up to the retirement that an older retired instruction
+    // has yet to write may be read poisoned or clean.
     for (unsigned reg = data; reg < data + regs; ++reg)
-      for (unsigned word = 0; word < words_per_reg; ++word)
-        states.push_back(data_state(reg, word, entry.accept_cycle));
+      for (unsigned word = 0; word < words_per_reg; ++word) {
+        unsigned state = data_state(reg, word, entry.accept_cycle);
+        if (state == Soak::WORD_POISONED && data_pending && data_pending(reg, word)) state = Soak::WORD_MIXED;
+        states.push_back(state);
+      }
 
     const std::vector<MaskWord> mask_words = poisoned_mask_words(entry);
     const std::vector<uint8_t> v0(model_.vreg.begin(), model_.vreg.begin() + model_.vlenb);

@@ -54,6 +54,9 @@ class RetireCheck {
     match(index);
   }
 
+  // A retired value of the group not yet seen on the monitor
+  bool pending(unsigned index) const { return index < groups_.size() && !groups_[index].wanted.empty(); }
+
   // MODEL SIDE
   void expect(const std::vector<uint8_t> &before, const std::vector<uint8_t> &after, const std::string &where,
               uint64_t cycle) {

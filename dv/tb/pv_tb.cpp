@@ -240,6 +240,9 @@ class Testbench {
       return states;
     };
     core_.on_v0_read = [this](unsigned word, uint64_t since) { soak_.on_v0_read(word, since); };
+    core_.data_pending = [this](unsigned reg, unsigned word) {
+      return write_check.pending((reg * VLENB + word * 8) / DLEN_BYTES);
+    };
     core_.data_state = [this](unsigned reg, unsigned word, uint64_t since) {
       return unsigned(soak_.data_state(reg, word, since));
     };
