@@ -18,11 +18,6 @@ Features not built
        load-store unit has no indexed segment path yet. The lines that need
        them stay known in ``top_mem_segment.list`` and
        ``top_e_mem_segment.list``. ``segment_indexed`` passes on Spike.
-   * - Masked unit-stride accesses in full bursts with byte strobes.
-     - Not built. Masked accesses still go element by element.
-       ``known case masked_burst +read_bursts_max=6 +write_bursts_max=6`` in
-       ``top_mem_masked.list`` counts 40 read and 56 write bursts where
-       full bursts need 6 of each.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
        ``+irq_at_beat``) and the trap latency, read channel and chained store
@@ -110,26 +105,6 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
-   * - ``make test-soak``, ``known gen mix 4`` with double-bit flips in the
-       v0 copy only (``+flip_copy=4``).
-     - The ALU, multiply and FP units now write and poison every body
-       element governed by a poisoned v0 word, which removed the clean stale
-       word that a later whole-register store sent to memory. The line still
-       fails later in the run, with no poison on the words: at cycle 8383 v30
-       word 2 holds 0x0000f824a1154892 where the model has
-       0xcf6cf824a1154892, and the masked strided load ``vlse32.v v8, (a0),
-       a3, v0.t`` at 0x80001168 (retired at cycle 8810) leaves v8 word 5 as
-       0x1000918e4783cfcc where the model has 0x1000918ec7834fcc (bits 15
-       and 31 of element 10). A double-bit error of v0 word 0 in the v0 copy
-       was logged at cycle 6281. The cause is not yet found, so these are
-       treated as possible data corruption.
-   * - ``top_mem_masked.list`` and ``top_e_mem_masked.list``, ``known case
-       masked_store_v0``.
-     - A masked unit-stride or strided store whose data group starts at v0
-       (``vse32.v v0, (s1), v0.t``) reads v0 both as the mask and as data,
-       at two EEWs, which the RISC-V V specification (section 5.2) reserves.
-       The model traps with cause 2, and both builds execute the store and
-       write its active elements.
    * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
        +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
        with the indexed form built.
@@ -170,11 +145,37 @@ Weaknesses
    * - A store can read its data after it retires, so a data word that was
        clean up to the retirement is also excused when it never reaches AXI
        and the write monitor saw poison in it within 2,000 cycles of the
-       retirement (``LATE_WRITE_CYCLES``). A poisoned word that an older
-       instruction still in flight makes clean again after the retirement
-       would be dropped by the model and written by the unit, which fails
-       the run. No such case has been seen.
-     - Bit-flip soak, ``gen memmasked 7``.
+       retirement (``LATE_WRITE_CYCLES``). A word poisoned up to the
+       retirement is taken as poisoned, and its bytes dropped, only when no
+       older retired instruction still has a value to write to it. Otherwise
+       its bytes may be written or dropped, so a leak of such a byte is
+       caught only if its value differs from the model. ``gen mix 1`` with
+       ``+flip_copy=4`` has such a store, a ``vs8r.v`` whose data an older
+       ``vadc.vim`` writes clean after the store retires. An older writer
+       whose value equals the old one is not seen as pending.
+     - Bit-flip soak, ``gen memmasked 7`` and ``gen mix 1``.
+   * - Every request descriptor carries the 128 active-byte bits of a masked
+       burst, used or not, through the translation queue (8 entries), the
+       issue stage and the walker queues (24 and 16). That is about 6,300
+       flops in PV-A, where a side queue for masked requests alone would be
+       smaller. The mask window of ``pv_lsu_mask`` adds 640 flops and a
+       640-bit shifter that places it.
+     - Design of the masked burst path.
+   * - A masked unit-stride access spends three cycles on each 128-byte
+       block before its first request, so an inactive page holds the address
+       pipeline for 96 cycles, and younger memory instructions wait behind
+       it. An interrupt stops the access only between blocks.
+     - Design of the masked burst path.
+   * - The mask block of a store scans ahead of translation, so the drop
+       record of a poisoned mask chunk can be logged although an earlier
+       request of the same store then faults and the dropped elements would
+       not have been reached. The element-wise path behaves the same way.
+     - Reasoning on the masked burst path.
+   * - ``pv_lsu_mask`` has not been through synthesis. Its longest path by
+       estimate is the scan, from the mask window through the poison flags,
+       a 128-bit prefix OR and the byte expansion to the active-byte
+       register, about 20 gate levels.
+     - Reasoning by the designer; no synthesis run.
    * - In the soak, an AXI write that differs from the model behind a byte
        the unit may have dropped for poison is reported at the end of the
        run, not in its cycle. A younger store's write leaves on commit and
@@ -184,14 +185,16 @@ Weaknesses
        In both, the unit had dropped the poisoned data element and the
        younger store wrote the model's value.
      - Bit-flip soak, masked-store mismatches.
-   * - The soak passes its error-log check by timing. Each store that reads a
-       poisoned data register logs a record, and the eight-entry log can fill
-       before the harness drains it. A probe with a four-beat output stage in
-       the load data buffer, on the RTL before the FPU write-back bypass, lost
-       one record in ``gen mix 1`` of the soak list, so that stage was not
-       kept. It took one cycle off ``chain_fp32`` and raised ``axpy_fp32``
-       from 88.7 to 89.2 percent there.
-     - Probe of the load data buffer.
+   * - The soak lets error-log records be lost to a full log. Each masked
+       store that meets a poisoned v0 or data word logs a drop record, and
+       masked bursts run such stores faster than the harness drains the log
+       through the CSRs (``gen mix 3`` and ``gen mix 5`` of the soak list
+       lose 7 and 3). The soak still requires a record for every double-bit
+       flip that a mask read met, and for every one that fed poison, but a
+       lost drop record no longer counts as poison fed, so that second check
+       is weaker in a run that loses records. Outside the soak a lost record
+       fails the run.
+     - Bit-flip soak, masked-burst runs.
    * - Indexed accesses send every element as its own single-beat burst (two
        for an element that crosses a beat), even when neighbouring elements
        fall in one beat, so an indexed stream moves at most one element per
@@ -592,9 +595,10 @@ Weaknesses
        cases are covered by ``mem_end_faults`` alone, which places them at
        the end of the TCM window.
      - Fault campaign design.
-   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst of a
-       run, so they suit only directed programs whose vector accesses are all
-       known and which run without interrupts.
+   * - ``+read_bursts_max`` and ``+write_bursts_max`` count every burst in
+       the data region, which leaves out the register dump of the exit code.
+       They suit only directed programs whose vector accesses are all known
+       and which run without interrupts.
      - Harness design.
    * - No top-level test poisons an index word on purpose. The soak accepts
        a cause 19 trap of an indexed access whenever its index group may hold

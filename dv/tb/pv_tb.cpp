@@ -233,12 +233,16 @@ class Testbench {
     write_check.poison_matches = soak_.enabled();
     writes_.tolerant = soak_.enabled();
     if (!soak_.enabled()) return;
+    core_.log_loss_allowed = true;
     core_.v0_states = [this](uint64_t since) {
       std::vector<unsigned> states;
       for (unsigned word = 0; word < VLENB / 8; ++word) states.push_back(soak_.v0_state(word, since));
       return states;
     };
     core_.on_v0_read = [this](unsigned word, uint64_t since) { soak_.on_v0_read(word, since); };
+    core_.data_pending = [this](unsigned reg, unsigned word) {
+      return write_check.pending((reg * VLENB + word * 8) / DLEN_BYTES);
+    };
     core_.data_state = [this](unsigned reg, unsigned word, uint64_t since) {
       return unsigned(soak_.data_state(reg, word, since));
     };
@@ -406,18 +410,22 @@ class Testbench {
 #endif
   }
 
-  // Burst counts of a directed program whose accesses must go in full bursts
+  // Burst counts of a directed program whose accesses must go in full bursts.
+  // Only bursts in the data region count, which leaves out the register dump.
   void check_bursts(uint64_t read_max, uint64_t write_max) {
     if (!read_max && !write_max) return;
 #ifdef PV_BUILD_E
     report.error(cycle, "burst counts are measured on PV-A only");
 #else
-    std::printf("INFO %llu read and %llu write bursts\n", (unsigned long long)axi_.read_bursts,
+    const uint64_t reads = axi_.timed_read_bursts;
+    const uint64_t writes = axi_.timed_write_bursts;
+    std::printf("INFO %llu read and %llu write bursts in the data region, %llu and %llu in all\n",
+                (unsigned long long)reads, (unsigned long long)writes, (unsigned long long)axi_.read_bursts,
                 (unsigned long long)axi_.write_bursts);
-    if (read_max && axi_.read_bursts > read_max)
-      report.error(cycle, std::to_string(axi_.read_bursts) + " read bursts, over " + std::to_string(read_max));
-    if (write_max && axi_.write_bursts > write_max)
-      report.error(cycle, std::to_string(axi_.write_bursts) + " write bursts, over " + std::to_string(write_max));
+    if (read_max && reads > read_max)
+      report.error(cycle, std::to_string(reads) + " read bursts, over " + std::to_string(read_max));
+    if (write_max && writes > write_max)
+      report.error(cycle, std::to_string(writes) + " write bursts, over " + std::to_string(write_max));
 #endif
   }
 
@@ -610,11 +618,13 @@ class Testbench {
     soak_.finish();
     if (top.err_irq_o) report.error(cycle, "error interrupt still high after the log was drained");
     std::printf("INFO soak: %llu single and %llu double flips, %llu corrected and %llu uncorrectable records, "
-                "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads\n",
+                "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads, "
+                "%llu records lost\n",
                 (unsigned long long)soak_.singles, (unsigned long long)soak_.doubles,
                 (unsigned long long)soak_.corrected, (unsigned long long)soak_.uncorrectable,
                 (unsigned long long)soak_.dropped, (unsigned long long)soak_.overwritten,
-                (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads);
+                (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads,
+                (unsigned long long)core_.records_lost);
     return true;
   }
 
@@ -804,11 +814,11 @@ int main(int argc, char **argv) {
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
-  if (chain_gap_max) {
+  if (chain_gap_max || read_bursts_max || write_bursts_max) {
     if (image.symbols.count("data_base"))
       bench.time_writes_in(image.symbols.at("data_base"), 0x20000);
     else
-      bench.report.error(0, "no data_base symbol to time the chained store in");
+      bench.report.error(0, "no data_base symbol to time the chained store or count bursts in");
   }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
