@@ -459,9 +459,7 @@ Weaknesses
    * - Mask-producing ALU instructions read the old destination and rewrite
        whole groups, so each such write costs a full undo entry.
      - ALU design.
-   * - Masked unit-stride accesses go element by element rather than in full
-       bursts, and a masked instruction reads its whole mask before its first
-       address.
+   * - A masked instruction reads its whole mask before its first address.
      - Memory-path design.
    * - A micro-TLB miss merges only with the youngest outstanding MMU request.
        1 GiB pages are not tested.
