@@ -991,45 +991,104 @@ stay modules of their own, so ABC maps one of them at a time, with the
 instance. Timing is read before placement, with ideal clocks and no wires,
 and paths from ``rst_i`` are left untimed until its tree is buffered.
 
-The only full run so far was made before the arrays went to macros, before
-the arbiters changed and before the multiply, FP and permute units were
-built, so its register file is 475,000 cells of flops. The slack column is
-the worst slack of paths that end in the unit.
+The latest full run of ``make synth`` was made on the RTL before the permute unit's operand
+register, the ALU's registered request groups and the indexed, segment and
+masked full-burst accesses. The slack column is the worst slack of paths that
+end in the unit.
 
 ================  ==========  ============  ===============
 unit              cells       area (um2)    worst slack (ps)
 ================  ==========  ============  ===============
-u_alu             66,379      7,659         -624
-u_axi             46,815      6,388         met
-u_commit          50,886      6,386         -258
-u_errlog          4,912       670           met
-u_fpu_absent      500         36            met
-u_issue           9,483       1,183         met
-u_lsu             124,029     16,415        -761
-u_mul_absent      500         36            met
-u_perm_absent     500         36            met
-u_seq             125,267     13,621        -665
-u_vrf             474,757     65,652        met
-u_xlate           17,581      2,530         met
-total             921,609                   -761
+u_alu             61,261      7,135         -733
+u_axi             50,898      8,055         met
+u_commit          66,976      8,102         -250
+u_errlog          4,990       676           met
+u_fpu             341,564     41,045        -756
+u_issue           8,560       1,084         met
+u_lsu             143,284     19,064        -843
+u_mul             214,925     25,863        -697
+u_perm            215,599     24,462        -893
+u_seq             125,066     14,279        -755
+u_vrf             78,738      16,666        met
+u_xlate           17,109      2,490         met
+total             1,328,970                 -893
 ================  ==========  ============  ===============
 
-The worst slack is -761 ps, with a total negative slack of -470 ns. Every
-failing path but six starts at the load-store unit's operand request, runs
-through the sequencer's read port grant (about 1.7 ns of the 3.25 ns path) and
-ends in the load-store unit, the sequencer's pending-read bits or the ALU's
-instruction register. ALU stage 1 meets timing with 547 ps of slack, and the
-issue unit and the write grant have no failing path.
+The worst slack is -893 ps, with a total negative slack of -1,500 ns, and the
+netlist holds 69 macros. The worst path runs from the register file's read
+stage into stage 1 of the permute unit, which the operand register added
+since then cuts. Most other failing paths start at the load-store unit's
+read-group queue and run through the sequencer's read grant into the units
+that share it (-843 ps into the load-store unit itself). The rest start at
+the FP divider's pending bits and end in the undo log's free count (-250 ps,
+two endpoints) or the FPU's write-back queue (-29 ps). The first
+run, before the register file went to macros and before the multiply, FP and
+permute units were built, had 921,609 cells and a worst slack of -761 ps.
 
-A full run of the current RTL has not finished yet (see the known issues).
-Until one does, modules with flat ports are timed alone with ``make
+Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
 a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
 
-====================  ========  ================  ==============
+====================  ========  ================  =====================
+module                cells     worst slack (ps)  port to port (ps)
+====================  ========  ================  =====================
+pv_alu_flat           59,617    1,231             279
+pv_alu_lane           8,845     1,649             none
+pv_alu_spread         1,915     2,174             326
+pv_commit_rsp         9,732     1,669             690
+pv_commit_scan        7,982     1,100             969
+pv_common_secded_dec  516       1,903             597
+pv_div_lane           9,189     1,216             none
+pv_fpu_fma_core       30,736    593               none
+pv_fpu_lane           64,084    757               none
+pv_issue_legal        757       1,637             863
+pv_lsu_index          8,467     1,345             78
+pv_mul_lane           39,108    1,252             none
+pv_perm_fred          62,436    190               164
+pv_perm_mask          14,887    824               1,676
+pv_perm_net           59,438    494               2,004
+pv_seq_rd             68,420    646               1,838
+pv_seq_wr             13,303    1,184             1,289
+====================  ========  ================  =====================
+
+The paths that cross modules are estimated from these figures, on the RTL
+after the latest full run:
+
+- ALU stage 1 takes about 2.0 ns before wiring. The register-file macro's
+  clock to output is 218 ps and the SECDED decoder takes 558 ps to its data.
+  Inside the ALU, operand data reaches the stage 1 sum register 1,088 ps
+  later, through the vs1 or scalar select, the spread network (268 ps alone)
+  and the lane's add (655 ps alone). The read-port forwarding select and the
+  sequencer's response select sit in between.
+- The issue legality check takes 863 ps from vtype to the check result. It
+  sits between the registered vtype and queue entry select in front and the
+  check register behind, so no failing path is expected there.
+- An operand request reaches the read grant in 1,380 ps from ``req_valid``
+  and 1,508 ps from ``req_grp``. The ALU's request groups leave registers
+  after 127 ps and its request valid after 522 ps, and the grant reaches
+  the ALU's step register 341 ps after it arrives, so the ALU's read path
+  is about 2.26 ns before wiring. With the group adds in front of the grant
+  (620 ps to ``req_grp``) it was about 2.44 ns. The load-store unit needs
+  about 1.1 ns for its request, so its path cannot close (see the known
+  issues).
+- The commit scan sends out the oldest uncommitted slot 796 ps after the
+  window head moves. The load-store unit looks up that store's progress,
+  which reaches the commit pulses 886 ps later inside the scan, so the
+  lookup has about 0.7 ns. The load-done pulse takes 891 ps to the commit
+  pulses.
+
+The FMA core was mapped before ABC had the 2,500 ps delay target, and the
+other rows of the arithmetic and permute units with it. The multiplier lane
+gave the same cells and slack both ways. In the FPU lane the FP64
+significand product of stage 2 is the longest stage, and stage 1 keeps 836
+ps of slack with the operand unpacking and the FP32 to FP64 widening in
+front of it. The divider's setup cycle, which selects the element, negates
+it and counts its leading zeros, is not its longest path, which runs from
+the partial remainder through the final negation into the result word.
+
 These changes were made for timing, and none of them changes a latency:
 
 - The sequencer's arbiters place each request at its slot's age instead of

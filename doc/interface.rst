@@ -374,7 +374,19 @@ Memory access forms
 The load-store unit takes these forms of RVV 1.0 loads and stores. A form
 that is not yet built raises an illegal-instruction trap (cause 2).
 
-=========================  ==================================  ==
+=========================  ==================================  =========
+form                       instructions                        built
+=========================  ==================================  =========
+unit-stride                vle, vse                            yes
+strided                    vlse, vsse                          yes
+whole register             vl<n>re, vs<n>r                     yes
+fault-only-first           vle<eew>ff                          yes
+mask                       vlm.v, vsm.v                        yes
+indexed                    vluxei, vloxei, vsuxei, vsoxei      yes
+segment                    nf 2 to 8, unit-stride and strided  yes
+indexed segment            nf 2 to 8, indexed                  no
+=========================  ==================================  =========
+
 A fault-only-first load is performed like a unit-stride load, masked or not.
 No younger instruction leaves the issue queue until the load's final vl is
 known, so a younger vsetvl-family instruction sends its early result with the

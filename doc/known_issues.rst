@@ -65,16 +65,17 @@ Targets
        cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
      - Missed after two attempts. ``.ci/run`` in a fresh clone with an empty
-       ``HOME`` and the tools already installed took 20 min 17 s and passed,
-       on eight cores with nothing else running (``make -j8``). That run has
-       30 mutant rows, the per-form access campaigns and a longer soak list,
-       where the 20 min 38 s measured before had 28 rows and fewer lists.
-       Compiling testbenches is most of the CPU time: a unit testbench takes
-       1 to 4 CPU-minutes at ``-Os``, against seconds for each of its runs,
-       and the PV-A harness about 9. Make queues the lists behind every job
-       that was ready before their harness. A surviving mutant runs its whole
-       test without optimization. The run-time library is the only part that
-       ccache can share, because every testbench embeds the absolute paths of
+       ``HOME`` and the tools already installed took 37 min 42 s and passed,
+       on eight cores (``make -j8``) that the end of a synthesis run shared
+       for the first 20 minutes. That run has 35 mutant rows and the
+       indexed, segment and masked access campaigns of both builds, where
+       the 20 min 17 s measured before on idle cores had 30 rows and fewer
+       lists. Compiling testbenches is most of the CPU time: a unit testbench
+       takes 1 to 4 CPU-minutes at ``-Os``, against seconds for each of its
+       runs, and the PV-A harness about 9. Make queues the lists behind every
+       job that was ready before their harness. A surviving mutant runs its
+       whole test without optimization. The run-time library is the only part
+       that ccache can share, because every testbench embeds the absolute paths of
        its sources. At the end of the run make reports that only 2 of its 8
        job tokens came back, which is not yet explained.
 
@@ -87,12 +88,11 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, the
-       ``known case mem_end_faults`` lines, ``known gen memforms 7`` and the
-       ``known case segment_indexed`` lines.
-     - They run with ``+mem_forms=1`` or ``+mem_indexed=1``, under which the
-       model takes indexed accesses as legal while the unit still decodes
-       them as illegal, so the indexed parts end in cause-2 traps. The other
+   * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, ``known gen
+       memforms 7`` and the ``known case segment_indexed`` lines.
+     - With both ``+mem_segment`` and ``+mem_indexed`` (or ``+mem_forms=1``)
+       the model takes indexed segment accesses as legal, while the unit
+       still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
@@ -105,15 +105,6 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
-   * - ``top_mem_indexed.list``, ``known case indexed_soak_unlogged +seed=5
-       +mem_indexed=1 +flip_interval=2000 +flip_double=4 +irq=0.001``, run
-       with the indexed form built.
-     - A double-bit flip at cycle 16000 (bank 0, read copy 2, lane 3, row 3)
-       feeds poison, but no uncorrectable record is logged for it by the end
-       of the run. The program is an indexed campaign with restarts at a
-       nonzero vstart and indices with the top bit set. Whether the index
-       fetch reads the word without logging it or the soak's excuse is too
-       narrow is not yet found.
 
 Weaknesses
 ----------
@@ -348,12 +339,16 @@ Weaknesses
        delay target, but its port-to-port path is 1,838 ps (window state to
        the pending-read clears). A request reaches the grant in 1,380 ps from
        ``req_valid`` and 1,508 ps from ``req_grp``, so with the load-store
-       unit's 1.1 ns in front the path cannot close. The fix left is a
-       registered request in every unit or a grant one cycle after the
-       request, which changes the operand interface of every unit.
-     - ``make synth`` (first run, -761 ps) and ``make synth-unit
-       UNIT=pv_seq_rd`` after both attempts. No full run of either attempt
-       has finished.
+       unit's 1.1 ns in front the path cannot close. The latest full run,
+       with both attempts in, puts this path at -843 ps (from the read-group
+       queue pointer of the load-store unit to its own queue count), and the
+       same start point ends the worst paths into the sequencer (-755 ps),
+       the ALU (-733 ps), the multiplier (-697 ps), the FPU (-756 ps) and the
+       permute unit (-780 ps). The fix left is a registered request in every
+       unit or a grant one cycle after the request, which changes the operand
+       interface of every unit.
+     - ``make synth`` (first run -761 ps, latest run -843 ps) and ``make
+       synth-unit UNIT=pv_seq_rd``.
    * - The commit unit's path from the window head pointer to the undo log's
        free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
        forms its free count from registered occupancy only, so that path is
@@ -380,20 +375,20 @@ Weaknesses
      - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
        ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
        ``pv_issue_legal``, and the macro's liberty file.
-   * - No full ``make synth`` of the current RTL has finished. The run of
-       the main line that included the multiply, FP and permute units was
-       killed at 18.9 GB in technology mapping, because the product-slot
-       starts of the multiplier took a modulo by a width that was a signal,
-       which builds a divider for every bit. With that fixed and multipliers
-       mapped to Booth trees, a second run took about 40 minutes to reach
-       ABC, which then works through the units one at a time. It was killed
-       after about two hours while ABC mapped the flattened FPU, so that run
-       left no reports either. The third run keeps the units and the large
-       blocks listed in ``syn/keep_units.tcl`` whole and gives ABC the
-       2,500 ps target. It reached ABC after about 55 minutes at about
-       4.5 GB, and ABC then maps the 73 kept modules and the top one at a
-       time, one to two minutes for an ALU lane. Its reports were not in
-       when the figures in this table were written.
+   * - The latest full ``make synth`` misses 2,500 ps by 893 ps. It ran on
+       the RTL before the permute unit's operand register, the ALU's
+       registered request groups and the indexed, segment and masked
+       full-burst accesses, so those are not in its figures. Its worst path
+       runs from the register file's read stage into stage 1 of the permute
+       unit (847 endpoints), which the operand register added since then
+       cuts. Its other failing paths are the load-store operand path above,
+       two endpoints from the FP divider's pending bits to the undo log's
+       free count (-250 ps) and the FP divider into the FPU's write-back
+       queue (-29 ps over 2,253 endpoints). Two earlier runs left no reports:
+       one was killed at 18.9 GB in technology mapping (a modulo by a signal
+       in the multiplier, since removed), the other after about two hours of
+       ABC on the flattened FPU. The run that finished keeps the large blocks
+       listed in ``syn/keep_units.tcl`` whole and took 4 h 6 min.
      - ``make synth``.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and

@@ -97,9 +97,10 @@ make -j"$(nproc)" lint test elab mutants    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 20 min 17 s and passed in a fresh clone with an
-empty `HOME` (`make -j8` on eight otherwise idle cores, tools installed),
-against an aim of ten minutes. The known issues give the
+second command. It took 37 min 42 s and passed in a fresh clone with an
+empty `HOME` (`make -j8` on eight cores, tools installed, with the end of a
+synthesis run sharing the machine for the first 20 minutes), against an aim
+of ten minutes. The known issues give the
 breakdown. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
 of each list or mutant table (2 by default, the core count when `CI=true`).
@@ -162,39 +163,39 @@ macros, and multipliers to Booth-encoded trees. `make synth-unit
 UNIT=<module>` runs one module with flat ports through the same flow alone,
 with its ports taken as registered, and prints the same report.
 
-The first run, on the RTL before the timing fixes, before the multiply, FP
-and permute units were built and with the register file still in flops, took
-1 h 53 min of wall time (59 min of CPU) on a shared machine and at most
-2.6 GB. It gave these cell counts and slow-corner slacks
-(worst slack of paths ending in each unit).
+The latest full run took 4 h 6 min of wall time (3 h 8 min of CPU) at most
+4.6 GB on a shared machine, on the RTL before the permute unit's operand
+register, the ALU's registered request groups and the indexed, segment and
+masked full-burst accesses. It gave these cell counts and slow-corner slacks
+(worst slack of paths ending in each unit):
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 66,379 | 7,659 | -624 |
-| `u_axi` | 46,815 | 6,388 | met |
-| `u_commit` | 50,886 | 6,386 | -258 |
-| `u_errlog` | 4,912 | 670 | met |
-| `u_fpu_absent` | 500 | 36 | met |
-| `u_issue` | 9,483 | 1,183 | met |
-| `u_lsu` | 124,029 | 16,415 | -761 |
-| `u_mul_absent` | 500 | 36 | met |
-| `u_perm_absent` | 500 | 36 | met |
-| `u_seq` | 125,267 | 13,621 | -665 |
-| `u_vrf` | 474,757 | 65,652 | met |
-| `u_xlate` | 17,581 | 2,530 | met |
-| total | 921,609 | | -761 |
+| `u_alu` | 61,261 | 7,135 | -733 |
+| `u_axi` | 50,898 | 8,055 | met |
+| `u_commit` | 66,976 | 8,102 | -250 |
+| `u_errlog` | 4,990 | 676 | met |
+| `u_fpu` | 341,564 | 41,045 | -756 |
+| `u_issue` | 8,560 | 1,084 | met |
+| `u_lsu` | 143,284 | 19,064 | -843 |
+| `u_mul` | 214,925 | 25,863 | -697 |
+| `u_perm` | 215,599 | 24,462 | -893 |
+| `u_seq` | 125,066 | 14,279 | -755 |
+| `u_vrf` | 78,738 | 16,666 | met |
+| `u_xlate` | 17,109 | 2,490 | met |
+| total | 1,328,970 and 69 macros | | -893 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -761 ps, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -893 ps, missed | `make synth` |
 
-No full run of the current RTL, with the register-file macros, the
-restructured sequencer arbiters and the multiply, FP and permute units, has
-finished yet, so the table above is still the only full-design figure. The
-synthesis keeps every unit and the large blocks in `syn/keep_units.tcl`
-whole and gives ABC the 2,500 ps target. The modules timed alone since, all
-of which meet 2,500 ps by themselves, are listed in `doc/architecture.rst`
-with `make synth-unit`. No layout has been run yet.
+The worst path runs from the register file's read stage into the permute
+unit's stage 1, which the operand register added since then cuts. Every other
+failing path starts at the load-store unit's request queue and runs through
+the sequencer's read grant into the units that share it (the listed
+load-store operand path). The modules timed alone, all of which meet 2,500
+ps by themselves, are listed in `doc/architecture.rst` with `make
+synth-unit`. No layout has been run yet.
 
 ## Release history
 
