@@ -659,26 +659,26 @@ group by group.
 The unit is built from these blocks, joined by queues that a squash empties
 by memory id:
 
-================  ============================================================
-module            job
-================  ============================================================
-``pv_lsu``        entry queue, mask and store-data operand ports, translation
-                  and walker queues, store progress for commit
-``pv_lsu_agen``   instruction select, mask read, start address, contiguous
-                  and element-wise requests to translation
-``pv_lsu_mask``   active bytes of each block of a masked unit-stride access
-                  and its burst requests
-``pv_lsu_index``  index group reads and element addresses of indexed
-                  accesses
-``pv_lsu_issue``  takes translations, sends read and store-address requests,
-                  keeps the first fault and answers the shootdown drain
-``pv_lsu_ldwb``   load data alignment, register write-back, load completion
-``pv_lsu_stpk``   store data reads, packing into beats, store completion
-``pv_lsu_seg``    segment loads: field accumulators between load write-back
-                  and the register file, segment index of the completion
-``pv_lsu_seg_st`` segment stores: field group reads, interleaved groups for
-                  the packer, held completion of a trap or stop
-================  ============================================================
+=================  ============================================================
+module             job
+=================  ============================================================
+``pv_lsu``         entry queue, mask and store-data operand ports, translation
+                   and walker queues, store progress for commit
+``pv_lsu_agen``    instruction select, mask read, start address, contiguous
+                   and element-wise requests to translation
+``pv_lsu_mask``    active bytes of each block of a masked unit-stride access
+                   and its burst requests
+``pv_lsu_index``   index group reads and element addresses of indexed
+                   accesses
+``pv_lsu_issue``   takes translations, sends read and store-address requests,
+                   keeps the first fault and answers the shootdown drain
+``pv_lsu_ldwb``    load data alignment, register write-back, load completion
+``pv_lsu_stpk``    store data reads, packing into beats, store completion
+``pv_lsu_seg``     segment loads: field accumulators between load write-back
+                   and the register file, segment index of the completion
+``pv_lsu_seg_st``  segment stores: field group reads, interleaved groups for
+                   the packer, held completion of a trap or stop
+=================  ============================================================
 
 A fault-only-first load that faults at element k > 0, by translation or by
 a read error, completes without a trap and retires with vl trimmed to k.
