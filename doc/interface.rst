@@ -368,6 +368,42 @@ The unit implements RVV 1.0 with these choices:
   issued with holds a reserved rounding mode (5 to 7), also where it does
   not round and where vl is zero.
 
+FP reduction order
+~~~~~~~~~~~~~~~~~~
+
+vfredosum and vfwredosum add in element order. The running value starts at
+vs1[0], and each active element of vs2 is added to it in ascending index with
+one rounding per addition. vfwredosum widens each element to 2 x SEW exactly
+before it is added.
+
+vfredusum, vfwredusum, vfredmin and vfredmax combine their elements in the
+fixed order below, which decides the rounding and the flags. Let L be the
+number of lanes (4 in PV-A, 2 in PV-E) and E the number of source elements in
+one lane word (64 / SEW in PV-A, 1 in PV-E). Element i of vs2 lies in element
+group g = i / (L x E), lane l and slot k, where i mod (L x E) = E x l + k.
+
+- Each lane has E adder streams for vfredusum, vfredmin and vfredmax, one per
+  slot, and element i goes to stream (l, k) as its entry number j = g.
+  vfwredusum has one stream per lane, and element i enters stream l with
+  entry number j = 2g + k (PV-A only, since PV-E has no FP64).
+- Each stream keeps four partial values. Entry j is combined into partial
+  value j mod 4, in ascending j.
+- Each stream's result is (P0 + P1) + (P2 + P3). In PV-A at FP32 the two
+  streams of a lane are then combined as stream 0 + stream 1.
+- The lane results are combined as (lane 0 + lane 1) + (lane 2 + lane 3) in
+  PV-A and as lane 0 + lane 1 in PV-E.
+- The result is vs1[0] + that total.
+
+Every "+" above is an addition rounded once under frm for vfredusum and
+vfwredusum, and a minimum or maximum for vfredmin and vfredmax. An element
+that is masked off or at or past vl is absent, and every partial value starts
+absent. Combining a value with an absent one gives the value unchanged and
+performs no operation, and combining two absent values gives an absent value.
+vfwredusum widens each element to FP64 exactly as it enters, and a signalling
+NaN keeps its kind through the widening. If the total is absent, the result
+is vs1[0] unchanged. fflags are the OR of the flags of every operation
+performed.
+
 Memory access forms
 ~~~~~~~~~~~~~~~~~~~
 
@@ -601,3 +637,17 @@ first: a single error is corrected, and a codeword with an uncorrectable
 error restores a poisoned word. The architectural register file at any
 moment when the unit is idle equals the result of applying every observed
 write in order to the state after reset.
+
+The end of a trapped or interrupted access is observed at the signals
+``trim_end_valid`` and ``trim_end_tag`` inside ``pv_vpu_a`` or ``pv_vpu_e``.
+A load or store that retires with status trap or interrupted may still write
+its elements 0 to vstart-1 (and, for a segment access, the fields of segment
+vstart before the faulting field) after its response, when it trapped or
+stopped before it held a window slot. For each such response the unit raises
+``trim_end_valid`` for one cycle with the instruction's tag once its last
+register write has been observed at ``vrf_wr`` (load), or once its last write
+beat has been transferred on W or on the TCM port (store). The event may come
+in the cycle of the response or later, and events come in program order. A
+tag can be reused by a younger instruction before the event of an older
+instruction with that tag, so the event names the oldest trapped or
+interrupted access with that tag whose event has not come.
