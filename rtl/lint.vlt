@@ -12,3 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/perm/pv_perm_red.sv" -match "*'raw'*"
 // Window entry and the load-store handoff carry the whole instruction, and each receiver takes its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_enter_if.sv" -match "*'uop'*"
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_mdisp_if.sv" -match "*'uop'*"
+// The end event of a trapped or interrupted access is read by the testbench only.
+lint_off -rule UNUSEDSIGNAL -file "*/top/pv_vpu_*.sv" -match "*'trim_end_*'*"

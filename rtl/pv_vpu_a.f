@@ -95,5 +95,6 @@ rtl/commit/pv_commit_fence.sv
 rtl/commit/pv_commit_scan.sv
 rtl/commit/pv_commit_rsp.sv
 rtl/commit/pv_commit_arch.sv
+rtl/commit/pv_commit_end.sv
 rtl/commit/pv_commit.sv
 rtl/top/pv_vpu_a.sv

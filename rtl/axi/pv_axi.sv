@@ -45,6 +45,7 @@ module pv_axi
 
   localparam int BURSTS = AXI_MAX_BURSTS;
   localparam int BURST_W = $clog2(BURSTS);
+  localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1);
   localparam int DB_DEPTH = 16;  // store data beats
   localparam int DB_W = $clog2(DB_DEPTH);
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(MEM_DB));
@@ -137,6 +138,7 @@ module pv_axi
   logic [BURST_W-1:0] aq_w;
   logic [BURST_W:0] aq_count;
   logic [BURST_W:0] aq_count_next;
+  logic [BURST_W:0] unsent_count;
   logic [BURST_W:0] fill_dist;  // entries from head to the fill pointer
   logic [BURST_W:0] aw_dist;
   logic [BURST_W:0] w_dist;
@@ -535,6 +537,10 @@ module pv_axi
   // ================================================================
 
   assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
+  assign unsent_count = aq_tail_ptr - aq_w_ptr;
+  assign mctl.wr_unsent = WR_CNT_W'(unsent_count);
+  assign mctl.wr_burst_out = w_done;
+  assign mctl.wr_beat_held = w_valid && !m_axi_wready_i;
   assign mctl.rd_idle = (rt_count == '0) && lb_empty;
 
   always_ff @(posedge clk_i) begin

@@ -26,6 +26,10 @@ module pv_commit
     input  logic [TAG_W-1:0] fence_tag_i,
     output logic             fence_ack_o,
 
+    // END OF A TRAPPED OR INTERRUPTED ACCESS
+    output logic             trim_end_valid_o,
+    output logic [TAG_W-1:0] trim_end_tag_o,
+
     pv_dispatch_if.mon     disp,
     pv_enter_if.mon        enter,
     pv_ctl_if.commit       ctl,
@@ -258,6 +262,10 @@ module pv_commit
   logic              flags_push;
   logic [ TAG_W-1:0] flags_push_tag;
   logic [       4:0] flags_push_value;
+  logic              end_full;
+  logic              end_access;  // the trap or stop ends a load or store
+  logic              end_store;
+  logic [ TAG_W-1:0] end_tag;
 
   assign trap_vstart_final = trap_keep_vstart ? arch_vstart : trap_vstart;
 
@@ -279,7 +287,7 @@ module pv_commit
       .rsp_fflags_o      (rsp_fflags_o),
       .flags_pending_o   (flags_pending_o),
       .early_enable_i    (state != ST_SQUASH),
-      .respond_i         (state == ST_RESPOND),
+      .respond_i         ((state == ST_RESPOND) && !end_full),
       .trap_index_i      (trap_index),
       .trap_status_i     (trap_status),
       .trap_cause_i      (trap_cause),
@@ -316,6 +324,31 @@ module pv_commit
       .head_slot_o       (head_slot),
       .retire_trim_o     (retire_trim),
       .retire_vstart_o   (retire_vstart)
+  );
+
+  // END EVENTS
+  // The mark is taken when the trap response is transferred, because the
+  // event must not come before the response.
+  always_ff @(posedge clk_i) begin
+    if (trap_load) begin
+      end_access <= trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
+      end_store  <= slot_store[trap_slot];
+      end_tag    <= slot_tag[trap_slot];
+    end
+  end
+
+  pv_commit_end u_end (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .mark_i        ((state == ST_DRAIN) && rsp_ready_i && end_access),
+      .mark_tag_i    (end_tag),
+      .mark_store_i  (end_store),
+      .full_o        (end_full),
+      .wr_unsent_i   (mctl.wr_unsent),
+      .wr_burst_out_i(mctl.wr_burst_out),
+      .wr_beat_held_i(mctl.wr_beat_held),
+      .end_valid_o   (trim_end_valid_o),
+      .end_tag_o     (trim_end_tag_o)
   );
 
   // SLOT RELEASE

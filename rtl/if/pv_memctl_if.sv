@@ -2,33 +2,42 @@
 interface pv_memctl_if;
   import pv_pkg::*;
 
+  localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1);
+
   // TRANSLATION PROGRESS OF THE OLDEST STORE (memory path)
   // Elements below st_prog_count of st_prog_slot are translated without fault,
   // both halves of a straddling element included. The count never decreases.
   // Masked-off elements need no translation, so a store that traps or stops
   // at element k has every element below k ready even if the count is lower.
-  logic              st_prog_valid;
-  logic [SLOT_W-1:0] st_prog_slot;
-  logic [  VL_W-1:0] st_prog_count;
-  logic              st_prog_done;  // every element of the slot is translated without fault
+  logic                st_prog_valid;
+  logic [  SLOT_W-1:0] st_prog_slot;
+  logic [    VL_W-1:0] st_prog_count;
+  logic                st_prog_done;  // every element of the slot is translated without fault
 
   // LOAD DATA (memory path)
   // Every element of ld_done_slot is translated without fault and every beat
   // has returned without error, although its last groups may still wait for
   // their write grant. A load that traps, stops or is trimmed gets no pulse.
-  logic              ld_done_valid;
-  logic [SLOT_W-1:0] ld_done_slot;
+  logic                ld_done_valid;
+  logic [  SLOT_W-1:0] ld_done_slot;
 
   // RELEASE (commit)
   // Elements below rel_count of rel_slot are committed and may leave. Every
   // element of a slot marked in the control interface's committed mask may leave.
-  logic              rel_valid;
-  logic [SLOT_W-1:0] rel_slot;
-  logic [  VL_W-1:0] rel_count;
+  logic                rel_valid;
+  logic [  SLOT_W-1:0] rel_slot;
+  logic [    VL_W-1:0] rel_count;
 
   // STATUS (memory path)
-  logic              wr_idle;  // store buffer empty, no write burst awaiting B
-  logic              rd_idle;  // no read burst awaiting data
+  logic                wr_idle;  // store buffer empty, no write burst awaiting B
+  logic                rd_idle;  // no read burst awaiting data
+
+  // WRITE PROGRESS (memory path)
+  // A burst is out once its last beat has moved to the port register, or
+  // once it has been dropped as dead. Bursts go out in allocation order.
+  logic [WR_CNT_W-1:0] wr_unsent;  // bursts allocated and not yet out
+  logic                wr_burst_out;
+  logic                wr_beat_held;  // the port register holds a write beat not yet taken
 
   modport lsu(
       output st_prog_valid,
@@ -38,7 +47,16 @@ interface pv_memctl_if;
       output ld_done_valid,
       output ld_done_slot
   );
-  modport mem(input rel_valid, input rel_slot, input rel_count, output wr_idle, output rd_idle);
+  modport mem(
+      input rel_valid,
+      input rel_slot,
+      input rel_count,
+      output wr_idle,
+      output rd_idle,
+      output wr_unsent,
+      output wr_burst_out,
+      output wr_beat_held
+  );
   modport commit(
       input st_prog_valid,
       input st_prog_slot,
@@ -50,6 +68,9 @@ interface pv_memctl_if;
       output rel_slot,
       output rel_count,
       input wr_idle,
-      input rd_idle
+      input rd_idle,
+      input wr_unsent,
+      input wr_burst_out,
+      input wr_beat_held
   );
 endinterface

@@ -30,6 +30,7 @@ module pv_tcm
   localparam int RB_W = $clog2(RB_DEPTH);
   localparam int BURSTS = 8;  // store bursts from address to last response
   localparam int BURST_W = $clog2(BURSTS);
+  localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1);
   localparam int DB_DEPTH = 16;  // store data beats
   localparam int DB_W = $clog2(DB_DEPTH);
   localparam int W_WAIT_MAX = 8;  // cycles a ready write beat yields to reads
@@ -138,6 +139,7 @@ module pv_tcm
   logic  [ BURST_W-1:0]             aq_send;
   logic  [   BURST_W:0]             aq_count;
   logic  [   BURST_W:0]             aq_count_next;
+  logic  [   BURST_W:0]             unsent_count;
   logic  [   BURST_W:0]             fill_dist;
   logic  [   BURST_W:0]             send_dist;
   logic                             sa_fire;
@@ -591,6 +593,10 @@ module pv_tcm
   // ================================================================
 
   assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
+  assign unsent_count = aq_tail_ptr - aq_send_ptr;
+  assign mctl.wr_unsent = WR_CNT_W'(unsent_count);
+  assign mctl.wr_burst_out = w_done;
+  assign mctl.wr_beat_held = req_valid && req_we && !tcm_req_ready_i;
   assign mctl.rd_idle = (rd_bursts == '0) && (rb_count == '0);
 
   always_ff @(posedge clk_i) begin

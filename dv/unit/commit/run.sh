@@ -14,6 +14,7 @@ sources=(
   "$root/rtl/commit/pv_commit_scan.sv"
   "$root/rtl/commit/pv_commit_rsp.sv"
   "$root/rtl/commit/pv_commit_arch.sv"
+  "$root/rtl/commit/pv_commit_end.sv"
   "$root/rtl/commit/pv_commit.sv"
   "$root/dv/checkers/pv_commit_chk.sv"
   "$here/commit_tb_pkg.sv"

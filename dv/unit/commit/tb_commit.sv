@@ -44,41 +44,45 @@ module tb_commit;
   logic             fence_has_tag;
   logic [TAG_W-1:0] fence_tag;
   logic             fence_ack;
+  logic             trim_end_valid;
+  logic [TAG_W-1:0] trim_end_tag;
 
   // DESIGN UNDER TEST
   pv_commit dut (
-      .clk_i          (clk),
-      .rst_i          (rst),
-      .rsp_valid_o    (rsp_valid),
-      .rsp_ready_i    (rsp_ready),
-      .rsp_kind_o     (rsp_kind),
-      .rsp_tag_o      (rsp_tag),
-      .rsp_status_o   (rsp_status),
-      .rsp_scalar_o   (rsp_scalar),
-      .rsp_vl_o       (rsp_vl),
-      .rsp_cause_o    (rsp_cause),
-      .rsp_tval_o     (rsp_tval),
-      .rsp_vstart_o   (rsp_vstart),
-      .rsp_fflags_o   (rsp_fflags),
-      .flags_pending_o(flags_pending),
-      .irq_req_i      (irq_req),
-      .fence_req_i    (fence_req),
-      .fence_has_tag_i(fence_has_tag),
-      .fence_tag_i    (fence_tag),
-      .fence_ack_o    (fence_ack),
-      .disp           (disp),
-      .enter          (enter),
-      .ctl            (ctl),
-      .ictl           (ictl),
-      .cpl_alu        (cpl_alu),
-      .cpl_mul        (cpl_mul),
-      .cpl_fpu        (cpl_fpu),
-      .cpl_perm       (cpl_perm),
-      .cpl_ld         (cpl_ld),
-      .cpl_st         (cpl_st),
-      .undo           (undo),
-      .mctl           (mctl),
-      .csr            (csr)
+      .clk_i           (clk),
+      .rst_i           (rst),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_ready_i     (rsp_ready),
+      .rsp_kind_o      (rsp_kind),
+      .rsp_tag_o       (rsp_tag),
+      .rsp_status_o    (rsp_status),
+      .rsp_scalar_o    (rsp_scalar),
+      .rsp_vl_o        (rsp_vl),
+      .rsp_cause_o     (rsp_cause),
+      .rsp_tval_o      (rsp_tval),
+      .rsp_vstart_o    (rsp_vstart),
+      .rsp_fflags_o    (rsp_fflags),
+      .flags_pending_o (flags_pending),
+      .irq_req_i       (irq_req),
+      .fence_req_i     (fence_req),
+      .fence_has_tag_i (fence_has_tag),
+      .fence_tag_i     (fence_tag),
+      .fence_ack_o     (fence_ack),
+      .trim_end_valid_o(trim_end_valid),
+      .trim_end_tag_o  (trim_end_tag),
+      .disp            (disp),
+      .enter           (enter),
+      .ctl             (ctl),
+      .ictl            (ictl),
+      .cpl_alu         (cpl_alu),
+      .cpl_mul         (cpl_mul),
+      .cpl_fpu         (cpl_fpu),
+      .cpl_perm        (cpl_perm),
+      .cpl_ld          (cpl_ld),
+      .cpl_st          (cpl_st),
+      .undo            (undo),
+      .mctl            (mctl),
+      .csr             (csr)
   );
 
   // REFERENCE
@@ -151,6 +155,8 @@ module tb_commit;
   logic [TAG_W-1:0] next_tag;
   int tb_order[$];  // outstanding tags, program order
   int tag_seq[32];  // dispatch sequence number per tag
+  logic tag_mem[32];  // load or store that executes
+  int end_expect[$];  // trapped or stopped accesses owing an end event
   int seq_count;
   vtype_t dv_vtype;
   logic [VL_W-1:0] dv_vl;
@@ -559,11 +565,15 @@ module tb_commit;
       mctl.ld_done_slot  <= '0;
       mctl.wr_idle       <= 1'b1;
       mctl.rd_idle       <= 1'b1;
-      csr.valid          <= 1'b0;
-      csr.addr           <= '0;
-      csr.wen            <= 1'b0;
-      csr.wdata          <= '0;
-      rsp_ready          <= 1'b0;
+      mctl.wr_unsent     <= '0;
+      mctl.wr_burst_out  <= 1'b0;
+      mctl.wr_beat_held  <= 1'b0;
+      end_expect.delete();
+      csr.valid <= 1'b0;
+      csr.addr  <= '0;
+      csr.wen   <= 1'b0;
+      csr.wdata <= '0;
+      rsp_ready <= 1'b0;
       // offer an instruction in the first cycle after reset
       if (random_gen && !stop_generating) next_candidate();
     end else begin
@@ -642,7 +652,9 @@ module tb_commit;
         t = int'(disp.uop.tag);
         tb_order.push_back(t);
         tag_seq[t] = seq_count++;
-        last_tag   = t;
+        last_tag = t;
+        tag_mem[t] = !disp.uop.irq_stop && !disp.uop.no_slot &&
+                     (cand.kind == K_LOAD || cand.kind == K_FOF || cand.kind == K_STORE);
         if (disp.uop.irq_stop) begin
           // the offered instruction is dropped; the core re-issues after the handler
         end else begin
@@ -729,7 +741,19 @@ module tb_commit;
               irq_req <= 1'b0;
             end
             check_vrf(tag_seq[rsp_tag]);
+            if (tag_mem[rsp_tag]) end_expect.push_back(int'(rsp_tag));
           end
+        end
+      end
+
+      // END EVENTS
+      if (trim_end_valid) begin
+        if (end_expect.size() == 0) begin
+          tb_fail($sformatf("end event for tag %0d with no trapped access", trim_end_tag));
+        end else begin
+          if (end_expect[0] != int'(trim_end_tag))
+            tb_fail($sformatf("end event for tag %0d, expected %0d", trim_end_tag, end_expect[0]));
+          void'(end_expect.pop_front());
         end
       end
       rsp_ready <= (rnd(0, 99) < p_ready);
@@ -1415,6 +1439,7 @@ module tb_commit;
     endcase
     wait_cycles(20);
     if (flags_pending) tb_fail("flags pending after drain");
+    if (end_expect.size() != 0) tb_fail($sformatf("%0d end events missing", end_expect.size()));
     if (undo.free_count != 4'(UNDO_DEPTH))
       tb_fail($sformatf("undo free count %0d after drain", undo.free_count));
     if (u_ref.errors == 0 && test_errors == 0) begin
