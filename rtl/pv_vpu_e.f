@@ -84,6 +84,7 @@ rtl/lsu/pv_lsu_mask.sv
 rtl/lsu/pv_lsu_seg.sv
 rtl/lsu/pv_lsu_seg_st.sv
 rtl/lsu/pv_lsu_index.sv
+rtl/lsu/pv_lsu_walk.sv
 rtl/lsu/pv_lsu_agen.sv
 rtl/lsu/pv_lsu_issue.sv
 rtl/lsu/pv_lsu.sv

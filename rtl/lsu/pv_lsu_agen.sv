@@ -119,7 +119,6 @@ module pv_lsu_agen
   logic [VL_W-1:0] end_limit;
   logic end_stopped;
   logic end_poison;  // masked load stopped at a poisoned mask chunk
-  logic [3:0] elem_bytes;
   logic cur_seg;
   logic [2:0] cur_nf;
   logic [3:0] cur_fields;
@@ -165,12 +164,7 @@ module pv_lsu_agen
   logic mb_drop_pend;
   logic [VA_W-1:0] mb_drop_va;
   logic mb_drop_ack;
-  // Segment cursor
-  logic [2:0] field;
-  logic [VL_W-1:0] segment;
-  logic [VA_W-1:0] seg_va;
-  logic [VL_W-2:0] mask_elem;
-  logic seg_start;
+  // Segment boundary check
   logic [RO_W-1:0] chk_ro;
   logic [ELEM_W:0] chk_elem;
   logic [RO_W-1:0] chk_ro2;
@@ -178,28 +172,18 @@ module pv_lsu_agen
   logic chk_done;
   logic c_stop_ok;
 
-  // Element cursor
-  logic [VL_W-1:0] elem;
-  logic [VA_W-1:0] el_va;  // address of the current element
-  logic part;
-  logic [VA_W-1:0] half_va;
-  logic [BEAT_W-1:0] e_off;
-  logic e_split;
-  logic [2:0] p_lo;
-  logic [3:0] p_hi;
-  logic [VA_W-1:0] p_va;
-  logic e_active;
-  logic e_poisoned;
-  logic join_ok;
-  logic ov;
-  logic [VA_W-BEAT_W-1:0] o_beat;
-  logic [VA_W-1:0] o_pva;
-  logic [VA_W-1:0] o_va0;
-  logic [ELEM_W-1:0] o_e0;
-  logic [ELEM_W-1:0] o_e1;
-  logic [2:0] o_flo;
-  logic [3:0] o_lhi;
-  lsu_desc_t o_desc;
+  // Element walker
+  logic w_run;
+  logic w_req;
+  lsu_desc_t w_desc;
+  logic [VA_W-1:0] w_xl_va;
+  logic w_pop;
+  logic w_drop;
+  logic [VA_W-1:0] w_va;
+  logic w_end;
+  logic [VL_W-1:0] w_end_limit;
+  logic w_end_stopped;
+  logic w_end_poison;
 
   // Emission
   logic emit_req;
@@ -207,10 +191,6 @@ module pv_lsu_agen
   lsu_desc_t emit_desc;
   logic emit_room;
   logic emit_fire;
-  logic e_step;
-  logic e_open;
-  logic e_join;
-  logic e_close;
   logic go_end;
   logic [VL_W-1:0] go_end_limit;
   logic go_end_stopped;
@@ -274,7 +254,6 @@ module pv_lsu_agen
   assign stop_hit = stop_valid_i && stop_mid_i == cur_mid;
   assign cur_kill = squash_mask_i[cur_mid] && ag_state != AG_IDLE;
   assign ag_abort = fault_valid_i && fault_mid_i == cur_mid && (ag_state == AG_MASK || ag_state == AG_GEN);
-  assign elem_bytes = 4'd1 << cur_eew;
 
   // A stride below the element size in magnitude (zero included) makes
   // elements share bytes. Such a store keeps one request per element, because
@@ -413,8 +392,6 @@ module pv_lsu_agen
     end else if (ag_state == AG_GEN && cur_contig && c_adv) begin
       cur_va <= c_last ? {cur_va[VA_W-1:CHUNK_W], cur_va[CHUNK_W-1:0] + c_len[CHUNK_W-1:0]}
                        : {cur_hi_next, CHUNK_W'(0)};
-    end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split) begin
-      cur_va <= (field != cur_nf) ? cur_va + VA_W'(elem_bytes) : seg_va + cur_stride;
     end
   end
 
@@ -528,51 +505,52 @@ module pv_lsu_agen
   // ELEMENT-WISE REQUESTS
   // ================================================================
 
-  // An element that crosses a beat is split into two pieces, each translated
-  // on its own, so a page-straddling element gets one translation per page.
-  assign el_va = cur_indexed ? ix_va_i : cur_va;
-  assign e_off = el_va[BEAT_W-1:0];
-  assign e_split = !part && (7'(e_off) + 7'(elem_bytes)) > 7'(MEM_DB);
-  assign p_lo = part ? 3'(7'(MEM_DB) - 7'(e_off)) : 3'd0;
-  assign p_hi = e_split ? 4'(7'(MEM_DB) - 7'(e_off)) : elem_bytes;
-  assign p_va = part ? half_va : el_va;
-  assign mask_elem = cur_seg ? segment[VL_W-2:0] : elem[VL_W-2:0];
-  assign e_poisoned = cur_masked && mask_poison[mask_elem[VL_W-2:$clog2(MASK_W)]];
-  assign e_active = !cur_masked || (mask_bits[mask_elem] && !e_poisoned);
-  assign seg_start = field == '0;
-  // A request never joins two segments, so the walkers step its elements one field apart.
-  assign join_ok    = ov && p_va[VA_W-1:BEAT_W] == o_beat && !part && o_lhi == elem_bytes
-                   && ELEM_W'(elem) == o_e1 + 1'b1 && !cur_overlap && !(cur_seg && seg_start)
-                   && !cur_indexed;
+  assign w_run = ag_state == AG_GEN && !ag_abort && !cur_contig;
 
-  always_comb begin
-    o_desc          = '0;
-    o_desc.mid      = cur_mid;
-    o_desc.tag      = cur_tag;
-    o_desc.store    = cur_store;
-    o_desc.contig   = 1'b0;
-    o_desc.eew      = cur_eew;
-    o_desc.vd       = cur_vd;
-    o_desc.beats    = 3'd1;
-    o_desc.bo_first = o_pva[BEAT_W-1:0];
-    o_desc.ro_lo    = (RO_W'(o_e0) << cur_eew) + RO_W'(o_flo);
-    o_desc.ro_hi    = (RO_W'(o_e1) << cur_eew) + RO_W'(o_lhi);
-    o_desc.e_first  = o_e0;
-    o_desc.e_last   = o_e1;
-    o_desc.first_lo = o_flo;
-    o_desc.last_hi  = o_lhi;
-    o_desc.front    = (o_lhi == elem_bytes) ? VL_W'(o_e1) + 1'b1 : VL_W'(o_e1);
-    o_desc.va       = o_va0;
-    o_desc.tval     = o_va0;
-  end
+  pv_lsu_walk u_walk (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .accept_i     (accept),
+      .prep_i       (ag_state == AG_PREP),
+      .prep2_i      (ag_state == AG_PREP2),
+      .run_i        (w_run),
+      .mid_i        (cur_mid),
+      .tag_i        (cur_tag),
+      .store_i      (cur_store),
+      .eew_i        (cur_eew),
+      .vd_i         (cur_vd),
+      .evl_i        (cur_evl),
+      .vstart_i     (cur_vstart),
+      .svstart_i    (cur_svstart),
+      .seg_i        (cur_seg),
+      .nf_i         (cur_nf),
+      .masked_i     (cur_masked),
+      .indexed_i    (cur_indexed),
+      .overlap_i    (cur_overlap),
+      .stride_i     (cur_stride),
+      .va_i         (cur_va),
+      .stop_i       (stop_hit),
+      .mask_i       (mask_bits),
+      .mask_poison_i(mask_poison),
+      .ix_valid_i   (ix_valid_i),
+      .ix_va_i      (ix_va_i),
+      .ix_poison_i  (ix_poison_i),
+      .req_o        (w_req),
+      .desc_o       (w_desc),
+      .xl_va_o      (w_xl_va),
+      .room_i       (emit_room),
+      .pop_o        (w_pop),
+      .drop_o       (w_drop),
+      .va_o         (w_va),
+      .end_o        (w_end),
+      .end_limit_o  (w_end_limit),
+      .end_stopped_o(w_end_stopped),
+      .end_poison_o (w_end_poison)
+  );
 
-  // Element step: at most one request leaves per cycle
+  // Request select
   always_comb begin
     emit_req       = 1'b0;
-    e_step         = 1'b0;
-    e_open         = 1'b0;
-    e_join         = 1'b0;
-    e_close        = 1'b0;
     go_end         = 1'b0;
     go_end_limit   = cur_evl;
     go_end_stopped = 1'b0;
@@ -593,112 +571,18 @@ module pv_lsu_agen
           emit_req = 1'b1;
           go_end   = emit_room && c_last;
         end
-      end else if (stop_hit && !part && seg_start) begin
-        if (ov) begin
-          emit_req = 1'b1;
-          e_close  = emit_room;
-        end else begin
-          go_end         = 1'b1;
-          go_end_limit   = elem;
-          go_end_stopped = 1'b1;
-        end
-      end else if (elem >= cur_evl) begin
-        if (ov) begin
-          emit_req = 1'b1;
-          e_close  = emit_room;
-        end else begin
-          go_end = 1'b1;
-        end
-      end else if (e_poisoned && !cur_store && !part && seg_start) begin
-        // The mask bits of a poisoned chunk are unknown, so a load traps at
-        // its first element instead of skipping it as inactive.
-        if (ov) begin
-          emit_req = 1'b1;
-          e_close  = emit_room;
-        end else begin
-          go_end        = 1'b1;
-          go_end_limit  = elem;
-          go_end_poison = 1'b1;
-        end
-      end else if (cur_indexed && !part && !ix_valid_i) begin
-        emit_req = ov;
-        e_close  = ov && emit_room;
-      end else if (!e_active) begin
-        emit_req = ov;
-        e_close  = ov && emit_room;
-        e_step   = !ov || emit_room;
-      end else if (cur_indexed && !part && ix_poison_i) begin
-        // A poisoned index word cannot become an address, so the access traps
-        // at this element, load or store.
-        if (ov) begin
-          emit_req = 1'b1;
-          e_close  = emit_room;
-        end else begin
-          go_end        = 1'b1;
-          go_end_limit  = elem;
-          go_end_poison = 1'b1;
-        end
-      end else if (join_ok) begin
-        e_join = 1'b1;
-        e_step = 1'b1;
       end else begin
-        emit_req = ov;
-        e_open   = !ov || emit_room;
-        e_step   = !ov || emit_room;
+        emit_req       = w_req;
+        go_end         = w_end;
+        go_end_limit   = w_end_limit;
+        go_end_stopped = w_end_stopped;
+        go_end_poison  = w_end_poison;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i || accept) begin
-      ov   <= 1'b0;
-      part <= 1'b0;
-    end else if (ag_state == AG_GEN && !cur_contig) begin
-      if (e_open) ov <= 1'b1;
-      else if (e_close) ov <= 1'b0;
-      if (e_step) part <= e_split;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ag_state == AG_PREP) begin
-      elem    <= cur_vstart;
-      field   <= '0;
-      segment <= cur_svstart;
-    end else if (ag_state == AG_GEN && e_step && !e_split) begin
-      elem <= elem + 1'b1;
-      if (field != cur_nf) begin
-        field <= field + 1'b1;
-      end else begin
-        field   <= '0;
-        segment <= segment + 1'b1;
-      end
-    end
-    if (ag_state == AG_PREP2) begin
-      seg_va <= cur_va;
-    end else if (ag_state == AG_GEN && !cur_contig && e_step && !e_split && field == cur_nf) begin
-      seg_va <= seg_va + cur_stride;
-    end
-    if (ag_state == AG_GEN && e_step && e_split) begin
-      half_va <= {el_va[VA_W-1:BEAT_W] + 1'b1, BEAT_W'(0)};
-    end
-    if (e_open) begin
-      o_beat <= p_va[VA_W-1:BEAT_W];
-      o_pva  <= p_va;
-      o_va0  <= el_va;
-      o_e0   <= ELEM_W'(elem);
-      o_e1   <= ELEM_W'(elem);
-      o_flo  <= p_lo;
-      o_lhi  <= p_hi;
-    end else if (e_join) begin
-      o_e1  <= ELEM_W'(elem);
-      o_lhi <= p_hi;
     end
   end
 
   // Mask poison of a store drops the element and is logged once per instruction.
-  assign mp_start = ((ag_state == AG_GEN && !cur_contig && e_step && e_poisoned && cur_store
-                   && elem < cur_evl && !mp_valid) || mb_drop_ack) && !mp_logged;
+  assign mp_start = ((w_drop && !mp_valid) || mb_drop_ack) && !mp_logged;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -724,7 +608,7 @@ module pv_lsu_agen
       mp_rec.kind <= ERR_POISON_ST;
       mp_rec.vreg <= 5'd0;
       mp_rec.tag  <= cur_tag;
-      mp_rec.addr <= cur_mburst ? mb_drop_va : el_va;
+      mp_rec.addr <= cur_mburst ? mb_drop_va : w_va;
       mp_rec.irq  <= 1'b1;
     end
   end
@@ -738,7 +622,7 @@ module pv_lsu_agen
 
   // A masked store ends only after its drop record has been started
   assign emit_end = ag_state == AG_END && !mb_drop_pend;
-  assign emit_desc = emit_end ? end_token() : (cur_mburst ? mb_desc : cur_contig ? c_desc : o_desc);
+  assign emit_desc = emit_end ? end_token() : (cur_mburst ? mb_desc : cur_contig ? c_desc : w_desc);
   assign emit_room = !tq_full_i && (emit_end || xl_req_ready_i);
   assign emit_fire = (emit_req || emit_end) && emit_room && !cur_kill;
 
@@ -762,20 +646,20 @@ module pv_lsu_agen
   endfunction
 
   assign xl_req_valid_o = emit_req && !tq_full_i && !cur_kill;
-  assign xl_req_vaddr_o = cur_mburst ? mb_xl_va : cur_contig ? cur_va : o_pva;
-  assign xl_req_bytes_o = cur_mburst ? mb_xl_bytes : cur_contig ? c_len : 8'(MEM_DB) - 8'(o_pva[BEAT_W-1:0]);
+  assign xl_req_vaddr_o = cur_mburst ? mb_xl_va : cur_contig ? cur_va : w_xl_va;
+  assign xl_req_bytes_o = cur_mburst ? mb_xl_bytes : cur_contig ? c_len : 8'(MEM_DB) - 8'(w_xl_va[BEAT_W-1:0]);
   assign xl_req_store_o = cur_store;
   assign xl_req_slot_o = SLOT_W'(cur_mid);
 
   // INDEX FETCH
   assign ix_run_o = cur_indexed && !squash_valid_i &&
       (ag_state == AG_PREP || ag_state == AG_PREP2 || ag_state == AG_GEN);
-  assign ix_pop_o = ag_state == AG_GEN && cur_indexed && e_step && !e_split;
+  assign ix_pop_o = cur_indexed && w_pop;
 
   assign emit_fire_o = emit_fire;
   assign emit_desc_o = emit_desc;
 
   logic unused_agen;
-  assign unused_agen = ^{nu, e_off};
+  assign unused_agen = ^{nu};
 
 endmodule
