@@ -627,7 +627,6 @@ module pv_issue_decode
           end
         endcase
         if (nf != 3'd0 && pd.vd_seg && !MEM_FORMS_EN[MEM_FORM_SEGMENT]) fields_ok = 1'b0;
-        if (nf != 3'd0 && mop[0] && !MEM_INDEXED_SEGMENT) fields_ok = 1'b0;
         pd.illegal = !fields_ok;
       end
 

@@ -147,6 +147,7 @@ module pv_lsu
   logic [3:0] disp_fields;
   logic [3:0] disp_nregs;
   logic [1:0] disp_flog;
+  logic [1:0] disp_eew;
   logic pk_valid;
   logic [MID_W-1:0] pk_mid;
   logic [GRP_W-1:0] pk_grp;
@@ -290,6 +291,8 @@ module pv_lsu
       .start_i     (ix_start),
       .vs2_i       (nu.vs2),
       .ieew_i      (nu.ieew),
+      .eew_i       (nu.eew[1:0]),
+      .nf_i        (nu.nf),
       .vstart_i    (VL_W'(nu.vstart)),
       .evl_i       (nu.vl),
       .base_i      (nu.rs1_val),
@@ -596,6 +599,8 @@ module pv_lsu
                     && (mdisp.uop.umop == LUMOP_WHOLE || mdisp.uop.umop == LUMOP_MASK));
   assign disp_ff = mdisp.uop.mop == MOP_UNIT && mdisp.uop.umop == LUMOP_FF;
   assign disp_fields = {1'b0, mdisp.uop.nf} + 4'd1;
+  assign disp_eew = (mdisp.uop.mop == MOP_INDEX_UO || mdisp.uop.mop == MOP_INDEX_O)
+                  ? mdisp.uop.vtype.vsew[1:0] : mdisp.uop.eew[1:0];
   assign disp_nregs = (mdisp.uop.fu == FU_ST) ? mdisp.uop.rs_vd.nregs : mdisp.uop.rd_vd.nregs;
 
   always_comb begin
@@ -616,7 +621,7 @@ module pv_lsu
       .disp_seg_i    (disp_seg),
       .disp_ff_i     (disp_ff),
       .disp_nf_i     (mdisp.uop.nf),
-      .disp_eew_i    (mdisp.uop.eew[1:0]),
+      .disp_eew_i    (disp_eew),
       .disp_vd_i     (mdisp.uop.vd),
       .disp_flog_i   (disp_flog),
       .wb_in         (wb_ld_fields),
@@ -637,7 +642,7 @@ module pv_lsu
       .disp_mid_i     (mdisp.mid),
       .disp_seg_i     (disp_seg),
       .disp_nf_i      (mdisp.uop.nf),
-      .disp_eew_i     (mdisp.uop.eew[1:0]),
+      .disp_eew_i     (disp_eew),
       .disp_vd_i      (mdisp.uop.vd),
       .disp_flog_i    (disp_flog),
       .pk_valid_i     (pk_valid),

@@ -10,6 +10,8 @@ module pv_lsu_index
     input  logic            start_i,
     input  logic [     4:0] vs2_i,
     input  logic [     1:0] ieew_i,    // index EEW, log2 of bytes
+    input  logic [     1:0] eew_i,     // data EEW, log2 of bytes
+    input  logic [     2:0] nf_i,      // fields per segment, minus one
     input  logic [VL_W-1:0] vstart_i,
     input  logic [VL_W-1:0] evl_i,
     input  logic [VA_W-1:0] base_i,
@@ -28,7 +30,7 @@ module pv_lsu_index
     output logic            va_valid_o,
     output logic [VA_W-1:0] va_o,
     output logic            poison_o,    // the index word of this element is poisoned
-    input  logic            pop_i
+    input  logic            pop_i        // the element walk takes this field
 );
 
   localparam int DEPTH = 4;  // index groups buffered or requested
@@ -46,6 +48,8 @@ module pv_lsu_index
   // Instruction
   logic [        4:0]            vs2;
   logic [        1:0]            ieew;
+  logic [        2:0]            nf;
+  logic [        3:0]            field_bytes;
   logic [   VL_W-1:0]            evl;
   logic [   VA_W-1:0]            base;
 
@@ -79,6 +83,9 @@ module pv_lsu_index
   logic                          out_valid;
   logic [   VA_W-1:0]            out_va;
   logic                          out_poison;
+  logic [        2:0]            field;
+  logic                          field_step;
+  logic                          segment_pop;
 
   // ================================================================
   // INSTRUCTION
@@ -89,12 +96,14 @@ module pv_lsu_index
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      vs2      <= vs2_i;
-      ieew     <= ieew_i;
-      evl      <= evl_i;
-      base     <= base_i;
-      rq_local <= LOCAL_W'(first_byte >> GOFS_W);
-      rq_last  <= LOCAL_W'(last_byte >> GOFS_W);
+      vs2         <= vs2_i;
+      ieew        <= ieew_i;
+      nf          <= nf_i;
+      field_bytes <= 4'd1 << eew_i;
+      evl         <= evl_i;
+      base        <= base_i;
+      rq_local    <= LOCAL_W'(first_byte >> GOFS_W);
+      rq_last     <= LOCAL_W'(last_byte >> GOFS_W);
     end else if (grant) begin
       rq_local <= rq_local + 1'b1;
     end
@@ -165,7 +174,7 @@ module pv_lsu_index
   end
 
   assign group_done = (GOFS_W + 1)'(offset) + ((GOFS_W + 1)'(1) << ieew) == (GOFS_W + 1)'(DLEN_B);
-  assign load = count != '0 && elem < evl && (!out_valid || pop_i);
+  assign load = count != '0 && elem < evl && (!out_valid || segment_pop);
   assign buf_pop = load && (group_done || elem + 1'b1 == evl);
 
   always_ff @(posedge clk_i) begin
@@ -180,13 +189,28 @@ module pv_lsu_index
   // OUTPUT STAGE
   // ================================================================
 
+  // The address of a segment stays here for all its fields and steps by one
+  // field width per pop. Its index is taken at the pop of the last field.
+  assign field_step  = pop_i && field != nf;
+  assign segment_pop = pop_i && field == nf;
+
   always_ff @(posedge clk_i) begin
     if (rst_i || start_i) begin
       out_valid <= 1'b0;
     end else if (load) begin
       out_valid <= 1'b1;
-    end else if (pop_i) begin
+    end else if (segment_pop) begin
       out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || start_i) begin
+      field <= '0;
+    end else if (segment_pop) begin
+      field <= '0;
+    end else if (field_step) begin
+      field <= field + 1'b1;
     end
   end
 
@@ -194,6 +218,8 @@ module pv_lsu_index
     if (load) begin
       out_va     <= base + index;
       out_poison <= index_poison;
+    end else if (field_step) begin
+      out_va <= out_va + VA_W'(field_bytes);
     end
   end
 

@@ -118,10 +118,12 @@ module pv_lsu_walk
   assign e_active = !masked_i || (mask_i[mask_elem] && !e_poisoned);
   assign seg_start = field == '0;
 
-  // A request never joins two segments, so the walkers step its elements one field apart.
+  // A request never joins two segments, so the walkers step its elements one
+  // field apart. Indexed elements join only as fields of one segment, because
+  // separate indices may repeat or straddle.
   assign join_ok    = ov && p_va[VA_W-1:BEAT_W] == o_beat && !part && o_lhi == elem_bytes
                    && ELEM_W'(elem) == o_e1 + 1'b1 && !overlap_i && !(seg_i && seg_start)
-                   && !indexed_i;
+                   && (!indexed_i || seg_i);
 
   always_comb begin
     desc_o          = '0;

@@ -110,9 +110,6 @@ package pv_pkg;
   localparam int MEM_FORM_MASK = 3;
   localparam logic [3:0] MEM_FORMS_PRESENT = 4'b1111;
 
-  // Indexed segment forms also need this bit; without it they decode as illegal.
-  localparam bit MEM_INDEXED_SEGMENT = 1'b0;
-
   // MAJOR OPCODES
   localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
   localparam logic [6:0] OPC_STORE_FP = 7'b0100111;

@@ -1043,7 +1043,6 @@ package pv_issue_ref_pkg;
     if (mop == 0 && umop == 16 && !forms_en[MEM_FORM_FF]) ok = 0;
     if (mask_form && !forms_en[MEM_FORM_MASK]) ok = 0;
     if (nf > 1 && !whole && !forms_en[MEM_FORM_SEGMENT]) ok = 0;
-    if (nf > 1 && indexed && !MEM_INDEXED_SEGMENT) ok = 0;
 
     sew   = 8 << st.vtype.vsew;
     lmul8 = lmul_eighths(st.vtype);

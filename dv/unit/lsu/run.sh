@@ -29,6 +29,7 @@ SRC=(
   "$ROOT/rtl/axi/pv_axi_ldbuf.sv"
   "$ROOT/rtl/axi/pv_axi.sv"
   "$ROOT/dv/checkers/pv_lsu_chk.sv"
+  "$ROOT/dv/checkers/pv_lsu_index_chk.sv"
   "$ROOT/dv/checkers/pv_xlate_chk.sv"
   "$ROOT/dv/checkers/pv_axi_chk.sv"
   "$HERE/pv_lsu_tb.sv"
