@@ -192,6 +192,7 @@ module pv_lsu_tb;
   int unsigned ff_pct = 0;  // chance that a unit-stride load is fault-only-first
   bit reissue = 1'b1;  // restart trapped or stopped instructions from vstart
   int unsigned ix_pct = 0;  // chance that a random access is indexed, with its index in v24 to v31
+  int unsigned ixseg_pct = 0;  // chance that such an access is a segment access
   int first_b_cycle = -1;
   int w_beats_before_b = 0;
 
@@ -298,6 +299,7 @@ module pv_lsu_tb;
   int      retired = 0;
   int      traps_seen = 0;
   int      stops_seen = 0;
+  int      inner_stops = 0;  // stops past the first element and before the end
   int      trims_seen = 0;
   int      squashed_seen = 0;
 
@@ -397,7 +399,7 @@ module pv_lsu_tb;
     f = e % fields_of(u);
     if (u.mop == MOP_STRIDE)
       return longint'(u.rs1_val) + longint'(s) * longint'(u.rs2_val) + longint'(f << eew_of(u));
-    if (is_indexed(u)) return longint'(u.rs1_val) + index_of(u, e);
+    if (is_indexed(u)) return longint'(u.rs1_val) + index_of(u, s) + longint'(f << eew_of(u));
     return longint'(u.rs1_val) + (longint'(e) << eew_of(u));
   endfunction
 
@@ -477,6 +479,17 @@ module pv_lsu_tb;
     return u;
   endfunction
 
+  // An indexed segment access with fregs registers per field
+  function automatic uop_t mk_ixseg(bit store, bit ordered, int ieew, int sew, int nf, int fregs,
+                                    bit vm, int vd, int vs2, longint base, int vl, int vstart);
+    uop_t u;
+    u = mk_ix(store, ordered, ieew, sew, vm, vd, vs2, base, vl, vstart);
+    u.nf = 3'(nf);
+    u.rd_vd = '{en: !store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    u.rs_vd = '{en: store, base: 5'(vd), nregs: 4'((nf + 1) * fregs)};
+    return u;
+  endfunction
+
   task automatic add(uop_t u);
     prog.push_back('{u: u, id: next_id});
     next_id++;
@@ -500,7 +513,7 @@ module pv_lsu_tb;
         return e;
       end
       if (!active_of(u, e)) continue;
-      if (is_indexed(u) && index_poisoned(u, e)) begin
+      if (is_indexed(u) && index_poisoned(u, seg_of(u, e))) begin
         cause = 19;
         return e;
       end
@@ -598,6 +611,7 @@ module pv_lsu_tb;
       ref_apply(u, int'(s.c.vstart) * fields);
     end else if (s.c.stopped) begin
       stops_seen++;
+      if (int'(s.c.vstart) > int'(u.vstart) && int'(s.c.vstart) < evl_of(u)) inner_stops++;
       if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > ks)
           || int'(s.c.vstart) > evl_of(
               u
@@ -1333,6 +1347,19 @@ module pv_lsu_tb;
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
 
+  // Translation requests, for the address pipeline rate
+  int xl_count = 0;
+  int xl_first_cycle = -1;
+  int xl_last_cycle = -1;
+
+  always @(posedge clk) begin
+    if (!rst && xl.req_valid && xl.req_ready) begin
+      xl_count++;
+      if (xl_first_cycle < 0) xl_first_cycle = int'(cycle);
+      xl_last_cycle = int'(cycle);
+    end
+  end
+
   always @(posedge clk) begin
     if (trace && !rst) begin
       if (xl.req_valid && xl.req_ready)
@@ -1517,6 +1544,38 @@ module pv_lsu_tb;
     end
   endtask
 
+  // One random indexed segment access with its index group in v24 to v31
+  task automatic random_ixseg();
+    int sew;
+    int ieew;
+    int fields;
+    int fregs;
+    int vl;
+    int vd;
+    int vs2;
+    int iregs;
+    bit store;
+    bit vm;
+    sew = rand_eew();
+    ieew = rand_eew();
+    store = chance(45);
+    vm = chance(70);
+    fields = rnd_range(2, 8);
+    fregs = 1;
+    if (fields <= 4 && chance(40)) fregs = 2;
+    if (fields == 2 && chance(30)) fregs = 4;
+    vl = rnd_range(1, (fregs * 64) >> sew);
+    if (vl > (512 >> ieew)) vl = 512 >> ieew;
+    iregs = 1;
+    while (iregs * 64 < (vl << ieew)) iregs = iregs * 2;
+    vs2 = 24 + rnd_range(0, 8 / iregs - 1) * iregs;
+    vd = (rnd_range(1, 24 - fields * fregs) / fregs) * fregs;
+    if (vd == 0) vd = fregs;
+    add(mk_ixseg(store, chance(50), ieew, sew, fields - 1, fregs, vm, vd, vs2,
+                 BASE + longint'(rnd_range(0, 255)), vl,
+                 chance(10) ? rnd_range(0, vl - 1) : 0));
+  endtask
+
   // One random indexed access with its index group in v24 to v31
   task automatic random_indexed();
     int sew;
@@ -1576,7 +1635,8 @@ module pv_lsu_tb;
     mop_e mop;
     logic [4:0] umop;
     if (ix_pct != 0 && chance(ix_pct)) begin
-      random_indexed();
+      if (ixseg_pct != 0 && chance(ixseg_pct)) random_ixseg();
+      else random_indexed();
       return;
     end
     eew = rand_eew();
@@ -2014,6 +2074,30 @@ module pv_lsu_tb;
                  w_last_cycle - w_first_cycle + 1);
       end
 
+      // Back-to-back vluxseg4ei32 loads of 16 segments, one beat per segment,
+      // with no backpressure: address pipeline cycles per segment
+      "idxseg_rate": begin
+        setup_region(16);
+        ready_pct   = 100;
+        grant_pct   = 100;
+        mmu_lat_max = 1;
+        r_busy_pct  = 100;
+        for (int e = 0; e < 16; e++) begin
+          for (int b = 0; b < 4; b++) begin
+            vrf[24*64+4*e+b] = byte'((e * 32) >> (8 * b));
+            gold_vrf[24*64+4*e+b] = vrf[24*64+4*e+b];
+          end
+        end
+        for (int i = 0; i < 16; i++) begin
+          add(mk_ixseg(0, i % 2, 2, 2, 3, 1, 1, 4 * (i % 4), 24, BASE + 512 * i, 16, 0));
+        end
+        run_until_idle(40000);
+        checks++;
+        if (xl_count != 256) fail($sformatf("%0d translation requests, expected 256", xl_count));
+        $display("256 segments in %0d cycles from the first to the last translation request",
+                 xl_last_cycle - xl_first_cycle + 1);
+      end
+
       // A poisoned mask word drops the store elements it covers and is logged
       "mask_poison": begin
         setup_region(4);
@@ -2318,6 +2402,114 @@ module pv_lsu_tb;
         run_until_idle(40000);
         checks++;
         if (traps_seen != 3) fail($sformatf("%0d traps, expected 3", traps_seen));
+      end
+
+      // Indexed segments of 2 to 8 fields at every index EEW and data SEW,
+      // masked and unmasked, ordered and not
+      "idxseg": begin
+        setup_region(17);
+        fill_index_regs();
+        for (int ieew = 0; ieew < 4; ieew++) begin
+          for (int sew = 0; sew < 4; sew++) begin
+            for (int store = 0; store < 2; store++) begin
+              int fields;
+              int vl;
+              fields = rnd_range(2, 8);
+              vl = rnd_range(1, 64 >> (ieew > sew ? ieew : sew));
+              add(mk_ixseg(store, (ieew + sew + store) % 2, ieew, sew, fields - 1, 1, chance(50),
+                           rnd_range(1, 24 - fields), 24, BASE + 64 * sew, vl,
+                           chance(25) ? rnd_range(0, vl - 1) : 0));
+            end
+          end
+        end
+        run_until_idle(80000);
+      end
+
+      // vluxseg3ei32 and vsoxseg3ei32 with field 2 of segment 5 on an
+      // unmapped page: fields 0 and 1 of segment 5 are written, no later
+      // field is, and the trap reports vstart 5.
+      "idxseg_fault_field2": begin
+        longint hole;
+        longint offsets[8];
+        byte unsigned old_vrf[32*64];
+        reissue = 0;
+        setup_region(4);
+        hole = BASE + 2 * 4096;
+        for (int i = 0; i < 8; i++) offsets[i] = longint'(i * 40);
+        offsets[5] = 2 * 4096 - 8;
+        offsets[6] = 48;
+        offsets[7] = 4096 + 4;
+        for (int e = 0; e < 8; e++) begin
+          for (int b = 0; b < 4; b++) begin
+            vrf[24*64+4*e+b] = byte'(offsets[e] >> (8 * b));
+            gold_vrf[24*64+4*e+b] = vrf[24*64+4*e+b];
+          end
+        end
+        for (int i = 0; i < 32 * 64; i++) old_vrf[i] = vrf[i];
+        pt4k[hole>>>12].valid = 0;
+        add(mk_ixseg(0, 0, 2, 2, 2, 1, 1, 8, 24, BASE, 8, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 1) fail($sformatf("%0d traps on the load, expected 1", traps_seen));
+        for (int f = 0; f < 3; f++) begin
+          for (int seg = 5; seg < 8; seg++) begin
+            for (int b = 0; b < 4; b++) begin
+              longint pa;
+              int rbyte;
+              bit written;
+              rbyte = (8 + f) * 64 + 4 * seg + b;
+              written = seg == 5 && f < 2;
+              if (written && ref_xlate(BASE + offsets[seg] + 4 * f + b, 0, pa) == MMU_OK
+                  && vrf[rbyte] != phys_rd(pa))
+                fail($sformatf("field %0d of segment %0d not written", f, seg));
+              if (!written && vrf[rbyte] != old_vrf[rbyte])
+                fail($sformatf("field %0d of segment %0d written past the fault", f, seg));
+            end
+          end
+        end
+        add(mk_ixseg(1, 1, 2, 2, 2, 1, 1, 8, 24, BASE, 8, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 2) fail($sformatf("%0d traps, expected 2", traps_seen));
+      end
+
+      // Interrupt stops of indexed segment accesses fall between two segments
+      "idxseg_irq": begin
+        setup_region(17);
+        fill_index_regs();
+        stop_pct = 60;
+        ix_pct = 70;
+        ixseg_pct = 80;
+        for (int i = 0; i < 80; i++) random_insn(16);
+        run_until_idle(400000);
+        checks++;
+        if (inner_stops == 0) fail("no access was stopped between its first and last element");
+      end
+
+      // A poisoned index word of an active segment traps with cause 19 at that
+      // segment; the same word under an inactive segment or below vstart does not
+      "idxseg_poison_index": begin
+        reissue = 0;
+        setup_region(17);
+        fill_index_regs();
+        poison_word[24*8+1] = 1;
+        add(mk_ixseg(0, 0, 3, 2, 2, 1, 1, 8, 24, BASE, 6, 0));
+        add(mk_ixseg(1, 1, 0, 1, 3, 1, 1, 4, 24, BASE, 20, 0));
+        add(mk_ixseg(0, 1, 1, 1, 7, 1, 1, 12, 24, BASE, 20, 8));
+        vrf[0] = 8'hfd;
+        gold_vrf[0] = 8'hfd;
+        add(mk_ixseg(0, 0, 3, 0, 4, 1, 0, 16, 24, BASE, 8, 0));
+        run_until_idle(40000);
+        checks++;
+        if (traps_seen != 2) fail($sformatf("%0d traps, expected 2", traps_seen));
+      end
+
+      // Random programs with indexed segment accesses among the other forms
+      "idxseg_random": begin
+        ix_pct = 40;
+        ixseg_pct = 50;
+        fill_index_regs();
+        random_program(6);
       end
 
       // Random programs with indexed accesses among the other forms
