@@ -665,11 +665,13 @@ module             job
 ``pv_lsu``         entry queue, mask and store-data operand ports, translation
                    and walker queues, store progress for commit
 ``pv_lsu_agen``    instruction select, mask read, start address, contiguous
-                   and element-wise requests to translation
+                   requests, end tokens, emission to translation
+``pv_lsu_walk``    element-wise requests of strided, masked, indexed and
+                   segment accesses
 ``pv_lsu_mask``    active bytes of each block of a masked unit-stride access
                    and its burst requests
-``pv_lsu_index``   index group reads and element addresses of indexed
-                   accesses
+``pv_lsu_index``   index group reads and element and field addresses of
+                   indexed accesses
 ``pv_lsu_issue``   takes translations, sends read and store-address requests,
                    keeps the first fault and answers the shootdown drain
 ``pv_lsu_ldwb``    load data alignment, register write-back, load completion
@@ -746,10 +748,24 @@ indices are written in element order and a straddling element commits only
 when both halves are translated. Inactive elements consume their index
 without an access. An active element whose index word is poisoned closes the
 instruction with a cause-19 trap at that element, load or store, in the same
-way as a poisoned mask chunk of a load. The address held by
-``pv_lsu_index`` is the base plus index i and advances only when the element
-walk pops it, so an indexed segment access can add the field offset to it and
-pop it after the last field of segment i.
+way as a poisoned mask chunk of a load.
+
+An indexed segment access reads one index per segment. ``pv_lsu_index``
+holds the base plus index i for field 0 of segment i and adds SEW/8 at each
+pop of the element walk, so it hands out one field address per cycle. The
+next index is taken at the pop of the last field, which keeps the index
+buffer and its four groups of read-ahead unchanged. Fields of one segment
+that fall in one beat join into one request, as in a strided segment
+access. A request never joins two segments, because their indices may
+repeat or straddle. The poison bit of the index travels with every field
+address, and the walk meets it first at field 0, so a poisoned index stops
+the access at the start of its segment. The walk takes one field per cycle, and
+a field that crosses a beat takes two, so a segment of nf+1 fields needs at
+least nf+1 cycles in the address pipeline. Sixteen back-to-back
+vluxseg4ei32 loads of 16 segments, each segment in one beat, with no
+backpressure and a one-cycle MMU, send 256 segments in 1,141 cycles, one
+segment per 4.5 cycles (``idxseg_rate`` in ``make test-lsu``), of which
+four are the walk through the fields.
 
 Index reads leave their pending-read bits to the instruction's completion,
 and so do the data reads of an indexed store, whose data and index may share
@@ -778,9 +794,9 @@ the packer as an access of nf+1 times as many elements, one per field, in
 memory order. Field f of segment s is element s(nf+1)+f, and its register
 offset in that order is the element times the field width, so a unit-stride
 segment access that is not masked is one contiguous run of bytes and goes in
-full bursts like vle. Strided and masked segment accesses take the element
-path. A request there never joins two segments, so the walkers step through
-one segment's fields one field width apart. Masks are read per segment. The
+full bursts like vle. Strided, indexed and masked segment accesses take the
+element path. A request there never joins two segments, so the walkers step
+through one segment's fields one field width apart. Masks are read per segment. The
 end token, the first fault and the store progress all count elements in
 memory order, so a fault at field f of segment s stops the access at element
 s(nf+1)+f. The fields before it are written and the rest are not, which is the

@@ -407,21 +407,21 @@ performed.
 Memory access forms
 ~~~~~~~~~~~~~~~~~~~
 
-The load-store unit takes these forms of RVV 1.0 loads and stores. A form
-that is not yet built raises an illegal-instruction trap (cause 2).
+The load-store unit takes every form of RVV 1.0 loads and stores in both
+builds.
 
-=========================  ==================================  =========
-form                       instructions                        built
-=========================  ==================================  =========
-unit-stride                vle, vse                            yes
-strided                    vlse, vsse                          yes
-whole register             vl<n>re, vs<n>r                     yes
-fault-only-first           vle<eew>ff                          yes
-mask                       vlm.v, vsm.v                        yes
-indexed                    vluxei, vloxei, vsuxei, vsoxei      yes
-segment                    nf 2 to 8, unit-stride and strided  yes
-indexed segment            nf 2 to 8, indexed                  no
-=========================  ==================================  =========
+=========================  ==========================================
+form                       instructions
+=========================  ==========================================
+unit-stride                vle, vse
+strided                    vlse, vsse
+whole register             vl<n>re, vs<n>r
+fault-only-first           vle<eew>ff
+mask                       vlm.v, vsm.v
+indexed                    vluxei, vloxei, vsuxei, vsoxei
+segment                    vlseg, vsseg, vlsseg, vssseg, vlseg<nf>e<eew>ff
+indexed segment            vluxseg, vloxseg, vsuxseg, vsoxseg
+=========================  ==========================================
 
 A fault-only-first load is performed like a unit-stride load, masked or not.
 No younger instruction leaves the issue queue until the load's final vl is
@@ -444,6 +444,16 @@ indices of different EEWs from one register. The same rule makes every
 masked store whose data group starts at v0 illegal. Ordered and unordered forms
 behave alike, so a store with repeated addresses leaves the value of the last
 active element.
+
+An indexed segment access takes one index per segment. Field f of segment i
+is at the base plus index i plus f x SEW / 8, and each field group has EMUL =
+LMUL. The index group follows the rules of the indexed forms above. The
+field groups must fit in eight registers (nf x EMUL at most 8, with EMUL
+counted as 1 below 1) and end at or below v31, and the destination of a load
+must not overlap the index group at all, whatever the two EEWs. A store may
+take its indices from a field group only at equal EEWs. Any other case is
+illegal (cause 2). vstart, traps and interrupts follow the rules of the other
+segment forms.
 
 Traps
 -----
@@ -494,7 +504,9 @@ rewritten v0.
 An indexed access whose active element has a poisoned index word traps with
 cause 19 (tval 0) at that element, load or store. Elements below it are
 written, and no element from it on is accessed. A poisoned index word of an
-element that is masked off or below vstart has no effect.
+element that is masked off or below vstart has no effect. In an indexed
+segment access the word belongs to a segment, which traps before its field 0,
+so vstart is that segment and none of its fields is written.
 
 A poisoned store element (data or mask) is not written: its byte strobes are
 dropped and the drop is logged. Elements dropped for a poisoned mask word are

@@ -33,9 +33,6 @@ AXI.
      error log ──▶ err_irq
 ```
 
-Indexed segment forms are not built yet and raise an illegal-instruction trap
-in both builds.
-
 PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
 model against Spike at Zve32f and VLEN 256 and runs random programs, reset
 tests, TCM errors and range faults at a chosen element on the RTL against the
@@ -76,9 +73,10 @@ model. The measured results below are PV-A figures.
   and stores, over AXI4 with a 16-entry micro-TLB. Masked unit-stride
   accesses go in full bursts of the beats that hold an active element, with
   byte enables on write-back and strobes on store.
-- Unit-stride and strided segment loads and stores of 2 to 8 fields, masked
-  or not, fault-only-first segment loads, with unit-stride segments in full
-  bursts and the register file written in whole field groups.
+- Unit-stride, strided and indexed segment loads and stores of 2 to 8
+  fields, masked or not, fault-only-first segment loads, with unit-stride
+  segments in full bursts and the register file written in whole field
+  groups.
 - Ordered and unordered indexed loads and stores at every index EEW and SEW
   of the build, masked or not, with index groups read ahead of the element
   walk and one element address per cycle.
