@@ -13,11 +13,6 @@ Features not built
 
    * - issue
      - reason
-   * - Indexed segment loads and stores.
-     - They decode as illegal, because ``MEM_INDEXED_SEGMENT`` is clear: the
-       load-store unit has no indexed segment path yet. The lines that need
-       them stay known in ``top_mem_segment.list`` and
-       ``top_e_mem_segment.list``. ``segment_indexed`` passes on Spike.
    * - PV-E harness parts that PV-A has.
      - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
        ``+irq_at_beat``) and the trap latency, read channel and chained store
@@ -88,12 +83,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, ``known gen
-       memforms 7`` and the ``known case segment_indexed`` lines.
-     - With both ``+mem_segment`` and ``+mem_indexed`` (or ``+mem_forms=1``)
-       the model takes indexed segment accesses as legal, while the unit
-       still decodes them as illegal, so they end in cause-2 traps. The other
-       lines of both lists pass and run in ``make test``.
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
        instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
@@ -598,7 +587,7 @@ Weaknesses
        poison, and one indexed campaign seed runs under the soak
        (``top_mem_indexed.list``), so a poisoned index is met there only by
        chance. The load-store unit testbench poisons index words on purpose
-       (``index_poison`` in ``make test-lsu``).
+       (``index_poison`` and ``idxseg_poison_index`` in ``make test-lsu``).
      - Fault campaign design.
    * - The generator keeps vl as set by the last vsetvli. After a trimmed
        fault-only-first load the program runs with a smaller vl, so later
