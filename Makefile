@@ -179,6 +179,12 @@ synth-unit:
 mutants:
 	dv/mutants/run.sh
 
+# FORMAL
+# SymbiYosys proofs at the VLEN 128 formal build
+.PHONY: formal
+formal:
+	dv/formal/run.sh
+
 # MODEL CHECKING (outside CI)
 model:
 	dv/murphi/run.sh
