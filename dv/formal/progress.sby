@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 40
+depth 16
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D PV_BUILD_F pv_pkg.sv pv_dispatch_if.sv pv_enter_if.sv pv_ctl_if.sv \

@@ -11,23 +11,23 @@ module pv_axi_ld_fv
     input logic [      2:0] rd_beats_i,
     input logic [MID_W-1:0] rd_mid_i,
     input logic             rdat_ready_i,
-    input logic             pick_i,  // tag the R beat offered now
+    input logic             pick_i,        // tag the R beat offered now
 
     // STORE BURSTS AND DATA
-    input logic              sa_valid_i,
-    input logic [  PA_W-1:0] sa_addr_i,
-    input logic [       2:0] sa_beats_i,
-    input logic [ MID_W-1:0] sa_mid_i,
-    input logic              sd_valid_i,
-    input logic              sd_last_i,
-    input logic [ MID_W-1:0] sd_mid_i,
+    input logic             sa_valid_i,
+    input logic [ PA_W-1:0] sa_addr_i,
+    input logic [      2:0] sa_beats_i,
+    input logic [MID_W-1:0] sa_mid_i,
+    input logic             sd_valid_i,
+    input logic             sd_last_i,
+    input logic [MID_W-1:0] sd_mid_i,
 
     // COMMIT SIDE
-    input logic [  SLOT_W:0] head_ptr_i,
-    input logic [  SLOT_W:0] tail_ptr_i,
-    input logic [ SLOTS-1:0] committed_i,
-    input logic              squash_valid_i,
-    input logic [ SLOTS-1:0] squash_mask_i,
+    input logic [ SLOT_W:0] head_ptr_i,
+    input logic [ SLOT_W:0] tail_ptr_i,
+    input logic [SLOTS-1:0] committed_i,
+    input logic             squash_valid_i,
+    input logic [SLOTS-1:0] squash_mask_i,
 
     // AXI SLAVE
     input logic              arready_i,
@@ -46,9 +46,9 @@ module pv_axi_ld_fv
   pv_sdrain_if sdrain ();
   pv_err_if err ();
 
-  logic                                arvalid;
-  logic                                rready;
-  logic [$clog2(LDBUF_BEATS):0]        space;
+  logic                         arvalid;
+  logic                         rready;
+  logic [$clog2(LDBUF_BEATS):0] space;
 
   assign mem.rd_valid = rd_valid_i;
   assign mem.rd_addr = rd_addr_i;
@@ -134,8 +134,9 @@ module pv_axi_ld_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (rst_i);
-    else assume (!rst_i);
+    if (init_q)
+      assume (rst_i);
+      else assume (!rst_i);
   end
 
   // MEMORY IDS
@@ -172,14 +173,14 @@ module pv_axi_ld_fv
   // leaves the window only once it holds none.
   localparam int CNT_W = $clog2(LDBUF_BEATS) + 1;
 
-  logic [MIDS-1:0][CNT_W-1:0] held;
-  logic [MIDS-1:0][CNT_W-1:0] held_next;
-  logic [MIDS-1:0]            retired;
-  logic                       rd_fire;
-  logic                       rdat_fire;
-  logic [  CNT_W+3:0]         held_sum;
+  logic [ MIDS-1:0][CNT_W-1:0] held;
+  logic [ MIDS-1:0][CNT_W-1:0] held_next;
+  logic [ MIDS-1:0]            retired;
+  logic                        rd_fire;
+  logic                        rdat_fire;
+  logic [CNT_W+3:0]            held_sum;
 
-  assign rd_fire = mem.rd_valid && mem.rd_ready;
+  assign rd_fire   = mem.rd_valid && mem.rd_ready;
   assign rdat_fire = mem.rdat_valid && mem.rdat_ready;
 
   always_comb begin
@@ -234,13 +235,13 @@ module pv_axi_ld_fv
   logic [   IDX_W:0]            read_head;
   logic [   IDX_W:0]            read_sent;  // reads that have left on AR
   logic [       2:0]            read_beat;
-  logic [  IDX_W-1:0]           head_idx;
+  logic [ IDX_W-1:0]            head_idx;
   logic                         r_fire;
   logic                         r_alive;
 
   assign head_idx = read_head[IDX_W-1:0];
-  assign r_fire = rvalid_i && rready;
-  assign r_alive = !read_dead[head_idx] && !killed(read_mid[head_idx]);
+  assign r_fire   = rvalid_i && rready;
+  assign r_alive  = !read_dead[head_idx] && !killed(read_mid[head_idx]);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -318,8 +319,8 @@ module pv_axi_ld_fv
   always_comb begin
     if (!rst_i) begin
       a_ldbuf_space : assert (CNT_W'(LDBUF_BEATS) - space == CNT_W'(held_sum));
-      if (tag_out) a_ldbuf_once : assert (tag_taken && !tag_delivered && !tag_dead &&
-                                          mem.rdat_mid == tag_mid);
+      if (tag_out)
+        a_ldbuf_once : assert (tag_taken && !tag_delivered && !tag_dead && mem.rdat_mid == tag_mid);
       if (tag_taken && !tag_delivered && !tag_dead) a_ldbuf_kept : assert (!mctl.rd_idle);
     end
   end

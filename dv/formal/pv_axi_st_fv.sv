@@ -16,14 +16,14 @@ module pv_axi_st_fv
     input logic [ELEM_W-1:0] sd_elem_last_i,
     input logic              sd_last_i,
     input logic [ MID_W-1:0] sd_mid_i,
-    input logic              pick_i,  // tag the store beat offered now
+    input logic              pick_i,          // tag the store beat offered now
 
     // READS
-    input logic            rd_valid_i,
-    input logic [PA_W-1:0] rd_addr_i,
-    input logic [     2:0] rd_beats_i,
+    input logic             rd_valid_i,
+    input logic [ PA_W-1:0] rd_addr_i,
+    input logic [      2:0] rd_beats_i,
     input logic [MID_W-1:0] rd_mid_i,
-    input logic            rdat_ready_i,
+    input logic             rdat_ready_i,
 
     // COMMIT SIDE
     input logic              rel_valid_i,
@@ -145,8 +145,9 @@ module pv_axi_st_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (rst_i);
-    else assume (!rst_i);
+    if (init_q)
+      assume (rst_i);
+      else assume (!rst_i);
   end
 
   // MEMORY IDS
@@ -192,18 +193,18 @@ module pv_axi_st_fv
   logic [   IDX_W:0]            burst_tail;
   logic [   IDX_W:0]            burst_fill;
   logic [       2:0]            burst_filled;
-  logic [   ELEM_W-1:0]         burst_elem;  // highest element of the beats taken so far
+  logic [ELEM_W-1:0]            burst_elem;  // highest element of the beats taken so far
   logic                         fill_open;
-  logic [    IDX_W-1:0]         fill_idx;
+  logic [ IDX_W-1:0]            fill_idx;
   logic                         sa_fire;
   logic                         sd_fire;
   logic                         sd_kept;
 
-  assign sa_fire = mem.sa_valid && mem.sa_ready;
-  assign sd_fire = mem.sd_valid && mem.sd_ready;
-  assign sd_kept = sd_fire && !killed(sd_mid_i);
+  assign sa_fire   = mem.sa_valid && mem.sa_ready;
+  assign sd_fire   = mem.sd_valid && mem.sd_ready;
+  assign sd_kept   = sd_fire && !killed(sd_mid_i);
   assign fill_open = burst_fill != burst_tail;
-  assign fill_idx = burst_fill[IDX_W-1:0];
+  assign fill_idx  = burst_fill[IDX_W-1:0];
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -276,7 +277,7 @@ module pv_axi_st_fv
   logic              tag_w;
 
   assign tag_now = sd_kept && pick_i && !tag_taken;
-  assign tag_w = wvalid && wready_i && wdata[0];
+  assign tag_w   = wvalid && wready_i && wdata[0];
 
   always_comb begin
     if (!rst_i && sd_valid_i) assume (sd_data_i[0] == (pick_i && !tag_taken));

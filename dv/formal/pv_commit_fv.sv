@@ -3,7 +3,7 @@ module pv_commit_fv
   import pv_pkg::*;
 #(
     localparam int NUM_CPL = 6,
-    localparam int BOUND = 8  // cycles from ready to commit or to the squash of a trap or stop
+    localparam int BOUND   = 8   // cycles from ready to commit or to the squash of a trap or stop
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -17,16 +17,16 @@ module pv_commit_fv
     input logic queued_committed_i,
 
     // UNITS AND MEMORY PATH
-    input logic [NUM_CPL-1:0]             cpl_valid_i,
-    input cpl_t [NUM_CPL-1:0]             cpl_i,
-    input logic                           st_prog_valid_i,
-    input logic [ SLOT_W-1:0]             st_prog_slot_i,
-    input logic [   VL_W-1:0]             st_prog_count_i,
-    input logic                           st_prog_done_i,
-    input logic                           ld_done_valid_i,
-    input logic [ SLOT_W-1:0]             ld_done_slot_i,
-    input logic                           wr_idle_i,
-    input logic                           rd_idle_i
+    input logic [NUM_CPL-1:0] cpl_valid_i,
+    input cpl_t [NUM_CPL-1:0] cpl_i,
+    input logic               st_prog_valid_i,
+    input logic [ SLOT_W-1:0] st_prog_slot_i,
+    input logic [   VL_W-1:0] st_prog_count_i,
+    input logic               st_prog_done_i,
+    input logic               ld_done_valid_i,
+    input logic [ SLOT_W-1:0] ld_done_slot_i,
+    input logic               wr_idle_i,
+    input logic               rd_idle_i
 );
 
   pv_dispatch_if disp ();
@@ -43,18 +43,14 @@ module pv_commit_fv
   pv_memctl_if mctl ();
   pv_csr_if csr ();
 
-  logic             rsp_valid;
-  logic [      1:0] rsp_kind;
-  logic [      1:0] rsp_status;
-
   pv_commit dut (
       .clk_i          (clk_i),
       .rst_i          (rst_i),
-      .rsp_valid_o    (rsp_valid),
+      .rsp_valid_o    (),
       .rsp_ready_i    (1'b1),
-      .rsp_kind_o     (rsp_kind),
+      .rsp_kind_o     (),
       .rsp_tag_o      (),
-      .rsp_status_o   (rsp_status),
+      .rsp_status_o   (),
       .rsp_scalar_o   (),
       .rsp_vl_o       (),
       .rsp_cause_o    (),
@@ -88,8 +84,9 @@ module pv_commit_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (rst_i);
-    else assume (!rst_i);
+    if (init_q)
+      assume (rst_i);
+      else assume (!rst_i);
   end
 
   // DISPATCH QUEUE AND WINDOW
@@ -142,7 +139,12 @@ module pv_commit_fv
   assign ctl.tail_ptr = tail_q;
 
   // The issue unit obeys hold and marks the instruction it stops at dispatch.
+  // A load, a store and a scalar-returning instruction are distinct classes.
   always_comb begin
+    if (!rst_i && enter_req_i) begin
+      assume (!(enter_uop_i.is_load && enter_uop_i.is_store));
+      assume (!((enter_uop_i.is_load || enter_uop_i.is_store) && enter_uop_i.scalar_ret));
+    end
     if (!rst_i && disp_valid_i) begin
       assume (!ictl.hold);
       if (!disp_uop_i.no_slot) assume (disp_uop_i.slot == alloc_mid[SLOT_W-1:0]);
@@ -169,15 +171,15 @@ module pv_commit_fv
   logic              uc_found;
   logic [SLOT_W-1:0] uc_slot;
   logic              uc_ready;
-  logic [SLOTS-1:0] entered;
-  logic [SLOTS-1:0] is_load;
-  logic [SLOTS-1:0] is_store;
-  logic [SLOTS-1:0] waits;  // commits only once completed or its memory is done
-  logic [SLOTS-1:0] illegal;
-  logic [SLOTS-1:0] completed;
-  logic [SLOTS-1:0] faulted;  // completed with a trap or a stop
-  logic [SLOTS-1:0] mem_done;  // every element translated, or every beat returned
-  logic [SLOTS-1:0] answered;  // squashed by its own trap or stop, or by an older one
+  logic [ SLOTS-1:0] entered;
+  logic [ SLOTS-1:0] is_load;
+  logic [ SLOTS-1:0] is_store;
+  logic [ SLOTS-1:0] waits;  // commits only once completed or its memory is done
+  logic [ SLOTS-1:0] illegal;
+  logic [ SLOTS-1:0] completed;
+  logic [ SLOTS-1:0] faulted;  // completed with a trap or a stop
+  logic [ SLOTS-1:0] mem_done;  // every element translated, or every beat returned
+  logic [ SLOTS-1:0] answered;  // squashed by its own trap or stop, or by an older one
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -194,16 +196,16 @@ module pv_commit_fv
       if (ld_done_valid_i) mem_done[ld_done_slot_i] <= 1'b1;
       if (ctl.squash_valid) answered <= answered | ctl.squash_mask;
       if (enter_fire) begin
-        entered[tail_q[SLOT_W-1:0]]   <= 1'b1;
-        is_load[tail_q[SLOT_W-1:0]]   <= enter_uop_i.is_load && !enter_uop_i.illegal;
-        is_store[tail_q[SLOT_W-1:0]]  <= enter_uop_i.is_store && !enter_uop_i.illegal;
+        entered[tail_q[SLOT_W-1:0]] <= 1'b1;
+        is_load[tail_q[SLOT_W-1:0]] <= enter_uop_i.is_load && !enter_uop_i.illegal;
+        is_store[tail_q[SLOT_W-1:0]] <= enter_uop_i.is_store && !enter_uop_i.illegal;
         waits[tail_q[SLOT_W-1:0]]     <= (enter_uop_i.is_load || enter_uop_i.is_store ||
                                           enter_uop_i.scalar_ret) && !enter_uop_i.illegal;
-        illegal[tail_q[SLOT_W-1:0]]   <= enter_uop_i.illegal;
+        illegal[tail_q[SLOT_W-1:0]] <= enter_uop_i.illegal;
         completed[tail_q[SLOT_W-1:0]] <= 1'b0;
-        faulted[tail_q[SLOT_W-1:0]]   <= 1'b0;
-        mem_done[tail_q[SLOT_W-1:0]]  <= 1'b0;
-        answered[tail_q[SLOT_W-1:0]]  <= 1'b0;
+        faulted[tail_q[SLOT_W-1:0]] <= 1'b0;
+        mem_done[tail_q[SLOT_W-1:0]] <= 1'b0;
+        answered[tail_q[SLOT_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -292,10 +294,10 @@ module pv_commit_fv
   `undef PV_FV_CPL
 
   assign mctl.st_prog_valid = st_prog_valid_i;
-  assign mctl.st_prog_slot = st_prog_slot_i;
+  assign mctl.st_prog_slot  = st_prog_slot_i;
   assign mctl.st_prog_count = st_prog_count_i;
-  assign mctl.st_prog_done = st_prog_done_i;
+  assign mctl.st_prog_done  = st_prog_done_i;
   assign mctl.ld_done_valid = ld_done_valid_i;
-  assign mctl.ld_done_slot = ld_done_slot_i;
+  assign mctl.ld_done_slot  = ld_done_slot_i;
 
 endmodule

@@ -2,50 +2,54 @@
 module pv_seq_fv
   import pv_pkg::*;
 #(
-    localparam int NOPS = 3,
+    localparam int NOPS   = 3,
     localparam int NUM_WB = 5
 ) (
     input logic clk_i,
     input logic rst_i,
 
     // DISPATCH AND WINDOW CONTROL
-    input logic                       disp_valid_i,
-    input uop_t                       disp_uop_i,
-    input logic                       mdisp_ready_i,
-    input logic [SLOT_W:0]            head_ptr_i,
-    input logic                       oldest_uc_valid_i,
-    input logic [SLOT_W-1:0]          oldest_uc_slot_i,
-    input logic [SLOTS-1:0]           committed_i,
-    input logic                       squash_valid_i,
-    input logic [SLOT_W-1:0]          squash_slot_i,
-    input logic [SLOTS-1:0]           squash_mask_i,
-    input logic                       stop_valid_i,
-    input logic [SLOT_W-1:0]          stop_slot_i,
-    input logic [3:0]                 fu_ready_i,
+    input logic              disp_valid_i,
+    input uop_t              disp_uop_i,
+    input logic              mdisp_ready_i,
+    input logic [  SLOT_W:0] head_ptr_i,
+    input logic              oldest_uc_valid_i,
+    input logic [SLOT_W-1:0] oldest_uc_slot_i,
+    input logic [ SLOTS-1:0] committed_i,
+    input logic              squash_valid_i,
+    input logic [SLOT_W-1:0] squash_slot_i,
+    input logic [ SLOTS-1:0] squash_mask_i,
+    input logic              stop_valid_i,
+    input logic [SLOT_W-1:0] stop_slot_i,
+    input logic [       3:0] fu_ready_i,
 
     // UNIT REQUESTS
     input logic [NUM_FU-1:0]                        rd_valid_i,
     input logic [NUM_FU-1:0][SLOT_W-1:0]            rd_slot_i,
-    input logic [NUM_FU-1:0][NOPS-1:0]              rd_en_i,
-    input logic [NUM_FU-1:0][NOPS-1:0][GRP_W-1:0]   rd_grp_i,
-    input logic [NUM_FU-1:0][NOPS-1:0]              rd_last_i,
+    input logic [NUM_FU-1:0][  NOPS-1:0]            rd_en_i,
+    input logic [NUM_FU-1:0][  NOPS-1:0][GRP_W-1:0] rd_grp_i,
+    input logic [NUM_FU-1:0][  NOPS-1:0]            rd_last_i,
     input logic [NUM_FU-1:0]                        rd_mask_en_i,
     input logic [NUM_FU-1:0][ELEM_W-1:0]            rd_mask_elem_i,
     input logic [NUM_WB-1:0]                        wb_valid_i,
     input logic [NUM_WB-1:0][SLOT_W-1:0]            wb_slot_i,
-    input logic [NUM_WB-1:0][GRP_W-1:0]             wb_grp_i,
+    input logic [NUM_WB-1:0][ GRP_W-1:0]            wb_grp_i,
     input logic [NUM_WB-1:0]                        wb_last_i,
     input logic [NUM_FU-1:0]                        cpl_valid_i,
     input logic [NUM_FU-1:0][SLOT_W-1:0]            cpl_slot_i,
 
     // REGISTER FILE AND UNDO LOG
-    input logic [BANKS-1:0][RD_PORTS-1:0][DLEN-1:0]  vrf_data_i,
-    input logic [BANKS-1:0][RD_PORTS-1:0][LANES-1:0] vrf_poison_i,
-    input logic [NUM_FU-1:0][MASK_W-1:0]             mask_data_i,
-    input logic [NUM_FU-1:0]                         mask_poison_i,
-    input logic [$clog2(UNDO_DEPTH+1)-1:0]           undo_free_i,
-    input logic                                      undo_rst_valid_i,
-    input logic [GRP_W-1:0]                          undo_rst_grp_i
+    input logic [               BANKS-1:0][RD_PORTS-1:0][ DLEN-1:0] vrf_data_i,
+    input logic [               BANKS-1:0][RD_PORTS-1:0][LANES-1:0] vrf_poison_i,
+    input logic [              NUM_FU-1:0][  MASK_W-1:0]            mask_data_i,
+    input logic [              NUM_FU-1:0]                          mask_poison_i,
+    input logic [$clog2(UNDO_DEPTH+1)-1:0]                          undo_free_i,
+    input logic                                                     undo_rst_valid_i,
+    input logic [               GRP_W-1:0]                          undo_rst_grp_i,
+
+    // WATCHED PAIR
+    input logic [SLOT_W-1:0] watch_slot_i,
+    input logic [ GRP_W-1:0] watch_grp_i
 );
 
   // INTERFACES
@@ -202,75 +206,94 @@ module pv_seq_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (rst_i);
-    else assume (!rst_i);
+    if (init_q)
+      assume (rst_i);
+      else assume (!rst_i);
   end
 
-  // SHADOW PENDING WRITES
-  // Set from the destination range of the instruction entering a slot, cleared
-  // by the last write grant of a group, the completion or a squash of the slot.
-  function automatic logic [NUM_GROUPS-1:0] groups_of(input vreg_range_t range);
-    logic [NUM_GROUPS-1:0] groups;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      int reg_index;
-      reg_index = g / GROUPS_PER_REG;
-      groups[g] = range.en && reg_index >= int'(range.base) &&
-                  reg_index < int'(range.base) + int'(range.nregs);
+  // WATCHED SLOT AND GROUP
+  // The slot and group are chosen freely in the reset cycle and then held, so
+  // the proof covers every pair.
+  logic [SLOT_W-1:0] watch_slot;
+  logic [ GRP_W-1:0] watch_grp;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      watch_slot <= watch_slot_i;
+      watch_grp  <= watch_grp_i;
     end
-    return groups;
+  end
+
+  // SHADOW PENDING WRITE
+  // Set when an instruction whose destination covers the watched group takes
+  // the watched slot, cleared by its last write grant of that group, by its
+  // completion and by a squash of the slot.
+  function automatic logic covers_group(input vreg_range_t range, input logic [GRP_W-1:0] grp);
+    int reg_index;
+    reg_index = int'(grp) / GROUPS_PER_REG;
+    return range.en && reg_index >= int'(range.base) &&
+        reg_index < int'(range.base) + int'(range.nregs);
   endfunction
 
-  logic [SLOTS-1:0][NUM_GROUPS-1:0] shadow_wr;
-  logic [SLOTS-1:0][NUM_GROUPS-1:0] shadow_wr_next;
+  logic shadow_wr;
+  logic shadow_wr_next;
 
   always_comb begin
     shadow_wr_next = shadow_wr;
     for (int w = 0; w < NUM_WB; w++) begin
-      if (wb_grant[w] && wb_last_i[w]) shadow_wr_next[wb_slot_i[w]][wb_grp_i[w]] = 1'b0;
+      if (wb_grant[w] && wb_last_i[w] && wb_slot_i[w] == watch_slot && wb_grp_i[w] == watch_grp) begin
+        shadow_wr_next = 1'b0;
+      end
     end
     for (int u = 0; u < NUM_FU; u++) begin
-      if (cpl_valid_i[u]) shadow_wr_next[cpl_slot_i[u]] = '0;
+      if (cpl_valid_i[u] && cpl_slot_i[u] == watch_slot) shadow_wr_next = 1'b0;
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (squash_valid_i && squash_mask_i[s]) shadow_wr_next[s] = '0;
+    if (squash_valid_i && squash_mask_i[watch_slot]) shadow_wr_next = 1'b0;
+    if (enter.valid && ctl.tail_ptr[SLOT_W-1:0] == watch_slot) begin
+      shadow_wr_next = covers_group(enter.uop.rd_vd, watch_grp);
     end
-    if (enter.valid) shadow_wr_next[ctl.tail_ptr[SLOT_W-1:0]] = groups_of(enter.uop.rd_vd);
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) shadow_wr <= '0;
+    if (rst_i) shadow_wr <= 1'b0;
     else shadow_wr <= shadow_wr_next;
   end
 
   // CHAINING ORDER
-  logic chain_ok;
+  // No read of the watched group, and no mask read when it is a v0 group, is
+  // granted to a slot younger than the watched slot while the write is pending.
+  // The proof is split in two. The grant half shows that a granted read meets
+  // no pending-write bit of an older slot in the sequencer's own masks, and
+  // the pending half shows that those masks hold the shadow bit. Together
+  // they give the property for the shadow bit, which the Verilator checker
+  // states directly.
+  logic grant_ok;
 
   always_comb begin
-    chain_ok = 1'b1;
+    grant_ok = 1'b1;
     for (int r = 0; r < NUM_FU; r++) begin
-      for (int t = 0; t < SLOTS; t++) begin
-        logic older;
-        older = SLOT_W'(SLOT_W'(t) - head_ptr_i[SLOT_W-1:0]) <
-            SLOT_W'(rd_slot_i[r] - head_ptr_i[SLOT_W-1:0]);
-        if (rd_grant[r] && older) begin
-          for (int i = 0; i < NOPS; i++) begin
-            if (rd_en_i[r][i] && shadow_wr[t][rd_grp_i[r][i]]) chain_ok = 1'b0;
-          end
-          if (rd_mask_en_i[r] && |shadow_wr[t][GROUPS_PER_REG-1:0]) chain_ok = 1'b0;
+      logic older;
+      older = SLOT_W'(watch_slot - head_ptr_i[SLOT_W-1:0]) <
+          SLOT_W'(rd_slot_i[r] - head_ptr_i[SLOT_W-1:0]);
+      if (rd_grant[r] && older && dut.pend_wr_q[watch_slot][watch_grp]) begin
+        for (int i = 0; i < NOPS; i++) begin
+          if (rd_en_i[r][i] && rd_grp_i[r][i] == watch_grp) grant_ok = 1'b0;
         end
+        if (rd_mask_en_i[r] && int'(watch_grp) < GROUPS_PER_REG) grant_ok = 1'b0;
       end
     end
   end
 
+`ifdef PV_FV_CHAIN_GRANT
   always_comb begin
-    if (!rst_i) a_chain_order : assert (chain_ok);
+    if (!rst_i) a_chain_grant : assert (grant_ok);
   end
+`endif
 
-  // INDUCTION HELPER
-  // The sequencer's own pending-write masks hold at least the shadow bits.
-  // This makes the proof one-step inductive.
+`ifdef PV_FV_CHAIN_PENDING
   always_comb begin
-    if (!rst_i) a_pending_kept : assert ((shadow_wr & ~dut.pend_wr_q) == '0);
+    if (!rst_i && shadow_wr) a_chain_pending : assert (dut.pend_wr_q[watch_slot][watch_grp]);
   end
+`endif
 
 endmodule

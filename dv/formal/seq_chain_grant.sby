@@ -1,11 +1,12 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -D PV_BUILD_F pv_pkg.sv pv_dispatch_if.sv pv_enter_if.sv pv_mdisp_if.sv \
+read_slang -D PV_BUILD_F -D PV_FV_CHAIN_GRANT pv_pkg.sv pv_dispatch_if.sv pv_enter_if.sv pv_mdisp_if.sv \
   pv_fu_if.sv pv_opreq_if.sv pv_wb_if.sv pv_cpl_if.sv pv_ctl_if.sv pv_vrf_rd_if.sv \
   pv_vrf_wr_if.sv pv_mask_if.sv pv_undo_if.sv pv_seq_rd.sv pv_seq_wr.sv pv_seq.sv \
   pv_seq_fv.sv --top pv_seq_fv
