@@ -36,7 +36,35 @@ module pv_axi_chk
     input logic [                  4:0]             w_dist,
     input logic [                  4:0]             fill_dist,
     input logic [   AXI_MAX_BURSTS-1:0]             aq_complete,
-    input logic [   AXI_MAX_BURSTS-1:0][ELEM_W-1:0] aq_elem_last
+    input logic [   AXI_MAX_BURSTS-1:0][ELEM_W-1:0] aq_elem_last,
+
+    // PORTS OF THE STORE AND READ PATHS
+    input logic [ MID_W-1:0] head_ptr,
+    input logic [ MID_W-1:0] tail_ptr,
+    input logic [ SLOTS-1:0] committed,
+    input logic              squash_valid,
+    input logic [ SLOTS-1:0] squash_mask,
+    input logic              rel_valid,
+    input logic [SLOT_W-1:0] rel_slot,
+    input logic [  VL_W-1:0] rel_count,
+    input logic              wr_idle,
+    input logic              rd_idle,
+    input logic              sa_valid,
+    input logic              sa_ready,
+    input logic [ MID_W-1:0] sa_mid,
+    input logic [       2:0] sa_beats,
+    input logic              sd_valid,
+    input logic              sd_ready,
+    input logic [ MID_W-1:0] sd_mid,
+    input logic [ELEM_W-1:0] sd_elem_last,
+    input logic              sd_last,
+    input logic              rd_valid,
+    input logic              rd_ready,
+    input logic [ MID_W-1:0] rd_mid,
+    input logic [       2:0] rd_beats,
+    input logic              rdat_valid,
+    input logic              rdat_ready,
+    input logic [ MID_W-1:0] rdat_mid
 );
 
   function automatic logic in_page(input logic [PA_W-1:0] addr, input logic [7:0] len);
@@ -129,6 +157,178 @@ module pv_axi_chk
   assert property (@(posedge clk_i)
       rst_i |-> !m_axi_rready_o && !m_axi_bready_o && !rd_fire && !sa_fire && !sd_fire);
 
+  // MEMORY IDS AT THE PORTS
+  function automatic logic [MID_W-1:0] age_of(input logic [MID_W-1:0] mid);
+    return mid - head_ptr;
+  endfunction
+
+  function automatic logic in_window(input logic [MID_W-1:0] mid);
+    return age_of(mid) < MID_W'(tail_ptr - head_ptr);
+  endfunction
+
+  function automatic logic killed(input logic [MID_W-1:0] mid);
+    return squash_valid && (!in_window(mid) || squash_mask[mid[SLOT_W-1:0]]);
+  endfunction
+
+  function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
+    return (in_window(mid) && committed[mid[SLOT_W-1:0]]) ||
+        (rel_valid && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot &&
+         rel_count > VL_W'(elem));
+  endfunction
+
+  // STORE BURSTS SEEN AT THE PORTS
+  // Each announced burst collects the elements of its data beats. It is
+  // released once all its data is in and its last element is released, and
+  // dropped when its id is squashed before that. W beats are matched to the
+  // bursts in order, past the dropped ones.
+  localparam int SB = AXI_MAX_BURSTS;
+  localparam int SB_W = $clog2(SB);
+
+  logic [  SB-1:0][ MID_W-1:0] sb_mid;
+  logic [  SB-1:0][       2:0] sb_beats;
+  logic [  SB-1:0][       2:0] sb_filled;
+  logic [  SB-1:0][       2:0] sb_sent;
+  logic [  SB-1:0][ELEM_W-1:0] sb_elem;  // element of the last beat taken
+  logic [  SB-1:0]             sb_complete;
+  logic [  SB-1:0]             sb_released;
+  logic [  SB-1:0]             sb_dead;
+  logic [  SB_W:0]             sb_tail;
+  logic [  SB_W:0]             sb_send;  // oldest burst with beats still to send
+  logic [  SB_W:0]             sb_count;
+  logic                        sb_fill_found;
+  logic [SB_W-1:0]             sb_fill;
+  logic                        sb_next_found;
+  logic [SB_W-1:0]             sb_next;
+  logic [  SB_W:0]             sb_next_ptr;
+  logic                        sb_pending;
+  logic                        sa_fire_port;
+  logic                        sd_kept_port;
+  logic                        w_fire;
+
+  assign sa_fire_port = sa_valid && sa_ready;
+  assign sd_kept_port = sd_valid && sd_ready && !killed(sd_mid);
+  assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
+  assign sb_count = sb_tail - sb_send;
+
+  always_comb begin
+    sb_fill_found = 1'b0;
+    sb_fill       = '0;
+    sb_next_found = 1'b0;
+    sb_next       = '0;
+    sb_next_ptr   = sb_tail;
+    sb_pending    = 1'b0;
+    for (int k = SB - 1; k >= 0; k--) begin
+      logic [SB_W:0] ptr;
+      ptr = sb_send + (SB_W + 1)'(k);
+      if ((SB_W + 1)'(k) < sb_count) begin
+        if (!sb_complete[ptr[SB_W-1:0]] && !sb_dead[ptr[SB_W-1:0]]) begin
+          sb_fill_found = 1'b1;
+          sb_fill       = ptr[SB_W-1:0];
+        end
+        if (!sb_dead[ptr[SB_W-1:0]]) begin
+          sb_next_found = 1'b1;
+          sb_next       = ptr[SB_W-1:0];
+          sb_next_ptr   = ptr;
+          sb_pending    = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      sb_tail <= '0;
+      sb_send <= '0;
+    end else begin
+      for (int i = 0; i < SB; i++) begin
+        logic rel_now;
+        rel_now = sb_released[i] || (sb_complete[i] && covers(sb_mid[i], sb_elem[i]));
+        if (rel_now) sb_released[i] <= 1'b1;
+        if (killed(sb_mid[i]) && !rel_now) sb_dead[i] <= 1'b1;
+      end
+      if (sd_kept_port && sb_fill_found) begin
+        sb_elem[sb_fill]   <= sd_elem_last;
+        sb_filled[sb_fill] <= sb_filled[sb_fill] + 1'b1;
+        if (sd_last) sb_complete[sb_fill] <= 1'b1;
+      end
+      if (w_fire && sb_next_found) begin
+        sb_sent[sb_next] <= sb_sent[sb_next] + 1'b1;
+        sb_send <= (sb_sent[sb_next] + 1'b1 == sb_beats[sb_next]) ? sb_next_ptr + 1'b1 : sb_next_ptr;
+      end else if (!sb_next_found) begin
+        sb_send <= sb_tail;
+      end
+      if (sa_fire_port) begin
+        sb_mid[sb_tail[SB_W-1:0]]      <= sa_mid;
+        sb_beats[sb_tail[SB_W-1:0]]    <= sa_beats;
+        sb_filled[sb_tail[SB_W-1:0]]   <= '0;
+        sb_sent[sb_tail[SB_W-1:0]]     <= '0;
+        sb_complete[sb_tail[SB_W-1:0]] <= 1'b0;
+        sb_released[sb_tail[SB_W-1:0]] <= 1'b0;
+        sb_dead[sb_tail[SB_W-1:0]]     <= killed(sa_mid);
+        sb_tail                        <= sb_tail + 1'b1;
+      end
+    end
+  end
+
+  // Store data follows the announced bursts in order.
+  sd_in_order :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      sd_kept_port |-> sb_fill_found && sd_mid == sb_mid[sb_fill]);
+
+  // STORE RELEASE
+  // A W beat belongs to a released burst that was not dropped, and its data is in.
+  store_release :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      w_fire |-> sb_next_found && sb_released[sb_next] && sb_sent[sb_next] < sb_filled[sb_next]);
+
+  // STORE BUFFER
+  // Every beat of a burst that is not dropped leaves on W exactly once, so
+  // the write side is idle only once no such beat is left.
+  store_kept :
+  assert property (@(posedge clk_i) disable iff (rst_i) wr_idle |-> !sb_pending);
+
+  // LOAD DATA BUFFER
+  // Each id holds the beats it has reserved and not yet handed to load
+  // write-back. A squash gives them back. The space in use always equals
+  // the beats held, no beat is handed over beyond those reserved, and the
+  // read side is idle only when none is held.
+  localparam int LB_W = $clog2(LDBUF_BEATS) + 1;
+
+  logic [MIDS-1:0][LB_W-1:0] lb_held;
+  logic [LB_W+3:0]           lb_held_sum;
+  logic                      rd_fire_port;
+  logic                      rdat_fire_port;
+
+  assign rd_fire_port   = rd_valid && rd_ready;
+  assign rdat_fire_port = rdat_valid && rdat_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      lb_held <= '0;
+    end else begin
+      for (int m = 0; m < MIDS; m++) begin
+        logic [LB_W-1:0] count;
+        count = lb_held[m];
+        if (rdat_fire_port && rdat_mid == MID_W'(m)) count = count - 1'b1;
+        if (rd_fire_port && rd_mid == MID_W'(m)) count = count + LB_W'(rd_beats);
+        lb_held[m] <= killed(MID_W'(m)) ? '0 : count;
+      end
+    end
+  end
+
+  always_comb begin
+    lb_held_sum = '0;
+    for (int m = 0; m < MIDS; m++) lb_held_sum = lb_held_sum + (LB_W + 4)'(lb_held[m]);
+  end
+
+  ldbuf_space :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      (LB_W + 4)'(LB_W'(LDBUF_BEATS) - lb_space) == lb_held_sum);
+  ldbuf_once :
+  assert property (@(posedge clk_i) disable iff (rst_i) rdat_fire_port |-> lb_held[rdat_mid] != '0);
+  ldbuf_kept :
+  assert property (@(posedge clk_i) disable iff (rst_i) rd_idle |-> lb_held_sum == '0);
+
 endmodule
 
 bind pv_axi pv_axi_chk u_pv_axi_chk (
@@ -166,5 +366,31 @@ bind pv_axi pv_axi_chk u_pv_axi_chk (
     .w_dist         (w_dist),
     .fill_dist      (fill_dist),
     .aq_complete    (aq_complete),
-    .aq_elem_last   (aq_elem_last)
+    .aq_elem_last   (aq_elem_last),
+    .head_ptr       (ctl.head_ptr),
+    .tail_ptr       (ctl.tail_ptr),
+    .committed      (ctl.committed),
+    .squash_valid   (ctl.squash_valid),
+    .squash_mask    (ctl.squash_mask),
+    .rel_valid      (mctl.rel_valid),
+    .rel_slot       (mctl.rel_slot),
+    .rel_count      (mctl.rel_count),
+    .wr_idle        (mctl.wr_idle),
+    .rd_idle        (mctl.rd_idle),
+    .sa_valid       (mem.sa_valid),
+    .sa_ready       (mem.sa_ready),
+    .sa_mid         (mem.sa_mid),
+    .sa_beats       (mem.sa_beats),
+    .sd_valid       (mem.sd_valid),
+    .sd_ready       (mem.sd_ready),
+    .sd_mid         (mem.sd_mid),
+    .sd_elem_last   (mem.sd_elem_last),
+    .sd_last        (mem.sd_last),
+    .rd_valid       (mem.rd_valid),
+    .rd_ready       (mem.rd_ready),
+    .rd_mid         (mem.rd_mid),
+    .rd_beats       (mem.rd_beats),
+    .rdat_valid     (mem.rdat_valid),
+    .rdat_ready     (mem.rdat_ready),
+    .rdat_mid       (mem.rdat_mid)
 );

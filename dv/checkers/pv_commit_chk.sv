@@ -60,7 +60,17 @@ module pv_commit_chk
     input logic [          RQ_DEPTH-1:0]                       rq_slotted,
     input logic [          RQ_DEPTH-1:0][           MID_W-1:0] rq_mid,
     input logic [             MID_W-1:0]                       head_ptr,
-    input logic [             MID_W-1:0]                       tail_ptr
+    input logic [             MID_W-1:0]                       tail_ptr,
+
+    // PROGRESS
+    input logic enter_waits,  // commits once completed or its memory is done
+    input logic enter_illegal,
+    input logic [NUM_FU-1:0] cpl_valid,
+    input logic [NUM_FU-1:0][SLOT_W-1:0] cpl_slot,
+    input logic ld_done_valid,
+    input logic [SLOT_W-1:0] ld_done_slot,
+    input logic st_prog_done,
+    input logic [SLOTS-1:0] squash_mask
 );
 
   // RESPONSE HANDSHAKE
@@ -213,54 +223,135 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) commit_in_window)
   else $error("an instruction committed without a window slot");
 
+  // PROGRESS
+  // Once the oldest uncommitted slot can commit or trap (completed, or its
+  // memory work is done, or it never waits), it commits, or the squash of
+  // its trap or stop comes, within PROGRESS_BOUND cycles. Slots that a squash
+  // removed, its own included, no longer count.
+  localparam int PROGRESS_BOUND = 8;
+
+  logic [ SLOTS-1:0] pg_entered;
+  logic [ SLOTS-1:0] pg_waits;
+  logic [ SLOTS-1:0] pg_ready;
+  logic [ SLOTS-1:0] pg_gone;
+  logic              pg_found;
+  logic [SLOT_W-1:0] pg_slot;
+  logic [       5:0] pg_cycles;
+  logic [SLOT_W-1:0] pg_cycles_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pg_entered <= '0;
+      pg_gone    <= '0;
+    end else begin
+      for (int u = 0; u < NUM_FU; u++) begin
+        if (cpl_valid[u]) pg_ready[cpl_slot[u]] <= 1'b1;
+      end
+      if (ld_done_valid) pg_ready[ld_done_slot] <= 1'b1;
+      if (st_prog_valid && st_prog_done) pg_ready[st_prog_slot] <= 1'b1;
+      if (squash_valid) pg_gone <= pg_gone | squash_mask;
+      if (enter_valid) begin
+        pg_entered[enter_slot] <= 1'b1;
+        pg_waits[enter_slot]   <= enter_waits && !enter_illegal;
+        pg_ready[enter_slot]   <= 1'b0;
+        pg_gone[enter_slot]    <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    pg_found = 1'b0;
+    pg_slot  = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_ptr[SLOT_W-1:0] + SLOT_W'(k);
+      if (pg_entered[s] && MID_W'(k) < MID_W'(tail_ptr - head_ptr) && !committed[s] &&
+          !pg_gone[s]) begin
+        pg_found = 1'b1;
+        pg_slot  = s;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pg_cycles <= '0;
+    end else if (pg_found && (!pg_waits[pg_slot] || pg_ready[pg_slot]) &&
+                 (pg_cycles == '0 || pg_cycles_slot == pg_slot)) begin
+      pg_cycles      <= pg_cycles + 1'b1;
+      pg_cycles_slot <= pg_slot;
+    end else begin
+      pg_cycles <= '0;
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk_i) disable iff (rst_i) pg_cycles < 6'(PROGRESS_BOUND))
+  else $error("oldest uncommitted slot ready but neither committed nor trapped");
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
-    .commit_now      (commit_now),
-    .order_index     (order_index),
-    .rq_slotted      (rq_slotted),
-    .rq_mid          (rq_mid),
-    .head_ptr        (head_ptr),
-    .tail_ptr        (ctl.tail_ptr),
-    .clk_i           (clk_i),
-    .rst_i           (rst_i),
-    .rsp_valid_o     (rsp_valid_o),
-    .rsp_ready_i     (rsp_ready_i),
-    .rsp_kind_o      (rsp_kind_o),
-    .rsp_tag_o       (rsp_tag_o),
-    .rsp_status_o    (rsp_status_o),
-    .rsp_scalar_o    (rsp_scalar_o),
-    .rsp_vl_o        (rsp_vl_o),
-    .rsp_cause_o     (rsp_cause_o),
-    .rsp_tval_o      (rsp_tval_o),
-    .rsp_vstart_o    (rsp_vstart_o),
-    .rsp_fflags_o    (rsp_fflags_o),
-    .disp_fire       (disp_fire),
-    .disp_vset       (disp_vset),
-    .disp_tag        (disp.uop.tag),
-    .enter_valid     (enter.valid),
-    .enter_slot      (enter.uop.slot),
-    .committed       (ctl.committed),
-    .squash_valid    (ctl.squash_valid),
-    .st_prog_valid   (mctl.st_prog_valid),
-    .st_prog_slot    (mctl.st_prog_slot),
-    .st_prog_count   (mctl.st_prog_count),
-    .rel_valid       (mctl.rel_valid),
-    .rel_slot        (mctl.rel_slot),
-    .rel_count       (mctl.rel_count),
-    .cpl_st_valid    (cpl_st.valid),
-    .cpl_st_slot     (cpl_st.cpl.slot),
-    .cpl_st_end      (cpl_st.cpl.trap || cpl_st.cpl.stopped),
-    .cpl_st_vstart   (cpl_st.cpl.vstart),
-    .undo_alloc      (undo.alloc),
-    .undo_cap_valid  (undo.cap_valid),
-    .undo_cap_slot   (undo.cap_slot),
-    .restore_mask    (restore_mask),
-    .undo_free_count (undo.free_count),
-    .undo_reserved   (u_undo.reserved),
+    .commit_now(commit_now),
+    .order_index(order_index),
+    .rq_slotted(rq_slotted),
+    .rq_mid(rq_mid),
+    .head_ptr(head_ptr),
+    .tail_ptr(ctl.tail_ptr),
+    .enter_waits(enter.uop.is_load || enter.uop.is_store || enter.uop.scalar_ret),
+    .enter_illegal(enter.uop.illegal),
+    .cpl_valid(cpl_valid),
+    .cpl_slot({
+      cpl_st.cpl.slot,
+      cpl_ld.cpl.slot,
+      cpl_perm.cpl.slot,
+      cpl_fpu.cpl.slot,
+      cpl_mul.cpl.slot,
+      cpl_alu.cpl.slot
+    }),
+    .ld_done_valid(mctl.ld_done_valid),
+    .ld_done_slot(mctl.ld_done_slot),
+    .st_prog_done(mctl.st_prog_done),
+    .squash_mask(ctl.squash_mask),
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_ready_i(rsp_ready_i),
+    .rsp_kind_o(rsp_kind_o),
+    .rsp_tag_o(rsp_tag_o),
+    .rsp_status_o(rsp_status_o),
+    .rsp_scalar_o(rsp_scalar_o),
+    .rsp_vl_o(rsp_vl_o),
+    .rsp_cause_o(rsp_cause_o),
+    .rsp_tval_o(rsp_tval_o),
+    .rsp_vstart_o(rsp_vstart_o),
+    .rsp_fflags_o(rsp_fflags_o),
+    .disp_fire(disp_fire),
+    .disp_vset(disp_vset),
+    .disp_tag(disp.uop.tag),
+    .enter_valid(enter.valid),
+    .enter_slot(enter.uop.slot),
+    .committed(ctl.committed),
+    .squash_valid(ctl.squash_valid),
+    .st_prog_valid(mctl.st_prog_valid),
+    .st_prog_slot(mctl.st_prog_slot),
+    .st_prog_count(mctl.st_prog_count),
+    .rel_valid(mctl.rel_valid),
+    .rel_slot(mctl.rel_slot),
+    .rel_count(mctl.rel_count),
+    .cpl_st_valid(cpl_st.valid),
+    .cpl_st_slot(cpl_st.cpl.slot),
+    .cpl_st_end(cpl_st.cpl.trap || cpl_st.cpl.stopped),
+    .cpl_st_vstart(cpl_st.cpl.vstart),
+    .undo_alloc(undo.alloc),
+    .undo_cap_valid(undo.cap_valid),
+    .undo_cap_slot(undo.cap_slot),
+    .restore_mask(restore_mask),
+    .undo_free_count(undo.free_count),
+    .undo_reserved(u_undo.reserved),
     .undo_entry_valid(u_undo.entry_valid),
-    .restoring       (state == ST_RESTORE),
-    .rq_count        (rq_count),
-    .fence_req_i     (fence_req_i),
-    .fence_ack_o     (fence_ack_o)
+    .restoring(state == ST_RESTORE),
+    .rq_count(rq_count),
+    .fence_req_i(fence_req_i),
+    .fence_ack_o(fence_ack_o)
 );
