@@ -45,14 +45,14 @@ run_one() {
   status=$(cat "$out/$name/status" 2>/dev/null | awk '{print $1}')
   [ $rc -eq 124 ] && status=TIMEOUT
   [ -n "$status" ] || status=ERROR
-  line="$name: $status in ${seconds}s ($(describe "$src/$name.sby"))"
+  line="$name in ${seconds}s ($(describe "$src/$name.sby"))"
   if [ "$status" = PASS ] && [ $rc -eq 0 ]; then
     [ "$known" = 1 ] && line="$line, listed as known but passes"
     echo "PASS $line" | tee -a "$RESULTS"
   elif [ "$known" = 1 ]; then
-    echo "KNOWN FAIL $line (see doc/known_issues.rst)" | tee -a "$RESULTS"
+    echo "KNOWN $status $line, see doc/known_issues.rst" | tee -a "$RESULTS"
   else
-    echo "FAIL $line, log in $out/$name.log" | tee -a "$RESULTS"
+    echo "FAIL $status $line, log in $out/$name.log" | tee -a "$RESULTS"
     grep -E 'failed assertion|ERROR|Error' "$out/$name.log" | head -5 | sed 's/^/    /'
   fi
 }
