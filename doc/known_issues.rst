@@ -23,10 +23,9 @@ Features not built
        ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
-   * - Layout, formal proofs and coverage.
-     - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
-       do not exist yet. ``make synth`` times the netlist before placement
-       only.
+   * - Layout and coverage.
+     - ``make pnr`` and the coverage target do not exist yet. ``make synth``
+       times the netlist before placement only.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -94,6 +93,19 @@ Failing tests
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
+   * - ``make formal``, ``known proof ldbuf``.
+     - The load data buffer gives back more space than it holds when load
+       write-back takes a beat of a load in the cycle of the squash that kills
+       that load. In a trace of 7 cycles from reset a beat of id 12 is taken
+       on ``rdat`` while the squash falls the reservation back to the first
+       position of that load. ``res_ptr`` returns to the position just taken
+       while ``cons_ptr`` moves past it, so ``space_o`` reads 65 of 64 beats
+       (``a_ldbuf_space``), and a read could then be accepted for beats the
+       buffer cannot hold. Load write-back keeps ``rdat_ready`` low in every
+       squash cycle, so the assembled unit does not reach this state, but
+       ``pv_mem_if`` does not state that rule and the proof does not assume
+       it. The bounded check stops at this trace, so the proof's other
+       assertions are checked only up to that depth.
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
        instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
@@ -115,6 +127,26 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The store release, store buffer, load buffer and progress proofs are
+       bounded at 10 to 16 cycles from reset, so they cannot reach a full
+       store or load buffer, a wrap of the memory ids or a trap after long
+       traffic. Those states are checked only by the concurrent forms of the
+       same properties in the Verilator checkers. abc pdr did not converge on
+       these harnesses within 10 to 20 minutes.
+     - ``make formal``.
+   * - The progress proof runs with the undo log empty, the core taking every
+       response at once and no fence or CSR access. The bound of 8 cycles
+       with those live is checked only by ``a_progress`` in the Verilator
+       checker.
+     - Design of the progress harness.
+   * - The TCM proofs run ``pv_tcm`` at the formal build (VLEN 128), not at
+       PV-E's VLEN 256, so element counts past those of the formal build are
+       covered only by the PV-E simulations.
+     - Design of the TCM harness.
+   * - The chaining proofs read ``pend_wr_q`` inside ``pv_seq``, so a renamed
+       or restructured pending-write mask stops them until the harness
+       follows.
+     - Design of the chaining harness.
    * - The soak knows the poison of a v0 word or a store data word only over
        the stretch from the accept of an access to its retirement, because
        it cannot see when the unit reads the word. A word that is poisoned

@@ -131,6 +131,7 @@ and the end of the program. Other targets:
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make formal` | the SymbiYosys proofs of chaining order, store release, the load and store buffers and commit progress at the VLEN 128 formal build (`doc/verification.rst`) |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
 | `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, outside CI |
 | `make model` | the Murphi models of commit, store release and the memory run-ahead, outside CI |
@@ -209,6 +210,7 @@ synth-unit`. No layout has been run yet.
 - `doc/architecture.rst`: the microarchitecture and its budgets.
 - `doc/design_review.rst`: faults found in the plan and their fixes.
 - `doc/model_checking.rst`: the Murphi models and what they found.
+- `doc/verification.rst`: the formal proofs, their assumptions and depths.
 - `doc/imdct.rst`: the IMDCT test program and its accuracy measure.
 - `doc/known_issues.rst`: what does not work yet.
 - `include/pv_vpu_regs.h`: CSR addresses and fields for software.
