@@ -34,20 +34,20 @@ Proofs
 =================  =========  ===========================  ==========  =====  ================================
 proof              unit       engine, depth                result      time   concurrent form in the checker
 =================  =========  ===========================  ==========  =====  ================================
-seq_chain_grant    pv_seq     smtbmc yices, k-induction 1  pass        162 s  ``a_chain_order``, pv_seq_chk
-seq_chain_pending  pv_seq     smtbmc yices, k-induction 1  pass        75 s   ``a_chain_order``, pv_seq_chk
-store_release      pv_axi     abc bmc3, 11 cycles          pass        106 s  ``store_release``, pv_axi_chk
-store_buffer       pv_axi     abc bmc3, 11 cycles          pass        95 s   ``store_kept``, pv_axi_chk
-ldbuf              pv_axi     smtbmc yices, 10 cycles      known fail  41 s   ``ldbuf_space``, ``ldbuf_once``,
+seq_chain_grant    pv_seq     smtbmc yices, k-induction 1  pass        81 s   ``a_chain_order``, pv_seq_chk
+seq_chain_pending  pv_seq     smtbmc yices, k-induction 1  pass        45 s   ``a_chain_order``, pv_seq_chk
+store_release      pv_axi     abc bmc3, 11 cycles          pass        51 s   ``store_release``, pv_axi_chk
+store_buffer       pv_axi     abc bmc3, 11 cycles          pass        65 s   ``store_kept``, pv_axi_chk
+ldbuf              pv_axi     smtbmc yices, 10 cycles      known fail  27 s   ``ldbuf_space``, ``ldbuf_once``,
                                                                               ``ldbuf_kept``, pv_axi_chk
-progress           pv_commit  abc bmc3, 16 cycles          pass        151 s  ``a_progress``, pv_commit_chk
-tcm_store_release  pv_tcm     abc bmc3, 11 cycles          pass        253 s  ``store_release``, pv_tcm_chk
-tcm_store_buffer   pv_tcm     abc bmc3, 11 cycles          pass        332 s  ``store_kept``, pv_tcm_chk
+progress           pv_commit  abc bmc3, 16 cycles          pass        120 s  ``a_progress``, pv_commit_chk
+tcm_store_release  pv_tcm     abc bmc3, 11 cycles          pass        156 s  ``store_release``, pv_tcm_chk
+tcm_store_buffer   pv_tcm     abc bmc3, 11 cycles          pass        125 s  ``store_kept``, pv_tcm_chk
 =================  =========  ===========================  ==========  =====  ================================
 
 The results and times are those of one ``make formal`` run with ``JOBS=2``
-on a machine whose load average stood at about 45 on 8 cores. The whole run
-took 707 s of wall time.
+on a machine whose load average stood at about 50 on 8 cores. The whole run
+took 370 s of wall time.
 
 Four of the proofs were also run against one planted fault each, applied to
 a copy of the RTL, and each of them failed: a read grant that ignores the

@@ -134,9 +134,11 @@ module pv_axi_ld_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q)
+    if (init_q) begin
       assume (rst_i);
-      else assume (!rst_i);
+    end else begin
+      assume (!rst_i);
+    end
   end
 
   // MEMORY IDS
