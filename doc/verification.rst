@@ -49,12 +49,13 @@ The results and times are those of one ``make formal`` run with ``JOBS=2``
 on a machine whose load average stood at about 50 on 8 cores. The whole run
 took 370 s of wall time.
 
-Four of the proofs were also run against one planted fault each, applied to
+Five of the proofs were also run against one planted fault each, applied to
 a copy of the RTL, and each of them failed: a read grant that ignores the
 hazard unless its first operand is enabled (seq_chain_grant), pending-write
 bits cleared by last reads instead of last writes (seq_chain_pending), AW sent
-for a complete burst that is not released (store_release), and arithmetic
-that commits only after its completion (progress).
+for a complete burst that is not released (store_release), a store data
+buffer that is not popped when a beat leaves on W (store_buffer), and
+arithmetic that commits only after its completion (progress).
 
 The two chaining proofs are unbounded: k-induction at depth 1 proves them
 for every reachable state. The others are bounded. They check every trace of
