@@ -31,6 +31,9 @@ rtl/common/pv_common_secded_enc.sv
 rtl/common/pv_common_secded_dec.sv
 rtl/common/pv_common_ram_1r1w.sv
 rtl/common/pv_common_ram_regs.sv
+rtl/common/pv_common_walker.sv
+rtl/common/pv_common_opreq.sv
+rtl/common/pv_common_wbq.sv
 rtl/issue/pv_issue_decode.sv
 rtl/issue/pv_issue_legal.sv
 rtl/issue/pv_issue_csr.sv
@@ -45,7 +48,6 @@ rtl/alu/pv_alu_dec.sv
 rtl/alu/pv_alu_spread.sv
 rtl/alu/pv_alu_compact.sv
 rtl/alu/pv_alu_lane.sv
-rtl/alu/pv_alu_wbq.sv
 rtl/alu/pv_alu.sv
 rtl/mul/pv_mul_dec.sv
 rtl/mul/pv_mul_lane.sv

@@ -47,51 +47,36 @@ module pv_alu
   endfunction
 
   // INSTRUCTION INTAKE
-  // One decoded instruction waits behind the one being walked, so ready
-  // never depends on the operand grant.
   alu_insn_t              decoded;
-  alu_insn_t              next_insn;
   alu_insn_t              cur_insn;
-  logic                   next_valid;
-  logic                   cur_valid;
+  logic                   step_valid;
+  logic                   step_final;
   logic      [ELEM_W-1:0] step;
+  logic                   take;
   logic                   issue;
-  logic                   cur_finish;
-  logic                   load_cur;
 
   pv_alu_dec u_dec (
       .uop_i (fu.uop),
       .insn_o(decoded)
   );
 
-  assign fu.ready   = !next_valid && !rst_i;
-  assign cur_finish = issue && (cur_insn.empty || step == cur_insn.final_step);
-  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot);
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      next_valid <= 1'b0;
-      cur_valid  <= 1'b0;
-      step       <= '0;
-    end else begin
-      if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
-      if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
-
-      if (load_cur) begin
-        cur_valid <= 1'b1;
-        step      <= next_insn.first_step;
-      end else if (cur_finish || squashed(cur_insn.slot)) begin
-        cur_valid <= 1'b0;
-      end else if (issue) begin
-        step <= step + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fu.valid && fu.ready) next_insn <= decoded;
-    if (load_cur) cur_insn <= next_insn;
-  end
+  pv_common_walker #(
+      .insn_t(alu_insn_t)
+  ) u_walker (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .fu_valid_i    (fu.valid),
+      .fu_ready_o    (fu.ready),
+      .fu_slot_i     (fu.uop.slot),
+      .decoded_i     (decoded),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .take_i        (take),
+      .step_valid_o  (step_valid),
+      .step_final_o  (step_final),
+      .cur_insn_o    (cur_insn),
+      .step_o        (step)
+  );
 
   // Register groups that one step reads and writes
   /* verilator lint_off UNUSEDSIGNAL */  // only the register and width fields are read
@@ -110,29 +95,21 @@ module pv_alu
     return groups;
   endfunction
 
-  // REQUEST GROUPS
-  // The groups of the coming step are registered as the walker moves on, so
-  // the group adds stay out of the read grant's cycle.
-  logic [2:0][GRP_W-1:0] req_groups;
-
-  always_ff @(posedge clk_i) begin
-    if (load_cur) req_groups <= step_groups(next_insn, next_insn.first_step);
-    else if (issue) req_groups <= step_groups(cur_insn, step + 1'b1);
-  end
-
   // STEP GENERATION
-  alu_ctl_t                 cur_ctl;
-  alu_step_t                new_step;
-  logic                     mask_out;
-  logic      [         2:0] vs1_limit;
-  logic      [         2:0] vs2_limit;
-  logic      [         5:0] mask_limit;
-  logic      [CREDIT_W-1:0] credits;
-  logic                     credit_ok;
+  alu_ctl_t                             cur_ctl;
+  alu_step_t                            new_step;
+  alu_step_t                            issue_step;
+  logic                                 mask_out;
+  logic      [          2:0]            vs1_limit;
+  logic      [          2:0]            vs2_limit;
+  logic      [          5:0]            mask_limit;
+  logic      [          2:0][GRP_W-1:0] groups;
+  logic      [WBQ_IDX_W-1:0]            wbq_index;
+  logic                                 wbq_room;
 
-  assign cur_ctl   = cur_insn.ctl;
-  assign mask_out  = cur_ctl.mask_dst || cur_ctl.mask_logic;
-  assign credit_ok = (credits != '0);
+  assign cur_ctl  = cur_insn.ctl;
+  assign mask_out = cur_ctl.mask_dst || cur_ctl.mask_logic;
+  assign groups   = step_groups(cur_insn, step);
 
   always_comb begin
     vs1_limit = 3'((1 << cur_ctl.vs1_factor) - 1);
@@ -142,13 +119,14 @@ module pv_alu
     new_step = '0;
     new_step.ctl = cur_ctl;
     new_step.slot = cur_insn.slot;
+    new_step.entry = wbq_index;
     new_step.vs1_part = 3'(step) & vs1_limit;
     new_step.vs2_part = 3'(step) & vs2_limit;
     new_step.half = step[0];
     new_step.elem_log = cur_insn.elem_log;
     new_step.mask_idx = 6'(step) & mask_limit;
     new_step.first = cur_insn.empty || (step == cur_insn.first_step);
-    new_step.final_step = cur_insn.empty || (step == cur_insn.final_step);
+    new_step.final_step = step_final;
     new_step.lo = (step == cur_insn.first_step) ? cur_insn.first_lo : '0;
     new_step.hi         = (step == cur_insn.final_step) ? cur_insn.final_hi :
                           STEP_ELEM_W'(1) << cur_insn.elem_log;
@@ -158,7 +136,7 @@ module pv_alu
       new_step.hi = '0;
     end
 
-    new_step.grp = req_groups[2];
+    new_step.grp = groups[2];
 
     if (cur_insn.empty) new_step.wr = 1'b0;
     else if (mask_out) new_step.wr = new_step.final_step || (new_step.mask_idx == mask_limit);
@@ -169,31 +147,33 @@ module pv_alu
   end
 
   // OPERAND REQUEST
-  always_comb begin
-    op.req_valid = cur_valid && !cur_insn.empty && !squashed(cur_insn.slot) &&
-        (credit_ok || !new_step.wr);
-    op.req_slot = cur_insn.slot;
-    op.req_en = {mask_out && new_step.grp_start, cur_ctl.vs2_vec, cur_ctl.vs1_vec};
-    op.req_grp = req_groups;
-    op.req_last = {
-      1'b1,
-      new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
-      new_step.final_step || (!cur_insn.late_last && new_step.vs1_part == vs1_limit)
-    };
-    op.req_mask_en = cur_ctl.use_mask;
-    op.req_mask_elem = step << cur_insn.elem_log;
-
-    issue = (op.req_valid && op.req_grant) ||
-        (cur_valid && cur_insn.empty && !squashed(cur_insn.slot) && credit_ok);
-  end
-
-  // WRITE-BACK CREDITS
-  logic wbq_pop;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
-    else credits <= credits - CREDIT_W'(issue && new_step.credit) + CREDIT_W'(wbq_pop);
-  end
+  // A step that writes reserves its queue entry as it enters the request
+  // stage, so the pipeline behind the grant never stalls.
+  pv_common_opreq #(
+      .step_t(alu_step_t)
+  ) u_req (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i(ctl.squash_mask),
+      .next_valid_i(step_valid && (wbq_room || !new_step.credit)),
+      .next_read_i(!cur_insn.empty),
+      .next_slot_i(cur_insn.slot),
+      .next_en_i({mask_out && new_step.grp_start, cur_ctl.vs2_vec, cur_ctl.vs1_vec}),
+      .next_grp_i(groups),
+      .next_last_i({
+        1'b1,
+        new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
+        new_step.final_step || (!cur_insn.late_last && new_step.vs1_part == vs1_limit)
+      }),
+      .next_mask_en_i(cur_ctl.use_mask),
+      .next_mask_elem_i(step << cur_insn.elem_log),
+      .next_step_i(new_step),
+      .take_o(take),
+      .fire_o(issue),
+      .step_o(issue_step),
+      .op(op)
+  );
 
   // OPERAND WAIT
   // Steps wait here for their operands, which arrive RD_LAT cycles after the grant.
@@ -216,7 +196,7 @@ module pv_alu
   end
 
   always_ff @(posedge clk_i) begin
-    wait_step[0] <= new_step;
+    wait_step[0] <= issue_step;
     for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
   end
 
@@ -454,7 +434,6 @@ module pv_alu
 
   always_comb begin
     entry       = '0;
-    entry.slot  = s1_step.slot;
     entry.grp   = s1_step.grp;
     entry.last  = s1_step.last;
     entry.vxsat = step_sat || (!s1_step.first && sat_acc);
@@ -484,18 +463,31 @@ module pv_alu
   end
 
   // WRITE-BACK QUEUE
-  pv_alu_wbq u_wbq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .push_i        (s1_valid && s1_step.credit),
-      .push_live_i   (s2_alive && s1_step.wr),
-      .push_cpl_i    (s2_alive && s1_step.final_step),
-      .push_data_i   (entry),
-      .pop_o         (wbq_pop),
-      .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
-      .wb            (wb),
-      .cpl           (cpl)
+  pv_common_wbq #(
+      .DEPTH (WBQ_DEPTH),
+      .FLAG_W(1)
+  ) u_wbq (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .reserve_i      (take && new_step.credit),
+      .reserve_slot_i (cur_insn.slot),
+      .reserve_index_o(wbq_index),
+      .room_o         (wbq_room),
+      .fill_i         (s1_valid && s1_step.credit && s2_alive),
+      .fill_index_i   (s1_step.entry),
+      .fill_grp_i     (entry.grp),
+      .fill_data_i    (entry.data),
+      .fill_be_i      (entry.be),
+      .fill_poison_i  (entry.poison),
+      .fill_last_i    (entry.last),
+      .fill_live_i    (s1_step.wr),
+      .fill_ends_i    (s1_step.final_step),
+      .fill_first_i   (s1_step.first),
+      .fill_flags_i   (entry.vxsat),
+      .squash_valid_i (ctl.squash_valid),
+      .squash_mask_i  (ctl.squash_mask),
+      .wb             (wb),
+      .cpl            (cpl)
   );
 
 endmodule

@@ -6,7 +6,7 @@ package pv_alu_pkg;
   localparam int LANE_B = LANE_W / 8;
   localparam int STEP_ELEM_W = $clog2(DLEN) + 1;  // element position in a step, 0 to DLEN
   localparam int WBQ_DEPTH = 8;
-  localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
+  localparam int WBQ_IDX_W = $clog2(WBQ_DEPTH);
 
   // LANE OPERATIONS
   typedef enum logic [5:0] {
@@ -101,6 +101,7 @@ package pv_alu_pkg;
   typedef struct packed {
     alu_ctl_t               ctl;
     logic [SLOT_W-1:0]      slot;
+    logic [WBQ_IDX_W-1:0]   entry;
     logic [2:0]             vs1_part;
     logic [2:0]             vs2_part;
     logic                   half;
@@ -118,7 +119,6 @@ package pv_alu_pkg;
   } alu_step_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
     logic [GRP_W-1:0]  grp;
     logic [DLEN-1:0]   data;
     logic [DLEN_B-1:0] be;
