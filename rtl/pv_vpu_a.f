@@ -53,7 +53,6 @@ rtl/mul/pv_mul_dec.sv
 rtl/mul/pv_mul_lane.sv
 rtl/mul/pv_div_lane.sv
 rtl/mul/pv_div.sv
-rtl/mul/pv_mul_wbq.sv
 rtl/mul/pv_mul.sv
 rtl/perm/pv_perm_dec.sv
 rtl/perm/pv_perm_net.sv

@@ -1,156 +1,16 @@
-// Port, credit and divider invariants of the multiply and divide unit, bound to pv_mul.
+// Divider invariants of the multiply and divide unit, bound to pv_mul beside the shared unit checker.
 module pv_mul_chk
   import pv_pkg::*;
-  import pv_mul_pkg::*;
-#(
-    localparam int NOPS = 3
-) (
-    input logic                           clk_i,
-    input logic                           rst_i,
-    input logic                           fu_valid,
-    input logic                           fu_ready,
-    input uop_t                           fu_uop,
-    input logic                           req_valid,
-    input logic                           req_grant,
-    input logic [  SLOT_W-1:0]            req_slot,
-    input logic [    NOPS-1:0]            req_en,
-    input logic [    NOPS-1:0][GRP_W-1:0] req_grp,
-    input logic [    NOPS-1:0]            req_last,
-    input logic                           req_mask_en,
-    input logic [  ELEM_W-1:0]            req_mask_elem,
-    input logic                           rsp_valid,
-    input logic                           wb_valid,
-    input logic                           wb_grant,
-    input logic [  SLOT_W-1:0]            wb_slot,
-    input logic [   GRP_W-1:0]            wb_grp,
-    input logic [    DLEN-1:0]            wb_data,
-    input logic [  DLEN_B-1:0]            wb_be,
-    input logic [   LANES-1:0]            wb_poison,
-    input logic                           wb_last,
-    input logic                           cpl_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // report values are not checked
-    input cpl_t                           cpl,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           squash_valid,
-    input logic [   SLOTS-1:0]            squash_mask,
-    input logic [CREDIT_W-1:0]            credits,
-    input logic [CREDIT_W-1:0]            wbq_count,
-    input logic                           wbq_reserve,
-    input logic                           div_start,
-    input logic                           div_running,
-    input logic [  SLOT_W-1:0]            div_slot,
-    input logic [         1:0]            div_sew
+(
+    input logic              clk_i,
+    input logic              rst_i,
+    input logic              squash_valid,
+    input logic [ SLOTS-1:0] squash_mask,
+    input logic              div_start,
+    input logic              div_running,
+    input logic [SLOT_W-1:0] div_slot,
+    input logic [       1:0] div_sew
 );
-
-  // SLOT TRACKING
-  logic [ SLOTS-1:0] open_slot;  // accepted, not yet completed or squashed
-  logic              accept;
-  logic [SLOT_W-1:0] req_slot_q;
-  logic [SLOT_W-1:0] wb_slot_q;
-
-  assign accept = fu_valid && fu_ready && !(squash_valid && squash_mask[fu_uop.slot]);
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      open_slot <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (squash_valid && squash_mask[s]) open_slot[s] <= 1'b0;
-      end
-      if (cpl_valid) open_slot[cpl.slot] <= 1'b0;
-      if (accept) open_slot[fu_uop.slot] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    req_slot_q <= req_slot;
-    wb_slot_q  <= wb_slot;
-  end
-
-  // HANDSHAKES
-  // A request may only be withdrawn by a squash of its own slot.
-  a_fu_stable :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    fu_valid && !fu_ready && !(squash_valid && squash_mask[fu_uop.slot]) |=>
-      squash_valid || (fu_valid && $stable(
-      fu_uop
-  )));
-
-  // The first reset cycle still shows the power-up state.
-  a_reset_quiet :
-  assert property (@(posedge clk_i)
-    rst_i ##1 rst_i |-> !fu_ready && !req_valid && !wb_valid && !cpl_valid);
-
-  a_req_stable :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    req_valid && !req_grant |=> (squash_valid && squash_mask[req_slot_q]) ||
-      (req_valid && $stable(
-      req_slot
-  ) && $stable(
-      req_en
-  ) && $stable(
-      req_grp
-  ) && $stable(
-      req_last
-  ) && $stable(
-      req_mask_en
-  ) && $stable(
-      req_mask_elem
-  )));
-
-  a_wb_stable :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    wb_valid && !wb_grant |=> (squash_valid && squash_mask[wb_slot_q]) ||
-      (wb_valid && $stable(
-      wb_slot
-  ) && $stable(
-      wb_grp
-  ) && $stable(
-      wb_data
-  ) && $stable(
-      wb_be
-  ) && $stable(
-      wb_poison
-  ) && $stable(
-      wb_last
-  )));
-
-  a_rsp_timing :
-  assert property (@(posedge clk_i) disable iff (rst_i) rsp_valid |-> $past(
-      req_valid && req_grant, RD_LAT
-  ));
-
-  // SLOTS
-  a_accept_free :
-  assert property (@(posedge clk_i) disable iff (rst_i) accept |-> !open_slot[fu_uop.slot]);
-
-  a_cpl_once :
-  assert property (@(posedge clk_i) disable iff (rst_i) cpl_valid |-> open_slot[cpl.slot]);
-
-  a_cpl_squash :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    cpl_valid && squash_valid |-> !squash_mask[cpl.slot]);
-
-  a_req_open :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    req_valid |-> open_slot[req_slot] && !(squash_valid && squash_mask[req_slot]));
-
-  a_wb_open :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    wb_valid |-> open_slot[wb_slot] && !(squash_valid && squash_mask[wb_slot]));
-
-  a_cpl_clean :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    cpl_valid |-> !cpl.trap && !cpl.stopped && !cpl.trim && !cpl.has_scalar);
-
-  // CREDITS
-  a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    credits + wbq_count <= CREDIT_W'(WBQ_DEPTH));
-
-  a_wbq_room :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-    wbq_reserve |-> wbq_count < CREDIT_W'(WBQ_DEPTH));
 
   // DIVIDER
   // Every element takes at most SEW/2 + 2 cycles, and the group one more.
@@ -177,6 +37,19 @@ module pv_mul_chk
 endmodule
 
 bind pv_mul pv_mul_chk u_mul_chk (
+    .clk_i       (clk_i),
+    .rst_i       (rst_i),
+    .squash_valid(ctl.squash_valid),
+    .squash_mask (ctl.squash_mask),
+    .div_start   (div_start),
+    .div_running (div_running),
+    .div_slot    (div_record.slot),
+    .div_sew     (u_div.g_lane[0].u_lane.sew)
+);
+
+bind pv_mul pv_common_unit_chk #(
+    .WBQ_DEPTH(pv_mul_pkg::WBQ_DEPTH)
+) u_unit_chk (
     .clk_i        (clk_i),
     .rst_i        (rst_i),
     .fu_valid     (fu.valid),
@@ -203,11 +76,7 @@ bind pv_mul pv_mul_chk u_mul_chk (
     .cpl          (cpl.cpl),
     .squash_valid (ctl.squash_valid),
     .squash_mask  (ctl.squash_mask),
-    .credits      (credits),
-    .wbq_count    (wbq_count),
-    .wbq_reserve  (issue),
-    .div_start    (div_start),
-    .div_running  (div_running),
-    .div_slot     (div_record.slot),
-    .div_sew      (u_div.g_lane[0].u_lane.sew)
+    .wbq_reserve  (u_wbq.reserve_i),
+    .wbq_room     (u_wbq.room_o),
+    .wbq_count    (u_wbq.count)
 );

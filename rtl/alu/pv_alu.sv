@@ -171,6 +171,9 @@ module pv_alu
       .next_step_i(new_step),
       .take_o(take),
       .fire_o(issue),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .step_o(issue_step),
       .op(op)
   );

@@ -20,6 +20,7 @@ module pv_common_opreq
     input step_t next_step_i,
     output logic take_o,
     output logic fire_o,  // the held step leaves for its operands
+    output logic held_o,
     output step_t step_o,
     pv_opreq_if.fu op
 );
@@ -70,5 +71,6 @@ module pv_common_opreq
   assign op.req_mask_en   = held_mask_en;
   assign op.req_mask_elem = held_mask_elem;
   assign step_o           = held_step;
+  assign held_o           = held_valid;
 
 endmodule

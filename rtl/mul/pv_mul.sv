@@ -42,60 +42,50 @@ module pv_mul
 
   // INSTRUCTION INTAKE
   mul_insn_t              decoded;
-  mul_insn_t              next_insn;
   mul_insn_t              cur_insn;
-  logic                   next_valid;
-  logic                   cur_valid;
+  logic                   step_valid;
+  logic                   step_final;
   logic      [ELEM_W-1:0] step;
+  logic                   take;
   logic                   issue;
-  logic                   cur_finish;
-  logic                   load_cur;
 
   pv_mul_dec u_dec (
       .uop_i (fu.uop),
       .insn_o(decoded)
   );
 
-  assign fu.ready   = !next_valid && !rst_i;
-  assign cur_finish = issue && (cur_insn.empty || step == cur_insn.final_step);
-  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot);
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      next_valid <= 1'b0;
-      cur_valid  <= 1'b0;
-      step       <= '0;
-    end else begin
-      if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
-      if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
-
-      if (load_cur) begin
-        cur_valid <= 1'b1;
-        step      <= next_insn.first_step;
-      end else if (cur_finish || squashed(cur_insn.slot)) begin
-        cur_valid <= 1'b0;
-      end else if (issue) begin
-        step <= step + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fu.valid && fu.ready) next_insn <= decoded;
-    if (load_cur) cur_insn <= next_insn;
-  end
+  pv_common_walker #(
+      .insn_t(mul_insn_t)
+  ) u_walker (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .fu_valid_i    (fu.valid),
+      .fu_ready_o    (fu.ready),
+      .fu_slot_i     (fu.uop.slot),
+      .decoded_i     (decoded),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .take_i        (take),
+      .step_valid_o  (step_valid),
+      .step_final_o  (step_final),
+      .cur_insn_o    (cur_insn),
+      .step_o        (step)
+  );
 
   // STEP GENERATION
   mul_ctl_t                  cur_ctl;
   mul_step_t                 new_step;
+  mul_step_t                 issue_step;
   logic      [    GRP_W-1:0] src_offset;
   logic      [    GRP_W-1:0] vd_grp;
   logic      [    GRP_W-1:0] vs1_grp;
   logic      [    GRP_W-1:0] vs2_grp;
   logic                      src_last;
-  logic      [ CREDIT_W-1:0] credits;
-  logic      [WBQ_IDX_W-1:0] entry;
+  logic      [WBQ_IDX_W-1:0] wbq_index;
+  logic                      wbq_room;
   logic                      div_busy;
+  logic                      held;
+  logic                      div_held;
   logic                      step_ok;
 
   assign cur_ctl = cur_insn.ctl;
@@ -109,11 +99,11 @@ module pv_mul
     new_step = '0;
     new_step.ctl = cur_ctl;
     new_step.slot = cur_insn.slot;
-    new_step.entry = entry;
+    new_step.entry = wbq_index;
     new_step.grp = vd_grp;
     new_step.half = step[0];
     new_step.first = cur_insn.empty || (step == cur_insn.first_step);
-    new_step.final_step = cur_insn.empty || (step == cur_insn.final_step);
+    new_step.final_step = step_final;
     new_step.lo = (step == cur_insn.first_step) ? cur_insn.first_lo : '0;
     new_step.hi         = (step == cur_insn.final_step) ? cur_insn.final_hi :
                           STEP_ELEM_W'(1) << cur_insn.elem_log;
@@ -125,23 +115,34 @@ module pv_mul
   end
 
   // OPERAND REQUEST
-  // A divide step goes out only when the divider and the read pipeline hold
-  // no other divide step.
-  assign step_ok = cur_valid && !squashed(
-      cur_insn.slot
-  ) && (credits != '0) && !(cur_ctl.div && !cur_insn.empty && div_busy);
+  // Every step reserves its queue entry as it enters the request stage. A
+  // divide step enters only when the divider, the read pipeline and the
+  // request stage hold no other divide step.
+  assign div_held = held && issue_step.ctl.div && issue_step.wr;
+  assign step_ok = step_valid && wbq_room && !(cur_ctl.div && !cur_insn.empty && (div_busy || div_held));
 
-  always_comb begin
-    op.req_valid     = step_ok && !cur_insn.empty;
-    op.req_slot      = cur_insn.slot;
-    op.req_en        = {cur_ctl.vd_rd, 1'b1, cur_ctl.vs1_vec};
-    op.req_grp       = {vd_grp, vs2_grp, vs1_grp};
-    op.req_last      = {1'b1, src_last, src_last};
-    op.req_mask_en   = cur_ctl.use_mask;
-    op.req_mask_elem = step << cur_insn.elem_log;
-
-    issue            = (op.req_valid && op.req_grant) || (step_ok && cur_insn.empty);
-  end
+  pv_common_opreq #(
+      .step_t(mul_step_t)
+  ) u_req (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .squash_valid_i  (ctl.squash_valid),
+      .squash_mask_i   (ctl.squash_mask),
+      .next_valid_i    (step_ok),
+      .next_read_i     (!cur_insn.empty),
+      .next_slot_i     (cur_insn.slot),
+      .next_en_i       ({cur_ctl.vd_rd, 1'b1, cur_ctl.vs1_vec}),
+      .next_grp_i      ({vd_grp, vs2_grp, vs1_grp}),
+      .next_last_i     ({1'b1, src_last, src_last}),
+      .next_mask_en_i  (cur_ctl.use_mask),
+      .next_mask_elem_i(step << cur_insn.elem_log),
+      .next_step_i     (new_step),
+      .take_o          (take),
+      .fire_o          (issue),
+      .held_o          (held),
+      .step_o          (issue_step),
+      .op              (op)
+  );
 
   // OPERAND WAIT
   mul_step_t [RD_LAT-1:0] wait_step;
@@ -164,7 +165,7 @@ module pv_mul
   end
 
   always_ff @(posedge clk_i) begin
-    wait_step[0] <= new_step;
+    wait_step[0] <= issue_step;
     for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
   end
 
@@ -247,15 +248,15 @@ module pv_mul
       elem_be[b]     = (rd_ctl.use_mask && op.rsp_mask_poison) ? body[b>>lew] : active[b>>lew];
     end
 
-    rd_record       = '0;
-    rd_record.slot  = rd_step.slot;
-    rd_record.entry = rd_step.entry;
-    rd_record.grp   = rd_step.grp;
-    rd_record.be    = elem_be;
+    rd_record        = '0;
+    rd_record.slot   = rd_step.slot;
+    rd_record.entry  = rd_step.entry;
+    rd_record.grp    = rd_step.grp;
+    rd_record.be     = elem_be;
     rd_record.active = elem_active;
-    rd_record.live  = rd_step.wr;
-    rd_record.ends  = rd_step.final_step;
-    rd_record.first = rd_step.first;
+    rd_record.live   = rd_step.wr;
+    rd_record.ends   = rd_step.final_step;
+    rd_record.first  = rd_step.first;
     for (int l = 0; l < LANES; l++) begin
       rd_record.poison[l] = lane_poison[l] && (elem_be[l*LANE_B+:LANE_B] != '0);
     end
@@ -369,34 +370,33 @@ module pv_mul
   end
 
   // WRITE-BACK QUEUE
-  logic                wbq_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  logic [CREDIT_W-1:0] wbq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
-    else credits <= credits - CREDIT_W'(issue) + CREDIT_W'(wbq_pop);
-  end
-
-  pv_mul_wbq u_wbq (
-      .clk_i           (clk_i),
-      .rst_i           (rst_i),
-      .reserve_i       (issue),
-      .reserve_slot_i  (cur_insn.slot),
-      .reserve_index_o (entry),
-      .fill_mul_i      (mul_valid[MUL_STAGES-2] && out_alive),
-      .fill_mul_index_i(out_record.entry),
-      .fill_mul_data_i (mul_entry),
-      .fill_div_i      (div_done && !squashed(div_record.slot)),
-      .fill_div_index_i(div_record.entry),
-      .fill_div_data_i (div_entry),
-      .pop_o           (wbq_pop),
-      .count_o         (wbq_count),
-      .squash_valid_i  (ctl.squash_valid),
-      .squash_mask_i   (ctl.squash_mask),
-      .wb              (wb),
-      .cpl             (cpl)
+  pv_common_wbq #(
+      .DEPTH    (WBQ_DEPTH),
+      .FILLS    (2),
+      .FLAG_W   (1),
+      .RUN_FLAGS(1'b1)
+  ) u_wbq (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .reserve_i(take),
+      .reserve_slot_i(cur_insn.slot),
+      .reserve_index_o(wbq_index),
+      .room_o(wbq_room),
+      .fill_i({div_done && !squashed(div_record.slot), mul_valid[MUL_STAGES-2] && out_alive}),
+      .fill_index_i({div_record.entry, out_record.entry}),
+      .fill_grp_i({div_entry.grp, mul_entry.grp}),
+      .fill_data_i({div_entry.data, mul_entry.data}),
+      .fill_be_i({div_entry.be, mul_entry.be}),
+      .fill_poison_i({div_entry.poison, mul_entry.poison}),
+      .fill_last_i(2'b11),
+      .fill_live_i({div_entry.live, mul_entry.live}),
+      .fill_ends_i({div_entry.ends, mul_entry.ends}),
+      .fill_first_i({div_entry.first, mul_entry.first}),
+      .fill_flags_i({div_entry.vxsat, mul_entry.vxsat}),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i(ctl.squash_mask),
+      .wb(wb),
+      .cpl(cpl)
   );
 
 endmodule

@@ -8,7 +8,6 @@ package pv_mul_pkg;
   localparam int STEP_ELEM_W = $clog2(DLEN) + 1;
   localparam int WBQ_DEPTH = 8;
   localparam int WBQ_IDX_W = $clog2(WBQ_DEPTH);
-  localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
   localparam int MUL_STAGES = 4;  // operand arrival to queue fill
 
   // RESULT SELECTION
