@@ -75,7 +75,7 @@ rtl/fpu/pv_fpu_rec7_unit.sv
 rtl/fpu/pv_fpu_rec7.sv
 rtl/fpu/pv_fpu_lane.sv
 rtl/fpu/pv_fpu_dec.sv
-rtl/fpu/pv_fpu_wbq.sv
+rtl/fpu/pv_fpu_result.sv
 rtl/fpu/pv_fpu.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv

@@ -12,8 +12,6 @@ module pv_fpu
     pv_ctl_if.unit ctl
 );
 
-  localparam int LANE_W_LOG = $clog2(LANE_W);
-
   function automatic logic squashed(input logic [SLOT_W-1:0] slot);
     return ctl.squash_valid && ctl.squash_mask[slot];
   endfunction
@@ -34,12 +32,6 @@ module pv_fpu
     return word;
   endfunction
 
-  function automatic logic [LANES-1:0] reduce_be(input logic [DLEN_B-1:0] be);
-    logic [LANES-1:0] word;
-    for (int l = 0; l < LANES; l++) word[l] = |be[l*LANE_B+:LANE_B];
-    return word;
-  endfunction
-
   // Scalar operand in every element position of the group
   function automatic logic [DLEN-1:0] scalar_group(input logic [XLEN-1:0] value, input logic fp64,
                                                    input logic narrow);
@@ -52,65 +44,52 @@ module pv_fpu
 
   // INSTRUCTION INTAKE
   fpu_insn_t              decoded;
-  fpu_insn_t              next_insn;
   fpu_insn_t              cur_insn;
-  logic                   next_valid;
-  logic                   cur_valid;
+  logic                   step_valid;
+  logic                   step_final;
   logic      [ELEM_W-1:0] step;
+  logic                   take;
   logic                   issue;
-  logic                   cur_finish;
-  logic                   load_cur;
 
   pv_fpu_dec u_dec (
       .uop_i (fu.uop),
       .insn_o(decoded)
   );
 
-  assign fu.ready   = !next_valid && !rst_i;
-  assign cur_finish = issue && (cur_insn.empty || step == cur_insn.final_step);
-  assign load_cur   = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot);
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      next_valid <= 1'b0;
-      cur_valid  <= 1'b0;
-      step       <= '0;
-    end else begin
-      if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
-      if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
-
-      if (load_cur) begin
-        cur_valid <= 1'b1;
-        step      <= next_insn.first_step;
-      end else if (cur_finish || squashed(cur_insn.slot)) begin
-        cur_valid <= 1'b0;
-      end else if (issue) begin
-        step <= step + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fu.valid && fu.ready) next_insn <= decoded;
-    if (load_cur) cur_insn <= next_insn;
-  end
+  pv_common_walker #(
+      .insn_t(fpu_insn_t)
+  ) u_walker (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .fu_valid_i    (fu.valid),
+      .fu_ready_o    (fu.ready),
+      .fu_slot_i     (fu.uop.slot),
+      .decoded_i     (decoded),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i (ctl.squash_mask),
+      .take_i        (take),
+      .step_valid_o  (step_valid),
+      .step_final_o  (step_final),
+      .cur_insn_o    (cur_insn),
+      .step_o        (step)
+  );
 
   // STEP GENERATION
-  fpu_ctl_t                 cur_ctl;
-  fpu_step_t                new_step;
-  logic      [         2:0] vs1_limit;
-  logic      [         2:0] vs2_limit;
-  logic      [         5:0] mask_limit;
-  logic      [   GRP_W-1:0] vd_base;
-  logic      [   GRP_W-1:0] vs1_base;
-  logic      [   GRP_W-1:0] vs2_base;
-  logic      [   GRP_W-1:0] vs1_grp;
-  logic      [   GRP_W-1:0] vs2_grp;
-  logic      [CREDIT_W-1:0] credits;
-  logic                     credit_ok;
+  fpu_ctl_t                  cur_ctl;
+  fpu_step_t                 new_step;
+  fpu_step_t                 issue_step;
+  logic      [          2:0] vs1_limit;
+  logic      [          2:0] vs2_limit;
+  logic      [          5:0] mask_limit;
+  logic      [    GRP_W-1:0] vd_base;
+  logic      [    GRP_W-1:0] vs1_base;
+  logic      [    GRP_W-1:0] vs2_base;
+  logic      [    GRP_W-1:0] vs1_grp;
+  logic      [    GRP_W-1:0] vs2_grp;
+  logic      [WBQ_IDX_W-1:0] wbq_index;
+  logic                      wbq_room;
 
-  assign cur_ctl   = cur_insn.ctl;
-  assign credit_ok = (credits != '0);
+  assign cur_ctl = cur_insn.ctl;
 
   always_comb begin
     vs1_limit = 3'((1 << cur_ctl.vs1_factor) - 1);
@@ -125,12 +104,13 @@ module pv_fpu
     new_step = '0;
     new_step.ctl = cur_ctl;
     new_step.slot = cur_insn.slot;
+    new_step.entry = wbq_index;
     new_step.vs1_part = 3'(step) & vs1_limit;
     new_step.vs2_part = 3'(step) & vs2_limit;
     new_step.elem_log = cur_insn.elem_log;
     new_step.mask_idx = 6'(step) & mask_limit;
     new_step.first = cur_insn.empty || (step == cur_insn.first_step);
-    new_step.final_step = cur_insn.empty || (step == cur_insn.final_step);
+    new_step.final_step = step_final;
     new_step.lo = (step == cur_insn.first_step) ? cur_insn.first_lo : '0;
     new_step.hi         = (step == cur_insn.final_step) ? cur_insn.final_hi :
                           STEP_ELEM_W'(1) << cur_insn.elem_log;
@@ -155,42 +135,51 @@ module pv_fpu
   end
 
   // OPERAND REQUEST
-  // A divide step waits for an empty pipeline and other steps wait for the
-  // divide path, so results enter the write-back queue in program order.
+  // A divide step enters the request stage only behind an empty stage and
+  // pipeline, and other steps only while no divide is in flight, so the two
+  // paths never fill the write-back queue in the same cycle. A step that
+  // writes reserves its queue entry as it enters.
+  logic held;
   logic pipe_idle;
   logic div_inflight;
   logic step_ok;
 
-  assign step_ok = (cur_ctl.cls == CLS_DIV && !cur_insn.empty) ? pipe_idle : !div_inflight;
-
   always_comb begin
-    op.req_valid = cur_valid && !cur_insn.empty && !squashed(cur_insn.slot) &&
-        (credit_ok || !new_step.wr) && step_ok;
-    op.req_slot = cur_insn.slot;
-    op.req_en = {
-      cur_ctl.vd_read || (cur_ctl.mask_dst && new_step.grp_start), cur_ctl.vs2_vec, cur_ctl.vs1_vec
-    };
-    op.req_grp = {new_step.grp, vs2_grp, vs1_grp};
-    op.req_last = {
-      1'b1,
-      new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
-      new_step.final_step || (!cur_insn.late_last && new_step.vs1_part == vs1_limit)
-    };
-    op.req_mask_en = cur_ctl.use_mask;
-    op.req_mask_elem = step << cur_insn.elem_log;
-
-    issue = (op.req_valid && op.req_grant) ||
-        (cur_valid && cur_insn.empty && !squashed(cur_insn.slot) && credit_ok && step_ok);
+    step_ok = step_valid && (wbq_room || !new_step.credit);
+    if (iterative(cur_ctl.cls, new_step.wr)) step_ok = step_ok && pipe_idle && !held;
+    else step_ok = step_ok && !div_inflight;
   end
 
-  // WRITE-BACK CREDITS
-  // A credit is taken before the operands are read, so the pipeline never stalls.
-  logic wbq_pop;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
-    else credits <= credits - CREDIT_W'(issue && new_step.credit) + CREDIT_W'(wbq_pop);
-  end
+  pv_common_opreq #(
+      .step_t(fpu_step_t)
+  ) u_req (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .squash_valid_i(ctl.squash_valid),
+      .squash_mask_i(ctl.squash_mask),
+      .next_valid_i(step_ok),
+      .next_read_i(!cur_insn.empty),
+      .next_slot_i(cur_insn.slot),
+      .next_en_i({
+        cur_ctl.vd_read || (cur_ctl.mask_dst && new_step.grp_start),
+        cur_ctl.vs2_vec,
+        cur_ctl.vs1_vec
+      }),
+      .next_grp_i({new_step.grp, vs2_grp, vs1_grp}),
+      .next_last_i({
+        1'b1,
+        new_step.final_step || (!cur_insn.late_last && new_step.vs2_part == vs2_limit),
+        new_step.final_step || (!cur_insn.late_last && new_step.vs1_part == vs1_limit)
+      }),
+      .next_mask_en_i(cur_ctl.use_mask),
+      .next_mask_elem_i(step << cur_insn.elem_log),
+      .next_step_i(new_step),
+      .take_o(take),
+      .fire_o(issue),
+      .held_o(held),
+      .step_o(issue_step),
+      .op(op)
+  );
 
   // OPERAND WAIT
   fpu_step_t [RD_LAT-1:0] wait_step;
@@ -212,7 +201,7 @@ module pv_fpu
   end
 
   always_ff @(posedge clk_i) begin
-    wait_step[0] <= new_step;
+    wait_step[0] <= issue_step;
     for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
   end
 
@@ -288,7 +277,7 @@ module pv_fpu
     for (int i = 0; i < MASK_W; i++) begin
       body[i] = (STEP_ELEM_W'(i) >= rd_step.lo) && (STEP_ELEM_W'(i) < rd_step.hi);
     end
-    active = body & (rd_ctl.mask_wen ? mask_bits : '1);
+    active   = body & (rd_ctl.mask_wen ? mask_bits : '1);
 
     // A poisoned mask word cannot tell which elements are inactive, so every
     // body element is written and poisoned rather than left clean and stale.
@@ -479,7 +468,6 @@ module pv_fpu
   assign div_load       = s0_valid && iterative(s0_step.ctl.cls, s0_step.wr);
   assign div_load_alive = s0_alive && !squashed(s0_step.slot);
   assign div_kill       = div_busy && squashed(div_step.slot);
-  assign div_push       = div_busy && (&div_lane_done);
 
   for (genvar l = 0; l < LANES; l++) begin : g_iter
     pv_fpu_iter u_iter (
@@ -499,6 +487,14 @@ module pv_fpu
     );
   end
 
+  // The group leaves one cycle after its last lane is done, from a register,
+  // so the lanes' pending bits stay out of the result and queue paths. The
+  // lane results hold until the next load.
+  always_ff @(posedge clk_i) begin
+    if (rst_i || div_load || div_push) div_push <= 1'b0;
+    else div_push <= div_busy && (&div_lane_done);
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       div_busy  <= 1'b0;
@@ -514,7 +510,7 @@ module pv_fpu
 
   always_ff @(posedge clk_i) begin
     if (div_load) begin
-      div_step   <= s0_step;
+      div_step <= s0_step;
       div_active <= s0_active;
       div_write_en <= s0_write_en;
       div_poison <= s0_poison;
@@ -523,7 +519,8 @@ module pv_fpu
 
   always_comb begin
     pipe_idle = !(|wait_valid) && !s0_valid && !(|pipe_valid) && !div_busy;
-    div_inflight = div_busy || (s0_valid && iterative(s0_step.ctl.cls, s0_step.wr));
+    div_inflight = div_busy || (s0_valid && iterative(s0_step.ctl.cls, s0_step.wr)) ||
+        (held && iterative(issue_step.ctl.cls, issue_step.wr));
     for (int i = 0; i < RD_LAT; i++) begin
       if (wait_valid[i] && iterative(wait_step[i].ctl.cls, wait_step[i].wr)) div_inflight = 1'b1;
     end
@@ -541,8 +538,6 @@ module pv_fpu
   logic      [ LANES-1:0]             out_poison;
   logic      [  DLEN-1:0]             out_old;
   logic      [ LANES-1:0]             out_old_poison;
-  logic      [DLEN_B-1:0]             elem_be;
-  logic      [DLEN_B-1:0]             lane_flag;
   logic      [       4:0]             step_flags;
 
   logic      [ LANES-1:0][LANE_W-1:0] group_result;
@@ -559,134 +554,55 @@ module pv_fpu
   assign out_old_poison = pipe_old_poison[FMA_LATENCY-1];
 
   always_comb begin
-    for (int b = 0; b < DLEN_B; b++) elem_be[b] = out_write_en[b>>out_ctl.lew];
-    lane_flag  = '0;
     step_flags = '0;
-    for (int l = 0; l < LANES; l++) begin
-      lane_flag[l*LANE_B] = lane_cmp[l][0];
-      if (LANE_B == 8) lane_flag[(l*LANE_B+4)%DLEN_B] = lane_cmp[l][1];
-      step_flags |= div_push ? div_flags[l] : lane_flags[l];
-    end
+    for (int l = 0; l < LANES; l++) step_flags |= div_push ? div_flags[l] : lane_flags[l];
   end
-
-  // MASK DESTINATION
-  // Compare bits gather in one destination group, starting from its old
-  // value, and the group is written once.
-  logic [        DLEN-1:0]             mask_acc;
-  logic [       LANES-1:0]             mask_acc_poison;
-  logic [             3:0][MASK_W-1:0] flag_option;
-  logic [      MASK_W-1:0]             cmp_bits;
-  logic [        DLEN-1:0]             place_bits;
-  logic [        DLEN-1:0]             place_en;
-  logic [        DLEN-1:0]             mask_base;
-  logic [       LANES-1:0]             mask_base_poison;
-  logic [        DLEN-1:0]             mask_merged;
-  logic [       LANES-1:0]             mask_merged_poison;
-  logic [$clog2(DLEN)-1:0]             place_offset;
-
-  always_comb begin
-    flag_option = '0;
-    for (int ew = 2; ew < 4; ew++) begin
-      for (int i = 0; i < MASK_W; i++) begin
-        if ((i << ew) < DLEN_B) flag_option[ew][i] = lane_flag[(i<<ew)%DLEN_B];
-      end
-    end
-    cmp_bits           = flag_option[out_ctl.lew];
-    place_offset       = $clog2(DLEN)'(out_step.mask_idx) << out_step.elem_log;
-    place_bits         = DLEN'(cmp_bits & out_active) << place_offset;
-    place_en           = DLEN'(out_active) << place_offset;
-
-    mask_base          = out_step.grp_start ? out_old : mask_acc;
-    mask_base_poison   = out_step.grp_start ? out_old_poison : mask_acc_poison;
-    mask_merged        = (mask_base & ~place_en) | place_bits;
-    mask_merged_poison = mask_base_poison;
-    for (int l = 0; l < LANES; l++) begin
-      if ((32'(place_offset) >> LANE_W_LOG) == l && |out_poison) mask_merged_poison[l] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_valid && out_ctl.mask_dst) begin
-      mask_acc        <= mask_merged;
-      mask_acc_poison <= mask_merged_poison;
-    end
-  end
-
-  // NARROWING
-  logic [  DLEN/2-1:0] half_data;
-  logic [  DLEN/2-1:0] half_be_bits;
-  logic [  DLEN/2-1:0] half_poison_bits;
-  logic [    DLEN-1:0] be_bits;
-  logic [DLEN_B/2-1:0] half_be;
-
-  always_comb begin
-    for (int b = 0; b < DLEN_B; b++) be_bits[8*b+:8] = {8{elem_be[b]}};
-    for (int b = 0; b < DLEN_B / 2; b++) half_be[b] = half_be_bits[8*b];
-  end
-
-  pv_alu_compact u_compact_data (
-      .data_i(group_result),
-      .lew_i (out_ctl.lew),
-      .data_o(half_data)
-  );
-
-  pv_alu_compact u_compact_be (
-      .data_i(be_bits),
-      .lew_i (out_ctl.lew),
-      .data_o(half_be_bits)
-  );
-
-  pv_alu_compact u_compact_poison (
-      .data_i(expand_lanes(out_poison)),
-      .lew_i (out_ctl.lew),
-      .data_o(half_poison_bits)
-  );
 
   // WRITE ASSEMBLY
   fpu_wb_t entry;
-  logic    [4:0] flags_acc;
 
-  always_comb begin
-    entry        = '0;
-    entry.slot   = out_step.slot;
-    entry.grp    = out_step.grp;
-    entry.last   = out_step.last;
-    entry.fflags = step_flags | (out_step.first ? 5'd0 : flags_acc);
-
-    if (out_ctl.mask_dst) begin
-      entry.data   = mask_merged;
-      entry.be     = '1;
-      entry.poison = mask_merged_poison;
-    end else if (out_ctl.narrow) begin
-      entry.data = {half_data, half_data};
-      entry.be = out_step.half ? {half_be, {(DLEN_B / 2) {1'b0}}} :
-          {{(DLEN_B / 2) {1'b0}}, half_be};
-      entry.poison = reduce_lanes({half_poison_bits, half_poison_bits}) & reduce_be(entry.be);
-    end else begin
-      entry.data   = group_result;
-      entry.be     = elem_be;
-      entry.poison = out_poison & reduce_be(elem_be);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) flags_acc <= '0;
-    else if (out_valid) flags_acc <= entry.fflags;
-  end
+  pv_fpu_result u_result (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .valid_i     (out_valid),
+      .step_i      (out_step),
+      .active_i    (out_active),
+      .write_en_i  (out_write_en),
+      .poison_i    (out_poison),
+      .old_i       (out_old),
+      .old_poison_i(out_old_poison),
+      .result_i    (group_result),
+      .cmp_i       (lane_cmp),
+      .flags_i     (step_flags),
+      .entry_o     (entry)
+  );
 
   // WRITE-BACK QUEUE
-  pv_fpu_wbq u_wbq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .push_i        (out_valid && out_step.credit),
-      .push_live_i   (out_alive && out_step.wr),
-      .push_cpl_i    (out_alive && out_step.final_step),
-      .push_data_i   (entry),
-      .pop_o         (wbq_pop),
-      .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
-      .wb            (wb),
-      .cpl           (cpl)
+  pv_common_wbq #(
+      .DEPTH (WBQ_DEPTH),
+      .FLAG_W(5)
+  ) u_wbq (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .reserve_i      (take && new_step.credit),
+      .reserve_slot_i (cur_insn.slot),
+      .reserve_index_o(wbq_index),
+      .room_o         (wbq_room),
+      .fill_i         (out_valid && out_step.credit && out_alive),
+      .fill_index_i   (out_step.entry),
+      .fill_grp_i     (entry.grp),
+      .fill_data_i    (entry.data),
+      .fill_be_i      (entry.be),
+      .fill_poison_i  (entry.poison),
+      .fill_last_i    (entry.last),
+      .fill_live_i    (out_step.wr),
+      .fill_ends_i    (out_step.final_step),
+      .fill_first_i   (out_step.first),
+      .fill_flags_i   (entry.fflags),
+      .squash_valid_i (ctl.squash_valid),
+      .squash_mask_i  (ctl.squash_mask),
+      .wb             (wb),
+      .cpl            (cpl)
   );
 
   logic unused_ctl;

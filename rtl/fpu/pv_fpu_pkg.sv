@@ -6,7 +6,7 @@ package pv_fpu_pkg;
   localparam int LANE_B = LANE_W / 8;
   localparam int STEP_ELEM_W = $clog2(DLEN) + 1;  // element position in a step, 0 to DLEN
   localparam int WBQ_DEPTH = 16;  // power of two, the queue pointers wrap
-  localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
+  localparam int WBQ_IDX_W = $clog2(WBQ_DEPTH);
   localparam int FMA_LATENCY = 4;
   localparam int HALVES = LANE_W / 32;  // FP32 elements per lane word
 
@@ -182,6 +182,7 @@ package pv_fpu_pkg;
   typedef struct packed {
     fpu_ctl_t               ctl;
     logic [SLOT_W-1:0]      slot;
+    logic [WBQ_IDX_W-1:0]   entry;
     logic [2:0]             vs1_part;
     logic [2:0]             vs2_part;
     logic [STEP_ELEM_W-1:0] lo;
@@ -199,7 +200,6 @@ package pv_fpu_pkg;
   } fpu_step_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
     logic [GRP_W-1:0]  grp;
     logic [DLEN-1:0]   data;
     logic [DLEN_B-1:0] be;

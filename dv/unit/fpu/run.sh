@@ -41,8 +41,12 @@ UNIT_SOURCES=(
   "$ROOT/rtl/fpu/pv_fpu_rec7.sv"
   "$ROOT/rtl/fpu/pv_fpu_lane.sv"
   "$ROOT/rtl/fpu/pv_fpu_dec.sv"
-  "$ROOT/rtl/fpu/pv_fpu_wbq.sv"
+  "$ROOT/rtl/fpu/pv_fpu_result.sv"
+  "$ROOT/rtl/common/pv_common_walker.sv"
+  "$ROOT/rtl/common/pv_common_opreq.sv"
+  "$ROOT/rtl/common/pv_common_wbq.sv"
   "$ROOT/rtl/fpu/pv_fpu.sv"
+  "$ROOT/dv/checkers/pv_common_unit_chk.sv"
   "$ROOT/dv/checkers/pv_fpu_chk.sv"
   "$HERE/tb_pv_fpu.sv"
 )
