@@ -59,7 +59,6 @@ rtl/perm/pv_perm_net.sv
 rtl/perm/pv_perm_mask.sv
 rtl/perm/pv_perm_red.sv
 rtl/perm/pv_perm_fred.sv
-rtl/perm/pv_perm_wbq.sv
 rtl/perm/pv_perm.sv
 rtl/fpu/pv_fpu_fma_core.sv
 rtl/fpu/pv_fpu_fma.sv

@@ -1,11 +1,12 @@
-// Port and write-back queue invariants shared by the ALU, MUL and FPU, bound through each unit's checker.
+// Port and write-back queue invariants shared by the arithmetic and permute units, bound through each unit's checker.
 module pv_common_unit_chk
   import pv_pkg::*;
 #(
-    parameter  int WBQ_DEPTH = 8,
-    parameter  bit FP_FLAGS  = 1'b0,                  // completions carry fflags rather than vxsat
-    localparam int NOPS      = 3,
-    localparam int CNT_W     = $clog2(WBQ_DEPTH + 1)
+    parameter int WBQ_DEPTH = 8,
+    parameter bit FP_FLAGS = 1'b0,  // completions carry fflags rather than vxsat
+    parameter bit SCALAR = 1'b0,  // completions may carry a scalar or its poison trap
+    localparam int NOPS = 3,
+    localparam int CNT_W = $clog2(WBQ_DEPTH + 1)
 ) (
     input logic                         clk_i,
     input logic                         rst_i,
@@ -35,6 +36,8 @@ module pv_common_unit_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         squash_valid,
     input logic [ SLOTS-1:0]            squash_mask,
+    input logic                         stop_valid,
+    input logic [SLOT_W-1:0]            stop_slot,
     input logic                         wbq_reserve,
     input logic                         wbq_room,
     input logic [ CNT_W-1:0]            wbq_count
@@ -139,8 +142,12 @@ module pv_common_unit_chk
 
   a_cpl_clean :
   assert property (@(posedge clk_i) disable iff (rst_i)
-    cpl_valid |-> !cpl.trap && !cpl.stopped && !cpl.trim && !cpl.has_scalar &&
+    cpl_valid |-> !cpl.stopped && !cpl.trim && (SCALAR || (!cpl.trap && !cpl.has_scalar)) &&
       (FP_FLAGS ? !cpl.vxsat : cpl.fflags == '0));
+
+  // Interrupts stop loads and stores only, never an instruction held here.
+  a_no_stop :
+  assert property (@(posedge clk_i) disable iff (rst_i) stop_valid |-> !open_slot[stop_slot]);
 
   // WRITE-BACK QUEUE
   a_wbq_room :

@@ -487,6 +487,8 @@ module pv_alu
       .fill_ends_i    (s1_step.final_step),
       .fill_first_i   (s1_step.first),
       .fill_flags_i   (entry.vxsat),
+      .fill_scalar_i  (1'b0),
+      .fill_trap_i    (1'b0),
       .squash_valid_i (ctl.squash_valid),
       .squash_mask_i  (ctl.squash_mask),
       .wb             (wb),

@@ -6,6 +6,7 @@ module pv_common_wbq
     parameter int FILLS = 1,
     parameter int FLAG_W = 1,  // 1 for vxsat, 5 for fflags
     parameter bit RUN_FLAGS = 1'b0,  // flags gather here over the entries of an instruction
+    parameter bit SCALAR = 1'b0,  // completions carry the low word of the entry as a scalar
     localparam int IDX_W = $clog2(DEPTH),
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -26,6 +27,8 @@ module pv_common_wbq
     input  logic        [ FILLS-1:0]             fill_ends_i,      // entry ends its instruction
     input  logic        [ FILLS-1:0]             fill_first_i,     // entry starts its instruction
     input  logic        [ FILLS-1:0][FLAG_W-1:0] fill_flags_i,
+    input  logic        [ FILLS-1:0]             fill_scalar_i,
+    input  logic        [ FILLS-1:0]             fill_trap_i,      // poisoned scalar
     input  logic                                 squash_valid_i,
     input  logic        [ SLOTS-1:0]             squash_mask_i,
            pv_wb_if.fu                           wb,
@@ -40,6 +43,8 @@ module pv_common_wbq
     logic              last;
     logic              first;
     logic [FLAG_W-1:0] flags;
+    logic              scalar;
+    logic              trap;
   } entry_t;
 
   function automatic logic squashed(input logic [SLOT_W-1:0] slot);
@@ -82,6 +87,8 @@ module pv_common_wbq
         next_entry.last   = fill_last_i[f];
         next_entry.first  = fill_first_i[f];
         next_entry.flags  = fill_flags_i[f];
+        next_entry.scalar = fill_scalar_i[f];
+        next_entry.trap   = fill_trap_i[f];
         next_filled       = 1'b1;
         next_live         = fill_live_i[f];
         next_ends         = fill_ends_i[f];
@@ -198,6 +205,8 @@ module pv_common_wbq
         storage[fill_index_i[f]].last   <= fill_last_i[f];
         storage[fill_index_i[f]].first  <= fill_first_i[f];
         storage[fill_index_i[f]].flags  <= fill_flags_i[f];
+        storage[fill_index_i[f]].scalar <= fill_scalar_i[f];
+        storage[fill_index_i[f]].trap   <= fill_trap_i[f];
       end
     end
   end
@@ -207,6 +216,11 @@ module pv_common_wbq
   logic              cpl_valid_q;
   logic [SLOT_W-1:0] cpl_slot_q;
   logic [FLAG_W-1:0] cpl_flags_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // scalar results come from the permute unit only
+  logic [  XLEN-1:0] cpl_scalar_q;
+  logic              cpl_has_scalar_q;
+  logic              cpl_trap_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cpl_fire = head_leave && head_ends && !head_squashed;
 
@@ -217,8 +231,11 @@ module pv_common_wbq
 
   always_ff @(posedge clk_i) begin
     if (cpl_fire) begin
-      cpl_slot_q  <= head_slot;
-      cpl_flags_q <= head.flags;
+      cpl_slot_q       <= head_slot;
+      cpl_flags_q      <= head.flags;
+      cpl_scalar_q     <= head.data[XLEN-1:0];
+      cpl_has_scalar_q <= head.scalar;
+      cpl_trap_q       <= head.scalar && head.trap;
     end
   end
 
@@ -228,6 +245,12 @@ module pv_common_wbq
     cpl.cpl.slot = cpl_slot_q;
     if (FLAG_W == 5) cpl.cpl.fflags = 5'(cpl_flags_q);
     else cpl.cpl.vxsat = cpl_flags_q[0];
+    if (SCALAR) begin
+      cpl.cpl.has_scalar = cpl_has_scalar_q;
+      cpl.cpl.scalar     = cpl_scalar_q;
+      cpl.cpl.trap       = cpl_trap_q;
+      cpl.cpl.cause      = cpl_trap_q ? CAUSE_HW_ERROR : '0;
+    end
   end
 
 endmodule

@@ -599,6 +599,8 @@ module pv_fpu
       .fill_ends_i    (out_step.final_step),
       .fill_first_i   (out_step.first),
       .fill_flags_i   (entry.fflags),
+      .fill_scalar_i  (1'b0),
+      .fill_trap_i    (1'b0),
       .squash_valid_i (ctl.squash_valid),
       .squash_mask_i  (ctl.squash_mask),
       .wb             (wb),

@@ -393,6 +393,8 @@ module pv_mul
       .fill_ends_i({div_entry.ends, mul_entry.ends}),
       .fill_first_i({div_entry.first, mul_entry.first}),
       .fill_flags_i({div_entry.vxsat, mul_entry.vxsat}),
+      .fill_scalar_i(2'b00),
+      .fill_trap_i(2'b00),
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i(ctl.squash_mask),
       .wb(wb),

@@ -16,6 +16,12 @@ module pv_perm
     return ctl.squash_valid && ctl.squash_mask[slot];
   endfunction
 
+  // A step with the write-back queue entry it reserved
+  typedef struct packed {
+    perm_step_t           step;
+    logic [WBQ_IDX_W-1:0] entry;
+  } wait_t;
+
   // INSTRUCTION INTAKE
   perm_insn_t             decoded;
   perm_insn_t             next_insn;
@@ -33,6 +39,7 @@ module pv_perm
   logic                   fred_hold;
   logic                   fred_taken;
   logic                   fred_step;
+  logic                   fred_issue;
 
   pv_perm_dec u_dec (
       .uop_i (fu.uop),
@@ -40,16 +47,21 @@ module pv_perm
   );
 
   perm_step_t new_step;
+  perm_step_t issue_step;
+  logic       take;
+  logic       held;
+  logic       red_held;
 
-  // A reduction result leaves through its own longer pipeline, so the next
-  // instruction waits for it to keep write-back in program order.
-  assign red_start  = issue && new_step.final_step && !new_step.empty &&
-      (new_step.ctl.op == POP_RED);
+  // A reduction result leaves through its own longer pipeline, so the steps
+  // of the next instruction wait for it from the moment the final reduction
+  // step is held for its grant.
+  assign red_held   = held && issue_step.final_step && !issue_step.empty &&
+      (issue_step.ctl.op == POP_RED);
+  assign red_start  = issue && issue_step.final_step && !issue_step.empty &&
+      (issue_step.ctl.op == POP_RED);
   assign fu.ready = !next_valid && !rst_i;
-  assign cur_finish = issue && new_step.final_step;
-  assign load_cur = next_valid && (!cur_valid || cur_finish) && !squashed(
-      next_insn.slot
-  ) && !red_busy && !red_start;
+  assign cur_finish = take && new_step.final_step;
+  assign load_cur = next_valid && (!cur_valid || cur_finish) && !squashed(next_insn.slot);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -69,7 +81,7 @@ module pv_perm
         k_q       <= next_insn.k_first;
       end else if (cur_finish || squashed(cur_insn.slot)) begin
         cur_valid <= 1'b0;
-      end else if (issue) begin
+      end else if (take) begin
         if (new_step.last_k) begin
           j_q <= j_q + 1'b1;
           k_q <= cur_insn.k_first;
@@ -81,7 +93,7 @@ module pv_perm
       if (red_start) red_busy <= 1'b1;
       else if (red_done) red_busy <= 1'b0;
 
-      if (issue && fred_step) fred_hold <= 1'b1;
+      if (issue && fred_issue) fred_hold <= 1'b1;
       else if (fred_taken) fred_hold <= 1'b0;
     end
   end
@@ -92,28 +104,27 @@ module pv_perm
   end
 
   // STEP GENERATION
-  perm_ctl_t                           cur_ctl;
-  logic      [   GRP_W-1:0]            vd_base;
-  logic      [   GRP_W-1:0]            vs1_base;
-  logic      [   GRP_W-1:0]            vs2_base;
-  logic      [   IDX_W-1:0]            shift_groups;
-  logic      [   IDX_W-1:0]            src_a;
-  logic      [   IDX_W-1:0]            src_b;
-  logic      [   IDX_W-1:0]            index_grp;
-  logic      [   IDX_W-1:0]            index_grp_next;
-  logic      [   IDX_W-1:0]            bit_grp;
-  logic      [   IDX_W-1:0]            bit_grp_next;
-  logic      [   IDX_W-1:0]            j_data_last;
-  logic      [    VL_W-1:0]            elem_mask;
-  logic      [         2:0]            rd_en;
-  logic      [         2:0]            rd_last;
-  logic      [         2:0][GRP_W-1:0] rd_grp;
-  logic                                mask_port;
-  logic      [CREDIT_W-1:0]            credits;
-  logic                                credit_ok;
+  perm_ctl_t                            cur_ctl;
+  logic      [    GRP_W-1:0]            vd_base;
+  logic      [    GRP_W-1:0]            vs1_base;
+  logic      [    GRP_W-1:0]            vs2_base;
+  logic      [    IDX_W-1:0]            shift_groups;
+  logic      [    IDX_W-1:0]            src_a;
+  logic      [    IDX_W-1:0]            src_b;
+  logic      [    IDX_W-1:0]            index_grp;
+  logic      [    IDX_W-1:0]            index_grp_next;
+  logic      [    IDX_W-1:0]            bit_grp;
+  logic      [    IDX_W-1:0]            bit_grp_next;
+  logic      [    IDX_W-1:0]            j_data_last;
+  logic      [     VL_W-1:0]            elem_mask;
+  logic      [          2:0]            rd_en;
+  logic      [          2:0]            rd_last;
+  logic      [          2:0][GRP_W-1:0] rd_grp;
+  logic                                 mask_port;
+  logic      [WBQ_IDX_W-1:0]            wbq_index;
+  logic                                 wbq_room;
 
-  assign cur_ctl   = cur_insn.ctl;
-  assign credit_ok = (credits != '0);
+  assign cur_ctl = cur_insn.ctl;
 
   always_comb begin
     vd_base      = GRP_W'(cur_insn.vd) * GRP_W'(GROUPS_PER_REG);
@@ -238,41 +249,52 @@ module pv_perm
   end
 
   // OPERAND REQUEST
-  // The FP reduction engine takes one group at a time, so its next step
-  // waits until the previous group has been consumed.
-  logic step_ready;
-  logic step_room;
-  logic has_request;
+  // A step that writes reserves its queue entry as it enters the request
+  // stage. The FP reduction engine takes one group at a time, so its next
+  // step waits until the previous group has been consumed.
+  wait_t issue_wait;
+  logic  fred_held;
+  logic  has_request;
+  logic  step_ok;
 
-  assign fred_step   = (cur_ctl.op == POP_RED) && cur_ctl.fp_red && !cur_insn.empty;
+  assign fred_step = (cur_ctl.op == POP_RED) && cur_ctl.fp_red && !cur_insn.empty;
+  assign fred_issue = (issue_step.ctl.op == POP_RED) && issue_step.ctl.fp_red && !issue_step.empty;
+  assign fred_held = held && fred_issue;
   assign has_request = (rd_en != '0) || mask_port;
-  assign step_room   = (credit_ok || !new_step.credit) && !(fred_step && fred_hold);
-  assign step_ready  = cur_valid && !squashed(cur_insn.slot) && step_room;
+  assign step_ok = cur_valid && !squashed(
+      cur_insn.slot
+  ) && (wbq_room || !new_step.credit) && !(fred_step && (fred_hold || fred_held)) && !red_busy &&
+      !red_held;
+  assign issue_step = issue_wait.step;
 
-  always_comb begin
-    op.req_valid     = step_ready && has_request;
-    op.req_slot      = cur_insn.slot;
-    op.req_en        = rd_en;
-    op.req_grp       = rd_grp;
-    op.req_last      = rd_last;
-    op.req_mask_en   = mask_port;
-    op.req_mask_elem = ELEM_W'(j_q << cur_ctl.elem_log);
-    issue            = (op.req_valid && op.req_grant) || (step_ready && !has_request);
-  end
-
-  // WRITE-BACK CREDITS
-  logic wbq_pop;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) credits <= CREDIT_W'(WBQ_DEPTH);
-    else credits <= credits - CREDIT_W'(issue && new_step.credit) + CREDIT_W'(wbq_pop);
-  end
+  pv_common_opreq #(
+      .step_t(wait_t)
+  ) u_req (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .squash_valid_i  (ctl.squash_valid),
+      .squash_mask_i   (ctl.squash_mask),
+      .next_valid_i    (step_ok),
+      .next_read_i     (has_request),
+      .next_slot_i     (cur_insn.slot),
+      .next_en_i       (rd_en),
+      .next_grp_i      (rd_grp),
+      .next_last_i     (rd_last),
+      .next_mask_en_i  (mask_port),
+      .next_mask_elem_i(ELEM_W'(j_q << cur_ctl.elem_log)),
+      .next_step_i     ('{step: new_step, entry: wbq_index}),
+      .take_o          (take),
+      .fire_o          (issue),
+      .held_o          (held),
+      .step_o          (issue_wait),
+      .op              (op)
+  );
 
   // OPERAND WAIT
-  // Squashed steps keep going as bubbles so that their credits come back.
-  perm_step_t [RD_LAT-1:0] wait_step;
-  logic       [RD_LAT-1:0] wait_valid;
-  logic       [RD_LAT-1:0] wait_alive;
+  perm_step_t [RD_LAT-1:0]                wait_step;
+  logic       [RD_LAT-1:0][WBQ_IDX_W-1:0] wait_entry;
+  logic       [RD_LAT-1:0]                wait_valid;
+  logic       [RD_LAT-1:0]                wait_alive;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -289,8 +311,12 @@ module pv_perm
   end
 
   always_ff @(posedge clk_i) begin
-    wait_step[0] <= new_step;
-    for (int i = 1; i < RD_LAT; i++) wait_step[i] <= wait_step[i-1];
+    wait_step[0]  <= issue_step;
+    wait_entry[0] <= issue_wait.entry;
+    for (int i = 1; i < RD_LAT; i++) begin
+      wait_step[i]  <= wait_step[i-1];
+      wait_entry[i] <= wait_entry[i-1];
+    end
   end
 
   // OPERAND STAGE
@@ -298,14 +324,15 @@ module pv_perm
   // register file's decode and the read port selection take much of the
   // cycle in which they return, and the compress and gather paths need
   // nearly all of one.
-  perm_step_t                         rd_step;
-  logic                               rd_valid;
-  logic                               rd_alive_q;
-  logic                               rd_alive;
-  logic       [       2:0][ DLEN-1:0] rd_data;
-  logic       [       2:0][LANES-1:0] rd_poison;
-  logic       [MASK_W-1:0]            rd_mask;
-  logic                               rd_mask_poison;
+  perm_step_t                            rd_step;
+  logic       [WBQ_IDX_W-1:0]            rd_entry;
+  logic                                  rd_valid;
+  logic                                  rd_alive_q;
+  logic                                  rd_alive;
+  logic       [          2:0][ DLEN-1:0] rd_data;
+  logic       [          2:0][LANES-1:0] rd_poison;
+  logic       [   MASK_W-1:0]            rd_mask;
+  logic                                  rd_mask_poison;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -319,6 +346,7 @@ module pv_perm
 
   always_ff @(posedge clk_i) begin
     rd_step        <= wait_step[RD_LAT-1];
+    rd_entry       <= wait_entry[RD_LAT-1];
     rd_data        <= op.rsp_data;
     rd_poison      <= op.rsp_poison;
     rd_mask        <= op.rsp_mask;
@@ -366,12 +394,13 @@ module pv_perm
   );
 
   // STAGE 1 REGISTERS
-  logic                  s1_push;
-  logic                  s1_alive;
-  logic                  s1_live;
-  logic                  s1_ends;
-  perm_wb_t              s1_entry;
-  logic     [SLOT_W-1:0] s1_slot;
+  logic                     s1_push;
+  logic                     s1_alive;
+  logic                     s1_live;
+  logic                     s1_ends;
+  perm_wb_t                 s1_entry;
+  logic     [   SLOT_W-1:0] s1_slot;
+  logic     [WBQ_IDX_W-1:0] s1_index;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -385,6 +414,7 @@ module pv_perm
 
   always_ff @(posedge clk_i) begin
     s1_slot  <= rd_step.slot;
+    s1_index <= rd_entry;
     s1_ends  <= rd_step.final_step;
     s1_live  <= !rd_step.empty && (net_sel ? net_wr : mask_wr);
     s1_entry <= net_sel ? net_entry : mask_entry;
@@ -447,40 +477,65 @@ module pv_perm
       .entry_o       (fred_entry)
   );
 
+  // One reduction is in flight at a time, so the entry of its final step is
+  // kept here until the result arrives.
+  logic [WBQ_IDX_W-1:0] red_index;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid && rd_step.final_step && !rd_step.empty && rd_step.ctl.op == POP_RED)
+      red_index <= rd_entry;
+  end
+
   assign red_push  = int_push || fred_push;
   assign red_alive = fred_push ? fred_alive : int_alive;
   assign red_entry = fred_push ? fred_entry : int_entry;
   assign red_done  = red_push;
 
   // WRITE-BACK QUEUE
-  logic     push;
-  logic     push_live;
-  logic     push_ends;
-  perm_wb_t push_entry;
+  logic                     push;
+  logic                     fill;
+  logic                     push_live;
+  logic                     push_ends;
+  logic     [WBQ_IDX_W-1:0] push_index;
+  perm_wb_t                 push_entry;
 
   always_comb begin
     push       = s1_push || red_push;
     push_entry = red_push ? red_entry : s1_entry;
+    push_index = red_push ? red_index : s1_index;
     push_live  = red_push ? red_alive : (s1_alive && s1_live);
     push_ends  = red_push ? red_alive : (s1_alive && s1_ends);
-    if (squashed(push_entry.slot)) begin
-      push_live = 1'b0;
-      push_ends = 1'b0;
-    end
+    fill       = push && (red_push ? red_alive : s1_alive) && !squashed(push_entry.slot);
   end
 
-  pv_perm_wbq u_wbq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .push_i        (push),
-      .push_live_i   (push_live),
-      .push_cpl_i    (push_ends),
-      .push_data_i   (push_entry),
-      .pop_o         (wbq_pop),
-      .squash_valid_i(ctl.squash_valid),
-      .squash_mask_i (ctl.squash_mask),
-      .wb            (wb),
-      .cpl           (cpl)
+  pv_common_wbq #(
+      .DEPTH (WBQ_DEPTH),
+      .FLAG_W(5),
+      .SCALAR(1'b1)
+  ) u_wbq (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .reserve_i      (take && new_step.credit),
+      .reserve_slot_i (cur_insn.slot),
+      .reserve_index_o(wbq_index),
+      .room_o         (wbq_room),
+      .fill_i         (fill),
+      .fill_index_i   (push_index),
+      .fill_grp_i     (push_entry.grp),
+      .fill_data_i    (push_entry.data),
+      .fill_be_i      (push_entry.be),
+      .fill_poison_i  (push_entry.poison),
+      .fill_last_i    (1'b1),
+      .fill_live_i    (push_live),
+      .fill_ends_i    (push_ends),
+      .fill_first_i   (1'b1),
+      .fill_flags_i   (push_entry.fflags),
+      .fill_scalar_i  (push_entry.has_scalar),
+      .fill_trap_i    (push_entry.trap),
+      .squash_valid_i (ctl.squash_valid),
+      .squash_mask_i  (ctl.squash_mask),
+      .wb             (wb),
+      .cpl            (cpl)
   );
 
   // Stop requests name loads and stores only, and s1_valid is kept for the checker.

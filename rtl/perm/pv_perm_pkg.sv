@@ -10,7 +10,7 @@ package pv_perm_pkg;
   localparam int RED_W = ELEN;  // reduction arithmetic width
   localparam int TREE_LEVELS = DLEN_B_LOG;
   localparam int WBQ_DEPTH = 8;
-  localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
+  localparam int WBQ_IDX_W = $clog2(WBQ_DEPTH);
   localparam int POS_W = DLEN_LOG + 1;  // element or bit position in a step, 0 to DLEN
   localparam int IDX_W = VL_W + 2;  // group counters, signed, with room for slide offsets
 
