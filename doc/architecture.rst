@@ -228,6 +228,41 @@ granted holds no port. Data returns exactly two cycles after the grant.
 Fixed-latency units reserve write-back queue space before they request
 operands, so no stall has to cross a pipeline.
 
+Unit requests and write-back
+----------------------------
+
+Every unit presents its operand request and its write request from
+registers. The ALU, MUL, FPU and PERM build their front end and back end from
+shared blocks in ``rtl/common``, and one bound checker
+(``pv_common_unit_chk``) holds all four to the port rules above. The permute
+unit keeps its own walker, which counts destination and source groups in
+two nested loops, and shares the other two blocks.
+
+- ``pv_common_walker`` keeps the instruction being walked, one decoded
+  instruction behind it and the step counter. Ready to the sequencer never
+  depends on a grant.
+- ``pv_common_opreq`` is the request stage. It holds one step with its
+  request, and the sequencer sees only these registers. When the held step is
+  granted, or the stage is empty, it loads the next step, which the unit has
+  already prepared from the walker's registers (register groups, last-read
+  flags, mask position). The grant only selects between the held request and
+  the prepared one. A step with nothing to read passes the stage without a
+  request.
+- ``pv_common_wbq`` is the write-back queue. A step that writes or ends its
+  instruction reserves an entry as it enters the request stage, so the
+  pipeline behind the grant never stalls. Results fill their entries by
+  index, and entries leave in reservation order through a head register that
+  drives the write request. An entry filled while the head register is free
+  goes straight into it. A squash marks the entries of squashed slots as
+  filled without a write, so a step killed in flight leaves no hole.
+
+The blocks differ only by parameters: queue depth, the number of fill ports
+(two in the MUL, for the multiplier and the divider), the flag width (vxsat or
+fflags), whether flags gather in the queue (MUL) or in the unit, and whether a
+completion carries a scalar result (PERM). The stage adds one cycle in front
+of an instruction's first request, and steps still issue one per cycle. A
+result requests the write port in the cycle after it enters an empty queue.
+
 Commit and responses
 --------------------
 
@@ -381,9 +416,9 @@ SEW                divider cycles per element group (PV-A, all active)
 
 The bound checker ``pv_mul_chk`` holds every divide group to this table. A
 lane with a smaller dividend finishes early, but the group waits for the
-slowest lane. Three idle cycles separate consecutive divide groups, because a
-divide step is granted only when the divider and the read pipeline hold no
-other divide step.
+slowest lane. Four idle cycles separate consecutive divide groups, because a
+divide step enters the request stage only when the divider, the read pipeline
+and the stage hold no other divide step.
 
 We keep write-backs and completions of the unit in program order, and that
 is the only thing a divide holds back:
@@ -470,9 +505,9 @@ vmv.x.s, vmv.s.x, vfmv.f.s, vfmv.s.f        one
 
 ``make test-perm`` measures at VLMAX with every grant given: an LMUL 8
 slide, reduction or compress takes one cycle per group plus a fixed latency
-of about nine cycles, an LMUL 1 gather 13 cycles in PV-A and an LMUL 8
-gather 265 cycles (256 steps). One cycle of the latency is the operand
-register in front of the network.
+of about ten cycles, an LMUL 1 gather 14 cycles in PV-A and an LMUL 8
+gather 266 cycles (256 steps). One cycle of the latency is the request
+stage and one the operand register in front of the network.
 
 Scalar results and poison
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,9 +593,9 @@ Floating-point unit
 ``pv_alu``. One step produces one destination group, or a part of one mask
 group for a compare. A widening step reads half of a narrow source group and
 the spread network places each FP32 element in the low half of a 64-bit
-position. Before a step requests its operands it takes a credit for an entry
-of the 16-entry write-back queue, so no stall signal crosses the pipeline and
-a step that is granted its operands always finds room at the end.
+position. Before a step requests its operands it reserves an entry of the
+16-entry write-back queue, so no stall signal crosses the pipeline and a step
+that is granted its operands always finds room at the end.
 
 Each lane holds one FP64 FMA core and two FP32 cores in PV-A, and one FP32
 core in PV-E. A step runs through these stages (G is the operand grant):
@@ -576,14 +611,18 @@ G+3      FMA 1: unpack, normalize subnormal a and b, special cases,
 G+4      FMA 2: significand product, addend shifted right with sticky
 G+5      FMA 3: sum or both differences, leading-zero count
 G+6      FMA 4: normalize, round, pack, flags
-G+7      write assembly (mask gathering for compares), write-back
-         request when the queue is empty, otherwise queue entry
+G+7      write assembly (mask gathering for compares), queue entry or
+         head register
+G+8      write-back request
 =======  ============================================================
 
-A result that finds the write-back queue empty is offered to the write port
-in the cycle it is assembled and enters the queue only if it is not granted.
-The vfmacc write-back request of the chained budget below therefore comes at
-Rg+9 when the operand grant follows the load's write grant by one cycle.
+A result that finds the write-back queue empty is loaded into the queue's head
+register in the cycle it is assembled and requests the write port in the
+next cycle. The FPU used to offer such a result to the write port straight
+from the entry multiplexers, which put the lane result selection, the mask
+merge and the narrowing in front of the write grant. The vfmacc write-back
+request of the chained budget below now comes at Rg+10 when the operand grant
+follows the load's write grant by one cycle.
 
 Every pipelined operation has this latency, so results leave in program
 order. The simple operations (min, max, sign injection, classify, merge,
@@ -624,19 +663,22 @@ unit ORs them over the lanes and the steps of the instruction and sends the
 sum with its completion in ``fflags``. Commit turns it into a flags update in
 program order and holds the flags-pending output until every committed FP
 instruction has delivered its flags. A squashed step still passes through the
-pipeline to return its credit, but its write and its completion are dropped.
+pipeline, but it fills nothing, because the squash has already marked its
+queue entry.
 
 Divide and square root. Each lane has one iterative block
 (``pv_fpu_divsqrt``, radix 4), wrapped by ``pv_fpu_iter``, which feeds it the
-enabled elements of its lane word one at a time. A divide step takes its
-credit and reads its operands like any other step, but it is issued only into
-an empty pipeline. It leaves the operand stage into the lane blocks instead of
-the FMA, and the group is pushed into the write-back queue once every lane has
-finished. Other steps are not issued while a divide group is in flight. The
-FMA pipeline therefore never stalls and results still enter the queue in
-program order. The blocks take 18 cycles per FP32 element and 33 per FP64
+enabled elements of its lane word one at a time. A divide step reserves its
+entry and reads its operands like any other step, but it enters the request
+stage only when the stage and the pipeline are empty. It leaves the operand
+stage into the lane blocks instead of the FMA. The cycle after every lane has
+finished, a registered done flag fills the group's queue entry, so the lanes'
+pending bits reach neither the queue nor the write port. Other steps do not
+enter the request stage while a divide group is in flight, so the FMA
+pipeline never stalls and the two paths never fill the queue in the same
+cycle. The blocks take 18 cycles per FP32 element and 33 per FP64
 element (``make test-fpu``). A squash of the divide's slot kills the blocks at
-once, and the group is pushed without a write only to return its credit.
+once, and its queue entry has already been marked by the squash.
 
 A block that is left out of a build (``FP_BLOCKS_PRESENT`` in ``pv_pkg``)
 makes its instructions decode as illegal. All three are present in PV-A and
@@ -1035,7 +1077,7 @@ a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
 ====================  ========  ================  =====================
 module                cells     worst slack (ps)  port to port (ps)
 ====================  ========  ================  =====================
-pv_alu_flat           59,617    1,231             279
+pv_alu_flat           62,307    1,293             287
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
 pv_commit_rsp         9,732     1,669             690
@@ -1071,7 +1113,10 @@ after the latest full run:
   after 127 ps and its request valid after 522 ps, and the grant reaches
   the ALU's step register 341 ps after it arrives, so the ALU's read path
   is about 2.26 ns before wiring. With the group adds in front of the grant
-  (620 ps to ``req_grp``) it was about 2.44 ns. The load-store unit needs
+  (620 ps to ``req_grp``) it was about 2.44 ns. Both figures were taken
+  before the shared request stage, which presents every request field from
+  a register and gates the valid with the squash only. The ALU row above
+  was run with the stage in place. The load-store unit needs
   about 1.1 ns for its request, so its path cannot close (see the known
   issues).
 - The commit scan sends out the oldest uncommitted slot 796 ps after the
@@ -1116,16 +1161,29 @@ These changes were made for timing, and none of them changes a latency:
   of its own, loaded on every push and pop, so the stack read no longer
   sits in front of the adder. Its worst path now runs from the engine's
   state through the operand selection into stage 1 of the adder.
-- The ALU registers the register groups of its next step whenever its
-  walker moves on, so its operand request leaves registers and the group
-  adds fall outside the read grant's cycle.
+Four changes for timing add a cycle:
 
-One change for timing adds a cycle. The permute unit registers its operands
-before the network and the reductions, because the network alone takes
-1,830 ps from its data inputs to the compress state and its output, which
-leaves too little of the cycle for the register file's decode and the read
-port selection in front of it. Every permute instruction takes one cycle
-more, and neither the chained budget nor AXPY uses the unit.
+- The permute unit registers its operands before the network and the
+  reductions, because the network alone takes 1,830 ps from its data inputs
+  to the compress state and its output, which leaves too little of the
+  cycle for the register file's decode and the read port selection in front
+  of it. Every permute instruction takes one cycle more, and neither the
+  chained budget nor AXPY uses the unit.
+- The ALU, MUL, FPU and PERM present their operand requests from the
+  registers of the shared request stage (see Unit requests and write-back),
+  so the group adds and the walker compares fall outside the read grant's
+  cycle. An instruction's first request comes one cycle later.
+- The same units present their write requests from the head register of the
+  shared write-back queue. The FPU offered a result that found its queue
+  empty straight from the entry multiplexers before, so its writes come one
+  cycle later. The other units keep their write latency.
+- The FP divider's group leaves one cycle after its last lane is done, from
+  a registered done flag. The latest full run had two failing paths from the
+  lanes' pending bits: into the undo log's free count through the FPU's
+  write-back bypass and the sequencer's write grant (-250 ps, two
+  endpoints), and into the FPU's write-back queue (-29 ps). The first is gone
+  because the write request leaves a register, and the second now starts at
+  the done flag. Neither has been timed since.
 
 Clock
 -----

@@ -345,8 +345,9 @@ Weaknesses
        same start point ends the worst paths into the sequencer (-755 ps),
        the ALU (-733 ps), the multiplier (-697 ps), the FPU (-756 ps) and the
        permute unit (-780 ps). The fix left is a registered request in every
-       unit or a grant one cycle after the request, which changes the operand
-       interface of every unit.
+       unit or a grant one cycle after the request. The ALU, MUL, FPU and
+       permute unit now present their requests from registers. The
+       load-store unit does not yet, and no full run has timed the change.
      - ``make synth`` (first run -761 ps, latest run -843 ps) and ``make
        synth-unit UNIT=pv_seq_rd``.
    * - The commit unit's path from the window head pointer to the undo log's
@@ -384,7 +385,9 @@ Weaknesses
        cuts. Its other failing paths are the load-store operand path above,
        two endpoints from the FP divider's pending bits to the undo log's
        free count (-250 ps) and the FP divider into the FPU's write-back
-       queue (-29 ps over 2,253 endpoints). Two earlier runs left no reports:
+       queue (-29 ps over 2,253 endpoints). The RTL of both FP divider paths
+       has changed since (architecture note, Synthesis), and they have not
+       been timed again. Two earlier runs left no reports:
        one was killed at 18.9 GB in technology mapping (a modulo by a signal
        in the multiplier, since removed), the other after about two hours of
        ABC on the flattened FPU. The run that finished keeps the large blocks
@@ -444,10 +447,22 @@ Weaknesses
        longest stage being the 16 x 16 block products of stage 1. The stage 3
        result leaves the lane unregistered and reaches the lane output 1,167
        ps after the clock, which leaves about 1.3 ns for the write-back
-       queue's storage multiplexer in ``pv_mul``. That part is timed only by
-       a full run.
+       queue's fill multiplexers and the head register bypass in
+       ``pv_common_wbq``. That part is timed only by a full run.
      - ``make synth-unit UNIT=pv_mul_lane``.
-   * - A divide group waits for its slowest lane, and three idle cycles
+   * - The multiply, FP and permute units have not been timed since they took
+       the shared request stage and write-back queue, and neither have the
+       two FP divider paths of the latest full run. ``make synth-unit``
+       flattens the module it runs, and only the ALU has a flat-port wrapper.
+       The MUL (about 215,000 cells in the full run) and the FPU (about
+       340,000) were not run alone, for lack of time on a shared machine.
+     - Synthesis not run.
+   * - The permute unit keeps a walker of its own, with two nested group
+       counters, beside the shared request stage and write-back queue.
+       ``pv_common_walker`` counts one step per group and serves the ALU,
+       MUL and FPU.
+     - Permute unit design.
+   * - A divide group waits for its slowest lane, and four idle cycles
        separate consecutive divide groups. Multiplies behind a divide can run
        at most eight groups ahead of its write-back.
      - Multiply and divide design.
@@ -506,12 +521,9 @@ Weaknesses
        uncorrectable (kind 1). The rate also overflows the log, so this run
        is not in a list.
      - Bit-flip soak at a raised rate.
-   * - Two cycle savings of the chained FP path put logic in front of a
-       grant that has not been through synthesis: an FPU result that finds
-       the write-back queue empty goes from the entry multiplexers (mask
-       merge and narrowing compaction included) straight to the sequencer's
-       write arbiter, and the load-returned pulse of load write-back feeds
-       the commit scan in the cycle it arrives.
+   * - A cycle saving of the chained FP path puts logic in front of a
+       grant that has not been through synthesis: the load-returned pulse of
+       load write-back feeds the commit scan in the cycle it arrives.
      - Reasoning by the designer; no synthesis run.
    * - The commit unit testbench holds the load-returned pulse low, so loads
        there still commit only at completion. Commit ahead of the last write
@@ -523,8 +535,9 @@ Weaknesses
      - Harness design.
    * - The FPU lane has been timed alone only. Its result leaves through the
        lane's result multiplexer unregistered, 415 ps after the clock, and
-       passes the unit's result stage, mask merge and narrowing before the
-       write-back bypass, a path that only a full run times. Inside the lane
+       passes the unit's result stage, mask merge and narrowing into the
+       write-back queue's storage or head register, a path that only a full
+       run times. Inside the lane
        every FMA stage meets (see the architecture note's synthesis section).
      - ``make synth-unit UNIT=pv_fpu_lane``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
