@@ -555,7 +555,7 @@ Weaknesses
    * - The design review row of vfmv.f.s after a vfsqrt with a poisoned
        source is not tested, because vfmv.f.s belongs to the permute unit.
        The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
-       as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
+       as ``trap_latency_fdiv`` in ``make test-top`` (7 cycles).
      - Not yet runnable.
    * - The read buffer holds eight beats and every read beat in flight holds
        a place in it, so reads cannot keep the port busy when the TCM takes
