@@ -57,11 +57,11 @@ Targets
        taken back with its cause not found.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
-     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
+     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 20
        cycles of the later of the faulting response and the last read beat.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
-     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
+     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 642
        cycles against 40 (see Failing tests).
    * - CI time of ten minutes.
      - Missed after two attempts. ``.ci/run`` in a fresh clone with an empty
@@ -101,7 +101,7 @@ Failing tests
        everything older has committed. It commits at once, so the window
        holds eight committed instructions that still run. The queued load
        behind them faults at element 16 during run-ahead and can neither
-       write elements 0 to 15 nor trap until the divide completes, 610 cycles
+       write elements 0 to 15 nor trap until the divide completes, 642 cycles
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
