@@ -31,6 +31,9 @@ rtl/common/pv_common_secded_enc.sv
 rtl/common/pv_common_secded_dec.sv
 rtl/common/pv_common_ram_1r1w.sv
 rtl/common/pv_common_ram_regs.sv
+rtl/common/pv_common_walker.sv
+rtl/common/pv_common_opreq.sv
+rtl/common/pv_common_wbq.sv
 rtl/issue/pv_issue_decode.sv
 rtl/issue/pv_issue_legal.sv
 rtl/issue/pv_issue_csr.sv
@@ -45,20 +48,17 @@ rtl/alu/pv_alu_dec.sv
 rtl/alu/pv_alu_spread.sv
 rtl/alu/pv_alu_compact.sv
 rtl/alu/pv_alu_lane.sv
-rtl/alu/pv_alu_wbq.sv
 rtl/alu/pv_alu.sv
 rtl/mul/pv_mul_dec.sv
 rtl/mul/pv_mul_lane.sv
 rtl/mul/pv_div_lane.sv
 rtl/mul/pv_div.sv
-rtl/mul/pv_mul_wbq.sv
 rtl/mul/pv_mul.sv
 rtl/perm/pv_perm_dec.sv
 rtl/perm/pv_perm_net.sv
 rtl/perm/pv_perm_mask.sv
 rtl/perm/pv_perm_red.sv
 rtl/perm/pv_perm_fred.sv
-rtl/perm/pv_perm_wbq.sv
 rtl/perm/pv_perm.sv
 rtl/fpu/pv_fpu_fma_core.sv
 rtl/fpu/pv_fpu_fma.sv
@@ -74,7 +74,7 @@ rtl/fpu/pv_fpu_rec7_unit.sv
 rtl/fpu/pv_fpu_rec7.sv
 rtl/fpu/pv_fpu_lane.sv
 rtl/fpu/pv_fpu_dec.sv
-rtl/fpu/pv_fpu_wbq.sv
+rtl/fpu/pv_fpu_result.sv
 rtl/fpu/pv_fpu.sv
 rtl/lsu/pv_lsu_qfifo.sv
 rtl/lsu/pv_lsu_piece.sv
