@@ -57,6 +57,8 @@ rtl/perm/pv_perm_dec.sv
 rtl/perm/pv_perm_net.sv
 rtl/perm/pv_perm_mask.sv
 rtl/perm/pv_perm_red.sv
+rtl/perm/pv_perm_fadd_core.sv
+rtl/perm/pv_perm_fadd.sv
 rtl/perm/pv_perm_fred.sv
 rtl/perm/pv_perm_wbq.sv
 rtl/perm/pv_perm.sv

@@ -13,6 +13,10 @@ package pv_perm_pkg;
   localparam int CREDIT_W = $clog2(WBQ_DEPTH + 1);
   localparam int POS_W = DLEN_LOG + 1;  // element or bit position in a step, 0 to DLEN
   localparam int IDX_W = VL_W + 2;  // group counters, signed, with room for slide offsets
+  localparam int HALVES = LANE_W / 32;  // FP32 elements in a lane word
+  localparam int FADD_STAGES = 4;  // lane adder latency, also the partial values per stream
+  localparam int FRED_DEPTH = 4;  // FP reduction group buffer
+  localparam int FRED_CREDIT_W = $clog2(FRED_DEPTH + 1);
 
   // OPERATIONS
   typedef enum logic [3:0] {
@@ -42,6 +46,13 @@ package pv_perm_pkg;
     RED_MAXU = 3'd6,
     RED_MAX  = 3'd7
   } red_fn_e;
+
+  // Lane adder operations
+  typedef enum logic [1:0] {
+    FADD_ADD,
+    FADD_MIN,
+    FADD_MAX
+  } fadd_op_e;
 
   // vs1 field of VMUNARY0, low bits
   typedef enum logic [1:0] {
