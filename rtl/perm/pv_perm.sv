@@ -17,22 +17,22 @@ module pv_perm
   endfunction
 
   // INSTRUCTION INTAKE
-  perm_insn_t             decoded;
-  perm_insn_t             next_insn;
-  perm_insn_t             cur_insn;
-  logic                   next_valid;
-  logic                   cur_valid;
-  logic       [IDX_W-1:0] j_q;
-  logic       [IDX_W-1:0] k_q;
-  logic                   issue;
-  logic                   cur_finish;
-  logic                   load_cur;
-  logic                   red_busy;
-  logic                   red_start;
-  logic                   red_done;
-  logic                   fred_hold;
-  logic                   fred_taken;
-  logic                   fred_step;
+  perm_insn_t                     decoded;
+  perm_insn_t                     next_insn;
+  perm_insn_t                     cur_insn;
+  logic                           next_valid;
+  logic                           cur_valid;
+  logic       [        IDX_W-1:0] j_q;
+  logic       [        IDX_W-1:0] k_q;
+  logic                           issue;
+  logic                           cur_finish;
+  logic                           load_cur;
+  logic                           red_busy;
+  logic                           red_start;
+  logic                           red_done;
+  logic       [FRED_CREDIT_W-1:0] fred_credits;
+  logic                           fred_taken;
+  logic                           fred_step;
 
   pv_perm_dec u_dec (
       .uop_i (fu.uop),
@@ -58,7 +58,6 @@ module pv_perm
       j_q        <= '0;
       k_q        <= '0;
       red_busy   <= 1'b0;
-      fred_hold  <= 1'b0;
     end else begin
       if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
       if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
@@ -80,9 +79,6 @@ module pv_perm
 
       if (red_start) red_busy <= 1'b1;
       else if (red_done) red_busy <= 1'b0;
-
-      if (issue && fred_step) fred_hold <= 1'b1;
-      else if (fred_taken) fred_hold <= 1'b0;
     end
   end
 
@@ -238,16 +234,24 @@ module pv_perm
   end
 
   // OPERAND REQUEST
-  // The FP reduction engine takes one group at a time, so its next step
-  // waits until the previous group has been consumed.
+  // Ordered and widening FP reductions take their groups slower than one
+  // per cycle and hold a place in the engine's group buffer from the read.
+  logic fred_paced;
   logic step_ready;
   logic step_room;
   logic has_request;
 
   assign fred_step   = (cur_ctl.op == POP_RED) && cur_ctl.fp_red && !cur_insn.empty;
   assign has_request = (rd_en != '0) || mask_port;
-  assign step_room   = (credit_ok || !new_step.credit) && !(fred_step && fred_hold);
+  assign fred_paced  = fred_step && (cur_ctl.ordered || cur_ctl.widen);
+  assign step_room   = (credit_ok || !new_step.credit) && !(fred_paced && fred_credits == '0);
   assign step_ready  = cur_valid && !squashed(cur_insn.slot) && step_room;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) fred_credits <= FRED_CREDIT_W'(FRED_DEPTH);
+    else
+      fred_credits <= fred_credits - FRED_CREDIT_W'(issue && fred_paced) + FRED_CREDIT_W'(fred_taken);
+  end
 
   always_comb begin
     op.req_valid     = step_ready && has_request;

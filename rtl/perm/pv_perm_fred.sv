@@ -1,4 +1,4 @@
-// FP reduction engine that walks one element at a time through a shared lane adder.
+// FP reduction engine: interleaved partial sums per lane adder, then a fixed combine tree.
 module pv_perm_fred
   import pv_pkg::*;
   import pv_perm_pkg::*;
@@ -23,44 +23,39 @@ module pv_perm_fred
 );
 
   localparam int NB = DLEN_B;
-  localparam int ELEMS = NB / 4;  // FP32 elements in a group
-  localparam int ELEM_LOG = $clog2(ELEMS);
-  localparam int DEPTH = VL_W + 1;  // one node per tree level
-  localparam int LEVEL_W = $clog2(VL_W + 1);
-  localparam int SP_W = $clog2(DEPTH + 1);
+  localparam int WORDS = DLEN / 32;  // FP32 elements in a group
+  localparam int INDEX_W = $clog2(WORDS);
+  localparam int PART_W = $clog2(FADD_STAGES);
+  localparam int PTR_W = $clog2(FRED_DEPTH);
+  localparam int EPOCH_W = 2;
 
   typedef struct packed {
-    logic [63:0]        value;
-    logic               present;
-    logic [LEVEL_W-1:0] level;
-  } node_t;
-
-  // Controls of a group waiting for the engine
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [GRP_W-1:0]  grp;
-    red_fn_e           red_fn;
-    logic              ordered;
-    logic              widen;
-    logic              fp64;
-    logic [2:0]        rm;
+    logic [DLEN-1:0]   data;
+    logic [WORDS-1:0]  present;     // per 32-bit word, both words of an FP64 element
     logic              first;
     logic              final_step;
-  } pend_t;
+    logic              alive;
+    logic              poison;
+    logic              paced;       // counted against the walker's group credits
+    logic [SLOT_W-1:0] slot;
+  } group_t;
 
   typedef enum logic [2:0] {
-    FR_IDLE,
-    FR_RUN,
-    FR_COLLAPSE,
-    FR_FINAL,
-    FR_DONE
+    FR_ACC,
+    FR_DRAIN,
+    FR_PAIR,
+    FR_STREAM,
+    FR_SLOT,
+    FR_LANE_PAIR,
+    FR_LANE_TOTAL,
+    FR_INIT
   } fred_state_e;
 
   function automatic logic squashed(input logic [SLOT_W-1:0] slot);
     return squash_valid_i && squash_mask_i[slot];
   endfunction
 
-  // FP32 to FP64 is exact, a subnormal input becomes a normal result
+  // FP32 to FP64 is exact, and a signalling NaN stays signalling
   function automatic logic [63:0] widen(input logic [31:0] bits);
     logic [10:0] exponent;
     logic [22:0] fraction;
@@ -76,63 +71,10 @@ module pv_perm_fred
     return {bits[31], exponent, fraction, 29'd0};
   endfunction
 
-  // Minimum and maximum with -0 below +0 and a NaN input ignored
-  function automatic logic [63:0] min_max(input logic [63:0] a, input logic [63:0] b,
-                                          input logic fp64, input logic max, output logic invalid);
-    logic        a_nan;
-    logic        b_nan;
-    logic        a_sign;
-    logic        b_sign;
-    logic [62:0] a_mag;
-    logic [62:0] b_mag;
-    logic        a_less;
-    if (fp64) begin
-      a_nan   = (a[62:52] == '1) && (a[51:0] != '0);
-      b_nan   = (b[62:52] == '1) && (b[51:0] != '0);
-      invalid = (a_nan && !a[51]) || (b_nan && !b[51]);
-      a_sign  = a[63];
-      b_sign  = b[63];
-      a_mag   = a[62:0];
-      b_mag   = b[62:0];
-    end else begin
-      a_nan   = (a[30:23] == '1) && (a[22:0] != '0);
-      b_nan   = (b[30:23] == '1) && (b[22:0] != '0);
-      invalid = (a_nan && !a[22]) || (b_nan && !b[22]);
-      a_sign  = a[31];
-      b_sign  = b[31];
-      a_mag   = 63'(a[30:0]);
-      b_mag   = 63'(b[30:0]);
-    end
-    if (a_nan && b_nan) return fp64 ? pv_fpu_pkg::QNAN_D : 64'(pv_fpu_pkg::QNAN_S);
-    if (a_nan) return b;
-    if (b_nan) return a;
-    if (a_sign != b_sign) a_less = a_sign;
-    else a_less = a_sign ? (a_mag > b_mag) : (a_mag < b_mag);
-    return (a_less != max) ? a : b;
-  endfunction
-
-  // GROUP BUFFER
-  logic        [  DLEN-1:0] elems_q;
-  logic        [ ELEMS-1:0] present_q;
-  logic        [ELEM_LOG:0] count_q;
-  logic        [ELEM_LOG:0] index_q;
-  logic                     final_q;
-  logic        [SLOT_W-1:0] slot_q;
-  logic        [ GRP_W-1:0] grp_q;
-  red_fn_e                  red_fn_q;
-  logic                     ordered_q;
-  logic                     widen_q;
-  logic                     fp64_q;
-  logic        [       2:0] rm_q;
-  logic        [      63:0] init_q;
-  logic                     poison_q;
-  logic                     alive_q;
-  logic        [       4:0] flags_q;
-  fred_state_e              state_q;
-
-  logic        [    NB-1:0] active;
-  logic        [ LANES-1:0] used_lanes;
-  logic                     step_poison;
+  // ARRIVAL
+  logic   [   NB-1:0] active;
+  logic   [LANES-1:0] used_lanes;
+  group_t             arriving;
 
   always_comb begin
     used_lanes = '0;
@@ -141,341 +83,434 @@ module pv_perm_fred
           (POS_W'(e) < step_i.hi) && (!step_i.ctl.masked || mask_i[e]) && alive_i;
       if (active[e]) used_lanes[$clog2(LANES)'((e<<step_i.ctl.sew)>>LANE_B_LOG)] = 1'b1;
     end
-    step_poison = |(poison_i[1] & used_lanes) || (step_i.ctl.masked && mask_poison_i) ||
+    arriving.data = data_i[1];
+    for (int w = 0; w < WORDS; w++)
+    arriving.present[w] = (step_i.ctl.sew == 2'(SEW_64)) ? active[w/2] : active[w];
+    arriving.first = step_i.first;
+    arriving.final_step = step_i.final_step;
+    arriving.alive = alive_i;
+    arriving.poison = |(poison_i[1] & used_lanes) || (step_i.ctl.masked && mask_poison_i) ||
         (step_i.first && poison_i[0][0]);
+    arriving.paced = step_i.ctl.ordered || step_i.ctl.widen;
+    arriving.slot = step_i.slot;
   end
 
-  // PENDING GROUP
-  // The next group is read while the current one is reduced and waits here.
-  logic               pend_valid_q;
-  logic  [  DLEN-1:0] pend_elems_q;
-  logic  [ ELEMS-1:0] pend_present_q;
-  logic  [ELEM_LOG:0] pend_count_q;
-  logic  [      63:0] pend_init_q;
-  logic               pend_poison_q;
-  logic               pend_alive_q;
-  pend_t              pend_q;
-  logic               load;
+  // INSTRUCTION CONTROLS
+  // Taken from the first group as it arrives. Only one live reduction is in
+  // the engine at a time, and groups of a squashed one are dropped unread.
+  logic     [     63:0] init_q;
+  fadd_op_e             op_q;
+  logic                 ordered_q;
+  logic                 widen_q;
+  logic                 fp64_q;
+  logic     [      2:0] rm_q;
+  logic     [GRP_W-1:0] grp_q;
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) pend_valid_q <= 1'b0;
-    else if (valid_i) pend_valid_q <= 1'b1;
-    else if (load) pend_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (squashed(pend_q.slot)) pend_alive_q <= 1'b0;
-    if (valid_i) begin
-      pend_elems_q <= data_i[1];
-      pend_present_q <= active[ELEMS-1:0];
-      pend_count_q <= (ELEM_LOG + 1)'(NB >> step_i.ctl.sew);
-      pend_init_q    <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64) ? data_i[0][63:0] :
+    if (valid_i && step_i.first) begin
+      init_q    <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64) ? data_i[0][63:0] :
           64'(data_i[0][31:0]);
-      pend_poison_q <= step_poison;
-      pend_alive_q <= alive_i;
-      pend_q.slot <= step_i.slot;
-      pend_q.grp <= step_i.vd_grp;
-      pend_q.red_fn <= step_i.ctl.red_fn;
-      pend_q.ordered <= step_i.ctl.ordered;
-      pend_q.widen <= step_i.ctl.widen;
-      pend_q.fp64 <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64);
-      pend_q.rm <= step_i.ctl.rm;
-      pend_q.first <= step_i.first;
-      pend_q.final_step <= step_i.final_step;
+      op_q      <= (step_i.ctl.red_fn == RED_MIN) ? FADD_MIN :
+          (step_i.ctl.red_fn == RED_MAX) ? FADD_MAX : FADD_ADD;
+      ordered_q <= step_i.ctl.ordered;
+      widen_q <= step_i.ctl.widen;
+      fp64_q <= (step_i.ctl.sew + 2'(step_i.ctl.widen)) == 2'(SEW_64);
+      rm_q <= step_i.ctl.rm;
+      grp_q <= step_i.vd_grp;
     end
   end
 
-  // LEAVES
-  logic [63:0] leaf_value;
-  logic        leaf_present;
+  // GROUP BUFFER
+  group_t [   FRED_DEPTH-1:0] buffer_q;
+  logic   [        PTR_W-1:0] head_q;
+  logic   [        PTR_W-1:0] tail_q;
+  logic   [FRED_CREDIT_W-1:0] count_q;
+  group_t                     head;
+  logic                       head_valid;
+  logic                       head_dead;
+  logic                       pop;
 
-  always_comb begin
-    logic [31:0] single;
-    logic [ELEM_LOG:0] double_index;
-    single = elems_q[32*ELEM_LOG'(index_q)+:32];
-    double_index = index_q & (ELEM_LOG + 1)'(NB / 8 - 1);
-    if (fp64_q && !widen_q) leaf_value = elems_q[64*double_index+:64];
-    else if (widen_q) leaf_value = widen(single);
-    else leaf_value = 64'(single);
-    leaf_present = present_q[ELEM_LOG'(index_q)];
-  end
+  assign head       = buffer_q[head_q];
+  assign head_valid = (count_q != '0);
+  assign head_dead  = !head.alive || squashed(head.slot);
+  assign taken_o    = pop && head.paced;
 
-  // TREE STACK
-  // Each entry is a finished subtree. A new leaf merges with the top while
-  // their levels match, which forms the tree sum in index order.
-  node_t [DEPTH-1:0] stack_q;
-  logic  [ SP_W-1:0] sp_q;
-  node_t             node_q;
-  logic              node_valid_q;
-  node_t             top;
-  node_t             top_q;
-  node_t             below_top;
-
-  // The top entry is kept in its own register, loaded on every push and pop,
-  // so that no stack read lies in front of the adder and the compare.
-  assign top       = top_q;
-  assign below_top = stack_q[sp_q-SP_W'(2)];
-
-  // ADDER
-  logic        add_start;
-  logic [63:0] add_a;
-  logic [63:0] add_c;
-  logic        add_valid;
-  logic [63:0] add_result;
-  logic [ 4:0] add_flags;
-  logic        waiting_q;
-
-  pv_fpu_fma u_add (
-      .clk_i     (clk_i),
-      .rst_i     (rst_i),
-      .valid_i   (add_start),
-      .fp64_i    (fp64_q),
-      .rm_i      (rm_q),
-      .neg_prod_i(1'b0),
-      .neg_add_i (1'b0),
-      .a_i       (add_a),
-      .b_i       (fp64_q ? pv_fpu_pkg::ONE_D : 64'(pv_fpu_pkg::ONE_S)),
-      .c_i       (add_c),
-      .no_add_i  (1'b0),
-      .en_i      (2'b01),
-      .valid_o   (add_valid),
-      .result_o  (add_result),
-      .flags_o   (add_flags)
-  );
-
-  // A returning sum is used in the cycle it arrives
-  node_t       node_now;
-  logic        busy;
-  logic  [4:0] flags_now;
-
-  always_comb begin
-    node_now = node_q;
-    if (add_valid) node_now.value = fp64_q ? add_result : 64'(add_result[31:0]);
-  end
-
-  assign busy      = waiting_q && !add_valid;
-  assign flags_now = add_valid ? flags_q | add_flags : flags_q;
-
-  // COMBINE
-  // Two present inputs are added or compared, one present input passes unchanged.
-  logic  combine_go;
-  /* verilator lint_off UNUSEDSIGNAL */  // the left level is not read
-  node_t combine_left;
-  /* verilator lint_on UNUSEDSIGNAL */
-  node_t combine_right;
-  node_t combined;
-  logic  combine_invalid;
-
-  always_comb begin
-    logic invalid;
-    invalid          = 1'b0;
-    combined         = combine_right;
-    combine_invalid  = 1'b0;
-    add_start        = 1'b0;
-    add_a            = combine_left.value;
-    add_c            = combine_right.value;
-    combined.level   = combine_right.level + 1'b1;
-    combined.present = combine_left.present || combine_right.present;
-    if (combine_left.present && !combine_right.present) combined.value = combine_left.value;
-    if (combine_left.present && combine_right.present) begin
-      if (red_fn_q == RED_SUM) begin
-        add_start = combine_go;
-      end else begin
-        combined.value =
-            min_max(combine_left.value, combine_right.value, fp64_q, red_fn_q == RED_MAX, invalid);
-        combine_invalid = invalid;
-      end
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (valid_i) tail_q <= tail_q + 1'b1;
+      if (pop) head_q <= head_q + 1'b1;
+      count_q <= count_q + FRED_CREDIT_W'(valid_i) - FRED_CREDIT_W'(pop);
     end
   end
 
-  // SEQUENCER
-  logic group_end;
-  logic leaves_left;
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < FRED_DEPTH; i++) if (squashed(buffer_q[i].slot)) buffer_q[i].alive <= 1'b0;
+    if (valid_i) buffer_q[tail_q] <= arriving;
+  end
 
-  assign leaves_left = (index_q < count_q);
+  // PIPELINE TRACKING
+  // Results of a squashed reduction can still leave the adders after the
+  // next one has started, so every issue carries the epoch of its reduction.
+  logic [FADD_STAGES-1:0]              flight_valid_q;
+  logic [FADD_STAGES-1:0][ PART_W-1:0] flight_tag_q;
+  logic [FADD_STAGES-1:0][EPOCH_W-1:0] flight_epoch_q;
+  logic [    EPOCH_W-1:0]              epoch_q;
+  logic [FADD_STAGES-1:0]              flight_live;
+  logic [FADD_STAGES-1:0]              tag_busy;  // in the adder and not leaving it
+  logic                                in_flight;
+  logic                                result_now;
 
   always_comb begin
-    node_t leaf;
-    leaf.value    = leaf_value;
-    leaf.present  = leaf_present;
-    leaf.level    = '0;
+    tag_busy = '0;
+    for (int i = 0; i < FADD_STAGES; i++) begin
+      flight_live[i] = flight_valid_q[i] && (flight_epoch_q[i] == epoch_q);
+      if (flight_live[i] && i < FADD_STAGES - 1) tag_busy[flight_tag_q[i]] = 1'b1;
+    end
+    in_flight  = |flight_live;
+    result_now = flight_live[FADD_STAGES-1];
+  end
 
-    combine_go    = 1'b0;
-    combine_left  = node_now;
-    combine_right = leaf;
-    group_end     = 1'b0;
+  // LANE ADDERS
+  logic [ LANES-1:0]             lane_valid;
+  logic [ LANES-1:0][LANE_W-1:0] lane_a;
+  logic [ LANES-1:0][HALVES-1:0] lane_a_present;
+  logic [ LANES-1:0][LANE_W-1:0] lane_b;
+  logic [ LANES-1:0][HALVES-1:0] lane_b_present;
+  logic [ LANES-1:0]             out_valid;
+  logic [ LANES-1:0][LANE_W-1:0] out_value;
+  logic [ LANES-1:0][HALVES-1:0] out_present;
+  logic [ LANES-1:0][       4:0] out_flags;
+  logic                          issue;
+  logic [PART_W-1:0]             issue_tag;
 
-    unique case (state_q)
-      FR_RUN: begin
-        if (ordered_q) begin
-          combine_go = !busy && leaves_left;
-          group_end  = !busy && !leaves_left;
-        end else if (node_valid_q) begin
-          combine_left  = top;
-          combine_right = node_now;
-          combine_go    = !busy && (sp_q != '0) && (top.level == node_now.level);
-        end else begin
-          group_end = !busy && !leaves_left;
-        end
-      end
-      FR_COLLAPSE: begin
-        combine_left  = top;
-        combine_right = node_now;
-        combine_go    = !busy && node_valid_q && (sp_q != '0);
-      end
-      FR_FINAL: begin
-        combine_left.value   = init_q;
-        combine_left.present = 1'b1;
-        combine_right        = node_now;
-        combine_go           = !busy;
-      end
-      default: ;
-    endcase
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    pv_perm_fadd u_fadd (
+        .clk_i      (clk_i),
+        .rst_i      (rst_i),
+        .valid_i    (lane_valid[l]),
+        .fp64_i     (fp64_q),
+        .op_i       (op_q),
+        .rm_i       (rm_q),
+        .a_i        (lane_a[l]),
+        .a_present_i(lane_a_present[l]),
+        .b_i        (lane_b[l]),
+        .b_present_i(lane_b_present[l]),
+        .valid_o    (out_valid[l]),
+        .result_o   (out_value[l]),
+        .present_o  (out_present[l]),
+        .flags_o    (out_flags[l])
+    );
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      state_q      <= FR_IDLE;
-      waiting_q    <= 1'b0;
-      node_valid_q <= 1'b0;
-      sp_q         <= '0;
+      flight_valid_q <= '0;
     end else begin
-      if (squashed(slot_q)) alive_q <= 1'b0;
+      flight_valid_q <= {flight_valid_q[FADD_STAGES-2:0], issue};
+    end
+  end
 
-      if (add_valid) begin
-        waiting_q    <= 1'b0;
-        node_q.value <= fp64_q ? add_result : 64'(add_result[31:0]);
-        flags_q      <= flags_q | add_flags;
-      end
 
-      unique case (state_q)
-        FR_IDLE: ;
+  // PARTIAL VALUES
+  // Four per adder stream. An FP32 lane word holds the partial values of
+  // its two streams side by side. A result is used in the cycle it leaves
+  // the adder, which keeps one entry per cycle going into each stream.
+  logic [LANES-1:0][FADD_STAGES-1:0][LANE_W-1:0] partial_q;
+  logic [LANES-1:0][FADD_STAGES-1:0][HALVES-1:0] partial_present_q;
+  logic [LANES-1:0][FADD_STAGES-1:0][LANE_W-1:0] partial;
+  logic [LANES-1:0][FADD_STAGES-1:0][HALVES-1:0] partial_present;
 
-        FR_RUN: begin
-          if (ordered_q) begin
-            if (combine_go) begin
-              index_q <= index_q + 1'b1;
-              if (leaf_present) begin
-                node_q.value <= combined.value;
-                waiting_q    <= add_start;
-              end
-            end
-          end else if (node_valid_q) begin
-            if (combine_go) begin
-              node_q    <= combined;
-              waiting_q <= add_start;
-              flags_q   <= flags_now | {combine_invalid, 4'd0};
-              sp_q      <= sp_q - 1'b1;
-              top_q     <= below_top;
-            end else if (!busy) begin
-              stack_q[sp_q] <= node_now;
-              sp_q          <= sp_q + 1'b1;
-              top_q         <= node_now;
-              node_valid_q  <= 1'b0;
-            end
-          end else if (leaves_left) begin
-            node_q.value   <= leaf_value;
-            node_q.present <= leaf_present;
-            node_q.level   <= '0;
-            node_valid_q   <= 1'b1;
-            index_q        <= index_q + 1'b1;
-          end
-          if (group_end) state_q <= !final_q ? FR_IDLE : ordered_q ? FR_DONE : FR_COLLAPSE;
-        end
-
-        // Leaves past the last group are absent, so the remaining subtrees
-        // fold from the top of the stack.
-        FR_COLLAPSE: begin
-          if (!busy) begin
-            if (!node_valid_q) begin
-              if (sp_q != '0) begin
-                node_q       <= top;
-                sp_q         <= sp_q - 1'b1;
-                top_q        <= below_top;
-                node_valid_q <= 1'b1;
-              end else begin
-                node_q.present <= 1'b0;
-                node_valid_q   <= 1'b1;
-              end
-            end else if (combine_go) begin
-              node_q    <= combined;
-              waiting_q <= add_start;
-              flags_q   <= flags_now | {combine_invalid, 4'd0};
-              sp_q      <= sp_q - 1'b1;
-              top_q     <= below_top;
-            end else begin
-              state_q <= FR_FINAL;
-            end
-          end
-        end
-
-        FR_FINAL: begin
-          if (!busy) begin
-            if (node_now.present) begin
-              node_q    <= combined;
-              waiting_q <= add_start;
-              flags_q   <= flags_now | {combine_invalid, 4'd0};
-            end else begin
-              node_q.value <= init_q;
-            end
-            state_q <= FR_DONE;
-          end
-        end
-
-        FR_DONE: if (!busy) state_q <= FR_IDLE;
-
-        default: state_q <= FR_IDLE;
-      endcase
-
-      // GROUP LOAD
-      if (load) begin
-        state_q   <= FR_RUN;
-        index_q   <= '0;
-        count_q   <= pend_count_q;
-        elems_q   <= pend_elems_q;
-        present_q <= pend_present_q;
-        final_q   <= pend_q.final_step;
-        slot_q    <= pend_q.slot;
-        grp_q     <= pend_q.grp;
-        red_fn_q  <= pend_q.red_fn;
-        ordered_q <= pend_q.ordered;
-        widen_q   <= pend_q.widen;
-        fp64_q    <= pend_q.fp64;
-        rm_q      <= pend_q.rm;
-        if (pend_q.first) begin
-          init_q         <= pend_init_q;
-          poison_q       <= pend_poison_q;
-          alive_q        <= pend_alive_q && !squashed(pend_q.slot);
-          flags_q        <= '0;
-          sp_q           <= '0;
-          node_q.value   <= pend_init_q;
-          node_q.present <= 1'b1;
-          node_valid_q   <= 1'b0;
-        end else begin
-          poison_q <= poison_q || pend_poison_q;
-          alive_q  <= alive_q && pend_alive_q && !squashed(pend_q.slot);
-        end
+  always_comb begin
+    partial = partial_q;
+    partial_present = partial_present_q;
+    for (int l = 0; l < LANES; l++) begin
+      if (result_now && out_valid[l]) begin
+        partial[l][flight_tag_q[FADD_STAGES-1]] = out_value[l];
+        partial_present[l][flight_tag_q[FADD_STAGES-1]] = out_present[l];
       end
     end
   end
 
-  // RESULT
-  logic done;
+  // ENGINE STATE
+  fred_state_e               state_q;
+  logic                      issued_q;
+  logic                      second_q;  // second issue of FR_PAIR, second half of a widening group
+  logic                      begun_q;  // the head group has been started
+  logic        [ PART_W-1:0] entry_q;
+  logic        [INDEX_W-1:0] index_q;
+  logic        [        4:0] flags_q;
+  logic                      poison_q;
+  logic                      alive_q;
+  logic                      done_q;
+  logic        [ SLOT_W-1:0] slot_q;
 
-  assign done    = (state_q == FR_DONE) && !busy;
-  assign load    = pend_valid_q && ((state_q == FR_IDLE) || (group_end && !final_q));
-  assign taken_o = load;
+  // ELEMENT SELECTION
+  logic                      fresh;  // first cycle of a reduction
+  logic        [INDEX_W-1:0] index_last;
+  logic        [       63:0] element;
+  logic                      element_present;
+  logic                      running_ready;
 
   always_comb begin
-    push_o            = done;
+    fresh           = head.first && !begun_q;
+    index_last      = fp64_q && !widen_q ? INDEX_W'(WORDS / 2 - 1) : INDEX_W'(WORDS - 1);
+    element         = widen_q ? widen(head.data[32*index_q+:32]) : 64'(head.data[32*index_q+:32]);
+    element_present = head.present[index_q];
+    if (fp64_q && !widen_q) begin
+      element         = 64'(head.data >> (64 * index_q));
+      element_present = head.present[2*index_q];
+    end
+    running_ready = !tag_busy[0];
+  end
+
+  // The first issue of a reduction already belongs to its new epoch
+  logic fresh_epoch;
+
+  assign fresh_epoch = (state_q == FR_ACC) && fresh && head_valid && !head_dead;
+
+  always_ff @(posedge clk_i) begin
+    flight_tag_q   <= {flight_tag_q[FADD_STAGES-2:0], issue_tag};
+    flight_epoch_q <= {flight_epoch_q[FADD_STAGES-2:0], fresh_epoch ? epoch_q + 1'b1 : epoch_q};
+  end
+
+  // ISSUE
+  always_comb begin
+    lane_valid     = '0;
+    lane_a         = '0;
+    lane_a_present = '0;
+    lane_b         = '0;
+    lane_b_present = '0;
+    issue_tag      = entry_q;
+    pop            = 1'b0;
+
+    unique case (state_q)
+      FR_ACC: begin
+        if (head_valid && head_dead) begin
+          pop = 1'b1;
+        end else if (head_valid && ordered_q) begin
+          issue_tag = '0;
+          lane_a[0] = fresh ? LANE_W'(init_q) : partial[0][0];
+          lane_a_present[0] = HALVES'(1);
+          lane_b[0] = LANE_W'(element);
+          lane_b_present[0] = HALVES'(1);
+          lane_valid[0] = element_present && (fresh || running_ready);
+          pop = (index_q == index_last) && (!element_present || fresh || running_ready);
+        end else if (head_valid && (fresh || !tag_busy[entry_q])) begin
+          if (fresh) issue_tag = '0;
+          for (int l = 0; l < LANES; l++) begin
+            lane_valid[l] = 1'b1;
+            lane_a[l] = partial[l][issue_tag];
+            lane_a_present[l] = fresh ? '0 : partial_present[l][issue_tag];
+            lane_b[l] = head.data[LANE_W*l+:LANE_W];
+            lane_b_present[l] = fp64_q ? HALVES'(head.present[2*l]) : head.present[HALVES*l+:HALVES];
+            if (widen_q) begin
+              lane_b[l]         = LANE_W'(widen(head.data[LANE_W*l+32*second_q+:32]));
+              lane_b_present[l] = HALVES'(head.present[2*l+second_q]);
+            end
+          end
+          pop = !widen_q || second_q;
+        end
+      end
+      FR_PAIR: begin
+        issue_tag = second_q ? PART_W'(2) : '0;
+        for (int l = 0; l < LANES; l++) begin
+          lane_valid[l]     = !issued_q;
+          lane_a[l]         = partial_q[l][issue_tag];
+          lane_a_present[l] = partial_present_q[l][issue_tag];
+          lane_b[l]         = partial_q[l][issue_tag+1];
+          lane_b_present[l] = partial_present_q[l][issue_tag+1];
+        end
+      end
+      FR_STREAM: begin
+        issue_tag = '0;
+        for (int l = 0; l < LANES; l++) begin
+          lane_valid[l]     = !issued_q;
+          lane_a[l]         = partial_q[l][0];
+          lane_a_present[l] = partial_present_q[l][0];
+          lane_b[l]         = partial_q[l][2];
+          lane_b_present[l] = partial_present_q[l][2];
+        end
+      end
+      FR_SLOT: begin
+        issue_tag = '0;
+        for (int l = 0; l < LANES; l++) begin
+          lane_valid[l]     = !issued_q;
+          lane_a[l]         = LANE_W'(partial_q[l][0][31:0]);
+          lane_a_present[l] = HALVES'(partial_present_q[l][0][0]);
+          lane_b[l]         = LANE_W'(partial_q[l][0][32*(HALVES-1)+:32]);
+          lane_b_present[l] = HALVES'(partial_present_q[l][0][HALVES-1]);
+        end
+      end
+      FR_LANE_PAIR: begin
+        issue_tag = '0;
+        for (int l = 0; l < LANES; l += 2) begin
+          lane_valid[l]     = !issued_q;
+          lane_a[l]         = partial_q[l][0];
+          lane_a_present[l] = partial_present_q[l][0];
+          lane_b[l]         = partial_q[l+1][0];
+          lane_b_present[l] = partial_present_q[l+1][0];
+        end
+      end
+      FR_LANE_TOTAL: begin
+        issue_tag         = '0;
+        lane_valid[0]     = !issued_q;
+        lane_a[0]         = partial_q[0][0];
+        lane_a_present[0] = partial_present_q[0][0];
+        lane_b[0]         = partial_q[LANES/2][0];
+        lane_b_present[0] = partial_present_q[LANES/2][0];
+      end
+      FR_INIT: begin
+        issue_tag         = '0;
+        lane_valid[0]     = !issued_q;
+        lane_a[0]         = LANE_W'(init_q);
+        lane_a_present[0] = HALVES'(1);
+        lane_b[0]         = partial_q[0][0];
+        lane_b_present[0] = partial_present_q[0][0];
+      end
+      default: ;
+    endcase
+    if (done_q) lane_valid = '0;
+    issue = |lane_valid;
+  end
+
+  // SEQUENCE
+  logic [4:0] result_flags;
+
+  always_comb begin
+    result_flags = '0;
+    for (int l = 0; l < LANES; l++) if (out_valid[l]) result_flags |= out_flags[l];
+  end
+
+  fred_state_e after_stream;
+  fred_state_e after_lane_pair;
+
+  assign after_stream    = (HALVES == 2 && !fp64_q) ? FR_SLOT : FR_LANE_PAIR;
+  assign after_lane_pair = (LANES == 4) ? FR_LANE_TOTAL : FR_INIT;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      state_q  <= FR_ACC;
+      issued_q <= 1'b0;
+      second_q <= 1'b0;
+      begun_q  <= 1'b0;
+      done_q   <= 1'b0;
+      epoch_q  <= '0;
+      alive_q  <= 1'b0;
+      entry_q  <= '0;
+      index_q  <= '0;
+      slot_q   <= '0;
+    end else begin
+      done_q <= 1'b0;
+      if (squashed(slot_q)) alive_q <= 1'b0;
+
+      // Results
+      if (result_now) flags_q <= flags_q | result_flags;
+
+      unique case (state_q)
+        FR_ACC: begin
+          if (head_valid && !head_dead && (issue || pop || fresh || (ordered_q && !element_present))) begin
+            begun_q <= 1'b1;
+            if (widen_q && !ordered_q && issue) second_q <= !second_q;
+            if (pop) second_q <= 1'b0;
+            if (!ordered_q && issue) entry_q <= issue_tag + 1'b1;
+            if (ordered_q && (issue || !element_present)) index_q <= index_q + 1'b1;
+            poison_q <= poison_q || head.poison;
+          end
+          if (fresh && head_valid && !head_dead) begin
+            epoch_q  <= epoch_q + 1'b1;
+            flags_q  <= '0;
+            alive_q  <= 1'b1;
+            poison_q <= head.poison;
+            slot_q   <= head.slot;
+          end
+          if (pop) begin
+            begun_q <= 1'b0;
+            index_q <= '0;
+            if (head.final_step) begin
+              if (head_dead) begin
+                slot_q  <= head.slot;
+                alive_q <= 1'b0;
+                done_q  <= 1'b1;
+              end else begin
+                state_q <= FR_DRAIN;
+              end
+            end
+          end
+        end
+
+        FR_DRAIN: if (!in_flight) state_q <= ordered_q ? FR_ACC : FR_PAIR;
+
+        FR_PAIR: begin
+          if (!second_q && !issued_q) second_q <= 1'b1;
+          else if (!issued_q) begin
+            second_q <= 1'b0;
+            issued_q <= 1'b1;
+          end else if (!in_flight) begin
+            issued_q <= 1'b0;
+            state_q  <= FR_STREAM;
+          end
+        end
+
+        FR_STREAM, FR_SLOT, FR_LANE_PAIR, FR_LANE_TOTAL, FR_INIT: begin
+          if (!issued_q) begin
+            issued_q <= 1'b1;
+          end else if (!in_flight) begin
+            issued_q <= 1'b0;
+            unique case (state_q)
+              FR_STREAM:     state_q <= after_stream;
+              FR_SLOT:       state_q <= FR_LANE_PAIR;
+              FR_LANE_PAIR:  state_q <= after_lane_pair;
+              FR_LANE_TOTAL: state_q <= FR_INIT;
+              default:       state_q <= FR_ACC;
+            endcase
+          end
+        end
+
+        default: state_q <= FR_ACC;
+      endcase
+
+      if (state_q == FR_DRAIN && !in_flight && ordered_q) done_q <= 1'b1;
+      if (state_q == FR_INIT && issued_q && !in_flight) done_q <= 1'b1;
+    end
+  end
+
+  // PARTIAL VALUE WRITES
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (result_now && out_valid[l]) begin
+        partial_q[l][flight_tag_q[FADD_STAGES-1]] <= out_value[l];
+        partial_present_q[l][flight_tag_q[FADD_STAGES-1]] <= out_present[l];
+      end
+    end
+    if (state_q == FR_ACC && fresh && head_valid && !head_dead) begin
+      partial_present_q <= '0;
+      if (ordered_q) begin
+        partial_q[0][0] <= LANE_W'(init_q);
+        partial_present_q[0][0] <= HALVES'(1);
+      end
+    end
+  end
+
+  if (LANE_W < 64) begin : g_narrow
+    logic unused_wide;
+    assign unused_wide = ^{init_q[63:LANE_W], element[63:LANE_W]};
+  end
+
+  // RESULT
+  always_comb begin
+    push_o            = done_q;
     alive_o           = alive_q && !squashed(slot_q);
     entry_o           = '0;
     entry_o.slot      = slot_q;
     entry_o.grp       = grp_q;
-    entry_o.data      = DLEN'(node_now.value);
+    entry_o.data      = fp64_q ? DLEN'(partial_q[0][0]) : DLEN'(partial_q[0][0][31:0]);
     entry_o.be        = fp64_q ? DLEN_B'(8'hff) : DLEN_B'(4'hf);
     entry_o.poison[0] = poison_q;
-    entry_o.fflags    = flags_now;
+    entry_o.fflags    = flags_q;
   end
 
 endmodule
