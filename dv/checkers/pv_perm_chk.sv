@@ -5,40 +5,44 @@ module pv_perm_chk
 #(
     localparam int NOPS = 3
 ) (
-    input logic                           clk_i,
-    input logic                           rst_i,
-    input logic                           fu_valid,
-    input logic                           fu_ready,
-    input uop_t                           fu_uop,
-    input logic                           req_valid,
-    input logic                           req_grant,
-    input logic [  SLOT_W-1:0]            req_slot,
-    input logic [    NOPS-1:0]            req_en,
-    input logic [    NOPS-1:0][GRP_W-1:0] req_grp,
-    input logic [    NOPS-1:0]            req_last,
-    input logic                           req_mask_en,
-    input logic [  ELEM_W-1:0]            req_mask_elem,
-    input logic                           wb_valid,
-    input logic                           wb_grant,
-    input logic [  SLOT_W-1:0]            wb_slot,
-    input logic [   GRP_W-1:0]            wb_grp,
-    input logic [    DLEN-1:0]            wb_data,
-    input logic [  DLEN_B-1:0]            wb_be,
-    input logic [   LANES-1:0]            wb_poison,
-    input logic                           wb_last,
-    input logic                           cpl_valid,
+    input logic                                clk_i,
+    input logic                                rst_i,
+    input logic                                fu_valid,
+    input logic                                fu_ready,
+    input uop_t                                fu_uop,
+    input logic                                req_valid,
+    input logic                                req_grant,
+    input logic [       SLOT_W-1:0]            req_slot,
+    input logic [         NOPS-1:0]            req_en,
+    input logic [         NOPS-1:0][GRP_W-1:0] req_grp,
+    input logic [         NOPS-1:0]            req_last,
+    input logic                                req_mask_en,
+    input logic [       ELEM_W-1:0]            req_mask_elem,
+    input logic                                wb_valid,
+    input logic                                wb_grant,
+    input logic [       SLOT_W-1:0]            wb_slot,
+    input logic [        GRP_W-1:0]            wb_grp,
+    input logic [         DLEN-1:0]            wb_data,
+    input logic [       DLEN_B-1:0]            wb_be,
+    input logic [        LANES-1:0]            wb_poison,
+    input logic                                wb_last,
+    input logic                                cpl_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // report values are not checked
-    input cpl_t                           cpl,
+    input cpl_t                                cpl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           squash_valid,
-    input logic [   SLOTS-1:0]            squash_mask,
-    input logic                           stop_valid,
-    input logic [  SLOT_W-1:0]            stop_slot,
-    input logic [CREDIT_W-1:0]            credits,
-    input logic [CREDIT_W-1:0]            wbq_count,
-    input logic                           wbq_push,
-    input logic                           s1_push,
-    input logic                           red_push
+    input logic                                squash_valid,
+    input logic [        SLOTS-1:0]            squash_mask,
+    input logic                                stop_valid,
+    input logic [       SLOT_W-1:0]            stop_slot,
+    input logic [     CREDIT_W-1:0]            credits,
+    input logic [     CREDIT_W-1:0]            wbq_count,
+    input logic                                wbq_push,
+    input logic                                s1_push,
+    input logic                                red_push,
+    input logic [FRED_CREDIT_W-1:0]            fred_credits,
+    input logic                                fred_valid,
+    input logic                                fred_pop,
+    input logic [FRED_CREDIT_W-1:0]            fred_count
 );
 
   // SLOT TRACKING
@@ -167,6 +171,16 @@ module pv_perm_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     wbq_push |-> wbq_count < CREDIT_W'(WBQ_DEPTH));
 
+  // FP REDUCTION BUFFER
+  // Paced groups hold a credit from the read. Other groups leave the buffer
+  // in the cycle after they arrive, so they never find it full.
+  a_fred_credit_bound :
+  assert property (@(posedge clk_i) disable iff (rst_i) fred_credits <= FRED_CREDIT_W'(FRED_DEPTH));
+
+  a_fred_room :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    fred_valid && fred_count == FRED_CREDIT_W'(FRED_DEPTH) |-> fred_pop);
+
   // The reduction result and the network results never reach the queue together.
   a_one_push :
   assert property (@(posedge clk_i) disable iff (rst_i) !(s1_push && red_push));
@@ -205,5 +219,9 @@ bind pv_perm pv_perm_chk u_perm_chk (
     .wbq_count    (u_wbq.count),
     .wbq_push     (push),
     .s1_push      (s1_push),
-    .red_push     (red_push)
+    .red_push     (red_push),
+    .fred_credits (fred_credits),
+    .fred_valid   (fred_valid),
+    .fred_pop     (u_fred.pop),
+    .fred_count   (u_fred.count_q)
 );

@@ -56,11 +56,11 @@ def add(fmt, rm, a, b, flags):
     return fmt.qnan if fmt.is_nan(result) else result
 
 
-def widen(value, flags):
-    sf.set_exception_flags(0)
-    result = F64.unwrap(sf.f32_to_f64(F32.wrap(value)))
-    flags[0] |= sf.get_exception_flags()
-    return F64.qnan if F64.is_nan(result) else result
+def widen(value):
+    """FP32 to FP64 exactly, with a signalling NaN kept signalling."""
+    if F32.is_nan(value):
+        return (value & F32.sign) << 32 | F64.exp_all | (value & ((1 << F32.man_bits) - 1)) << 29
+    return F64.unwrap(sf.f32_to_f64(F32.wrap(value)))
 
 
 def order_key(fmt, value):
@@ -83,24 +83,42 @@ def min_max(fmt, a, b, is_max, flags):
     return a if (x < y) != is_max else b
 
 
-def tree(fmt, start, leaves, present, combine):
-    """Pairwise tree over the leaves in index order, then the scalar added once."""
-    level = list(zip(leaves, present))
-    while len(level) > 1:
-        nxt = []
-        for i in range(0, len(level), 2):
-            left = level[i]
-            right = level[i + 1] if i + 1 < len(level) else (0, False)
-            if left[1] and right[1]:
-                nxt.append((combine(left[0], right[0]), True))
-            elif left[1]:
-                nxt.append(left)
-            else:
-                nxt.append(right)
-        level = nxt
-    if not level or not level[0][1]:
-        return start
-    return combine(start, level[0][0])
+def combine_absent(combine, left, right):
+    """Absent values are None, and combining with one performs no operation."""
+    if left is None:
+        return right
+    if right is None:
+        return left
+    return combine(left, right)
+
+
+def tree(lanes, per_word, widening, start, leaves, combine):
+    """The order of the interface section FP reduction order, with absent leaves as None."""
+    group_size = lanes * per_word
+    streams = 1 if widening else per_word
+    partials = [[[None] * 4 for _ in range(streams)] for _ in range(lanes)]
+    for i, value in enumerate(leaves):
+        group, rest = divmod(i, group_size)
+        lane, slot = divmod(rest, per_word)
+        stream, entry = (0, 2 * group + slot) if widening else (slot, group)
+        part = partials[lane][stream]
+        part[entry % 4] = combine_absent(combine, part[entry % 4], value)
+    lane_values = []
+    for lane in range(lanes):
+        sums = []
+        for part in partials[lane]:
+            low = combine_absent(combine, part[0], part[1])
+            high = combine_absent(combine, part[2], part[3])
+            sums.append(combine_absent(combine, low, high))
+        value = sums[0] if len(sums) == 1 else combine_absent(combine, sums[0], sums[1])
+        lane_values.append(value)
+    if lanes == 4:
+        low = combine_absent(combine, lane_values[0], lane_values[1])
+        high = combine_absent(combine, lane_values[2], lane_values[3])
+        total = combine_absent(combine, low, high)
+    else:
+        total = combine_absent(combine, lane_values[0], lane_values[1])
+    return combine_absent(combine, start, total)
 
 
 def special(fmt, rng):
@@ -159,20 +177,21 @@ def make_case(rng, build, measure=None):
     init = element(wide, rng, base_exp if wide is narrow else base_exp + 896)
 
     flags = [0]
-    present = [i < vl and (vm or mask[i]) for i in range(vl)]
+    leaves = [elems[i] if i < vl and (vm or mask[i]) else None for i in range(vlmax)]
     if op >= WUSUM:
-        leaves = [widen(elems[i], flags) if present[i] else 0 for i in range(vl)]
+        leaves = [None if value is None else widen(value) for value in leaves]
+    lanes = 4 if build == "a" else 2
+    per_word = 64 // sew if build == "a" else 1
+    if op in (MIN, MAX):
+        combine = lambda a, b: min_max(wide, a, b, op == MAX, flags)
     else:
-        leaves = elems[:vl]
+        combine = lambda a, b: add(wide, rm, a, b, flags)
     if op in (OSUM, WOSUM):
         result = init
-        for value, here in zip(leaves, present):
-            if here:
-                result = add(wide, rm, result, value, flags)
-    elif op in (MIN, MAX):
-        result = tree(wide, init, leaves, present, lambda a, b: min_max(wide, a, b, op == MAX, flags))
+        for value in leaves:
+            result = combine_absent(combine, result, value)
     else:
-        result = tree(wide, init, leaves, present, lambda a, b: add(wide, rm, a, b, flags))
+        result = tree(lanes, per_word, op == WUSUM, init, leaves, combine)
     fields = [op, sew, lmul & 7, vl, vm, rm, init, result, flags[0], vlmax]
     return " ".join(f"{v:x}" for v in fields + elems + mask)
 
@@ -191,6 +210,8 @@ def main():
     if args.build == "a":
         lines.append(make_case(rng, args.build, (USUM, 64, 3)))
         lines.append(make_case(rng, args.build, (OSUM, 64, 3)))
+        lines.append(make_case(rng, args.build, (WUSUM, 32, 3)))
+        lines.append(make_case(rng, args.build, (WOSUM, 32, 3)))
     with open(args.out, "w") as out:
         out.write(f"{len(lines)}\n")
         out.write("\n".join(lines) + "\n")

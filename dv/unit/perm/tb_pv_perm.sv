@@ -692,6 +692,31 @@ module tb_pv_perm;
 
   // FP REDUCTIONS
   // Cases and their results come from SoftFloat through fred_vectors.py.
+  int cycle = 0;
+  int fred_slot = -1;
+  int fred_first_read;
+  int fred_write;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst && fred_slot >= 0) begin
+      if (op.req_valid && op.req_grant && op.req_slot == fred_slot && fred_first_read < 0)
+        fred_first_read = cycle;
+      if (wb.valid && wb.grant && wb.slot == fred_slot) fred_write = cycle;
+    end
+  end
+
+  // A squash or a reset hits some reductions in flight, and the next case
+  // then starts as soon as the unit takes it.
+  typedef enum {
+    HIT_NONE,
+    HIT_SQUASH,
+    HIT_RESET
+  } hit_e;
+
+  int fred_squashed = 0;
+  int fred_resets = 0;
+
   localparam logic [5:0] FRED_FUNCT6[6] = '{
       F6_VFREDUSUM,
       F6_VFREDOSUM,
@@ -711,6 +736,12 @@ module tb_pv_perm;
 
   int fred_checked = 0;
 
+  // Targets at LMUL 8 and VLMAX, from the first source read to the result write
+  localparam int FRED_TREE_LIMIT = 64;
+  localparam int FRED_WIDE_LIMIT = 80;
+  localparam int FRED_STEP = 4;  // ordered sums, per element
+  localparam int FRED_STEP_SLACK = 12;
+
   task automatic run_fred(input string path);
     int fd;
     int cases;
@@ -721,7 +752,8 @@ module tb_pv_perm;
     end
     if ($fscanf(fd, "%d", cases) != 1) fail("no case count in the FP reduction cases");
     for (int n = 0; n < cases && errors <= 20; n++) begin
-      int op_code, sew, lmul, vl, vm, rm, vlmax, width, s, cycles;
+      int op_code, sew, lmul, vl, vm, rm, vlmax, width, s, cycles, hit_at;
+      hit_e hit;
       logic [63:0] init, expect_value, flags, value, got;
       bit [31:0] fields_ok;
       uop_t u;
@@ -782,18 +814,71 @@ module tb_pv_perm;
       u.vtype.vlmul = 3'(lmul);
       u.vl          = VL_W'(vl);
 
-      @(negedge clk);
+      hit           = HIT_NONE;
+      if (!(lmul == 3 && vl == vlmax && vm)) begin
+        int pick;
+        pick = $urandom_range(7);
+        if (pick == 0) hit = HIT_SQUASH;
+        if (pick == 1) hit = HIT_RESET;
+      end
+      hit_at = $urandom_range(90, 1);
+
+      // Just out of reset, ready is read after the reset has propagated.
+      if (after_reset) #1;
+      else @(negedge clk);
+      after_reset = 0;
+      fred_slot = s;
+      fred_first_read = -1;
+      fred_write = -1;
       fu.valid = 1'b1;
-      fu.uop   = u;
+      fu.uop = u;
       while (!fu.ready) @(negedge clk);
       @(negedge clk);
       fu.valid = 1'b0;
       cycles   = 1;
-      while (cpl_seen[s] == 0 && cycles < 20 * BATCH_TIMEOUT) begin
+      while (cycles < 20 * BATCH_TIMEOUT) begin
+        if (cpl_seen[s] != 0) begin
+          hit = HIT_NONE;
+          break;
+        end
         @(negedge clk);
         cycles++;
+        if (cycles == hit_at && cpl_seen[s] == 0 && hit == HIT_SQUASH) begin
+          ctl.squash_valid = 1'b1;
+          ctl.squash_slot = SLOT_W'(s);
+          ctl.squash_mask[s] = 1'b1;
+          @(negedge clk);
+          ctl.squash_valid = 1'b0;
+          ctl.squash_mask = '0;
+          slot_dead[s] = 1;
+          fred_squashed++;
+          break;
+        end
+        if (cycles == hit_at && cpl_seen[s] == 0 && hit == HIT_RESET) begin
+          rst = 1'b1;
+          repeat ($urandom_range(3, 1)) @(negedge clk);
+          rst = 1'b0;
+          fred_resets++;
+          resets++;
+          after_reset = 1;
+          break;
+        end
       end
-      repeat (4) @(negedge clk);
+      fred_slot = -1;
+
+      // The squashed or reset reduction may have written vd or not, and
+      // the next case follows at once.
+      if (hit != HIT_NONE && cpl_seen[s] == 0) begin
+        for (int b = 0; b < VLENB; b++) begin
+          if (hit == HIT_SQUASH && vrf[24*VLENB+b] !== old_regs[24*VLENB+b] &&
+              !(b < width / 8 && vrf[24*VLENB+b] === expect_value[8*b+:8]))
+            fail($sformatf("squashed %s changed vd byte %0d", FRED_NAME[op_code], b));
+        end
+        slot_live[s] = 0;
+        fred_checked++;
+        continue;
+      end
+      if (hit == HIT_NONE) repeat (4) @(negedge clk);
       slot_live[s] = 0;
       fred_checked++;
 
@@ -829,10 +914,27 @@ module tb_pv_perm;
           break;
         end
       end
-      if (lmul == 3 && vl == vlmax && vm)
+      if (lmul == 3 && vl == vlmax && vm) begin
+        int limit;
+        int latency;
+        latency = fred_write - fred_first_read;
+        // The tree targets are set for PV-A, and PV-E reports its figure only.
+        unique case (op_code)
+          0, 2, 3: limit = HAS_FP64 ? FRED_TREE_LIMIT : 0;
+          4:       limit = FRED_WIDE_LIMIT;
+          default: limit = FRED_STEP * vl + FRED_STEP_SLACK;
+        endcase
         $display(
-            "throughput %s sew %0d lmul 3 vl %0d: %0d cycles", FRED_NAME[op_code], sew, vl, cycles
-        );
+            "throughput %s sew %0d lmul 3 vl %0d: %0d cycles, %0d from first read to write (limit %0d)",
+            FRED_NAME[op_code], sew, vl, cycles, latency, limit);
+        if (fred_first_read < 0 || fred_write < 0 || (limit > 0 && latency > limit))
+          fail($sformatf(
+               "%s sew %0d lmul 3 took %0d cycles from first read to write",
+               FRED_NAME[op_code],
+               sew,
+               latency
+               ));
+      end
     end
     $fclose(fd);
   endtask
@@ -863,6 +965,17 @@ module tb_pv_perm;
             u_dut.push_ends
         );
       if (cpl.valid) $display("%0t cpl slot %0d", $time, cpl.cpl.slot);
+      if (u_dut.fred_step || u_dut.u_fred.state_q != 0 || u_dut.u_fred.count_q != 0)
+        $display(
+            "%0t fred state %s buffer %0d credits %0d index %0d issue %b push %b",
+            $time,
+            u_dut.u_fred.state_q.name(),
+            u_dut.u_fred.count_q,
+            u_dut.fred_credits,
+            u_dut.u_fred.index_q,
+            u_dut.u_fred.lane_valid,
+            u_dut.u_fred.push_o
+        );
       if (fu.valid && fu.ready) $display("%0t accept slot %0d", $time, fu.uop.slot);
     end
   end
@@ -915,6 +1028,9 @@ module tb_pv_perm;
 
     $display("total %0d instructions, %0d FP reductions, %0d squashed, %0d resets, %0d errors",
              checked, fred_checked, squashed_count, resets, errors);
+    $display("FP reductions hit in flight: %0d squashed, %0d reset", fred_squashed, fred_resets);
+    if (fred_squashed == 0 || fred_resets == 0)
+      fail("no FP reduction was squashed or reset in flight");
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
