@@ -161,7 +161,7 @@ module pv_perm_fred
   logic [    EPOCH_W-1:0]              epoch_q;
   logic [FADD_STAGES-1:0]              flight_live;
   logic [FADD_STAGES-1:0]              tag_busy;  // in the adder and not leaving it
-  logic                                in_flight;
+  logic                                in_flight;  // results not yet leaving the adders
   logic                                result_now;
 
   always_comb begin
@@ -170,7 +170,7 @@ module pv_perm_fred
       flight_live[i] = flight_valid_q[i] && (flight_epoch_q[i] == epoch_q);
       if (flight_live[i] && i < FADD_STAGES - 1) tag_busy[flight_tag_q[i]] = 1'b1;
     end
-    in_flight  = |flight_live;
+    in_flight  = |flight_live[FADD_STAGES-2:0];
     result_now = flight_live[FADD_STAGES-1];
   end
 
