@@ -1,4 +1,4 @@
-// Lane adder of the FP reductions: one FP64 or one FP32 per lane half each cycle.
+// Lane adder of the FP reductions, one FP64 or two FP32 operations per cycle.
 module pv_perm_fadd
   import pv_pkg::*;
   import pv_perm_pkg::*;

@@ -1,4 +1,4 @@
-// FP reduction engine: interleaved partial sums per lane adder, then a fixed combine tree.
+// FP reduction engine with interleaved partial sums in the lane adders and a fixed combine tree.
 module pv_perm_fred
   import pv_pkg::*;
   import pv_perm_pkg::*;
