@@ -460,8 +460,10 @@ vrgather.vv, vrgatherei16.vv                G per destination group, G x G for a
 vrgather.vx, vrgather.vi                    one per destination group
 vcompress.vm                                one per source group up to vl, plus one
 vredsum to vredmax, vwredsumu, vwredsum     one per source group up to vl, then the tree
-vfredusum, vfredosum, vfredmin, vfredmax,   one per source group up to vl, each once
-vfwredusum, vfwredosum                      the previous group has left the buffer
+vfredusum, vfredmin, vfredmax               one per source group up to vl, then the tree
+vfwredusum                                  one per two cycles up to vl, then the tree
+vfredosum, vfwredosum                       one per buffer entry freed, four cycles per
+                                            active element
 vcpop.m, vfirst.m, vmsbf.m, vmsif.m,        one per DLEN mask bits up to vl
 vmsof.m
 viota.m, vid.v                              one per destination group
@@ -492,59 +494,92 @@ that vcompress.vm writes after a poisoned mask word.
 FP reductions
 ~~~~~~~~~~~~~
 
-vfredosum and vfwredosum add strictly in element order: the running value
-starts at vs1[0] and each active element of vs2, in ascending index, is added
-to it with one rounding per addition. vfwredosum widens each element to
-2 x SEW exactly before the addition.
-
-vfredusum and vfwredusum add in this tree order, which the reference model
-follows:
-
-- Level 0 is the VLMAX elements of vs2 in index order. vfwredusum widens each
-  element to 2 x SEW exactly first.
-- Node i of level l + 1 is the sum of nodes 2i and 2i + 1 of level l, rounded
-  once. Level log2(VLMAX) is a single node, the tree sum.
-- An element that is masked off or at or past vl is absent. A sum with one
-  absent input is the other input, unchanged and without rounding, and a sum
-  of two absent inputs is absent.
-- The result is vs1[0] + tree sum, rounded once, or vs1[0] unchanged when the
-  tree sum is absent.
-
-Each element group is a subtree of this tree, so the group sums can be formed
-one group per cycle and combined as they arrive. fflags are the OR of the
-flags of every addition performed. vfredmin and vfredmax use the same order.
-
 The FP reductions run in their own engine (``pv_perm_fred``) beside the
-integer tree. It walks the elements of one group in index order, one element
-per cycle while no addition is pending, and the next group is read meanwhile
-and waits in a one-group buffer. Every addition goes through one lane adder
-(``pv_fpu_fma`` with b = 1.0 of the format, one FP64 or one FP32 sum at a
-time). A returning sum feeds the adder again in the cycle it arrives, so a
-chain of dependent additions issues one every four cycles. vfredmin and
-vfredmax compare in one cycle and do not use the adder.
+integer tree. It has one pipelined adder per lane (``pv_perm_fadd``), which
+adds, or takes the minimum or maximum, with no multiplier. In PV-A the lane
+adder holds one FP64 adder and two FP32 adders
+(``pv_perm_fadd_core``), so it performs one FP64 or two FP32 operations per
+cycle. In PV-E it holds one FP32 adder. Each adder has four stages:
 
-We keep the tree order with a stack of finished subtrees:
+==============  ==========================================================
+stage           work
+==============  ==========================================================
+1               classify, order the operands by magnitude, NaN, infinity,
+                minimum and maximum results, one-operand pass
+2               align the smaller significand, with a sticky bit
+3               add or subtract, count leading zeros
+4               normalize, round under frm, pack, flags
+==============  ==========================================================
 
-- Each element enters as a node of level 0, present or absent.
-- While the top of the stack has the level of the node, the two are combined
-  into one node a level higher. Two present inputs are added (or compared),
-  and an absent input passes the other unchanged.
-- After the final group the subtrees left on the stack are folded from the
-  top, because every element past that group is absent.
-- The tree sum, if present, is combined with vs1[0].
+A result that lands in the subnormal range of an addition is exact, so the
+adder never raises UF. A NaN result is the canonical NaN.
 
-The ordered sums keep a single running value that starts at vs1[0] instead of
-the stack. vfwredusum and vfwredosum widen each FP32 element to FP64 exactly
-as it enters. A signalling NaN keeps its kind through the widening, so the
-addition that first meets it raises NV.
+The order of the operations is fixed by the interface specification (FP
+reduction order), and the engine follows it directly:
 
-A step of an FP reduction requests its operands only once the engine has
-moved the previous group out of its buffer. As with the integer reductions, the next
-instruction waits until the result is queued. The rounding mode is
-``uop.frm``, read as the FPU reads it. The flags are the OR over every
-addition and comparison and travel with the completion (``cpl_t.fflags``), so
-commit applies them in program order. FP64 and the widening forms exist only
-in PV-A, and PV-E reduces FP32 only.
+- The tree forms (vfredusum, vfredmin, vfredmax, vfwredusum) give each adder
+  stream four partial values, one per adder stage. Entry j of a stream goes
+  into partial value j mod 4. A partial value is written back when its
+  result leaves the adder and is used again in that cycle, so entry j + 4
+  issues four cycles after entry j and one source group enters per cycle.
+  vfwredusum has one FP64 stream per lane and takes two cycles per group.
+- Absent elements and partial values go through the adder as a pass with
+  no operation and no flags, so the schedule does not depend on the mask.
+- After the final group the engine waits until the last result leaves the
+  adders. It then combines in fixed steps of one adder latency each:
+  P0 + P1 and P2 + P3, their sum, in PV-A at FP32 the two streams of a
+  lane, the lane pairs (0 + 1, 2 + 3), in PV-A the two lane pairs, and
+  vs1[0] + total in lane 0. The cross-lane steps take their second operand
+  straight from the other lane's partial value register.
+- The ordered forms (vfredosum, vfwredosum) use the adder of lane 0. The
+  running value starts at vs1[0], and each active element is added once the
+  previous sum has left the adder, one element per adder latency. An
+  inactive element costs one cycle and no addition. The element walk moves
+  from one buffered group to the next without a lost cycle.
+
+Groups arrive in a four-entry buffer. The tree forms that are not widening
+take one group per cycle and never fill it. Ordered and widening forms read
+a group only when the walker holds a credit for a buffer entry, and the
+engine returns the credit when the group leaves the buffer.
+
+vfwredusum and vfwredosum widen each FP32 element to FP64 exactly as it
+enters. A signalling NaN keeps its kind through the widening, so the
+addition that first meets it raises NV. The flags are the OR over every
+operation performed and travel with the completion (``cpl_t.fflags``), so
+commit applies them in program order. The rounding mode is ``uop.frm``, read
+as the FPU reads it. FP64 and the widening forms exist only in PV-A, and
+PV-E reduces FP32 only.
+
+A squash marks the buffered groups of the instruction dead, and dead groups
+leave the buffer one per cycle without an operation. If the final group was
+read, the engine still pushes a dead result, so that its write-back credit
+returns. Sums of a squashed reduction may still be in the adders when the
+next one starts. Every issue carries a two-bit epoch of its reduction, and
+a result of an older epoch is dropped. A reset empties the buffer and the
+adder pipelines. As with the integer reductions, the next instruction waits
+until the result is queued.
+
+Timed alone with ``make synth-unit UNIT=pv_perm_fred``, the engine has its
+worst path in stage 4 of an FP64 adder (normalize and round), not in the
+feedback of a result into stage 1. The figures are in the table of modules
+timed alone.
+
+``make test-perm`` measures at LMUL 8, VLMAX and full grant, from the first
+source read to the result write. vfredmin and vfredmax follow the schedule
+of vfredusum. The ordered target is four cycles per element plus 12. PV-E
+has no tree target, and its figure is given for reference.
+
+================================  ======  ==========  ========
+instruction                       build   target      measured
+================================  ======  ==========  ========
+vfredusum FP32                    PV-A    64          56
+vfredusum FP64                    PV-A    64          51
+vfwredusum                        PV-A    80          67
+vfredosum FP32, vfwredosum        PV-A    524         518
+vfredosum FP64                    PV-A    268         262
+vfredusum FP32                    PV-E    none        62
+vfredosum FP32                    PV-E    268         262
+================================  ======  ==========  ========
 
 vfmv.f.s, vfmv.s.f, vfslide1up and vfslide1down decode as illegal in a build
 without the FPU, because their scalar comes from the FP registers, and so do
@@ -1047,7 +1082,8 @@ pv_fpu_lane           64,084    757               none
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
 pv_mul_lane           39,108    1,252             none
-pv_perm_fred          62,436    190               164
+pv_perm_fadd          9,161     1,149             none
+pv_perm_fred          52,606    734               471
 pv_perm_mask          14,887    824               1,676
 pv_perm_net           59,438    494               2,004
 pv_seq_rd             68,420    646               1,838

@@ -271,25 +271,6 @@ Weaknesses
        instruction only when the result is queued, about nine cycles in
        PV-A, to keep write-back in program order.
      - Permute unit design.
-   * - FP reductions run one element at a time through a single lane adder,
-       so the tree reductions fall well short of the goal of one element
-       group per cycle. vfredosum meets one element per adder latency but
-       loses one cycle at every group boundary. ``make test-perm`` measures
-       at VLMAX, LMUL 8 and full grant: vfredusum takes 796 cycles at FP32
-       and 412 at FP64, vfredosum 538 and 282 in PV-A, and 428 and 298
-       cycles at FP32 in PV-E.
-     - Permute unit design.
-   * - The FP reduction engine meets 2.5 ns by only 190 ps (62,436 cells with
-       its adder), before placement and wires. The stack top now sits in a
-       register, and the longest path runs from the engine's state through
-       the adder operand selection and the operand unpacking into stage 1
-       of the adder, where a returning sum also enters in the cycle it
-       arrives.
-     - ``make synth-unit UNIT=pv_perm_fred``.
-   * - The permute unit testbench checks FP reductions without squashes or
-       resets in flight. Squashes of FP reductions are covered only by the
-       top-level programs with wrong-path instructions.
-     - Permute unit testbench.
    * - Poison in viota.m, vmsbf.m, vmsif.m, vmsof.m and vcompress.vm is
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.

@@ -63,9 +63,12 @@ model. The measured results below are PV-A figures.
   vxsat, and an iterative divider with early out for vdiv, vdivu, vrem and
   vremu.
 - Permute and reduce unit with one cross-lane network: slides, gathers,
-  compress, integer tree reductions, FP reductions (tree and ordered sums,
-  minimum and maximum, widening sums) with their flags, mask counts and scans,
-  viota, vid and scalar moves.
+  compress, integer tree reductions, mask counts and scans, viota, vid and
+  scalar moves. FP reductions run on an add-only pipelined adder per lane:
+  unordered sums, minimum, maximum and widening sums take one source group
+  per cycle into four interleaved partial values per adder stream and combine
+  them in the fixed order of the specification, and ordered sums add one
+  element per adder latency, all with their flags.
 - FP32 and FP64 lanes with a four-stage fused multiply-add at one element
   group per cycle, widening FP32 to FP64 forms, compares into masks, sign
   injection, min and max, classify, merge, every conversion, the 7-bit
@@ -151,6 +154,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 25 cycles, missed | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 90.3 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
+| vfredusum at LMUL 8 and VLMAX, first source read to result write (PV-A) | at most 64 cycles at FP32 and FP64 | 56 (FP32), 51 (FP64) | `make test-perm` |
+| vfwredusum at LMUL 8 and VLMAX, the same (PV-A) | at most 80 cycles | 67 | `make test-perm` |
+| vfredosum at LMUL 8 and VLMAX, the same (PV-A) | one element per adder latency plus a few cycles, checked as 4 x vl + 12 | 518 for 128 FP32 elements, 262 for 64 FP64 elements | `make test-perm` |
 
 ### Synthesis
 
