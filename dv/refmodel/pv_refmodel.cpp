@@ -69,7 +69,11 @@ std::string hex(uint64_t value) {
 }
 
 Config config_pv_a() { return Config{512, 64}; }
-Config config_pv_e() { return Config{256, 32}; }
+Config config_pv_e() {
+  Config config{256, 32};
+  config.lanes = 2;
+  return config;
+}
 
 RefModel::RefModel(const Config &cfg, MemPort &mem)
     : config(cfg), vlenb(cfg.vlen / 8), vreg(32 * (cfg.vlen / 8), 0), mem_(mem) {}

@@ -31,7 +31,7 @@ enum CsrAddr : uint32_t {
 
 struct Config {
   unsigned vlen = 512;
-  unsigned elen = 64;
+  unsigned elen = 64;  // also the lane width
   bool has_perm = true;  // scalar moves, vid, vcpop and vfirst
   bool has_mul = true;   // multiply, divide and vsmul
   bool has_fp = true;    // FP32, and FP64 at ELEN 64
@@ -44,6 +44,7 @@ struct Config {
   // vfredusum and vfwredusum in element order, as Spike adds them, instead
   // of the tree order of the permute unit.
   bool float_sum_in_order = false;
+  unsigned lanes = 4;
 };
 
 Config config_pv_a();
@@ -142,8 +143,9 @@ class RefModel {
   Outcome exec_permute(uint32_t insn, const Operands &ops, uint64_t limit);
   Outcome exec_float(uint32_t insn, const Operands &ops, uint64_t limit);
   Outcome illegal(uint32_t insn);
-  uint64_t unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
-                         const std::vector<bool> &present, unsigned mode, unsigned &flags) const;
+  uint64_t tree_reduce(unsigned width, unsigned source_width, unsigned op, uint64_t start,
+                       const std::vector<uint64_t> &leaves, const std::vector<bool> &present, unsigned mode,
+                       unsigned &flags) const;
   uint64_t in_order_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
                         const std::vector<bool> &present, unsigned mode, unsigned &flags) const;
 

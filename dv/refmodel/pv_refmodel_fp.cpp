@@ -512,6 +512,24 @@ uint64_t min_max(const Format &f, uint64_t a, uint64_t b, bool max, unsigned &fl
   return ((x < y) != max) ? a : b;
 }
 
+enum ReduceOp : unsigned { REDUCE_SUM = 0, REDUCE_MIN = 1, REDUCE_MAX = 2 };
+
+// FP32 to FP64 exactly. A NaN keeps its sign, payload and kind, so a
+// signalling NaN raises NV only where it is added.
+uint64_t widen_keeping_kind(uint64_t a) {
+  const Value x = unpack(FP32, a);
+  const uint64_t sign = uint64_t(x.negative) << 63;
+  switch (x.kind) {
+    case Value::NAN_VALUE: return sign | FP64.exponent_field() | (uint64_t(a & FP32.fraction_mask()) << 29);
+    case Value::INFINITE: return FP64.infinity(x.negative);
+    case Value::ZERO: return FP64.zero(x.negative);
+    default: {
+      unsigned flags = 0;
+      return round_pack(FP64, x.negative, x.sig, x.exp, false, RNE, flags);
+    }
+  }
+}
+
 bool compare(const Format &f, unsigned f6, uint64_t a, uint64_t b, unsigned &flags) {
   const bool quiet_compare = f6 == 0x18 || f6 == 0x1c;
   const bool any_nan = is_nan(f, a) || is_nan(f, b);
@@ -626,11 +644,15 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
       if (vstart != 0) return illegal(insn);
       if (!aligned_to(vs2, lmul)) return illegal(insn);
       if (vl == 0) return finish(0, true);
+      const bool in_tree = f6 == 0x31 && !config.float_sum_in_order;
       std::vector<uint64_t> leaves;
       std::vector<bool> present;
       for (uint64_t i = 0; i < vl; ++i) {
+        const uint64_t value = element(vs2, i, width);
         present.push_back(active(i));
-        leaves.push_back(active(i) ? convert(narrow, wide, element(vs2, i, width), mode, flags) : 0);
+        if (!active(i)) leaves.push_back(0);
+        else if (in_tree) leaves.push_back(widen_keeping_kind(value));
+        else leaves.push_back(convert(narrow, wide, value, mode, flags));
       }
       const uint64_t start = element(vs1, 0, 2 * width);
       uint64_t result;
@@ -638,10 +660,10 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
         result = start;
         for (uint64_t i = 0; i < vl; ++i)
           if (present[i]) result = add(wide, result, leaves[i], mode, flags);
-      } else if (config.float_sum_in_order) {
-        result = in_order_sum(wide.width, start, leaves, present, mode, flags);
+      } else if (in_tree) {
+        result = tree_reduce(wide.width, width, REDUCE_SUM, start, leaves, present, mode, flags);
       } else {
-        result = unordered_sum(wide.width, start, leaves, present, mode, flags);
+        result = in_order_sum(wide.width, start, leaves, present, mode, flags);
       }
       set_element(vd, 0, 2 * width, result);
       vstart = 0;
@@ -770,26 +792,20 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
     if (vl == 0) return finish(0, true);
     uint64_t acc = element(vs1, 0, width);
     unsigned flags = 0;
-    if (f6 == 0x01) {
-      std::vector<uint64_t> leaves;
-      std::vector<bool> present;
-      for (uint64_t i = 0; i < vl; ++i) {
-        present.push_back(active(i));
-        leaves.push_back(element(vs2, i, width));
-      }
-      if (config.float_sum_in_order)
-        acc = in_order_sum(width, acc, leaves, present, mode, flags);
-      else
-        acc = unordered_sum(width, acc, leaves, present, mode, flags);
+    std::vector<uint64_t> leaves;
+    std::vector<bool> present;
+    for (uint64_t i = 0; i < vl; ++i) {
+      present.push_back(active(i));
+      leaves.push_back(element(vs2, i, width));
+    }
+    if (f6 == 0x03) {
+      for (uint64_t i = 0; i < vl; ++i)
+        if (present[i]) acc = add(fmt, acc, leaves[i], mode, flags);
+    } else if (f6 == 0x01 && config.float_sum_in_order) {
+      acc = in_order_sum(width, acc, leaves, present, mode, flags);
     } else {
-      for (uint64_t i = 0; i < vl; ++i) {
-        if (!active(i)) continue;
-        const uint64_t value = element(vs2, i, width);
-        if (f6 == 0x05 || f6 == 0x07)
-          acc = min_max(fmt, acc, value, f6 == 0x07, flags);
-        else
-          acc = add(fmt, acc, value, mode, flags);
-      }
+      const unsigned op = f6 == 0x01 ? REDUCE_SUM : f6 == 0x05 ? REDUCE_MIN : REDUCE_MAX;
+      acc = tree_reduce(width, width, op, acc, leaves, present, mode, flags);
     }
     set_element(vd, 0, width, acc);
     vstart = 0;
@@ -872,32 +888,61 @@ Outcome RefModel::exec_float(uint32_t insn, const Operands &ops, uint64_t limit)
   return finish(flags, true);
 }
 
-// Unordered sum as a tree: element pairs (0,1), (2,3) and so on are added,
-// then pairs of those sums, up to one root, which is added to the scalar. A
-// node with one input missing (masked off or past vl) passes the other on
-// unchanged, and with no active element the scalar is the result as it is.
-uint64_t RefModel::unordered_sum(unsigned width, uint64_t start, const std::vector<uint64_t> &leaves,
-                                 const std::vector<bool> &present, unsigned mode, unsigned &flags) const {
+// Unordered reductions in the order of the permute unit. Every lane has one
+// adder stream per element slot (one per lane when widening), each stream
+// folds its entries into four partial values by entry number mod 4, and the
+// partials, streams and lanes are then combined in a fixed pairwise tree.
+// Combining with an absent value performs no operation, so it raises no flag.
+uint64_t RefModel::tree_reduce(unsigned width, unsigned source_width, unsigned op, uint64_t start,
+                               const std::vector<uint64_t> &leaves, const std::vector<bool> &present, unsigned mode,
+                               unsigned &flags) const {
+  struct Partial {
+    uint64_t value = 0;
+    bool here = false;
+  };
   const Format &f = format_of(width);
-  std::vector<uint64_t> level = leaves;
-  std::vector<bool> here = present;
-  while (level.size() > 1) {
-    std::vector<uint64_t> next;
-    std::vector<bool> next_here;
-    for (size_t i = 0; i < level.size(); i += 2) {
-      const bool left = here[i];
-      const bool right = i + 1 < level.size() && here[i + 1];
-      if (left && right)
-        next.push_back(add(f, level[i], level[i + 1], mode, flags));
-      else
-        next.push_back(left ? level[i] : right ? level[i + 1] : 0);
-      next_here.push_back(left || right);
+  auto combine = [&](const Partial &a, const Partial &b) {
+    if (!a.here) return b;
+    if (!b.here) return a;
+    const uint64_t value =
+        op == REDUCE_SUM ? add(f, a.value, b.value, mode, flags) : min_max(f, a.value, b.value, op == REDUCE_MAX, flags);
+    return Partial{value, true};
+  };
+  auto pairwise = [&](std::vector<Partial> level) {
+    while (level.size() > 1) {
+      std::vector<Partial> next;
+      for (size_t i = 0; i < level.size(); i += 2) next.push_back(combine(level[i], level[i + 1]));
+      level.swap(next);
     }
-    level.swap(next);
-    here.swap(next_here);
+    return level[0];
+  };
+
+  // Streams
+  const unsigned lanes = config.lanes;
+  const unsigned slots = config.elen / source_width;
+  const bool widening = width != source_width;
+  const unsigned streams = widening ? 1 : slots;
+  std::vector<std::vector<Partial>> partials(lanes * streams, std::vector<Partial>(4));
+  for (size_t i = 0; i < leaves.size(); ++i) {
+    if (!present[i]) continue;
+    const size_t group = i / (lanes * slots);
+    const unsigned lane = unsigned(i % (lanes * slots)) / slots;
+    const unsigned slot = unsigned(i % slots);
+    const size_t entry = widening ? slots * group + slot : group;
+    Partial &partial = partials[lane * streams + (widening ? 0 : slot)][entry % 4];
+    partial = combine(partial, Partial{leaves[i], true});
   }
-  if (level.empty() || !here[0]) return start;
-  return add(f, start, level[0], mode, flags);
+
+  // Combine tree
+  std::vector<Partial> lane_results;
+  for (unsigned lane = 0; lane < lanes; ++lane) {
+    std::vector<Partial> stream_results;
+    for (unsigned stream = 0; stream < streams; ++stream) stream_results.push_back(pairwise(partials[lane * streams + stream]));
+    lane_results.push_back(pairwise(stream_results));
+  }
+  const Partial total = pairwise(lane_results);
+  if (!total.here) return start;
+  return combine(Partial{start, true}, total).value;
 }
 
 // The same sum in element order, as Spike forms it. With no active element
