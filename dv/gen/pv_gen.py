@@ -67,7 +67,7 @@ FLOAT_EXTRA = {
 # with the codes that seed them
 EXTENDED_KINDS = {"fpall": 7, "mulall": 8, "permall": 9, "memforms": 10,
                   "memfof": 11, "memmask": 12, "memindexed": 13, "memsegment": 14, "memmasked": 15,
-                  "memindexedcorner": 16, "memsegmentcorner": 17}
+                  "memindexedcorner": 16, "memsegmentcorner": 17, "fred": 18}
 # Fault campaign kinds: each checks one access form beside the built ones, so
 # that its programs are the same for Spike and for a build with only that form.
 CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexed"}, "memsegment": {"segment"},
@@ -77,6 +77,8 @@ CAMPAIGN_FORMS = {"memfof": {"fof"}, "memmask": {"mask"}, "memindexed": {"indexe
 # of their own so that the listed seeds of the plain campaigns keep their
 # programs.
 CORNER_CAMPAIGNS = {"memindexedcorner": "memindexed", "memsegmentcorner": "memsegment"}
+FLOAT_REDUCTIONS = ["vfredusum", "vfredosum", "vfredmin", "vfredmax"]
+WIDENING_REDUCTIONS = ["vfwredusum", "vfwredosum"]
 # Sparse v0 patterns, so that whole beats and pages of a masked access are inactive
 SPARSE_MASKS = [0x0, 0x1, 0x8000000000000001, 0xff00, 0xffffffff00000000, 0x00000000000000f0,
                 0x0101010101010101, 0x7777777777777777]
@@ -998,6 +1000,97 @@ class Generator:
         else:
             self.arith(simple_only=True)
 
+    # FP REDUCTIONS
+    def reduction_values(self, width, count):
+        """Operands near one scale, so that sums round and cancel, with specials among them."""
+        mantissa = 23 if width == 32 else 52
+        top = (1 << (11 if width == 64 else 8)) - 1
+        scale = self.rng.choice([1, 2, top // 2 + self.rng.randint(-8, 8), top - 2 - self.rng.randint(0, 2)])
+        special_rate = self.rng.choice([0.0, 0.05, 0.3])
+        values = []
+        for _ in range(count):
+            if self.rng.random() < special_rate:
+                values.append(self.rng.choice(FLOAT_SPECIAL[width] + FLOAT_EXTRA[width]))
+            elif self.rng.random() < 0.1:
+                # subnormal
+                values.append((self.rng.getrandbits(1) << (width - 1)) | self.rng.getrandbits(mantissa))
+            else:
+                exponent = max(1, min(top - 1, scale + self.rng.randint(-2, 2)))
+                fraction = self.rng.choice([self.rng.getrandbits(mantissa), self.rng.getrandbits(3) << (mantissa - 3),
+                                            (1 << mantissa) - 1])
+                values.append((self.rng.getrandbits(1) << (width - 1)) | (exponent << mantissa) | fraction)
+        return values
+
+    def reduction_mask(self):
+        roll = self.rng.random()
+        if roll < 0.5:
+            eew = self.elen
+            values = [self.rng.choice(SPARSE_MASKS + [self.rng.getrandbits(64)] * 4) & ((1 << eew) - 1)
+                      for _ in range(self.vlen // eew)]
+            label = f"value_table_{len(self.tables)}"
+            self.tables.append((label, eew, values))
+            self.emit(f"la a5, {label}")
+            self.emit(f"vsetvli a2, zero, e{eew}, m1, ta, ma")
+            self.emit(f"vle{eew}.v v0, (a5)")
+            self.restore_vtype()
+        else:
+            # A compare producer that the reduction chains on
+            source = self.pick_reg(self.lmul)
+            self.emit(f"{self.rng.choice(['vmflt.vf', 'vmfge.vf', 'vmfeq.vf', 'vmfne.vf'])} v0, v{source}, "
+                      f"{self.float_scalar()}")
+
+    def restore_vtype(self):
+        self.emit(f"li a1, {self.vl}")
+        self.emit(f"vsetvli a2, a1, e{self.sew}, {LMUL_NAME[self.lmul]}, tu, mu")
+
+    def reduction_step(self):
+        sew, lmul = self.sew, self.lmul
+        widening = sew == 32 and self.elen == 64 and self.rng.random() < 0.3
+        name = self.rng.choice(WIDENING_REDUCTIONS if widening else FLOAT_REDUCTIONS)
+        masked = self.rng.random() < 0.4
+        suffix = ", v0.t" if masked else ""
+        if self.rng.random() < 0.3:
+            self.emit(f"csrwi frm, {self.rng.randrange(5)}")
+        if masked:
+            self.reduction_mask()
+
+        # Source group, written by a load or by an FP producer just before
+        roll = self.rng.random()
+        values = self.reduction_values(sew, max(1, self.vlmax()))
+        if roll < 0.5:
+            vs2 = self.load_table(values)
+        else:
+            vs2 = self.pick_reg(lmul, avoid_v0=masked)
+            other = self.load_table(values)
+            producer = self.rng.choice(["vfadd.vv", "vfmul.vv", "vfsub.vv", "vfmacc.vv", "vfsgnjn.vv"])
+            self.emit(f"{producer} v{vs2}, v{other}, v{self.pick_reg(lmul)}")
+        if vs2 is None:
+            return
+
+        # Start value, often the result of the previous reduction
+        start_width = 2 * sew if widening else sew
+        vs1 = self.rng.randrange(32)
+        if self.last_written is not None and self.rng.random() < 0.4:
+            vs1 = self.last_written
+        elif self.rng.random() < 0.5 and start_width == sew:
+            self.emit(f"vfmv.s.f v{vs1}, {self.float_scalar()}")
+        vd = self.rng.randrange(1 if masked else 0, 32)
+        self.emit(f"{name}.vs v{vd}, v{vs2}, v{vs1}{suffix}")
+        self.last_written = vd
+
+        # Consumers
+        roll = self.rng.random()
+        if roll < 0.3:
+            self.emit(f"vfmv.f.s ft1, v{vd}")
+            self.emit(f"li t2, {DATA_BASE + self.rng.randrange(0, DATA_BYTES, 8):#x}")
+            self.emit(f"fs{'d' if start_width == 64 else 'w'} ft1, 0(t2)")
+        elif roll < 0.5:
+            self.emit("csrr a6, fflags")
+            self.emit(f"li t2, {DATA_BASE + self.rng.randrange(0, DATA_BYTES, 8):#x}")
+            self.emit("sd a6, 0(t2)")
+            self.emit("csrwi fflags, 0")
+        self.observe(vd, 0)
+
     def extended_step(self, kind):
         if self.arith_restart and self.vl > 1 and self.rng.random() < 0.03:
             # Whatever vector instruction comes next starts at this vstart
@@ -1006,6 +1099,8 @@ class Generator:
         if roll < 0.08:
             if kind == "fpall":
                 self.float_vset()
+            elif kind == "fred":
+                self.vset(sew=self.rng.choice([w for w in (32, 64) if self.float_width_ok(w)]))
             else:
                 self.vset()
         elif roll < 0.10:
@@ -1030,6 +1125,11 @@ class Generator:
                 self.multiply_op(sew * 2 <= self.elen and lmul < 3, masked, ", v0.t" if masked else "")
         elif kind == "permall":
             self.permute_full()
+        elif kind == "fred":
+            if roll < 0.15:
+                self.float_full()
+            else:
+                self.reduction_step()
         else:
             if roll < 0.75:
                 self.memory()
@@ -1111,7 +1211,7 @@ def main():
     generator.built_forms_only = args.built_forms
     generator.multiply = args.kind in ("mul", "mulall")
     generator.permute = args.kind in ("perm", "permall")
-    generator.float = args.kind in ("fp", "fpall")
+    generator.float = args.kind in ("fp", "fpall", "fred")
     if args.kind in EXTENDED_KINDS:
         generator.chain = True
     if args.kind == "memforms":
