@@ -192,6 +192,8 @@ class CoreModel {
   std::function<void(unsigned word, uint64_t since)> on_v0_read;
   // Whether the index group of an indexed load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
+  // Whether the source of a scalar-returning instruction could have been poisoned since it was accepted
+  std::function<bool(uint32_t insn, uint64_t since)> scalar_may_be_poisoned;
   // Called after the model executes a retired instruction, with the registers before it
   std::function<void(const std::vector<uint8_t> &before, const std::string &where)> on_executed;
   // CSRs of the unit that the reference model does not hold (the PV-E range
@@ -872,6 +874,7 @@ class CoreModel {
     const std::string where = hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(entry.tag);
     const bool is_store = (entry.insn & 0x7f) == 0x27;
     const bool index_poisoned = index_may_be_poisoned && index_may_be_poisoned(entry.insn, entry.accept_cycle);
+    const bool scalar_poisoned = scalar_may_be_poisoned && scalar_may_be_poisoned(entry.insn, entry.accept_cycle);
     const bool soak_store = is_store && data_state && RefModel::is_memory(entry.insn);
     const std::vector<MaskWord> mask_words = is_store ? std::vector<MaskWord>() : poisoned_mask_words(entry);
 
@@ -912,13 +915,15 @@ class CoreModel {
     // v0 word traps with cause 19 at the first element at or above vstart
     // that the word governs, and an indexed access that met a poisoned index
     // word traps at some element. The model runs only up to the unit's
-    // vstart and must not fault below it.
-    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR && (!mask_words.empty() || index_poisoned)) {
+    // vstart and must not fault below it. A scalar-returning instruction
+    // whose source could hold poison traps before it starts.
+    if (status == 1 && top_.rsp_cause_o == CAUSE_HW_ERROR &&
+        (!mask_words.empty() || index_poisoned || scalar_poisoned)) {
       ++traps;
       ++poison_traps;
       if (top_.rsp_tval_o != 0)
         report_.error(cycle_, "hardware-error trap with tval " + hex(top_.rsp_tval_o) + " at " + where);
-      if (!index_poisoned) check_mask_trap(mask_words, entry, rsp_vstart, where);
+      if (!index_poisoned && !scalar_poisoned) check_mask_trap(mask_words, entry, rsp_vstart, where);
       const std::vector<uint8_t> before = model_.vreg;
       const uint64_t first = model_.vstart;
       const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
@@ -992,6 +997,10 @@ class CoreModel {
   // A v0 word that was poisoned, or whose poison changed, between the accept
   // of a masked access and its retirement, with the first element from
   // vstart to vl-1 that it governs
+  // Register-file lane words, which poison covers whole
+  static constexpr unsigned WORD_BYTES = Soak::WORD_BYTES;
+  static constexpr unsigned WORD_BITS = 8 * WORD_BYTES;
+
   struct MaskWord {
     unsigned word;
     uint64_t first;
@@ -1008,8 +1017,8 @@ class CoreModel {
     if (!v0_states || !is_masked_access(entry.insn)) return words;
     const std::vector<unsigned> states = v0_states(entry.accept_cycle);
     for (unsigned word = 0; word < states.size(); ++word) {
-      const uint64_t first = std::max<uint64_t>(model_.vstart, 64ull * word);
-      if (states[word] != Soak::WORD_CLEAN && first < model_.vl && first < 64ull * (word + 1))
+      const uint64_t first = std::max<uint64_t>(model_.vstart, uint64_t(WORD_BITS) * word);
+      if (states[word] != Soak::WORD_CLEAN && first < model_.vl && first < uint64_t(WORD_BITS) * (word + 1))
         words.push_back({word, first, states[word]});
     }
     return words;
@@ -1055,13 +1064,13 @@ class CoreModel {
           top_.rsp_vstart_o == model_.vstart)
         break;
       if (unit_trap && top_.rsp_vstart_o < model_.vstart) break;
-      const uint64_t word = model_.vstart / 64;
+      const uint64_t word = model_.vstart / WORD_BITS;
       const bool unsure = std::any_of(words.begin(), words.end(), [&](const MaskWord &candidate) {
         return candidate.word == word && candidate.state == Soak::WORD_MIXED;
       });
       if (!unsure || skipped.count(word)) break;
       skipped.insert(word);
-      std::fill(model_.vreg.begin() + 8 * word, model_.vreg.begin() + 8 * word + 8, 0);
+      std::fill(model_.vreg.begin() + WORD_BYTES * word, model_.vreg.begin() + WORD_BYTES * (word + 1), 0);
       std::vector<ByteWrite> writes = std::move(out.writes);
       out = model_.execute(entry.insn, entry.ops, limit);
       writes.insert(writes.end(), out.writes.begin(), out.writes.end());
@@ -1116,7 +1125,7 @@ class CoreModel {
   // every data byte set to the number of its word tells which word each
   // stored byte comes from.
   Outcome run_store(const Entry &entry, uint64_t limit, std::vector<ByteSource> &sources) {
-    const unsigned words_per_reg = model_.vlenb / 8;
+    const unsigned words_per_reg = model_.vlenb / WORD_BYTES;
     const unsigned data = (entry.insn >> 7) & 31;
     const unsigned regs = data_regs(entry.insn);
     std::vector<unsigned> states;
@@ -1138,7 +1147,7 @@ class CoreModel {
         unsure = true;
         continue;
       }
-      std::fill(model_.vreg.begin() + 8 * word.word, model_.vreg.begin() + 8 * word.word + 8, 0);
+      std::fill(model_.vreg.begin() + WORD_BYTES * word.word, model_.vreg.begin() + WORD_BYTES * (word.word + 1), 0);
       ++mask_drops;
     }
     if (unsure) ++unsure_stores;
@@ -1154,8 +1163,8 @@ class CoreModel {
     std::vector<ByteWrite> tagged;
     if (tag) {
       for (size_t word = 0; word < states.size(); ++word)
-        std::fill(model_.vreg.begin() + 8 * (data * words_per_reg + word),
-                  model_.vreg.begin() + 8 * (data * words_per_reg + word + 1), uint8_t(word + 1));
+        std::fill(model_.vreg.begin() + WORD_BYTES * (data * words_per_reg + word),
+                  model_.vreg.begin() + WORD_BYTES * (data * words_per_reg + word + 1), uint8_t(word + 1));
       tagged = model_.execute(entry.insn, entry.ops, limit).writes;
       restore_model(state);
       hart_.mem.bytes = memory;

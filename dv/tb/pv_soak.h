@@ -31,16 +31,27 @@ enum ErrKind : unsigned {
 // that must account for them.
 class Soak {
  public:
-  static constexpr unsigned BANKS = 2;
+#ifdef PV_BUILD_E
+  static constexpr unsigned LANES = 2;
+  static constexpr unsigned DATA_BITS = 32;
+  static constexpr unsigned CODEWORD_BITS = 40;
+#else
   static constexpr unsigned LANES = 4;
-  static constexpr unsigned ROWS = 32;
-  static constexpr unsigned CODEWORD_BITS = 73;
   static constexpr unsigned DATA_BITS = 64;
-  static constexpr unsigned COPIES = 5;     // read ports 0 to 2, merge copy 3, v0 copy 4
+  static constexpr unsigned CODEWORD_BITS = 73;
+#endif
+  static constexpr unsigned BANKS = 2;
+  static constexpr unsigned COPIES = 5;  // read ports 0 to 2, merge copy 3, v0 copy 4
   static constexpr unsigned MERGE_COPY = 3;
   static constexpr unsigned V0_COPY = 4;
-  static constexpr unsigned REG_WORDS = 8;  // 64-bit words of one register
+  static constexpr unsigned WORD_BYTES = DATA_BITS / 8;  // one lane word
+  static constexpr unsigned REG_WORDS = 8;               // lane words of one register in both builds
+  static constexpr unsigned REG_ROWS = REG_WORDS / LANES / BANKS;  // rows of one register in each bank
+  static constexpr unsigned ROWS = 32 * REG_ROWS;
   static constexpr unsigned POISON_BIT = DATA_BITS;
+
+  // The v0 copy of a bank holds the rows of v0 in that bank, one word per lane.
+  static unsigned v0_address(unsigned row, unsigned lane) { return row * LANES + lane; }
 
   // A register-file word seen over a stretch of cycles
   enum WordState : unsigned { WORD_CLEAN = 0, WORD_POISONED = 1, WORD_MIXED = 2 };
@@ -57,7 +68,9 @@ class Soak {
   int only_copy = -1;         // flips in one copy only, for directed runs
   uint64_t singles = 0, doubles = 0, corrected = 0, uncorrectable = 0, dropped = 0, overwritten = 0, rewritten = 0;
 
-  bool enabled() const { return interval != 0; }
+  bool directed = false;      // only the flips placed by poison_word, with every soak check on
+
+  bool enabled() const { return interval != 0 || directed; }
 
   void reset() {
     std::fill(poison_until_, poison_until_ + 32, 0);
@@ -73,7 +86,21 @@ class Soak {
     if (!enabled() || cycle_ == 0) return;
     if (cycle_ % 64 == 0) look_for_rewrites();
     sample_v0();
-    if (inject_flips && cycle_ % interval == 0) inject();
+    if (inject_flips && interval && cycle_ % interval == 0) inject();
+  }
+
+  // A double-bit error in one lane word of every read-port copy and of the
+  // merge copy, so that whichever port reads the word meets it
+  void poison_word(unsigned reg, unsigned word) {
+    Flip flip{};
+    const unsigned group = reg * (REG_WORDS / LANES) + word / LANES;
+    flip.bank = group % BANKS;
+    flip.row = group / BANKS;
+    flip.lane = word % LANES;
+    for (unsigned copy = 0; copy <= MERGE_COPY; ++copy) {
+      flip.copy = copy;
+      place(flip, 1, 2);
+    }
   }
 
   bool open() const {
@@ -91,9 +118,7 @@ class Soak {
     const unsigned bank = group % BANKS;
     const unsigned row = group / BANKS;
     for (auto &flip : flips_) {
-      if (flip.clean || flip.bank != bank) continue;
-      if (flip.copy != V0_COPY && flip.row != row) continue;
-      if (flip.copy == V0_COPY && row != 0) continue;
+      if (flip.clean || flip.bank != bank || flip.row != row) continue;
       const bool replaced = (whole >> flip.lane) & 1;
       if (!((touched >> flip.lane) & 1) || (flip.copy == MERGE_COPY && !replaced)) continue;
       flip.touched = true;
@@ -125,10 +150,8 @@ class Soak {
   bool may_be_poisoned(unsigned reg, uint64_t since) const {
     if (reg >= 32) return false;
     if (poison_until_[reg] >= since && poison_until_[reg] != 0) return true;
-    for (const auto &flip : flips_) {
-      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
-      if (flip.is_double && flip_reg == reg && (!flip.clean || flip.clean_cycle >= since)) return true;
-    }
+    for (const auto &flip : flips_)
+      if (flip.is_double && flip.row / REG_ROWS == reg && (!flip.clean || flip.clean_cycle >= since)) return true;
     return false;
   }
 
@@ -143,10 +166,8 @@ class Soak {
   // Marks the double flips behind a poisoned v0 word as met by a mask read,
   // which must log them.
   void on_v0_read(unsigned word, uint64_t since) {
-    const unsigned group = word / LANES;
     for (auto &flip : flips_)
-      if (flip.copy == V0_COPY && flip.is_double && flip.bank == group % BANKS && flip.lane == word % LANES &&
-          (!flip.clean || flip.clean_cycle >= since))
+      if (flip.copy == V0_COPY && flip.is_double && holds(flip, 0, word) && (!flip.clean || flip.clean_cycle >= since))
         flip.read_by_mask = true;
   }
 
@@ -157,13 +178,9 @@ class Soak {
     if (reg >= 32 || word >= REG_WORDS) return WORD_CLEAN;
     const WordState written = state_over(word_history_[reg * REG_WORDS + word], since, until);
     if (written != WORD_CLEAN) return written;
-    const unsigned group = word / LANES;
-    for (const auto &flip : flips_) {
-      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
-      if (flip.is_double && flip_reg == reg && flip.bank == group % BANKS && flip.lane == word % LANES &&
-          flip.cycle <= until && (!flip.clean || flip.clean_cycle >= since))
+    for (const auto &flip : flips_)
+      if (flip.is_double && holds(flip, reg, word) && flip.cycle <= until && (!flip.clean || flip.clean_cycle >= since))
         return WORD_MIXED;
-    }
     return WORD_CLEAN;
   }
 
@@ -195,8 +212,7 @@ class Soak {
 
     Flip *match = nullptr;
     for (auto &flip : flips_) {
-      const unsigned flip_reg = flip.copy == V0_COPY ? 0 : flip.row;
-      if (flip.bank != word || flip_reg != reg || flip.lane != lane || flip.copy != copy) continue;
+      if (!holds(flip, reg, word * LANES + lane) || flip.copy != copy) continue;
       if (!match || (match->resolved && !flip.resolved)) match = &flip;
     }
     if (!match) {
@@ -282,18 +298,30 @@ class Soak {
     return at_start ? WORD_POISONED : WORD_CLEAN;
   }
 
-  // The v0 copy of PV-A holds one row, so word k sits at address k % LANES
-  // of the bank of group k / LANES.
+  // Lane word k of a register lies in group k / LANES of it, and the group
+  // in the bank and row that the register-file numbering gives.
+  static bool holds(const Flip &flip, unsigned reg, unsigned word) {
+    const unsigned group = reg * (REG_WORDS / LANES) + word / LANES;
+    return flip.bank == group % BANKS && flip.row == group / BANKS && flip.lane == word % LANES;
+  }
+
+  static unsigned address_of(const Flip &flip) {
+    return flip.copy == V0_COPY ? v0_address(flip.row, flip.lane) : flip.row;
+  }
+
   bool v0_poisoned(unsigned word) const {
-    const unsigned bank = (word / LANES) % BANKS;
+    const unsigned group = word / LANES;
+    const unsigned bank = group % BANKS;
     const unsigned lane = word % LANES;
+    const unsigned address = v0_address(group / BANKS, lane);
     std::set<unsigned> flipped;
     for (const auto &flip : flips_) {
-      if (flip.clean || flip.touched || flip.copy != V0_COPY || flip.bank != bank || flip.lane != lane) continue;
+      if (flip.clean || flip.touched || flip.copy != V0_COPY || !holds(flip, 0, word)) continue;
       for (unsigned i = 0; i < 2; ++i)
-        if (peek_bit(bank, V0_COPY, lane, lane, flip.bits[i]) == flip.flipped[i]) flipped.insert(flip.bits[i]);
+        if (peek_bit(bank, V0_COPY, lane, address, flip.bits[i]) == flip.flipped[i]) flipped.insert(flip.bits[i]);
     }
-    const bool poison_bit = (peek_bit(bank, V0_COPY, lane, lane, POISON_BIT) == 1) != (flipped.count(POISON_BIT) != 0);
+    const bool poison_bit =
+        (peek_bit(bank, V0_COPY, lane, address, POISON_BIT) == 1) != (flipped.count(POISON_BIT) != 0);
     return flipped.size() >= 2 || poison_bit;
   }
 
@@ -315,19 +343,25 @@ class Soak {
       flip.bank = random_.range(0, BANKS - 1);
       flip.copy = only_copy >= 0 ? unsigned(only_copy) : random_.range(0, COPIES - 1);
       flip.lane = random_.range(0, LANES - 1);
-      flip.row = flip.copy == V0_COPY ? 0 : random_.range(0, ROWS - 1);
+      flip.row = flip.copy != V0_COPY ? random_.range(0, ROWS - 1) : REG_ROWS > 1 ? random_.range(0, REG_ROWS - 1) : 0;
       if (!busy(flip)) break;
       if (attempt == 15) return;
     }
     ++count_;
     flip.is_double = double_every && count_ % double_every == 0;
-    flip.cycle = cycle_;
-    const unsigned address = flip.copy == V0_COPY ? flip.lane : flip.row;
     const unsigned first = random_.range(0, flip.is_double ? DATA_BITS - 1 : CODEWORD_BITS - 1);
     unsigned second = random_.range(0, CODEWORD_BITS - 2);
     if (second >= first) ++second;
+    place(flip, first, flip.is_double ? second : first);
+  }
+
+  // Flips the chosen bits of one word, once or twice
+  void place(Flip flip, unsigned first, unsigned second) {
+    flip.is_double = first != second;
+    flip.cycle = cycle_;
+    const unsigned address = address_of(flip);
     flip.bits[0] = first;
-    flip.bits[1] = flip.is_double ? second : first;
+    flip.bits[1] = second;
     bool done = flip_bit(flip.bank, flip.copy, flip.lane, address, first);
     if (flip.is_double) done = done && flip_bit(flip.bank, flip.copy, flip.lane, address, second);
     for (unsigned i = 0; i < 2; ++i) {
@@ -347,8 +381,7 @@ class Soak {
   // Words of a register that holds poison are left alone, because a flip in
   // a poisoned word has no single or double meaning of its own.
   bool busy(const Flip &candidate) const {
-    const unsigned reg = candidate.copy == V0_COPY ? 0 : candidate.row;
-    if (poison_until_[reg] == ~0ull) return true;
+    if (poison_until_[candidate.row / REG_ROWS] == ~0ull) return true;
     for (const auto &flip : flips_)
       if (!flip.clean && flip.bank == candidate.bank && flip.copy == candidate.copy && flip.lane == candidate.lane &&
           flip.row == candidate.row)
@@ -362,7 +395,7 @@ class Soak {
   void look_for_rewrites() {
     for (auto &flip : flips_) {
       if (flip.clean) continue;
-      const unsigned address = flip.copy == V0_COPY ? flip.lane : flip.row;
+      const unsigned address = address_of(flip);
       bool changed = !flip.is_double || peek_bit(flip.bank, flip.copy, flip.lane, address, POISON_BIT) == 0;
       for (unsigned i = 0; i < 2; ++i)
         changed = changed && peek_bit(flip.bank, flip.copy, flip.lane, address, flip.bits[i]) != flip.flipped[i];

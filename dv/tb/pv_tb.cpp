@@ -25,6 +25,7 @@ using Vtop = Vpv_vpu_a;
 #include "pv_soak.h"
 #include "pv_tb_util.h"
 #include "pv_tcm_model.h"
+#include "pv_tcm_timing.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -47,7 +48,8 @@ constexpr unsigned CLEAR_WALK_LIMIT = 256;
 constexpr uint64_t MSTATUS_FS_VS = 0x2200;
 
 std::vector<uint8_t> shadow(32 * VLENB, 0);
-std::vector<uint8_t> shadow_poison(32 * VLENB / 8, 0);
+static_assert(Soak::WORD_BYTES == LANE_BYTES, "the soak counts register words in lane words");
+std::vector<uint8_t> shadow_poison(32 * VLENB / LANE_BYTES, 0);  // per lane word
 uint64_t monitor_writes = 0;
 RetireCheck *retire_check = nullptr;
 Soak *soak = nullptr;
@@ -99,18 +101,16 @@ extern "C" void pv_vrf_mon_group(int grp, const svBitVecVal *data, const svBitVe
   const unsigned offset = unsigned(grp) * DLEN_BYTES;
   if (offset + DLEN_BYTES > shadow.size()) return;
   for (unsigned b = 0; b < DLEN_BYTES; ++b) shadow[offset + b] = uint8_t(data[b / 4] >> (8 * (b % 4)));
-  for (unsigned word = 0; word < DLEN_BYTES / 8; ++word) shadow_poison[offset / 8 + word] = 0;
-  for (unsigned l = 0; l < DLEN_BYTES / LANE_BYTES; ++l)
-    if ((poison[0] >> l) & 1) shadow_poison[(offset + l * LANE_BYTES) / 8] = 1;
+  for (unsigned l = 0; l < DLEN_BYTES / LANE_BYTES; ++l) shadow_poison[offset / LANE_BYTES + l] = (poison[0] >> l) & 1;
   ++monitor_writes;
   if (retire_check) retire_check->observe(unsigned(grp), &shadow[offset], poison[0]);
   if (soak) {
     const unsigned reg = offset / VLENB;
     bool poisoned = false;
-    for (unsigned word = 0; word < VLENB / 8; ++word) poisoned |= shadow_poison[reg * VLENB / 8 + word] != 0;
+    for (unsigned word = 0; word < Soak::REG_WORDS; ++word) poisoned |= shadow_poison[reg * Soak::REG_WORDS + word] != 0;
     soak->on_poison(reg, poisoned);
-    for (unsigned word = 0; word < DLEN_BYTES / 8; ++word)
-      soak->on_word_poison(reg, (offset % VLENB) / 8 + word, shadow_poison[offset / 8 + word] != 0);
+    for (unsigned l = 0; l < DLEN_BYTES / LANE_BYTES; ++l)
+      soak->on_word_poison(reg, (offset % VLENB) / LANE_BYTES + l, shadow_poison[offset / LANE_BYTES + l] != 0);
   }
 }
 
@@ -221,6 +221,17 @@ class Testbench {
   Report report;
   uint64_t cycle = 0;
   uint64_t trap_latency_max = 0;
+
+  void plan_poison(uint64_t pc, unsigned reg, unsigned word) {
+    poison_planned_ = true;
+    poison_pc_ = pc;
+    poison_reg_ = reg;
+    poison_word_ = word;
+    soak_.directed = true;
+    hold_for_poison();
+  }
+
+  bool poison_missed() const { return poison_planned_ && !poison_placed_; }
   RetireCheck write_check{VLENB, DLEN_BYTES, LANE_BYTES};
   uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
   bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
@@ -236,12 +247,15 @@ class Testbench {
     core_.log_loss_allowed = true;
     core_.v0_states = [this](uint64_t since) {
       std::vector<unsigned> states;
-      for (unsigned word = 0; word < VLENB / 8; ++word) states.push_back(soak_.v0_state(word, since));
+      for (unsigned word = 0; word < Soak::REG_WORDS; ++word) states.push_back(soak_.v0_state(word, since));
       return states;
     };
     core_.on_v0_read = [this](unsigned word, uint64_t since) { soak_.on_v0_read(word, since); };
     core_.data_pending = [this](unsigned reg, unsigned word) {
-      return write_check.pending((reg * VLENB + word * 8) / DLEN_BYTES);
+      return write_check.pending((reg * VLENB + word * LANE_BYTES) / DLEN_BYTES);
+    };
+    core_.scalar_may_be_poisoned = [this](uint32_t insn, uint64_t since) {
+      return scalar_may_be_poisoned(insn, since);
     };
     core_.data_state = [this](unsigned reg, unsigned word, uint64_t since) {
       return unsigned(soak_.data_state(reg, word, since));
@@ -257,6 +271,7 @@ class Testbench {
     core_.reset();
 #ifdef PV_BUILD_E
     tcm_.reset();
+    tcm_timing_.reset();
 #else
     axi_.reset();
     mmu_.reset();
@@ -373,8 +388,12 @@ class Testbench {
   // read beat to the last write beat, checked when asked for.
   void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
 #ifdef PV_BUILD_E
-    if (latency_limit || read_use_min > 0 || chain_gap_max)
-      report.error(cycle, "trap latency, read use and chain gap targets are measured on PV-A only");
+    std::printf("INFO trap report latency max %llu cycles\n", (unsigned long long)trap_latency_max);
+    if (latency_limit && trap_latency_max > latency_limit)
+      report.error(cycle, "trap report latency " + std::to_string(trap_latency_max) + " over " +
+                              std::to_string(latency_limit) + " cycles");
+    if (read_use_min > 0 || chain_gap_max)
+      report.error(cycle, "read use and chain gap targets are measured on PV-A only");
 #else
     const uint64_t span = axi_.last_read_cycle - axi_.first_read_cycle + 1;
     const double read_use = axi_.read_beats ? double(axi_.read_beats) / double(span) : 0.0;
@@ -457,6 +476,7 @@ class Testbench {
   WriteTracker writes_;
 #ifdef PV_BUILD_E
   TcmModel<Vtop> tcm_;
+  TcmTiming<Vtop> tcm_timing_{top, cycle};
 #else
   AxiSlave<Vtop> axi_;
   MmuModel<Vtop> mmu_;
@@ -466,6 +486,11 @@ class Testbench {
   uint64_t last_trap_cycle_ = 0;
   bool irq_forced_ = false;
   bool ready_seen_ = false;
+  bool poison_planned_ = false;
+  bool poison_placed_ = false;
+  uint64_t poison_pc_ = 0;
+  unsigned poison_reg_ = 0;
+  unsigned poison_word_ = 0;
   Soak soak_{random_, report, cycle};
   uint64_t shootdown_write_bursts_ = 0;
   uint64_t shootdown_mmu_requests_ = 0;
@@ -541,6 +566,9 @@ class Testbench {
       const bool writes_idle = tcm_.writes_idle();
       core_.sample();
       tcm_.sample();
+      tcm_timing_.sample();
+      measure_trap();
+      force_interrupt();
       if (core_.fence_acked_now && !writes_idle) report.error(cycle, "fence ack while a TCM write awaits its response");
 #else
       core_.drive();
@@ -562,12 +590,20 @@ class Testbench {
     ++cycle;
   }
 
-#ifndef PV_BUILD_E
   // Trap report latency, from the later of the last faulting translation and
-  // the last read beat to the trap response.
+  // the last read beat to the trap response. PV-E has no translation, so
+  // there it runs from the TCM read response that carried the error.
   void measure_trap() {
     if (!(top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 1)) return;
     const unsigned cause = top.rsp_cause_o;
+#ifdef PV_BUILD_E
+    if (cause != CAUSE_LD_ACCESS || tcm_timing_.last_error_cycle <= last_trap_cycle_) return;
+    const uint64_t start = tcm_timing_.last_error_cycle;
+    std::printf("INFO cycle %llu: trap report %llu cycles after the TCM read error response (cycle %llu), %llu of "
+                "%llu requested read beats in\n",
+                (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
+                (unsigned long long)tcm_timing_.read_responses, (unsigned long long)tcm_.read_beats);
+#else
     if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
     if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
     const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
@@ -576,34 +612,85 @@ class Testbench {
                 (unsigned long long)cycle, (unsigned long long)(cycle - start),
                 (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
                 (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+#endif
     trap_latency_max = std::max(trap_latency_max, cycle - start);
     last_trap_cycle_ = cycle;
+  }
+
+  // Read beats returned and requested so far
+  uint64_t read_beats_in() const {
+#ifdef PV_BUILD_E
+    return tcm_timing_.read_responses;
+#else
+    return axi_.read_beats;
+#endif
+  }
+
+  uint64_t read_beats_requested() const {
+#ifdef PV_BUILD_E
+    return tcm_.read_beats;
+#else
+    return axi_.read_beats_requested;
+#endif
   }
 
   // A forced interrupt request at a chosen cycle or read beat count, and the
   // read beats in and requested when the interrupted response comes.
   void force_interrupt() {
     if (!irq_forced_ && ((knobs_.irq_at_cycle && cycle >= knobs_.irq_at_cycle) ||
-                         (knobs_.irq_at_beat && axi_.read_beats >= knobs_.irq_at_beat))) {
+                         (knobs_.irq_at_beat && read_beats_in() >= knobs_.irq_at_beat))) {
       irq_forced_ = true;
       std::printf("INFO cycle %llu: interrupt request forced after %llu of %llu requested read beats\n",
-                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
-                  (unsigned long long)axi_.read_beats_requested);
+                  (unsigned long long)cycle, (unsigned long long)read_beats_in(),
+                  (unsigned long long)read_beats_requested());
       core_.force_irq();
     }
     if (top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 2)
       std::printf("INFO cycle %llu: interrupted response with %llu of %llu requested read beats in\n",
-                  (unsigned long long)cycle, (unsigned long long)axi_.read_beats,
-                  (unsigned long long)axi_.read_beats_requested);
+                  (unsigned long long)cycle, (unsigned long long)read_beats_in(),
+                  (unsigned long long)read_beats_requested());
   }
-#endif
+
+  // POISON AT A CHOSEN POINT
+  // The vector instruction at the chosen address is held until every older
+  // one has retired, and the double-bit error goes in before it is issued.
+  // The program must complete the writes to the word before that address,
+  // with a vector CSR read for instance.
+  void hold_for_poison() {
+    const auto issue = hart_.vector;
+    hart_.vector = [this, issue](uint32_t insn, const Operands &ops) {
+      if (poison_planned_ && !poison_placed_ && hart_.pc == poison_pc_) {
+        if (!core_.window_empty()) {
+          VectorReply reply;
+          reply.stall = true;
+          return reply;
+        }
+        poison_placed_ = true;
+        std::printf("INFO cycle %llu: double-bit error placed in v%u word %u\n", (unsigned long long)cycle,
+                    poison_reg_, poison_word_);
+        soak_.poison_word(poison_reg_, poison_word_);
+      }
+      return issue(insn, ops);
+    };
+  }
+
+  // The source of a scalar-returning instruction: vs2, and v0 when masked
+  bool scalar_may_be_poisoned(uint32_t insn, uint64_t since) const {
+    const unsigned funct3 = (insn >> 12) & 7;
+    if (!soak_.enabled() || (insn & 0x7f) != 0x57 || (insn >> 26) != 0x10 || (funct3 != 1 && funct3 != 2))
+      return false;
+    const bool masked = !((insn >> 25) & 1);
+    return soak_.may_be_poisoned((insn >> 20) & 31, since) || (masked && soak_.may_be_poisoned(0, since));
+  }
 
   // BIT-FLIP SOAK
   // The log is drained whenever a record needs service and, while a flip is
   // open, every half interval, so that corrected records never fill it.
   void soak_step(bool inject) {
     soak_.tick(inject);
-    const uint64_t period = std::max<uint64_t>(soak_.interval / 2, 1);
+    // Errors placed on purpose are drained at the rate of the usual soak
+    // interval, because a drain holds every CSR access of the program.
+    const uint64_t period = soak_.interval ? std::max<uint64_t>(soak_.interval / 2, 1) : 1000;
     if (top.err_irq_o || (cycle % period == 0 && soak_.open())) core_.drain_log();
   }
 
@@ -680,18 +767,19 @@ class Testbench {
   void compare_registers(const char *when) {
     write_check.settle(shadow, shadow_poison, cycle, report);
     unsigned shown = 0;
-    for (unsigned byte = 0; byte < shadow.size(); byte += 8) {
+    for (unsigned byte = 0; byte < shadow.size(); byte += LANE_BYTES) {
       // A word poisoned by a double-bit flip no longer holds the program's data.
-      if (shadow_poison[byte / 8] && soak_.enabled()) continue;
+      if (shadow_poison[byte / LANE_BYTES] && soak_.enabled()) continue;
       uint64_t got = 0, expected = 0;
-      std::memcpy(&got, &shadow[byte], 8);
-      std::memcpy(&expected, &model_.vreg[byte], 8);
+      std::memcpy(&got, &shadow[byte], LANE_BYTES);
+      std::memcpy(&expected, &model_.vreg[byte], LANE_BYTES);
       if (got != expected && shown++ < 4)
         report.error(cycle, std::string("at ") + when + " v" + std::to_string(byte / VLENB) + " word " +
-                                std::to_string((byte % VLENB) / 8) + " holds " + hex(got) + ", model " + hex(expected));
-      if (shadow_poison[byte / 8] && shown++ < 4)
+                                std::to_string((byte % VLENB) / LANE_BYTES) + " holds " + hex(got) + ", model " +
+                                hex(expected));
+      if (shadow_poison[byte / LANE_BYTES] && shown++ < 4)
         report.error(cycle, std::string("at ") + when + " v" + std::to_string(byte / VLENB) + " word " +
-                                std::to_string((byte % VLENB) / 8) + " is poisoned");
+                                std::to_string((byte % VLENB) / LANE_BYTES) + " is poisoned");
     }
   }
 
@@ -810,6 +898,15 @@ int main(int argc, char **argv) {
   bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
   bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
   bench.vector_on_reset = plusarg_int("vector_on", 0) != 0;
+  // A double-bit error placed on purpose turns on the soak checks
+  const std::string poison_at = plusarg("poison_at", "");
+  if (!poison_at.empty()) {
+    if (image.symbols.count(poison_at))
+      bench.plan_poison(image.symbols.at(poison_at), unsigned(plusarg_int("poison_reg", 0)),
+                        unsigned(plusarg_int("poison_word", 0)));
+    else
+      bench.report.error(0, "no symbol " + poison_at + " to place the double-bit error at");
+  }
   bench.start_soak(plusarg_int("flip_interval", 0), unsigned(plusarg_int("flip_double", 0)));
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
@@ -823,11 +920,9 @@ int main(int argc, char **argv) {
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
-#ifdef PV_BUILD_E
-  if (knobs.irq_at_cycle || knobs.irq_at_beat) bench.report.error(0, "forced interrupts are driven on PV-A only");
-#endif
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
+  if (bench.poison_missed()) bench.report.error(bench.cycle, "the double-bit error was never placed");
   bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
   bench.check_bursts(read_bursts_max, write_bursts_max);
   bench.summary();
