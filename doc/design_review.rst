@@ -59,8 +59,8 @@ design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that d
      - high
      - Scalar-returning instructions commit only after their sources are read
        and decoded.
-     - commit unit test ``fof_sret_illegal``; the top-level case needs the
-       FPU (not yet built)
+     - commit unit test ``fof_sret_illegal``; top-level
+       ``poison_fmv_store`` in both builds
    * - 6
      - The store buffer kept beat data until B. With 40 to 60 cycles of write
        latency, 16 beats carry 0.3 to 0.4 beats per cycle, below the 0.43
