@@ -18,11 +18,11 @@ Features not built
        load-store unit has no indexed segment path yet. The lines that need
        them stay known in ``top_mem_segment.list`` and
        ``top_e_mem_segment.list``. ``segment_indexed`` passes on Spike.
-   * - PV-E harness parts that PV-A has.
-     - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
-       ``+irq_at_beat``) and the trap latency, read channel and chained store
-       measurements run on PV-A only. The soak addresses the register-file
-       copies of four 64-bit lanes.
+   * - Read channel and chained store measurements on PV-E.
+     - ``+read_use_min`` and ``+chain_gap_max`` are refused on PV-E, because
+       both targets are set for the AXI port of PV-A. The PV-E trap latency
+       runs from the TCM read response that carries the error, and a range
+       fault, which no port shows, is not timed.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -59,6 +59,13 @@ Targets
        read data (page-crossing case).
      - Met. ``trap_latency_page`` in ``make test-directed`` reports within 21
        cycles of the later of the faulting response and the last read beat.
+   * - PV-E trap report within 40 cycles of the TCM read response that
+       carries the error.
+     - Missed. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
+       reports the trap of its negatively strided load (fault at element 5)
+       48 cycles after the error response with the harness's default TCM
+       readiness and latency, and 38 cycles with the TCM ready every cycle
+       at a latency of 1. Its unit-stride loads report within 30 cycles.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
@@ -94,6 +101,17 @@ Failing tests
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
+   * - ``top_fp.list`` and ``top_e_fp.list``, the ``known gen fred`` lines.
+     - The permute unit still adds vfredusum and vfwredusum in its earlier
+       pairwise tree, while the model follows the FP reduction order of the
+       interface specification. The results differ in rounding, overflow
+       and flags, and the later instructions that use them differ too. The
+       same programs pass model against Spike (``dv/spike/fp.list`` and
+       ``top_e_spike.list``), where both add in element order.
+   * - ``top_e_soak.list``, the ``known case e_tcm_error`` line with
+       ``+trap_latency_max=40``.
+     - The trap report comes 48 cycles after the TCM read error response
+       (see Targets).
    * - ``make test-directed``, ``known case ra_window_latency``.
      - The last-slot rule does not keep a slot for the oldest uncommitted
        instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
@@ -496,6 +514,14 @@ Weaknesses
        program. A word is flipped again only once its earlier flip is known
        to be gone, and never while its register holds poison.
      - Harness design.
+   * - The interface specification does not say where the v0 copy of a bank
+       keeps each word. The soak takes the word of v0 row ``r`` and lane
+       ``l`` at address ``r * LANES + l``, which is the lane number in PV-A,
+       where v0 has one row per bank. In PV-E, where it has two, the
+       uncorrectable records of the v0 copy in ``top_e_soak.list`` name the
+       words that the soak flipped, which they would not under the other
+       order.
+     - PV-E bit-flip soak.
    * - The soak reads the v0 copy back through the write monitor's DPI
        function, which reaches into the register file by its instance path
        (``u_vrf.g_bank[b].u_bank.u_v0_copy``), so a renamed instance stops
@@ -539,11 +565,17 @@ Weaknesses
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.
      - Review of the FPU testbench.
-   * - The design review row of vfmv.f.s after a vfsqrt with a poisoned
-       source is not tested, because vfmv.f.s belongs to the permute unit.
-       The trap-latency row with an older LMUL 8 FP64 vfdiv in flight runs
-       as ``trap_latency_fdiv`` in ``make test-top`` (3 cycles).
-     - Not yet runnable.
+   * - Under the soak, the flags update of an FP instruction is still
+       compared with the model's flags for clean operands, although a
+       poisoned operand may change them, so the random FP programs do not
+       run under the soak. ``poison_fmv_store`` takes the root of 2.0, which
+       is inexact with the error and without it.
+     - Harness design.
+   * - ``+poison_at`` holds the vector instruction at the named address until
+       the core model has no vector instruction in flight. The program must
+       finish its writes to the word before that address (a vector CSR read
+       does), or the error can be overwritten.
+     - Harness design.
    * - The read buffer holds eight beats and every read beat in flight holds
        a place in it, so reads cannot keep the port busy when the TCM takes
        more than about six cycles to answer.
@@ -613,6 +645,11 @@ The model computes vector FP exactly in integers and rounds once, so every
 rounding mode, RMM and round-to-odd included, is modelled. ``fp_check.py`` in
 ``dv/refmodel`` compares its add, subtract, multiply, fused multiply-add,
 divide, square root and conversions with softfloat in all five modes.
+``fred_check.py`` runs random FP reductions of both builds through the model
+and recomputes them with softfloat in the order of the interface
+specification (FP reduction order), with masks, vl 0, 1 and VLMAX, NaNs of
+both kinds, signed zeros, infinities and subnormals in all five modes.
+Neither script is part of a make target.
 
 .. list-table::
    :header-rows: 1
@@ -624,8 +661,10 @@ divide, square root and conversions with softfloat in all five modes.
        active element it turns a NaN scalar into the canonical NaN (raising
        NV for a signaling one) where the unit returns vs1[0] unchanged. The
        Spike flow runs the reference model the Spike way (``--in-order-sum``),
-       so the tree order of the architecture note and the unchanged scalar
-       are checked against the RTL only.
+       so the specified order and the unchanged scalar are checked against
+       softfloat by ``fred_check.py`` and against the RTL, not against Spike.
+       vfredmin and vfredmax give the same value and flags in any order, so
+       they follow the specified order in both modes.
      - Spike comparison (``perm_ops``).
    * - Spike executes the encodings that read one register at two EEWs: a
        masked indexed access with its indices in v0, an indexed store whose
