@@ -108,6 +108,15 @@ Failing tests
        and flags, and the later instructions that use them differ too. The
        same programs pass model against Spike (``dv/spike/fp.list`` and
        ``top_e_spike.list``), where both add in element order.
+   * - ``top_fp.list``, ``gen fpall 2`` and ``gen fpall 4``, and
+       ``top_perm.list``, ``gen permall 1``.
+     - Same cause as the ``gen fred`` lines. Each program fails at an
+       unordered sum, a vfwredusum result in the first two and the flags of a
+       sum in the third (overflow raised by the unit and not by the model).
+       The earlier model, which added in the unit's order, stores a
+       different value for one word of each program's signature. The lines
+       are not marked known, because the order change of the model alone
+       makes them fail.
    * - ``top_e_soak.list``, the ``known case e_tcm_error`` line with
        ``+trap_latency_max=40``.
      - The trap report comes 48 cycles after the TCM read error response
@@ -696,12 +705,7 @@ Neither script is part of a make target.
        result is not observed there. The older kinds keep this so that their
        listed programs do not change.
      - Review of generated programs.
-   * - The lists ``top_fp.list``, ``top_mul.list``, ``top_perm.list`` and
-       ``top_memforms.list`` have not run against the RTL as listed. Their
-       programs pass model against Spike in ``dv/spike/fp.list``,
-       ``mul.list``, ``perm.list`` and ``memforms.list``. The lines of
-       ``top_perm.list`` carry ``+units=1``, which also declares the multiply
-       and FP units, so they wait for those units. Without it, ``perm_ops``
-       (with and without ``+irq=0.01``) and ``gen permall`` seeds 1 to 3 pass
-       on the RTL, with the FP permute instructions illegal on both sides.
+   * - The lists ``top_mul.list`` and ``top_memforms.list`` have not run
+       against the RTL as listed. Their programs pass model against Spike in
+       ``dv/spike/mul.list`` and ``memforms.list``.
      - Not yet runnable.
