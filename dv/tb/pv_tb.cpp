@@ -221,6 +221,11 @@ class Testbench {
   Report report;
   uint64_t cycle = 0;
   uint64_t trap_latency_max = 0;
+  RetireCheck write_check{VLENB, DLEN_BYTES, LANE_BYTES};
+  uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
+  bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
+
+  void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
   void plan_poison(uint64_t pc, unsigned reg, unsigned word) {
     poison_planned_ = true;
@@ -232,11 +237,6 @@ class Testbench {
   }
 
   bool poison_missed() const { return poison_planned_ && !poison_placed_; }
-  RetireCheck write_check{VLENB, DLEN_BYTES, LANE_BYTES};
-  uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
-  bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
-
-  void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
   void start_soak(uint64_t interval, unsigned double_every) {
     soak_.interval = interval;
