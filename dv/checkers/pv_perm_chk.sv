@@ -16,7 +16,11 @@ module pv_perm_chk
     input logic squash_valid,
     input logic [SLOTS-1:0] squash_mask,
     input logic s1_push,
-    input logic red_push
+    input logic red_push,
+    input logic [pv_perm_pkg::FRED_CREDIT_W-1:0] fred_credits,
+    input logic fred_valid,
+    input logic fred_pop,
+    input logic [pv_perm_pkg::FRED_CREDIT_W-1:0] fred_count
 );
 
   // SCALAR SLOTS
@@ -47,6 +51,17 @@ module pv_perm_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     cpl_valid && cpl.trap |-> cpl.has_scalar && cpl.cause == CAUSE_HW_ERROR && cpl.vstart == '0);
 
+  // FP REDUCTION BUFFER
+  // Paced groups hold a credit from the read. Other groups leave the buffer
+  // in the cycle after they arrive, so they never find it full.
+  a_fred_credit_bound :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    fred_credits <= pv_perm_pkg::FRED_CREDIT_W'(pv_perm_pkg::FRED_DEPTH));
+
+  a_fred_room :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    fred_valid && fred_count == pv_perm_pkg::FRED_CREDIT_W'(pv_perm_pkg::FRED_DEPTH) |-> fred_pop);
+
   // The reduction result and the network results never reach the queue together.
   a_one_push :
   assert property (@(posedge clk_i) disable iff (rst_i) !(s1_push && red_push));
@@ -66,7 +81,11 @@ bind pv_perm pv_perm_chk u_perm_chk (
     .squash_valid(ctl.squash_valid),
     .squash_mask (ctl.squash_mask),
     .s1_push     (s1_push),
-    .red_push    (red_push)
+    .red_push    (red_push),
+    .fred_credits(fred_credits),
+    .fred_valid  (fred_valid),
+    .fred_pop    (u_fred.pop),
+    .fred_count  (u_fred.count_q)
 );
 
 bind pv_perm pv_common_unit_chk #(

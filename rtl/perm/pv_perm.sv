@@ -23,23 +23,23 @@ module pv_perm
   } wait_t;
 
   // INSTRUCTION INTAKE
-  perm_insn_t             decoded;
-  perm_insn_t             next_insn;
-  perm_insn_t             cur_insn;
-  logic                   next_valid;
-  logic                   cur_valid;
-  logic       [IDX_W-1:0] j_q;
-  logic       [IDX_W-1:0] k_q;
-  logic                   issue;
-  logic                   cur_finish;
-  logic                   load_cur;
-  logic                   red_busy;
-  logic                   red_start;
-  logic                   red_done;
-  logic                   fred_hold;
-  logic                   fred_taken;
-  logic                   fred_step;
-  logic                   fred_issue;
+  perm_insn_t                     decoded;
+  perm_insn_t                     next_insn;
+  perm_insn_t                     cur_insn;
+  logic                           next_valid;
+  logic                           cur_valid;
+  logic       [        IDX_W-1:0] j_q;
+  logic       [        IDX_W-1:0] k_q;
+  logic                           issue;
+  logic                           cur_finish;
+  logic                           load_cur;
+  logic                           red_busy;
+  logic                           red_start;
+  logic                           red_done;
+  logic       [FRED_CREDIT_W-1:0] fred_credits;
+  logic                           fred_taken;
+  logic                           fred_step;
+  logic                           fred_issue;
 
   pv_perm_dec u_dec (
       .uop_i (fu.uop),
@@ -70,7 +70,6 @@ module pv_perm
       j_q        <= '0;
       k_q        <= '0;
       red_busy   <= 1'b0;
-      fred_hold  <= 1'b0;
     end else begin
       if (load_cur || squashed(next_insn.slot)) next_valid <= 1'b0;
       if (fu.valid && fu.ready && !squashed(fu.uop.slot)) next_valid <= 1'b1;
@@ -92,9 +91,6 @@ module pv_perm
 
       if (red_start) red_busy <= 1'b1;
       else if (red_done) red_busy <= 1'b0;
-
-      if (issue && fred_issue) fred_hold <= 1'b1;
-      else if (fred_taken) fred_hold <= 1'b0;
     end
   end
 
@@ -250,22 +246,33 @@ module pv_perm
 
   // OPERAND REQUEST
   // A step that writes reserves its queue entry as it enters the request
-  // stage. The FP reduction engine takes one group at a time, so its next
-  // step waits until the previous group has been consumed.
+  // stage. Ordered and widening FP reductions take their groups slower than
+  // one per cycle, so each holds a place in the engine's group buffer from
+  // its read, and a held paced step has its place set aside already.
   wait_t issue_wait;
-  logic  fred_held;
+  logic  fred_paced;
+  logic  fred_paced_held;
+  logic  fred_room;
   logic  has_request;
   logic  step_ok;
 
   assign fred_step = (cur_ctl.op == POP_RED) && cur_ctl.fp_red && !cur_insn.empty;
   assign fred_issue = (issue_step.ctl.op == POP_RED) && issue_step.ctl.fp_red && !issue_step.empty;
-  assign fred_held = held && fred_issue;
+  assign fred_paced = fred_step && (cur_ctl.ordered || cur_ctl.widen);
+  assign fred_paced_held = held && fred_issue && (issue_step.ctl.ordered || issue_step.ctl.widen);
+  assign fred_room = fred_credits > FRED_CREDIT_W'(fred_paced_held);
   assign has_request = (rd_en != '0) || mask_port;
   assign step_ok = cur_valid && !squashed(
       cur_insn.slot
-  ) && (wbq_room || !new_step.credit) && !(fred_step && (fred_hold || fred_held)) && !red_busy &&
-      !red_held;
+  ) && (wbq_room || !new_step.credit) && !(fred_paced && !fred_room) && !red_busy && !red_held;
   assign issue_step = issue_wait.step;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) fred_credits <= FRED_CREDIT_W'(FRED_DEPTH);
+    else
+      fred_credits <= fred_credits - FRED_CREDIT_W'(issue && fred_paced_held) +
+          FRED_CREDIT_W'(fred_taken);
+  end
 
   pv_common_opreq #(
       .step_t(wait_t)
