@@ -101,22 +101,6 @@ Failing tests
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
-   * - ``top_fp.list`` and ``top_e_fp.list``, the ``known gen fred`` lines.
-     - The permute unit still adds vfredusum and vfwredusum in its earlier
-       pairwise tree, while the model follows the FP reduction order of the
-       interface specification. The results differ in rounding, overflow
-       and flags, and the later instructions that use them differ too. The
-       same programs pass model against Spike (``dv/spike/fp.list`` and
-       ``top_e_spike.list``), where both add in element order.
-   * - ``top_fp.list``, ``gen fpall 2`` and ``gen fpall 4``, and
-       ``top_perm.list``, ``gen permall 1``.
-     - Same cause as the ``gen fred`` lines. Each program fails at an
-       unordered sum, a vfwredusum result in the first two and the flags of a
-       sum in the third (overflow raised by the unit and not by the model).
-       The earlier model, which added in the unit's order, stores a
-       different value for one word of each program's signature. The lines
-       are not marked known, because the order change of the model alone
-       makes them fail.
    * - ``top_e_soak.list``, the ``known case e_tcm_error`` line with
        ``+trap_latency_max=40``.
      - The trap report comes 48 cycles after the TCM read error response
