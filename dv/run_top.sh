@@ -41,6 +41,12 @@ for checker in "$DV_DIR"/checkers/*.sv; do
   bound=$(sed -n 's/^bind[[:space:]]\{1,\}\([A-Za-z0-9_]*\).*/\1/p' "$checker" | head -1)
   if [ -z "$bound" ] || printf "%s\n" "${rtl_sources[@]}" | grep -q "/$bound\.sv\$"; then checkers+=("$checker"); fi
 done
+# The end-event monitor is bound only to a top that has the event.
+monitors=("$DV_DIR/tb/pv_vrf_mon.sv")
+if grep -q '\btrim_end_valid\b' "$REPO/rtl/top/$TOP.sv"; then
+  monitors+=("$DV_DIR/tb/pv_trim_mon.sv")
+  DEFINES+=(-DPV_TRIM_END)
+fi
 # Two lists run at once share one harness build
 exec 9>"$WORK/build.lock"
 flock 9
@@ -52,7 +58,7 @@ if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "
   # off the compile time.
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module "$TOP" -Mdir "$OBJ" -o pv_tb "${DEFINES[@]/#-D/+define+}" \
-      -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "${checkers[@]}" \
+      -f "$RTL_F" "${monitors[@]}" "${checkers[@]}" \
       -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp" &&

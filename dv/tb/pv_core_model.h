@@ -41,6 +41,7 @@ class WriteTracker {
     Track &track = bytes_[pa];
     track.expected.push_back(value);
     track.may_drop.push_back(source);
+    track.owners.push_back(owner);
     match(pa, track, report, cycle);
   }
   void observe(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
@@ -96,10 +97,22 @@ class WriteTracker {
 
   bool excused_at(uint64_t pa) const { return dropped_.count(pa) != 0; }
 
+  // Retirement that the next expected bytes belong to, and the first byte of
+  // one retirement still waiting for its write
+  uint64_t owner = 0;
+  std::string owed(uint64_t retirement) const {
+    for (const auto &entry : bytes_)
+      for (size_t i = 0; i < entry.second.owners.size(); ++i)
+        if (entry.second.owners[i] == retirement)
+          return "byte " + hex(entry.first) + " (" + hex(entry.second.expected[i]) + ") not yet written";
+    return "";
+  }
+
  private:
   struct Track {
     std::deque<uint8_t> expected;
     std::deque<ByteSource> may_drop;
+    std::deque<uint64_t> owners;
     std::deque<uint8_t> observed;
   };
 
@@ -129,6 +142,7 @@ class WriteTracker {
         }
         track.expected.pop_front();
         track.may_drop.pop_front();
+        track.owners.pop_front();
       }
       return true;
     }
@@ -147,6 +161,7 @@ class WriteTracker {
                                 ", model stored " + hex(track.expected.front()));
       track.expected.pop_front();
       track.may_drop.pop_front();
+      track.owners.pop_front();
       track.observed.pop_front();
     }
   }
@@ -199,6 +214,11 @@ class CoreModel {
   // the harness copy and returns the old value.
   std::function<bool(unsigned csr)> owns_csr;
   std::function<uint64_t(uint32_t insn, uint64_t rs1_value)> csr_access;
+  // Every accept, and every retirement response before the model runs it,
+  // numbered in order, for the commit-point checks
+  std::function<void(unsigned tag, uint32_t insn, uint64_t pc, bool program)> on_accept;
+  std::function<void(uint32_t insn, uint64_t retirement, const std::string &where)> on_retirement;
+  uint64_t retirements = 0;
 
   void reset() {
     window_.clear();
@@ -745,6 +765,7 @@ class CoreModel {
     entry.accept_cycle = cycle_;
     entry.commit_at = cycle_ + random_.range(0, knobs_.commit_delay_max);
     offering_ = false;
+    if (on_accept) on_accept(entry.tag, entry.insn, entry.pc, !(entry.probe || entry.wrong_path || entry.zombie));
     // Once the last entry of a wrong-path group is taken, the group is killed
     // from its first entry.
     const size_t next = offer_index_ + 1;
@@ -853,6 +874,9 @@ class CoreModel {
     if (offering_ && offer_index_ > index) --offer_index_;
     ++retired;
     if (!entry.commit_sent) report_.error(cycle_, "retirement of tag " + std::to_string(tag) + " before its commit");
+    writes_.owner = ++retirements;
+    if (on_retirement)
+      on_retirement(entry.insn, retirements, hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(tag));
     retire(entry);
   }
 

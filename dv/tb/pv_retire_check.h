@@ -28,6 +28,7 @@ class RetireCheck {
   }
 
   uint64_t checked = 0;        // group values matched
+  uint64_t owner = 0;          // retirement that the next expected values belong to
   uint64_t limit = 10000;      // cycles a retired value may wait for its write
   bool poison_matches = false;  // a poisoned lane word matches any data (bit-flip soak)
 
@@ -68,9 +69,19 @@ class RetireCheck {
       wanted.bytes.assign(after.begin() + offset, after.begin() + offset + group_bytes_);
       wanted.where = where;
       wanted.cycle = cycle;
+      wanted.owner = owner;
       groups_[index].wanted.push_back(std::move(wanted));
       match(index);
     }
+  }
+
+  // The first group value of one retirement not yet seen on the monitor
+  std::string owed(uint64_t retirement) const {
+    for (unsigned index = 0; index < groups_.size(); ++index)
+      for (const auto &wanted : groups_[index].wanted)
+        if (wanted.owner == retirement)
+          return "v" + std::to_string(index / groups_per_reg_) + " group " + std::to_string(index % groups_per_reg_);
+    return "";
   }
 
   // Values still unwritten long after their retirement
@@ -110,6 +121,7 @@ class RetireCheck {
     std::vector<uint8_t> bytes;
     std::string where;
     uint64_t cycle = 0;
+    uint64_t owner = 0;
   };
   struct Group {
     std::vector<uint8_t> base;  // contents at the last match

@@ -59,6 +59,38 @@ class Soak {
 
   bool enabled() const { return interval != 0; }
 
+  // A double-bit flip of one register word in every copy that holds it, so
+  // that whichever copy a reader uses sees an uncorrectable word
+  void flip_word(unsigned reg, unsigned word) {
+    const unsigned copies = reg == 0 ? COPIES : V0_COPY;
+    for (unsigned copy = 0; copy < copies; ++copy) {
+      Flip flip{};
+      flip.bank = (word / LANES) % BANKS;
+      flip.lane = word % LANES;
+      flip.copy = copy;
+      flip.row = copy == V0_COPY ? 0 : reg;
+      flip.is_double = true;
+      flip.cycle = cycle_;
+      flip.bits[0] = 5;
+      flip.bits[1] = 40;
+      const unsigned address = copy == V0_COPY ? flip.lane : flip.row;
+      bool done = flip_bit(flip.bank, copy, flip.lane, address, flip.bits[0]) &&
+                  flip_bit(flip.bank, copy, flip.lane, address, flip.bits[1]);
+      for (unsigned i = 0; i < 2; ++i) {
+        flip.flipped[i] = peek_bit(flip.bank, copy, flip.lane, address, flip.bits[i]);
+        done = done && flip.flipped[i] >= 0;
+      }
+      if (!done) {
+        report_.error(cycle_, "cannot reach copy " + std::to_string(copy) + " of v" + std::to_string(reg) + " word " +
+                                  std::to_string(word) + " to flip it");
+        return;
+      }
+      ++doubles;
+      ++count_;
+      flips_.push_back(flip);
+    }
+  }
+
   void reset() {
     std::fill(poison_until_, poison_until_ + 32, 0);
     for (auto &history : v0_history_) history.clear();

@@ -1,3 +1,4 @@
+#include <cctype>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -25,6 +26,7 @@ using Vtop = Vpv_vpu_a;
 #include "pv_soak.h"
 #include "pv_tb_util.h"
 #include "pv_tcm_model.h"
+#include "pv_trap_events.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -51,6 +53,7 @@ std::vector<uint8_t> shadow_poison(32 * VLENB / 8, 0);
 uint64_t monitor_writes = 0;
 RetireCheck *retire_check = nullptr;
 Soak *soak = nullptr;
+TrapEvents<Vtop> *trap_events = nullptr;
 
 std::string plusarg(const char *name, const std::string &fallback) {
   const std::string prefix = std::string(name) + "=";
@@ -104,6 +107,7 @@ extern "C" void pv_vrf_mon_group(int grp, const svBitVecVal *data, const svBitVe
     if ((poison[0] >> l) & 1) shadow_poison[(offset + l * LANE_BYTES) / 8] = 1;
   ++monitor_writes;
   if (retire_check) retire_check->observe(unsigned(grp), &shadow[offset], poison[0]);
+  if (trap_events) trap_events->on_register_write(unsigned(grp));
   if (soak) {
     const unsigned reg = offset / VLENB;
     bool poisoned = false;
@@ -119,6 +123,10 @@ extern "C" void pv_vrf_mon_lanes(int grp, const svBitVecVal *touched, const svBi
   if (!soak) return;
   soak->on_write(unsigned(grp), touched[0], whole[0]);
   if (fresh_poison[0]) soak->on_fresh_poison();
+}
+
+extern "C" void pv_trim_mon_end(int tag) {
+  if (trap_events) trap_events->on_end_event(unsigned(tag));
 }
 
 extern "C" void pv_vrf_mon_clear() {
@@ -210,11 +218,13 @@ class Testbench {
     core_.on_executed = [this](const std::vector<uint8_t> &before, const std::string &where) {
       write_check.expect(before, model_.vreg, where, cycle);
     };
+    attach_trap_events();
   }
 
   ~Testbench() {
     retire_check = nullptr;
     soak = nullptr;
+    trap_events = nullptr;
   }
 
   Vtop top;
@@ -222,7 +232,10 @@ class Testbench {
   uint64_t cycle = 0;
   uint64_t trap_latency_max = 0;
   RetireCheck write_check{VLENB, DLEN_BYTES, LANE_BYTES};
+  TrapEvents<Vtop> events{top, report, cycle, VLENB / DLEN_BYTES};
   uint64_t soak_tail = 200000;  // idle cycles allowed for the last flips to be found
+  uint64_t poison_pc = 0;        // a register word is poisoned at the accept of this instruction
+  unsigned poison_reg = 0, poison_word = 0;
   bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
 
   void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
@@ -263,6 +276,7 @@ class Testbench {
 #endif
     writes_.reset();
     soak_.reset();
+    events.reset();
     pv_vrf_mon_clear();
     top.rst_i = 1;
     quiet_inputs();
@@ -554,11 +568,15 @@ class Testbench {
       mmu_.sample();
       measure_trap();
       force_interrupt();
+      events.sample(mmu_.requests, mmu_.answered, axi_.write_bursts);
+      events.sample_write_channel(top.m_axi_awvalid_o && top.m_axi_awready_i, top.m_axi_wvalid_o,
+                                  top.m_axi_wvalid_o && top.m_axi_wready_i, top.m_axi_wlast_o);
       check_fence_and_shootdown(write_bursts, mmu_requests);
 #endif
     }
     top.clk_i = 1;
     top.eval();
+    if (!in_reset) events.check_end_events();
     ++cycle;
   }
 
@@ -597,6 +615,34 @@ class Testbench {
                   (unsigned long long)axi_.read_beats_requested);
   }
 #endif
+
+  // COMMIT-POINT CHECKS
+  void attach_trap_events() {
+    trap_events = &events;
+#ifdef PV_TRIM_END
+    events.end_events_observed = true;
+#endif
+    events.raise_irq = [this]() { core_.force_irq(); };
+    events.registers_owed = [this](uint64_t owner) { return write_check.owed(owner); };
+    events.memory_owed = [this](uint64_t owner) { return writes_.owed(owner); };
+    core_.on_accept = [this](unsigned tag, uint32_t insn, uint64_t pc, bool program) {
+      if (program && poison_pc && pc == poison_pc) {
+        poison_pc = 0;
+        std::printf("INFO cycle %llu: v%u word %u poisoned in every copy\n", (unsigned long long)cycle, poison_reg,
+                    poison_word);
+        soak_.flip_word(poison_reg, poison_word);
+      }
+#ifdef PV_BUILD_E
+      events.on_accept(tag, insn, pc, program, 0, 0, 0);
+#else
+      events.on_accept(tag, insn, pc, program, mmu_.requests, mmu_.answered, axi_.write_bursts);
+#endif
+    };
+    core_.on_retirement = [this](uint32_t insn, uint64_t retirement, const std::string &where) {
+      write_check.owner = retirement;
+      events.on_retirement(insn, retirement, where);
+    };
+  }
 
   // BIT-FLIP SOAK
   // The log is drained whenever a record needs service and, while a flip is
@@ -707,6 +753,7 @@ class Testbench {
 
   void finish() {
     writes_.finish(report, cycle);
+    events.finish();
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
                   "with a v0 word that changed, %llu bytes that may be poisoned never written, %llu masked loads "
@@ -810,7 +857,19 @@ int main(int argc, char **argv) {
   bench.write_check.limit = plusarg_int("retire_check_cycles", bench.write_check.limit);
   bench.soak_tail = plusarg_int("soak_tail", bench.soak_tail);
   bench.vector_on_reset = plusarg_int("vector_on", 0) != 0;
-  bench.start_soak(plusarg_int("flip_interval", 0), unsigned(plusarg_int("flip_double", 0)));
+  // +poison_at_insn (a label) poisons word +poison_word of register
+  // +poison_reg in every copy when that instruction is accepted. The soak
+  // accounting then runs, with no random flips unless +flip_interval asks.
+  const std::string poison_insn = plusarg("poison_at_insn", "");
+  if (!poison_insn.empty()) {
+    if (image.symbols.count(poison_insn)) bench.poison_pc = image.symbols.at(poison_insn);
+    else bench.report.error(0, "no label " + poison_insn + " in the program for +poison_at_insn");
+    bench.poison_reg = unsigned(plusarg_int("poison_reg", 0));
+    bench.poison_word = unsigned(plusarg_int("poison_word", 0));
+  }
+  const uint64_t flip_interval = plusarg_int("flip_interval", 0);
+  bench.start_soak(flip_interval ? flip_interval : poison_insn.empty() ? 0 : ~0ull,
+                   unsigned(plusarg_int("flip_double", 0)));
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
@@ -823,8 +882,44 @@ int main(int argc, char **argv) {
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
 
+  // Interrupt at a chosen point of one instruction. +irq_at_insn names the
+  // nth program vector instruction accepted (from 1) or a label of the
+  // program, and +irq_at_group, +irq_at_mmu or +irq_at_aw count the writes to
+  // its destination registers (vd to vd+7), and +irq_at_mmu_req, +irq_at_mmu
+  // or +irq_at_aw the MMU requests, MMU responses or AW handshakes, from its
+  // accept. Without a count the request is raised at the
+  // accept. +irq_latency_max bounds the cycles from the request to the
+  // interrupted response, and +irq_vstart_min and +irq_vstart_max the vstart
+  // of that response, which must then be the chosen instruction's.
+  const std::string irq_insn = plusarg("irq_at_insn", "");
+  if (!irq_insn.empty()) {
+    if (std::isdigit((unsigned char)irq_insn[0]))
+      bench.events.irq_point.insn_number = std::stoull(irq_insn, nullptr, 0);
+    else if (image.symbols.count(irq_insn))
+      bench.events.irq_point.insn_pc = image.symbols.at(irq_insn);
+    else
+      bench.report.error(0, "no label " + irq_insn + " in the program for +irq_at_insn");
+  }
+  bench.events.irq_point.groups = plusarg_int("irq_at_group", 0);
+  bench.events.irq_point.mmu_requests = plusarg_int("irq_at_mmu_req", 0);
+  bench.events.irq_point.mmu_responses = plusarg_int("irq_at_mmu", 0);
+  bench.events.irq_point.write_addresses = plusarg_int("irq_at_aw", 0);
+  bench.events.irq_latency_limit = plusarg_int("irq_latency_max", 0);
+  bench.events.irq_vstart_min = plusarg_int("irq_vstart_min", 0);
+  bench.events.irq_vstart_max = plusarg_int("irq_vstart_max", ~0ull);
+  bench.events.irq_vstart_checked = !plusarg("irq_vstart_min", "").empty() || !plusarg("irq_vstart_max", "").empty();
+  // +aw_lead_max bounds the cycles from each AW handshake to the first offer of its W data.
+  bench.events.aw_lead_limit = plusarg_int("aw_lead_max", 0);
+  if ((bench.events.irq_point.groups || bench.events.irq_point.mmu_requests || bench.events.irq_point.mmu_responses ||
+       bench.events.irq_point.write_addresses) && !bench.events.irq_point.chosen())
+    bench.report.error(0, "an interrupt count without +irq_at_insn");
+
 #ifdef PV_BUILD_E
   if (knobs.irq_at_cycle || knobs.irq_at_beat) bench.report.error(0, "forced interrupts are driven on PV-A only");
+  if (bench.events.irq_point.mmu_requests || bench.events.irq_point.mmu_responses ||
+      bench.events.irq_point.write_addresses || bench.events.aw_lead_limit)
+    bench.report.error(0, "MMU and AW counts are taken on PV-A only");
+  if (bench.poison_pc) bench.report.error(0, "+poison_at_insn addresses the register-file copies of PV-A only");
 #endif
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
