@@ -640,7 +640,7 @@ class Testbench {
     };
     core_.on_retirement = [this](uint32_t insn, uint64_t retirement, const std::string &where) {
       write_check.owner = retirement;
-      events.on_retirement(insn, retirement, where);
+      events.on_retirement(insn, retirement, where, model_.vstart);
     };
   }
 
@@ -908,6 +908,7 @@ int main(int argc, char **argv) {
   bench.events.irq_vstart_min = plusarg_int("irq_vstart_min", 0);
   bench.events.irq_vstart_max = plusarg_int("irq_vstart_max", ~0ull);
   bench.events.irq_vstart_checked = !plusarg("irq_vstart_min", "").empty() || !plusarg("irq_vstart_max", "").empty();
+  bench.events.trace = plusarg_int("end_event_trace", 0) != 0;
   // +aw_lead_max bounds the cycles from each AW handshake to the first offer of its W data.
   bench.events.aw_lead_limit = plusarg_int("aw_lead_max", 0);
   if ((bench.events.irq_point.groups || bench.events.irq_point.mmu_requests || bench.events.irq_point.mmu_responses ||

@@ -44,6 +44,7 @@ class TrapEvents {
   bool irq_vstart_checked = false;
   uint64_t aw_lead_limit = 0;
   bool end_events_observed = false;  // the top has trim_end_valid
+  bool trace = false;                // print every record and event
   std::function<void()> raise_irq;
   // Whether a register or memory value retired by the owner is still unwritten
   std::function<std::string(uint64_t owner)> registers_owed;
@@ -84,8 +85,9 @@ class TrapEvents {
       raise("at its accept");
   }
 
-  // Called with the response on the port, before the model runs it.
-  void on_retirement(uint32_t insn, uint64_t owner, const std::string &where) {
+  // Called with the response on the port, before the model runs it, so that
+  // first_element is still the vstart the instruction started from.
+  void on_retirement(uint32_t insn, uint64_t owner, const std::string &where, uint64_t first_element) {
     const unsigned status = top_.rsp_status_o;
     const unsigned tag = top_.rsp_tag_o;
     if (status == 2 && irq_raised_ && !irq_answered_) {
@@ -104,10 +106,16 @@ class TrapEvents {
                                     " at " + where);
       }
     }
-    // An illegal load or store encoding writes nothing, and whether it is
-    // an access with an end event is left open, so its event may be absent.
+    // An illegal encoding, or an access stopped before its first element,
+    // writes nothing, and the unit may send no event for it.
     if (!RefModel::is_memory(insn) || status == 0) return;
-    open_.push_back({tag, owner, where, status == 1 && top_.rsp_cause_o == CAUSE_ILLEGAL});
+    const bool optional = (status == 1 && top_.rsp_cause_o == CAUSE_ILLEGAL) ||
+                          (status == 2 && top_.rsp_vstart_o == first_element);
+    open_.push_back({tag, owner, where, optional});
+    if (trace)
+      std::printf("INFO cycle %llu: end event owed for %s, status %u cause %u vstart %llu\n",
+                  (unsigned long long)cycle_, where.c_str(), status, unsigned(top_.rsp_cause_o),
+                  (unsigned long long)top_.rsp_vstart_o);
   }
 
   // END EVENTS
@@ -118,18 +126,19 @@ class TrapEvents {
   void check_end_events() {
     for (const unsigned tag : arrived_) {
       ++end_events;
-      while (!open_.empty() && open_.front().optional && open_.front().tag != tag) open_.pop_front();
-      if (open_.empty()) {
-        report_.error(cycle_, "end event for tag " + std::to_string(tag) + " with no trapped access open");
+      if (trace) std::printf("INFO cycle %llu: end event for tag %u\n", (unsigned long long)cycle_, tag);
+      // Events come in program order, so every older open access has missed its own.
+      const auto found = std::find_if(open_.begin(), open_.end(), [&](const Open &access) { return access.tag == tag; });
+      if (found == open_.end()) {
+        report_.error(cycle_, "end event for tag " + std::to_string(tag) + " with no trapped access of that tag open");
         continue;
       }
-      const Open access = open_.front();
-      open_.pop_front();
-      if (access.tag != tag) {
-        report_.error(cycle_, "end event for tag " + std::to_string(tag) + " while the oldest open trapped access is " +
-                                  access.where);
-        continue;
-      }
+      for (auto skipped = open_.begin(); skipped != found; ++skipped)
+        if (!skipped->optional)
+          report_.error(cycle_, "end event for tag " + std::to_string(tag) + " before the event of the older " +
+                                    skipped->where);
+      const Open access = *found;
+      open_.erase(open_.begin(), found + 1);
       const std::string registers = registers_owed ? registers_owed(access.owner) : "";
       const std::string memory = memory_owed ? memory_owed(access.owner) : "";
       if (!registers.empty())
