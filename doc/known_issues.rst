@@ -19,10 +19,16 @@ Features not built
        them stay known in ``top_mem_segment.list`` and
        ``top_e_mem_segment.list``. ``segment_indexed`` passes on Spike.
    * - PV-E harness parts that PV-A has.
-     - The bit-flip soak, the forced interrupt (``+irq_at_cycle``,
-       ``+irq_at_beat``) and the trap latency, read channel and chained store
+     - The bit-flip soak, the forced interrupt at a cycle or read beat
+       (``+irq_at_cycle``, ``+irq_at_beat``) or after MMU requests, MMU
+       responses or AW handshakes (``+irq_at_mmu_req``, ``+irq_at_mmu``,
+       ``+irq_at_aw``), the directed poisoned word (``+poison_at_insn``), the
+       AW lead check and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
-       copies of four 64-bit lanes.
+       copies of four 64-bit lanes, so ``idxseg_poison_index`` has no PV-E
+       line. The interrupt at a chosen instruction and destination write
+       (``+irq_at_insn``, ``+irq_at_group``) and its latency and vstart
+       bounds run on both builds.
    * - Layout, formal proofs and coverage.
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
@@ -89,7 +95,9 @@ Failing tests
    * - test
      - reason
    * - ``top_mem_segment.list`` and ``top_e_mem_segment.list``, ``known gen
-       memforms 7`` and the ``known case segment_indexed`` lines.
+       memforms 7`` and the ``known case segment_indexed``,
+       ``idxseg_fault_field2``, ``idxseg_irq`` and ``idxseg_poison_index``
+       lines.
      - With both ``+mem_segment`` and ``+mem_indexed`` (or ``+mem_forms=1``)
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
@@ -105,6 +113,32 @@ Failing tests
        after the faulting response. The pipeline model reaches the same state
        (cover point "oldest uncommitted instruction queued behind a window of
        committed instructions").
+   * - ``make test-directed``, ``known case ra_irq_window_latency``.
+     - The interrupt request is forced when the queued vadd behind the
+       running LMUL 8 FP64 vfdiv is accepted (``+irq_at_insn=queued_add``).
+       Neither the add nor the load and store behind it are stopped in the
+       dispatch queue. They take their slots once the divide completes, and
+       the interrupt is taken at the CSR read that ends the program, 718
+       cycles after the request (717 with ``+commit_delay_max=0``), against
+       ``+irq_latency_max=40``.
+   * - ``make test-directed``, the ``known case ra_store_irq`` and
+       ``ra_store_irq_1g`` lines with ``+irq_at_mmu_req=1``.
+     - The interrupt request is forced once the queued LMUL 8 store has sent
+       the MMU request of element 64, which the slow MMU holds open, so the
+       store must stop with a vstart from 1 to 127. The TLB miss that is open
+       when the store takes its slot covers every remaining element, so the
+       store completes. The instructions behind it sent all their requests
+       during run-ahead and complete too, and the interrupt is taken at the
+       CSR read that ends the program with vstart 0, 2,023 cycles after the
+       request in ``ra_store_irq`` and 2,024 in ``ra_store_irq_1g`` (840 with
+       an MMU latency of 300 to 400 cycles).
+   * - ``make test-directed``, the ``known case cq_seg_fault_queue``,
+       ``cq_seg_store_page`` and ``cq_handler_reads`` lines with
+       ``+trap_latency_max=40``.
+     - A load or store that faults in the dispatch queue behind a window of
+       committed FP instructions reports its trap only once it has a slot,
+       582, 654 and 621 cycles after the faulting response or the last read
+       beat. The lines of the same programs without the limit pass.
 
 Weaknesses
 ----------
@@ -115,6 +149,24 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The end-event check does not require an event for a load or store
+       interrupted before its first element (vstart unchanged) or trapped as
+       an illegal encoding. Neither writes anything after its response, the
+       unit sends no event for the first, and the specification does not say
+       whether either counts as a trapped access. An event that does come for
+       them is accepted.
+     - ``top_e_directed.list`` runs with ``+irq``.
+   * - ``cq_seg_store_page`` has a field that straddles a page and is
+       misaligned, which Spike faults on, and ``idxseg_poison_index`` needs a
+       bit flip of the harness, so neither runs on Spike. The other new
+       commit-point and indexed segment programs are in the Spike lists.
+     - Spike flow.
+   * - ``cq_store_aw_order`` passes on the current design, because a store
+       there commits only once it holds a slot and then packs its first beat
+       within four cycles of its AW. The check bounds the time from each AW
+       handshake to the first offer of W data (4 cycles), not to the W
+       handshake, so slave backpressure on W does not count.
+     - Top-level directed test ``cq_store_aw_order``.
    * - The soak knows the poison of a v0 word or a store data word only over
        the stretch from the accept of an access to its retirement, because
        it cannot see when the unit reads the word. A word that is poisoned
@@ -298,8 +350,8 @@ Weaknesses
        instruction is in the dispatch queue behind a window full of committed
        instructions. In ``ra_irq_full_buffer`` the request is held for about
        580 cycles, until the FP64 divide ahead completes. The architecture
-       note states that committed instructions never delay an interrupt. No
-       interrupt-latency target is measured, so no test fails.
+       note states that committed instructions never delay an interrupt.
+       ``ra_irq_window_latency`` measures the delay (see Failing tests).
      - Top-level directed test ``ra_irq_full_buffer``.
    * - An interrupt alone cannot squash queued loads whose beats have all
        returned. The address pipeline is in program order, so every older
@@ -309,23 +361,11 @@ Weaknesses
        forced interrupt request is pending. The interrupt is then taken at the
        next instruction.
      - Top-level directed test ``ra_irq_full_buffer``.
-   * - ``ra_store_irq`` does not stop the queued store at element 64. The TLB
-       miss that is open when the store takes its slot covers every remaining
-       element, so the store completes. The load and store behind it sent
-       all their translation and read requests during run-ahead, so they
-       complete too, and the interrupt is taken at the CSR read that ends the
-       program, about 2,000 cycles after the request. The test checks memory
-       and registers against the model, not a stop inside the store.
-     - Top-level directed test ``ra_store_irq``.
    * - The trap-latency measure starts from the last read beat of any load, so
        beats of younger loads that are squashed later can shorten the figure.
        The latency programs place no memory instruction after the faulting
        load.
      - Harness design.
-   * - The harness raises interrupts at random cycles, so ``vcpop_irq``
-       places an interrupt after the first mask group of vcpop.m by chance
-       over 144 counts per run, not by construction.
-     - Top-level directed test.
    * - The operand read path from the load-store unit through the
        sequencer's port grant fails 2.5 ns. In the first run the worst path
        missed by 761 ps: the load-store unit forms its request from its queue

@@ -34,6 +34,7 @@ PV_PROLOGUE 0x428a2f98d728ae22
   # is forced from the list while the store waits in the dispatch queue.
   li a1, 128
   vsetvli a2, a1, e32, m8, ta, ma
+queued_store:
   vse32.v v8, (s2)
   vadd.vv v0, v8, v16
 

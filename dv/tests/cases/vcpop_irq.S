@@ -10,6 +10,7 @@ PV_PROLOGUE 0x6a09e667f3bcc909
 
 1:
   # COUNT CHAINED ON AN ALU WRITE
+count_add:
   vadd.vv v8, v8, v16
   vcpop.m a0, v8
   sd a0, 0(s1)
