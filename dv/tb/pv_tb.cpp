@@ -884,13 +884,13 @@ int main(int argc, char **argv) {
 
   // Interrupt at a chosen point of one instruction. +irq_at_insn names the
   // nth program vector instruction accepted (from 1) or a label of the
-  // program, and +irq_at_group, +irq_at_mmu or +irq_at_aw count the writes to
-  // its destination registers (vd to vd+7), and +irq_at_mmu_req, +irq_at_mmu
-  // or +irq_at_aw the MMU requests, MMU responses or AW handshakes, from its
-  // accept. Without a count the request is raised at the
-  // accept. +irq_latency_max bounds the cycles from the request to the
-  // interrupted response, and +irq_vstart_min and +irq_vstart_max the vstart
-  // of that response, which must then be the chosen instruction's.
+  // program. From its accept, +irq_at_group counts the writes to its
+  // destination registers (vd to vd+7), and +irq_at_mmu_req, +irq_at_mmu and
+  // +irq_at_aw count MMU requests, MMU responses and AW handshakes. Without a
+  // count the request is raised at the accept. +irq_latency_max bounds the
+  // cycles from the request to the interrupted response, and +irq_vstart_min
+  // and +irq_vstart_max the vstart of that response, which must then be the
+  // chosen instruction's.
   const std::string irq_insn = plusarg("irq_at_insn", "");
   if (!irq_insn.empty()) {
     if (std::isdigit((unsigned char)irq_insn[0]))
@@ -908,6 +908,7 @@ int main(int argc, char **argv) {
   bench.events.irq_vstart_min = plusarg_int("irq_vstart_min", 0);
   bench.events.irq_vstart_max = plusarg_int("irq_vstart_max", ~0ull);
   bench.events.irq_vstart_checked = !plusarg("irq_vstart_min", "").empty() || !plusarg("irq_vstart_max", "").empty();
+  // +end_event_trace=1 prints every end event owed and received.
   bench.events.trace = plusarg_int("end_event_trace", 0) != 0;
   // +aw_lead_max bounds the cycles from each AW handshake to the first offer of its W data.
   bench.events.aw_lead_limit = plusarg_int("aw_lead_max", 0);
