@@ -127,8 +127,13 @@ class TrapEvents {
     for (const unsigned tag : arrived_) {
       ++end_events;
       if (trace) std::printf("INFO cycle %llu: end event for tag %u\n", (unsigned long long)cycle_, tag);
-      // Events come in program order, so every older open access has missed its own.
-      const auto found = std::find_if(open_.begin(), open_.end(), [&](const Open &access) { return access.tag == tag; });
+      // Events come in program order, so every older open access has missed
+      // its own. An access that may go without an event takes one only when
+      // no other open access has that tag.
+      auto found = std::find_if(open_.begin(), open_.end(),
+                                [&](const Open &access) { return access.tag == tag && !access.optional; });
+      if (found == open_.end())
+        found = std::find_if(open_.begin(), open_.end(), [&](const Open &access) { return access.tag == tag; });
       if (found == open_.end()) {
         report_.error(cycle_, "end event for tag " + std::to_string(tag) + " with no trapped access of that tag open");
         continue;
