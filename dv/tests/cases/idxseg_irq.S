@@ -19,6 +19,9 @@ idx_load:
   vadd.vv v9, v6, v8
 
   # ORDERED SEGMENT STORE BACK TO THE SAME PAGES
+  # The CSR read waits for the load, so every MMU request after the store is
+  # accepted is the store's own.
+  csrr t2, vl
   li s1, DATA_BASE + 0x20
 idx_store:
   vsoxseg3ei32.v v4, (s1), v16
