@@ -76,8 +76,7 @@ Targets
        job that was ready before their harness. A surviving mutant runs its
        whole test without optimization. The run-time library is the only part
        that ccache can share, because every testbench embeds the absolute paths of
-       its sources. At the end of the run make reports that only 2 of its 8
-       job tokens came back, which is not yet explained.
+       its sources.
 
 Failing tests
 -------------
@@ -415,11 +414,6 @@ Weaknesses
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
-   * - At the end of a ``make -j8`` CI run, make reported that 4 of its 8 job
-       tokens had not been returned. The scripts that take tokens
-       (``dv/tb/pv_jobs.sh``) return them as their runs end, and the cause
-       has not been found. Fewer runs then share the slots late in the run.
-     - CI measurement.
    * - The error log merges a dropped poisoned store element into the drop
        record of the same tag while that record is unpopped, so it names only
        the first dropped element of a store. A tag that the core reuses while

@@ -1,7 +1,7 @@
 PV_JOBS_LIMIT=${JOBS:-2}
 pv_jobs_fd=""
-pv_jobs_own_free=1
-declare -A pv_jobs_token=()
+pv_jobs_own_pid=""
+pv_jobs_running=()
 
 # Under make -jN every run past the first takes a token from make's jobserver,
 # so that the lists, mutants and unit tests of one make call share N slots.
@@ -10,20 +10,31 @@ if [[ " ${MAKEFLAGS:-} " =~ [[:space:]]--jobserver-auth=fifo:([^[:space:]]+) ]] 
   exec {pv_jobs_fd}<>"${BASH_REMATCH[1]}"
 fi
 
-# Returns the slots of finished runs.
+# Keeps the runs that are still going.
 pv_jobs_reap() {
-  local running pid
+  local running pid still=()
   running=" $(jobs -rp | tr '\n' ' ') "
-  for pid in "${!pv_jobs_token[@]}"; do
-    [[ $running == *" $pid "* ]] && continue
-    wait "$pid" 2>/dev/null
-    if [ "${pv_jobs_token[$pid]}" = own ]; then
-      pv_jobs_own_free=1
-    elif [ -n "$pv_jobs_fd" ]; then
-      printf '%s' "${pv_jobs_token[$pid]}" >&"$pv_jobs_fd"
+  for pid in "${pv_jobs_running[@]}"; do
+    if [[ $running == *" $pid "* ]]; then
+      still+=("$pid")
+    else
+      wait "$pid" 2>/dev/null
+      [ "$pid" = "$pv_jobs_own_pid" ] && pv_jobs_own_pid=""
     fi
-    unset "pv_jobs_token[$pid]"
   done
+  pv_jobs_running=("${still[@]}")
+}
+
+# A token is taken with a blocking read once the jobserver shows one. A read
+# with a time-out (read -t) can drop the byte it was reading when the time-out
+# fires, which lost job tokens for the whole make run. Another client may win
+# the token between the check and the read, so the read may wait, and each
+# run gives its token back itself as it exits, never through this shell.
+pv_jobs_take() {
+  local token
+  read -r -t 0 -u "$pv_jobs_fd" || return 1
+  IFS= read -r -d '' -n 1 -u "$pv_jobs_fd" token || return 1
+  pv_jobs_token=$token
 }
 
 # pv_jobs_run COMMAND...: starts COMMAND in the background once a slot is free.
@@ -31,9 +42,8 @@ pv_jobs_run() {
   local token=""
   while :; do
     pv_jobs_reap
-    if ((${#pv_jobs_token[@]} < PV_JOBS_LIMIT)); then
-      if ((pv_jobs_own_free)); then
-        pv_jobs_own_free=0
+    if ((${#pv_jobs_running[@]} < PV_JOBS_LIMIT)); then
+      if [ -z "$pv_jobs_own_pid" ]; then
         token=own
         break
       fi
@@ -41,20 +51,30 @@ pv_jobs_run() {
         token=none
         break
       fi
-      # A token read with a time-out, so that finished runs are still reaped
-      if IFS= read -r -d '' -n 1 -t 0.2 -u "$pv_jobs_fd" token; then break; fi
-    else
-      sleep 0.2
+      if pv_jobs_take; then
+        token=$pv_jobs_token
+        break
+      fi
     fi
+    sleep 0.2
   done
-  "$@" &
-  pv_jobs_token[$!]=$token
+  if [ "$token" = own ] || [ "$token" = none ]; then
+    "$@" &
+  else
+    (
+      trap 'printf "%s" "$token" >&"$pv_jobs_fd"' EXIT
+      "$@"
+    ) &
+  fi
+  pv_jobs_running+=("$!")
+  [ "$token" = own ] && pv_jobs_own_pid=$!
+  return 0
 }
 
 pv_jobs_wait() {
-  while ((${#pv_jobs_token[@]} > 0)); do
+  while ((${#pv_jobs_running[@]} > 0)); do
     pv_jobs_reap
-    ((${#pv_jobs_token[@]} > 0)) && sleep 0.2
+    ((${#pv_jobs_running[@]} > 0)) && sleep 0.2
   done
   return 0
 }
