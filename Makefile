@@ -11,6 +11,11 @@ endif
 JOBS ?= 2
 export JOBS
 
+# Every top-level list runs on a harness with coverage counters, so make
+# coverage needs no second build. COVERAGE=0 builds the harnesses without them.
+COVERAGE ?= 1
+export COVERAGE
+
 # Verilated C++ is compiled through ccache when it is installed, so that
 # mutated copies reuse the object files their mutation leaves unchanged.
 ifneq ($(shell command -v ccache),)

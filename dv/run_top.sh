@@ -16,6 +16,7 @@ OBJ="$WORK/obj"
 RTL_F="${RTL_F:-$REPO/rtl/$TOP.f}"
 TIMEOUT="${TOP_TIMEOUT:-600}"
 JOBS="${JOBS:-2}"
+COVERAGE="${COVERAGE:-1}"
 
 [ $# -ge 1 ] || { echo "usage: $0 build|short|long|LIST|case:NAME|gen:KIND:SEED [+plusargs]" >&2; exit 2; }
 target="$1"
@@ -41,23 +42,32 @@ for checker in "$DV_DIR"/checkers/*.sv; do
   bound=$(sed -n 's/^bind[[:space:]]\{1,\}\([A-Za-z0-9_]*\).*/\1/p' "$checker" | head -1)
   if [ -z "$bound" ] || printf "%s\n" "${rtl_sources[@]}" | grep -q "/$bound\.sv\$"; then checkers+=("$checker"); fi
 done
+# Line, branch and covergroup counters cost no second build, because every
+# list runs on the instrumented harness and leaves its counts for make coverage.
+coverage_flags=()
+[ "$COVERAGE" = 1 ] && coverage_flags=(--coverage-line --coverage-user)
+
 # Two lists run at once share one harness build
 exec 9>"$WORK/build.lock"
 flock 9
-if [ ! -x "$OBJ/pv_tb" ] || [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
+if [ ! -x "$OBJ/pv_tb" ] || [ "$(cat "$OBJ/pv_tb.flags" 2>/dev/null)" != "${coverage_flags[*]}" ] ||
+   [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
   echo "run_top.sh: building harness in $OBJ"
+  rm -f "$OBJ/pv_tb.flags"
   # The C++ compile runs JOBS jobs of its own rather than waiting for free
   # job slots, because every list waits for the harness. Code that runs once
   # at start-up is compiled without optimization, which takes about a quarter
   # off the compile time.
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style --top-module "$TOP" -Mdir "$OBJ" -o pv_tb "${DEFINES[@]/#-D/+define+}" \
+      -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" --top-module "$TOP" -Mdir "$OBJ" -o pv_tb \
+      "${DEFINES[@]/#-D/+define+}" \
       -f "$RTL_F" "$DV_DIR/tb/pv_vrf_mon.sv" "${checkers[@]}" \
       -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp" &&
       make -C "$OBJ" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
+  echo "${coverage_flags[*]}" > "$OBJ/pv_tb.flags"
 fi
 
 flock -u 9
@@ -73,6 +83,8 @@ case "$target" in
 esac
 mkdir -p "$RUNS"
 RESULTS="$RUNS/results.$$"
+# Coverage of a list comes from its latest run alone
+[ "$target" = "${target#case:}" ] && [ "$target" = "${target#gen:}" ] && rm -f "$RUNS"/*.dat
 : > "$RESULTS"
 
 # Each run writes one result line, so runs can go in parallel.
@@ -86,18 +98,22 @@ run_one() {
     echo "FAIL $name: $(grep -m1 -i error "$base.as.log")"
     return
   fi
-  timeout "$TIMEOUT" "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 "$@" "${extra[@]}" \
-    > "$base.log" 2>&1
+  rm -f "$base.dat"
+  timeout "$TIMEOUT" "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$base.dat" "$@" "${extra[@]}" > "$base.log" 2>&1
   local rc=$?
+  # Only passing runs count towards coverage
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$base.log"; then
     echo "PASS $name" >> "$RESULTS"
     echo "PASS $name $*"
   elif [ "$expect_fail" -eq 1 ]; then
     # A listed known failure: reported, not counted against the run
+    rm -f "$base.dat"
     echo "KNOWN $name" >> "$RESULTS"
     echo "KNOWN FAIL $name $* (see doc/known_issues.rst)"
     grep -E '^(ERROR|INFO)' "$base.log" | head -4 | sed 's/^/    /'
   else
+    rm -f "$base.dat"
     echo "FAIL $name" >> "$RESULTS"
     {
       [ $rc -eq 124 ] && echo "FAIL $name: time-out after ${TIMEOUT}s" || echo "FAIL $name $* (exit $rc)"

@@ -832,6 +832,9 @@ int main(int argc, char **argv) {
   bench.check_bursts(read_bursts_max, write_bursts_max);
   bench.summary();
   bench.top.final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   if (passed && bench.report.errors() == 0) {
     std::printf("PASS %s\n", name.c_str());
