@@ -37,7 +37,7 @@ TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked e_mem_segmen
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
-	synth synth-netlist synth-timing synth-unit
+	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e
 .PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
@@ -144,6 +144,22 @@ proof-int:
 
 spike-long:
 	dv/spike/run.sh dv/spike/long.list
+
+# COVERAGE
+# Line and branch figures of each build and the cover points of the bound
+# checkers, over every top-level list of make test.
+COVERAGE_REPORT = python3 dv/coverage/report.py --repo . --exclusions dv/coverage/exclusions.tsv \
+	--known dv/coverage/known.tsv
+COVERAGE_A := $(addprefix $(BUILD_DIR)/top/,top_short top_directed top_soak $(addprefix top_,$(TOP_UNIT_LISTS)))
+COVERAGE_E := $(addprefix $(BUILD_DIR)/top_e/,$(addprefix top_,$(TOP_E_LISTS)))
+
+coverage: coverage-a coverage-e
+
+coverage-a: test-top test-directed test-soak test-units
+	$(COVERAGE_REPORT) --build a --missed $(BUILD_DIR)/coverage_a.missed $(COVERAGE_A)
+
+coverage-e: $(addprefix test-top-,$(TOP_E_LISTS))
+	$(COVERAGE_REPORT) --build e --missed $(BUILD_DIR)/coverage_e.missed $(COVERAGE_E)
 
 # SYNTHESIS
 # The stock flow's synthesis of PV-A at the slow corner, then timing and cell
