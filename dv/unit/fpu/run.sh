@@ -47,6 +47,11 @@ UNIT_SOURCES=(
   "$HERE/tb_pv_fpu.sv"
 )
 
+# A mutated copy builds only the testbenches that contain the mutated file
+contains_mutant() {
+  [ -z "${ONLY_WITH:-}" ] || [[ " $* " == *"/$ONLY_WITH "* ]]
+}
+
 build() {
   local top="$1" mdir="$2"
   shift 2
@@ -82,16 +87,19 @@ for build in a e; do
   fi
 
   # FMA lane against SoftFloat vectors
-  build tb_pv_fpu_fma "$OUT/lane_$build" "${defines[@]}" "${LANE_SOURCES[@]}"
-  for seed in $SEEDS; do
-    vectors="$OUT/lane_${build}_$seed.txt"
-    log="$OUT/lane_${build}_$seed.log"
-    python3 "$HERE/gen_fma.py" --seed "$seed" --count "$VECTORS" --fp64 $((elen == 64)) --out "$vectors"
-    "$OUT/lane_$build/sim" +vectors="$vectors" > "$log" 2>&1 || true
-    check "PV-$build FMA lane seed $seed" "$log"
-  done
+  if contains_mutant "${LANE_SOURCES[@]}"; then
+    build tb_pv_fpu_fma "$OUT/lane_$build" "${defines[@]}" "${LANE_SOURCES[@]}"
+    for seed in $SEEDS; do
+      vectors="$OUT/lane_${build}_$seed.txt"
+      log="$OUT/lane_${build}_$seed.log"
+      python3 "$HERE/gen_fma.py" --seed "$seed" --count "$VECTORS" --fp64 $((elen == 64)) --out "$vectors"
+      "$OUT/lane_$build/sim" +vectors="$vectors" > "$log" 2>&1 || true
+      check "PV-$build FMA lane seed $seed" "$log"
+    done
+  fi
 
   # Whole unit against SoftFloat instruction batches
+  contains_mutant "${UNIT_SOURCES[@]}" || continue
   build tb_pv_fpu "$OUT/unit_$build" "${defines[@]}" "${UNIT_SOURCES[@]}"
   for seed in $SEEDS; do
     batches="$OUT/unit_${build}_$seed.txt"

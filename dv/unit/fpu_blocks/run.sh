@@ -45,6 +45,11 @@ for build in a e; do
   fi
 
   for block in $BLOCKS; do
+    # A mutated copy builds only the testbenches that contain the mutated file
+    if [ -n "${ONLY_WITH:-}" ] && [[ " ${SOURCES[$block]} " != *" $ONLY_WITH "* ]]; then
+      results+=("SKIP PV-$build $block, $ONLY_WITH is not among its sources")
+      continue
+    fi
     mdir="$OUT/obj_${block}_$build"
     log="$OUT/run_${block}_$build.log"
     mkdir -p "$mdir"
