@@ -37,7 +37,7 @@ TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked e_mem_segmen
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
-	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e
+	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e regress
 .PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
@@ -160,6 +160,12 @@ coverage-a: test-top test-directed test-soak test-units
 
 coverage-e: $(addprefix test-top-,$(TOP_E_LISTS))
 	$(COVERAGE_REPORT) --build e --missed $(BUILD_DIR)/coverage_e.missed $(COVERAGE_E)
+
+# RELEASE REGRESSION
+# make test with the list lines marked regress, which CI leaves out because
+# other lines cover the same ground.
+regress:
+	$(MAKE) REGRESS=1 test
 
 # SYNTHESIS
 # The stock flow's synthesis of PV-A at the slow corner, then timing and cell

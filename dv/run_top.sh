@@ -124,7 +124,10 @@ run_one() {
 }
 
 # A list line that starts with "known" is a failing test listed in the known issues.
+# One that starts with "regress" repeats what other lines cover, so it runs only
+# in the release regression (REGRESS=1).
 expect_fail=0
+REGRESS="${REGRESS:-0}"
 
 launch() {
   pv_jobs_run run_one "$@"
@@ -138,6 +141,9 @@ run_line() {
       expect_fail=1
       run_line "$@"
       expect_fail=0 ;;
+    regress)
+      shift
+      [ "$REGRESS" = 1 ] && run_line "$@" ;;
     case)
       shift 2
       # Runs of one program with other plusargs get their own files.
