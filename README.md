@@ -131,6 +131,8 @@ and the end of the program. Other targets:
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make coverage` | the top-level lists of `make test` on both builds, then line and branch coverage of the RTL and the cover points of the bound checkers for each build, held to 90 % unless a shortfall is listed (`dv/coverage`) |
+| `make regress` | `make test` with the list lines marked `regress`, the random seeds that CI leaves out because other seeds repeat them, before each release |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
 | `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, outside CI |
 | `make model` | the Murphi models of commit, store release and the memory run-ahead, outside CI |
