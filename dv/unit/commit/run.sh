@@ -21,8 +21,8 @@ sources=(
   "$here/tb_commit.sv"
 )
 
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_commit -Mdir "$build/obj" -o tb_commit "${sources[@]}" \
+(cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_commit -Mdir "$build/obj" -o tb_commit "${sources[@]#"$root"/}") \
   > "$build/build.log" 2>&1
 if [ $? -ne 0 ]; then
   tail -30 "$build/build.log"

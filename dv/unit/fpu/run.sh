@@ -56,9 +56,9 @@ build() {
   local top="$1" mdir="$2"
   shift 2
   mkdir -p "$mdir"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  (cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -O2 --x-assign unique --x-initial unique -j 2 \
-    --top-module "$top" --Mdir "$mdir" -o sim "$@" > "$mdir/build.log" 2>&1 ||
+    --top-module "$top" --Mdir "$mdir" -o sim "${@#"$ROOT"/}") > "$mdir/build.log" 2>&1 ||
     { cat "$mdir/build.log"; exit 1; }
 }
 

@@ -53,13 +53,11 @@ for build in a e; do
     mdir="$OUT/obj_${block}_$build"
     log="$OUT/run_${block}_$build.log"
     mkdir -p "$mdir"
-    srcs=("$ROOT/rtl/pkg/pv_pkg.sv")
-    for file in ${SOURCES[$block]}; do srcs+=("$ROOT/$file"); done
-    srcs+=("$HERE/tb_pv_fpu_$block.sv")
-    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    srcs=(rtl/pkg/pv_pkg.sv ${SOURCES[$block]} "dv/unit/fpu_blocks/tb_pv_fpu_$block.sv")
+    if ! (cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         -O2 --x-assign unique --x-initial unique -j 2 \
         "${defines[@]}" --top-module "tb_pv_fpu_$block" --Mdir "$mdir" -o sim \
-        "${srcs[@]}" > "$mdir/build.log" 2>&1; then
+        "${srcs[@]}") > "$mdir/build.log" 2>&1; then
       tail -n 30 "$mdir/build.log"
       results+=("FAIL PV-$build $block (build, see $mdir/build.log)")
       status=1

@@ -36,10 +36,10 @@ for build in a e; do
   [ "$build" = e ] && defines=(+define+PV_BUILD_E)
   mdir="$OUT/obj_$build"
   mkdir -p "$mdir"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  (cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -O2 --x-assign unique --x-initial unique -j 2 \
     "${defines[@]}" --top-module tb_pv_perm --Mdir "$mdir" -o sim \
-    "${SOURCES[@]}" > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; exit 1; }
+    "${SOURCES[@]#"$ROOT"/}") > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; exit 1; }
   for seed in $SEEDS; do
     log="$OUT/run_${build}_$seed.log"
     cases="$OUT/fred_${build}_$seed.txt"

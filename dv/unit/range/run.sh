@@ -17,10 +17,10 @@ SOURCES=(
 
 mdir="$OUT/obj"
 mkdir -p "$mdir"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+(cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -O2 --x-assign unique --x-initial unique -j 2 +define+PV_BUILD_E \
   --top-module tb_pv_range --Mdir "$mdir" -o sim \
-  "${SOURCES[@]}" > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; echo "FAIL range build"; exit 1; }
+  "${SOURCES[@]#"$ROOT"/}") > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; echo "FAIL range build"; exit 1; }
 
 status=0
 for seed in $SEEDS; do

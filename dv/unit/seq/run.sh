@@ -5,11 +5,11 @@ BUILD=${BUILD:-${BUILD_DIR:-$ROOT/build}/seq}
 DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
 
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+(cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   $DEFINES --top-module tb_seq -Mdir "$BUILD/obj" -o tb_seq \
-  "$ROOT/rtl/pkg/pv_pkg.sv" "$ROOT"/rtl/if/*.sv "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/seq/*.sv \
-  "$ROOT/dv/checkers/pv_seq_chk.sv" \
-  "$ROOT/dv/unit/seq/tb_seq_pkg.sv" "$ROOT/dv/unit/seq/tb_seq.sv" \
+  rtl/pkg/pv_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/seq/*.sv \
+  dv/checkers/pv_seq_chk.sv \
+  dv/unit/seq/tb_seq_pkg.sv dv/unit/seq/tb_seq.sv) \
   > "$BUILD/build.log" 2>&1 || { tail -40 "$BUILD/build.log"; echo "FAIL tb_seq build"; exit 1; }
 
 fails=0

@@ -25,9 +25,9 @@ run_test() {
     return
   fi
   echo "== $name"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $DEFINES \
+  if ! (cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $DEFINES \
       --x-assign unique --x-initial unique \
-      --build-jobs "$JOBS" --Mdir "$dir" --top "$name" -o "$name" "$@" \
+      --build-jobs "$JOBS" --Mdir "$dir" --top "$name" -o "$name" "${@#"$ROOT"/}") \
       >"$BUILD/$name.build.log" 2>&1; then
     echo "FAIL $name: build failed, see $BUILD/$name.build.log"
     status=1
