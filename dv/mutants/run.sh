@@ -99,16 +99,39 @@ run_mutant() {
   echo "$id $unit $operator $file:$line -> $result"
 }
 
+# Rows start one test at a time in turn, so that the first copy of each
+# testbench is compiled before later copies of it start, and those find every
+# object file that their mutation leaves unchanged in the compiler cache.
 ids=()
+rows=()
+declare -A test_rows=()
+tests=()
 while IFS=$'\t' read -r id unit file line kind operator old new test; do
   [[ $id == id ]] && continue
   if (($# > 0)) && [[ " $* " != *" $unit "* ]]; then
     continue
   fi
+  [ -n "${test_rows[$test]+set}" ] || tests+=("$test")
+  test_rows[$test]+="${#rows[@]} "
+  ids+=("$id")
+  rows+=("$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test")
+done <"$table"
+
+order=()
+round=0
+while ((${#order[@]} < ${#rows[@]})); do
+  for test in "${tests[@]}"; do
+    read -r -a indices <<<"${test_rows[$test]}"
+    ((round < ${#indices[@]})) && order+=("${indices[$round]}")
+  done
+  round=$((round + 1))
+done
+
+for index in "${order[@]}"; do
+  IFS=$'\t' read -r id unit file line operator old new test <<<"${rows[$index]}"
   rm -f "$build/$id.result"
   pv_jobs_run run_mutant "$id" "$unit" "$file" "$line" "$operator" "$old" "$new" "$test"
-  ids+=("$id")
-done <"$table"
+done
 pv_jobs_wait
 
 status=0
