@@ -33,7 +33,7 @@ YOSYS ?= yosys
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
 TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_indexed
-TOP_E_LISTS := e_directed e_short e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
+TOP_E_LISTS := e_directed e_short e_units e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
