@@ -2,6 +2,7 @@
 """Line, branch and cover point figures of one build from Verilator coverage data."""
 
 import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -160,7 +161,7 @@ def main():
     for name in sorted(cover):
         state = "hit" if cover[name] else "missed"
         for index, (_, kind, where, pattern, reason) in enumerate(exclusions):
-            if kind == "cover" and where == name:
+            if kind == "cover" and fnmatch.fnmatchcase(name, where):
                 used.add(index)
                 state = "excluded" if not cover[name] else "hit, but excluded"
                 break
@@ -178,7 +179,7 @@ def main():
 
     def listed(kind, what):
         for row in known:
-            if row[1] == kind and row[2] == what:
+            if row[1] == kind and fnmatch.fnmatchcase(what, row[2]):
                 return row[3]
         return None
 
