@@ -125,10 +125,14 @@ def main():
     if not cover:
         fail(f"PV-{build.upper()}: the data holds no cover points")
 
-    def excluded(metric, path, line):
+    # A kind may name Verilator's point kinds after a slash (code/case,if).
+    def excluded(metric, path, line, arm):
         text = source_lines(repo, path, sources)[line - 1] if line > 0 else ""
         for index, (_, kind, where, pattern, _) in enumerate(exclusions):
-            if kind not in (metric, "code") or where != path:
+            kind, _, arms = kind.partition("/")
+            if kind not in (metric, "code") or not fnmatch.fnmatchcase(path, where):
+                continue
+            if arms and arm not in arms.split(","):
                 continue
             if pattern == "*" or pattern in text:
                 used.add(index)
@@ -144,7 +148,7 @@ def main():
                 continue
             if metric == "branch" and arm not in BRANCH_ARMS:
                 continue
-            if excluded(metric, path, line):
+            if excluded(metric, path, line, arm):
                 skipped += 1
                 continue
             total += 1
