@@ -181,9 +181,12 @@ def main():
     for name, count, state in cover_rows:
         print(f"    {state:9s} {count:9d}  {name}")
 
+    known_used = set()
+
     def listed(kind, what):
-        for row in known:
+        for index, row in enumerate(known):
             if row[1] == kind and fnmatch.fnmatchcase(what, row[2]):
+                known_used.add(index)
                 return row[3]
         return None
 
@@ -207,6 +210,9 @@ def main():
         elif state == "hit, but excluded":
             print(f"FAIL PV-{build.upper()} cover point {name} is excluded but was hit")
             status = 1
+    for index, row in enumerate(known):
+        if index not in known_used:
+            print(f"NOTE PV-{build.upper()} known row no longer needed: {' '.join(row[1:3])}")
     for index, row in enumerate(exclusions):
         if index not in used:
             print(f"FAIL PV-{build.upper()} exclusion matches nothing: {' '.join(row[1:4])}")
