@@ -23,10 +23,13 @@ Features not built
        ``+irq_at_beat``) and the trap latency, read channel and chained store
        measurements run on PV-A only. The soak addresses the register-file
        copies of four 64-bit lanes.
-   * - Layout, formal proofs and coverage.
-     - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
-       do not exist yet. ``make synth`` times the netlist before placement
-       only.
+   * - Layout and formal proofs.
+     - ``make pnr`` and the SymbiYosys proofs at VLEN 128 do not exist yet.
+       ``make synth`` times the netlist before placement only.
+   * - Coverage of the unit testbenches.
+     - Only the top-level harnesses carry coverage counters, so ``make
+       coverage`` counts what the top-level lists reach, and lines that only a
+       unit testbench reaches count as missed.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -63,20 +66,120 @@ Targets
        the window full of committed instructions that still run.
      - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
        cycles against 40 (see Failing tests).
-   * - CI time of ten minutes.
-     - Missed after two attempts. ``.ci/run`` in a fresh clone with an empty
-       ``HOME`` and the tools already installed took 37 min 42 s and passed,
-       on eight cores (``make -j8``) that the end of a synthesis run shared
-       for the first 20 minutes. That run has 35 mutant rows and the
-       indexed, segment and masked access campaigns of both builds, where
-       the 20 min 17 s measured before on idle cores had 30 rows and fewer
-       lists. Compiling testbenches is most of the CPU time: a unit testbench
-       takes 1 to 4 CPU-minutes at ``-Os``, against seconds for each of its
-       runs, and the PV-A harness about 9. Make queues the lists behind every
-       job that was ready before their harness. A surviving mutant runs its
-       whole test without optimization. The run-time library is the only part
-       that ccache can share, because every testbench embeds the absolute paths of
-       its sources.
+   * - Line and branch coverage of 90 % in each build, with every cover
+       point of the bound checkers hit.
+     - Met on the runs measured. The report of ``make coverage`` over the
+       data of all eight PV-E lists (97 runs) gave 96.9 % of lines and 95.4 %
+       of branches. For PV-A it gave 97.8 % and 97.5 % over the 129 runs
+       that finished in our measurement,
+       which ended before ``top_mem_indexed.list``, the last 30 lines of
+       ``top_directed.list`` and most of ``top_mem_segment.list``, and in
+       which ``imdct_fp32``, ``imdct_q31`` and soak seed ``gen mem 2`` hit
+       the wall-clock time-out. The cover points not hit are listed with
+       their reasons in ``dv/coverage/known.tsv``. In PV-E these are every
+       register-file error and poison (its harness has no bit-flip soak), a
+       trap taken in the dispatch queue, an undo restore, a full response
+       queue and the sequencer's restore-blocks-write point. In PV-A they
+       are a full response queue, six register-file error kinds on single
+       copies, and points of the lists that did not finish. ``make
+       coverage`` prints a note for each listed point that a later run hits,
+       so the list can shrink after a full run.
+   * - CI time of half an hour on eight cores.
+     - Not measured. The last run took 37 min 42 s on eight cores without
+       coverage. By the CPU times below we expect about 30 minutes on eight
+       cores and about 100 minutes with ``make -j2`` on two (see CI time).
+
+CI time
+-------
+
+The CPU times below were measured with ``/usr/bin/time``, each target or
+step run alone, on a machine that other builds loaded to four to seven times
+its eight cores, so wall times from it mean nothing. Figures are user plus
+system seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - step
+     - CPU (s)
+     - note
+   * - ``make lint``
+     - 47
+     - both builds, Verilator and slang
+   * - ``make elab``
+     - 275
+     -
+   * - PV-A harness with coverage counters
+     - 824
+     - no compiler cache
+   * - PV-E harness with coverage counters
+     - 532
+     - 353 without counters
+   * - ``make test-alu``
+     - about 225
+     - two builds of 101 at ``-Os`` with the run-time library, six runs of 4
+   * - ``make test-tcm``, ``test-commit``, ``test-vrf``, ``test-range``
+     - 131, 95, 101, 26
+     - after the change to relative paths, all passing
+   * - the eight PV-E top-level lists
+     - 230
+     - with counters
+   * - ``top_e_units.list`` with and without counters
+     - 71.5, 36.0
+     -
+   * - PV-A ``top_short.list``
+     - 265
+     - with counters
+   * - PV-A lists with counters: ``top_fp``, ``top_mul``, ``top_perm``,
+       ``top_mem_fof``, ``top_mem_mask``, ``top_mem_masked``, ``top_soak``
+     - 81, 38, 63, 186, 64, 150, 385
+     - ``top_soak`` with 14 of its 30 lines, one of them timed out
+   * - ``make test-lsu``
+     - 251
+     -
+   * - three ALU mutants, one after another
+     - 333
+     - 47 of each in lint of the copy
+
+Coverage counters doubled the CPU time of ``top_e_units.list`` and added
+half to the PV-E harness build. We did not measure how much of that the
+covergroups take, which sample every cycle, against the line counters.
+
+Our estimate of the whole CI run adds the measured steps, about 27
+CPU-minutes for the unit tests not measured (the multiply and permute units
+taken as the ALU, the FPU's ten builds at about 80 CPU-seconds each, issue
+and sequencer), about 47 CPU-minutes for all PV-A lists (the unfinished ones
+at 10 CPU-seconds a run, as in ``top_short``), 5 CPU-minutes for the Spike
+and IMDCT flows, and 111 CPU-seconds for each of the 35 mutants. That gives
+about 190 CPU-minutes. If make keeps every slot busy, eight cores take that
+divided by eight plus the start of the PV-A harness build that every PV-A
+list waits for, about 30 minutes. Two cores (``make -j2``) take about 100
+minutes, which leaves little margin on that aim. The unmeasured parts carry
+about 20 CPU-minutes of doubt either way.
+
+We cut the CPU time in these ways:
+
+- Both harnesses carry coverage counters and every list runs on them, so
+  coverage adds no build.
+- Random seeds whose kind and knobs another seed of the same list repeats
+  are marked ``regress`` and run only in ``make regress``: seeds 3 to 6 of
+  the FP, multiply and permute campaigns, 16 of the 30 soak lines and the
+  second flipped masked-access seed. Directed cases, target measurements and
+  the seeds named in these notes stay in CI.
+- Unit testbenches are verilated from the root of the tree with relative
+  paths, so the compiler cache serves a mutated copy every object file that
+  its mutation leaves unchanged, and mutants start one testbench at a time
+  in turn so that the first copy fills the cache. An FPU mutant no longer
+  builds the FMA lane and block testbenches.
+- A timed read of the jobserver fifo (``read -t`` in bash) could take a token
+  and still report a time-out, so tokens were lost over the run, and make
+  reported 2 of 8 tokens back at the end. Each run now gives its token back
+  itself, and a token is read only once the fifo shows one.
+
+Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
+(94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
+six times slower, so the unit builds keep their flags.
 
 Failing tests
 -------------
@@ -414,6 +517,13 @@ Weaknesses
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
+   * - The harness time-out of ``run_top.sh`` is 600 s of wall time, and
+       coverage counters double the CPU time of a run. On a machine loaded to
+       about five times its cores, ``imdct_fp32`` and ``imdct_q31`` ran past
+       it with 65 CPU-seconds each. A run that has a core to itself needs
+       about a tenth of the limit, so only a machine shared far beyond its
+       cores makes them fail.
+     - CI time measurement.
    * - The error log merges a dropped poisoned store element into the drop
        record of the same tag while that record is unpopped, so it names only
        the first dropped element of a store. A tag that the core reuses while
@@ -451,7 +561,9 @@ Weaknesses
    * - A masked instruction reads its whole mask before its first address.
      - Memory-path design.
    * - A micro-TLB miss merges only with the youngest outstanding MMU request.
-       1 GiB pages are not tested.
+       2 MiB and 1 GiB pages are tested only by ``page_sizes`` in ``make
+       test-directed``, which reaches the data region through aliases of
+       both sizes with unit-stride and strided accesses.
      - Memory-path design.
    * - A micro-TLB miss no longer shares the outstanding MMU request of the
        other access type, so that a squashed store's fault never reaches a

@@ -93,7 +93,7 @@ model. The measured results below are PV-A figures.
 
 ```
 make setup                                  # assembler, Spike (once)
-make -j"$(nproc)" lint test elab mutants    # what CI runs
+make -j"$(nproc)" lint test elab mutants coverage    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
