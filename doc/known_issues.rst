@@ -72,17 +72,17 @@ Targets
        data of all eight PV-E lists (97 runs) gave 96.9 % of lines and 95.4 %
        of branches. For PV-A it gave 97.8 % and 97.5 % over the 129 runs
        that finished in our measurement,
-       which ended before ``top_mem_indexed.list``, the last 30 lines of
-       ``top_directed.list`` and most of ``top_mem_segment.list``, and in
-       which ``imdct_fp32``, ``imdct_q31`` and soak seed ``gen mem 2`` hit
+       which ended during ``top_mem_indexed.list``, and in which ``imdct_fp32``, ``imdct_q31`` and soak seed ``gen mem 2`` hit
        the wall-clock time-out. The cover points not hit are listed with
        their reasons in ``dv/coverage/known.tsv``. In PV-E these are every
        register-file error and poison (its harness has no bit-flip soak), a
-       trap taken in the dispatch queue, an undo restore, a full response
-       queue and the sequencer's restore-blocks-write point. In PV-A they
-       are a full response queue, six register-file error kinds on single
-       copies, and points of the lists that did not finish. ``make
-       coverage`` prints a note for each listed point that a later run hits,
+       full response queue and the sequencer's restore-blocks-write point. In
+       PV-A they are a full response queue, a squash with the load buffer
+       full, a write response error, the restore-blocks-write point and five
+       register-file error kinds on single copies. The points of a trap in
+       the dispatch queue and of a squash with undo entries were bound to the
+       wrong signals in the measured run and are bound anew, unmeasured.
+       ``make coverage`` prints a note for each listed point that a run hits,
        so the list can shrink after a full run.
    * - CI time of half an hour on eight cores.
      - Not measured. The last run took 37 min 42 s on eight cores without

@@ -7,32 +7,36 @@ module pv_commit_cov
     input logic              event_now,
     input logic [       1:0] event_status,
     input logic [       5:0] event_cause,
-    input logic              event_slotted,
+    input logic              event_slotted,    // the instruction takes a slot
+    input logic              event_in_window,  // and holds it
     input logic              disp_fire,
     input logic              disp_irq,
     input logic              squash_now,
-    input logic [ SLOTS-1:0] restore_from,
+    input logic [UNDO_DEPTH-1:0] undo_entries,
     input logic              undo_full,
     input logic              response_queue_full,
     input logic              fence_ack_o
 );
 
-  logic taken;
-  logic restores;
+  logic       taken;
+  logic       restores;
+  logic [1:0] place;
 
   assign taken    = !rst_i && event_now;
-  assign restores = restore_from != '0;
+  assign restores = undo_entries != '0;
+  assign place    = !event_slotted ? 2'd0 : event_in_window ? 2'd2 : 2'd1;
 
   // TRAPS AND INTERRUPTS AT THE COMMIT POINT
-  // An event of an instruction that holds no slot was taken in the dispatch queue.
+  // An instruction without a slot is one stopped before it starts.
   covergroup cg_commit_event @(posedge clk_i);
     cp_status: coverpoint event_status iff (taken) {
       bins trap = {RET_TRAP};
       bins interrupted = {RET_INTERRUPTED};
     }
-    cp_place: coverpoint event_slotted iff (taken) {
-      bins queue = {1'b0};
-      bins window = {1'b1};
+    cp_place: coverpoint place iff (taken) {
+      bins no_slot = {2'd0};
+      bins queue = {2'd1};
+      bins window = {2'd2};
     }
     cp_cause: coverpoint event_cause iff (taken && event_status == RET_TRAP) {
       bins illegal = {6'd2};
@@ -74,10 +78,11 @@ bind pv_commit pv_commit_cov u_commit_cov (
     .event_status       (event_status),
     .event_cause        (event_cause),
     .event_slotted      (event_slotted),
+    .event_in_window    (MID_W'(rq_mid[event_index] - head_ptr) < MID_W'(ctl.tail_ptr - head_ptr)),
     .disp_fire          (disp_fire),
     .disp_irq           (disp_irq),
     .squash_now         (squash_now),
-    .restore_from       (squash_mask & ~(SLOTS'(1) << trap_slot)),
+    .undo_entries       (u_undo.entry_valid),
     .undo_full          (undo.free_count == '0),
     .response_queue_full(rq_count == RQ_CNT_W'(RQ_DEPTH)),
     .fence_ack_o        (fence_ack_o)
