@@ -70,10 +70,10 @@ Targets
        point of the bound checkers hit.
      - Met on the runs measured. The report of ``make coverage`` over the
        data of all eight PV-E lists (97 runs) gave 96.9 % of lines and 95.4 %
-       of branches. For PV-A it gave 97.8 % and 97.5 % over the 129 runs
-       that finished in our measurement,
-       which ended during ``top_mem_indexed.list``, and in which ``imdct_fp32``, ``imdct_q31`` and soak seed ``gen mem 2`` hit
-       the wall-clock time-out. The cover points not hit are listed with
+       of branches. For PV-A it gave 98.2 % and 98.1 % over 190 runs, every
+       line of its lists but ``imdct_fp32``, ``imdct_q31`` and soak seed
+       ``gen mem 2``, which hit the wall-clock time-out on the loaded
+       machine. The cover points not hit are listed with
        their reasons in ``dv/coverage/known.tsv``. In PV-E these are every
        register-file error and poison (its harness has no bit-flip soak), a
        full response queue and the sequencer's restore-blocks-write point. In
@@ -87,7 +87,7 @@ Targets
    * - CI time of half an hour on eight cores.
      - Not measured. The last run took 37 min 42 s on eight cores without
        coverage. By the CPU times below we expect about 30 minutes on eight
-       cores and about 100 minutes with ``make -j2`` on two (see CI time).
+       cores and 105 to 110 minutes with ``make -j2`` on two (see CI time).
 
 CI time
 -------
@@ -135,8 +135,11 @@ system seconds.
        ``top_mem_fof``, ``top_mem_mask``, ``top_mem_masked``, ``top_soak``
      - 81, 38, 63, 186, 64, 150, 385
      - ``top_soak`` with 14 of its 30 lines, one of them timed out
-   * - ``make test-lsu``
-     - 251
+   * - PV-A ``top_directed``, ``top_mem_segment``, ``top_mem_indexed``
+     - 1712, 250, 353
+     - with counters
+   * - ``make test-lsu``, ``make test-seq``
+     - 251, 261
      -
    * - three ALU mutants, one after another
      - 333
@@ -146,17 +149,19 @@ Coverage counters doubled the CPU time of ``top_e_units.list`` and added
 half to the PV-E harness build. We did not measure how much of that the
 covergroups take, which sample every cycle, against the line counters.
 
-Our estimate of the whole CI run adds the measured steps, about 27
-CPU-minutes for the unit tests not measured (the multiply and permute units
-taken as the ALU, the FPU's ten builds at about 80 CPU-seconds each, issue
-and sequencer), about 47 CPU-minutes for all PV-A lists (the unfinished ones
-at 10 CPU-seconds a run, as in ``top_short``), 5 CPU-minutes for the Spike
-and IMDCT flows, and 111 CPU-seconds for each of the 35 mutants. That gives
-about 190 CPU-minutes. If make keeps every slot busy, eight cores take that
-divided by eight plus the start of the PV-A harness build that every PV-A
-list waits for, about 30 minutes. Two cores (``make -j2``) take about 100
-minutes, which leaves little margin on that aim. The unmeasured parts carry
-about 20 CPU-minutes of doubt either way.
+The PV-A lists took 61 CPU-minutes in all, 28 of them in
+``top_directed.list``. Our estimate of the whole CI run adds the measured
+steps, about 24 CPU-minutes for the unit tests not measured (the multiply and
+permute units taken as the ALU, the FPU's ten builds at about 80
+CPU-seconds each, and issue), 3 more for the IMDCT runs that timed out, 5 for
+the Spike and IMDCT flows, and 111 CPU-seconds for each of the 35 mutants.
+That gives about 210 CPU-minutes. If make keeps every slot busy, eight cores
+take that divided by eight plus the start of the PV-A harness build that
+every PV-A list waits for, about 30 minutes. Two cores (``make -j2``) take
+about 105 to 110 minutes, over the aim of 100 and under CI's limit of 120.
+The unmeasured parts carry about 20 CPU-minutes of doubt either way. The
+largest parts left are the PV-A lists with their doubled run time, the
+mutants and the unit builds.
 
 We cut the CPU time in these ways:
 
