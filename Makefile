@@ -11,6 +11,11 @@ endif
 JOBS ?= 2
 export JOBS
 
+# Every top-level list runs on a harness with coverage counters, so make
+# coverage needs no second build. COVERAGE=0 builds the harnesses without them.
+COVERAGE ?= 1
+export COVERAGE
+
 # Verilated C++ is compiled through ccache when it is installed, so that
 # mutated copies reuse the object files their mutation leaves unchanged.
 ifneq ($(shell command -v ccache),)
@@ -28,11 +33,11 @@ YOSYS ?= yosys
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
 TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_indexed
-TOP_E_LISTS := e_directed e_short e_soak e_fp e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
+TOP_E_LISTS := e_directed e_short e_soak e_fp e_units e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
-	synth synth-netlist synth-timing synth-unit
+	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e regress
 .PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
@@ -139,6 +144,28 @@ proof-int:
 
 spike-long:
 	dv/spike/run.sh dv/spike/long.list
+
+# COVERAGE
+# Line and branch figures of each build and the cover points of the bound
+# checkers, over every top-level list of make test.
+COVERAGE_REPORT = python3 dv/coverage/report.py --repo . --exclusions dv/coverage/exclusions.tsv \
+	--known dv/coverage/known.tsv
+COVERAGE_A := $(addprefix $(BUILD_DIR)/top/,top_short top_directed top_soak $(addprefix top_,$(TOP_UNIT_LISTS)))
+COVERAGE_E := $(addprefix $(BUILD_DIR)/top_e/,$(addprefix top_,$(TOP_E_LISTS)))
+
+coverage: coverage-a coverage-e
+
+coverage-a: test-top test-directed test-soak test-units
+	$(COVERAGE_REPORT) --build a --missed $(BUILD_DIR)/coverage_a.missed $(COVERAGE_A)
+
+coverage-e: $(addprefix test-top-,$(TOP_E_LISTS))
+	$(COVERAGE_REPORT) --build e --missed $(BUILD_DIR)/coverage_e.missed $(COVERAGE_E)
+
+# RELEASE REGRESSION
+# make test with the list lines marked regress, which CI leaves out because
+# other lines cover the same ground.
+regress:
+	$(MAKE) REGRESS=1 test
 
 # SYNTHESIS
 # The stock flow's synthesis of PV-A at the slow corner, then timing and cell

@@ -94,7 +94,7 @@ model. The measured results below are PV-A figures.
 
 ```
 make setup                                  # assembler, Spike (once)
-make -j"$(nproc)" lint test elab mutants    # what CI runs
+make -j"$(nproc)" lint test elab mutants coverage formal    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
@@ -126,13 +126,15 @@ and the end of the program. Other targets:
 | `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
 | `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
 | `make test-units` | the top-level lists of the multiply, FP and permute units, the IMDCT programs and the fault-only-first, mask, masked, segment and indexed access campaigns on the RTL, part of `make test` |
-| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, `mem_segment`, `mem_indexed`, and `e_short`, `e_directed`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked`, `e_mem_segment`, `e_mem_indexed` on PV-E |
+| `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, `mem_segment`, `mem_indexed`, and `e_short`, `e_directed`, `e_units`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked`, `e_mem_segment`, `e_mem_indexed` on PV-E |
 | `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make formal` | the SymbiYosys proofs of chaining order, store release, the load and store buffers and commit progress at the VLEN 128 formal build (`doc/verification.rst`) |
+| `make coverage` | the top-level lists of `make test` on both builds, then line and branch coverage of the RTL and the cover points of the bound checkers for each build, held to 90 % unless a shortfall is listed (`dv/coverage`) |
+| `make regress` | `make test` with the list lines marked `regress`, the random seeds that CI leaves out because other seeds repeat them, before each release |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
 | `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, outside CI |
 | `make model` | the Murphi models of commit, store release and the memory run-ahead, outside CI |
