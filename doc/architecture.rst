@@ -1124,6 +1124,9 @@ each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
 a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
+``pv_fpu_iter`` is one lane's divide and square-root block with its pending
+bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
+the write-back queue.
 
 ====================  ========  ================  =====================
 module                cells     worst slack (ps)  port to port (ps)
@@ -1136,7 +1139,9 @@ pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
 pv_div_lane           9,189     1,216             none
 pv_fpu_fma_core       30,736    593               none
+pv_fpu_iter           10,727    1,496             none
 pv_fpu_lane           64,084    757               none
+pv_fpu_result         4,598     1,918             572
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
 pv_mul_lane           39,108    1,252             none
@@ -1144,9 +1149,26 @@ pv_perm_fadd          9,161     1,149             none
 pv_perm_fred          52,606    734               471
 pv_perm_mask          14,887    824               1,676
 pv_perm_net           59,438    494               2,004
+pv_perm_red           35,387    1,331             364
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 ====================  ========  ================  =====================
+
+The rows of ``pv_fpu_iter``, ``pv_fpu_result``, ``pv_mul_lane`` and
+``pv_perm_red`` were measured with ``make synth-unit`` on the RTL of commit
+590818c, in which the ALU, MUL, FPU and PERM use the shared request stage
+and write-back queue. The other rows come from earlier RTL. The
+multiplier lane gave the same figures as before, as its RTL has not changed.
+The worst paths of these four runs are:
+
+================  =============================  ==================================
+module            start                          end
+================  =============================  ==================================
+pv_fpu_iter       divider's FP64 flag (fp64_q)   divider's result register, bit 62
+pv_fpu_result     element width input (step_i)   mask accumulator register
+pv_mul_lane       stage 1 operand register (b1)  stage 2 block product register
+pv_perm_red       tree level register            next tree level register
+================  =============================  ==================================
 
 The paths that cross modules are estimated from these figures, on the RTL
 after the latest full run:
@@ -1213,6 +1235,7 @@ These changes were made for timing, and none of them changes a latency:
   of its own, loaded on every push and pop, so the stack read no longer
   sits in front of the adder. Its worst path now runs from the engine's
   state through the operand selection into stage 1 of the adder.
+
 Four changes for timing add a cycle:
 
 - The permute unit registers its operands before the network and the
@@ -1235,7 +1258,11 @@ Four changes for timing add a cycle:
   write-back bypass and the sequencer's write grant (-250 ps, two
   endpoints), and into the FPU's write-back queue (-29 ps). The first is gone
   because the write request leaves a register, and the second now starts at
-  the done flag. Neither has been timed since.
+  the done flag. The lanes' pending bits now end at that flag after one AND
+  over the lanes, and the write assembly behind it (``pv_fpu_result``) takes
+  572 ps from port to port. The whole FPU has not been timed alone or in a
+  full run since, so the path from the done flag through the result
+  multiplexers and the write assembly into the queue is only estimated.
 
 Clock
 -----
