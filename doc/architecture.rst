@@ -1122,8 +1122,9 @@ Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
-module's share of a path that crosses it. ``pv_alu_flat`` is the ALU behind
-a flat-port wrapper (``syn/wrap``). Every module below meets 2,500 ps alone.
+module's share of a path that crosses it. ``pv_alu_flat`` and
+``pv_mul_flat`` are the ALU and the multiply and divide unit behind
+flat-port wrappers (``syn/wrap``). Every module below meets 2,500 ps alone.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1144,6 +1145,7 @@ pv_fpu_lane           64,084    757               none
 pv_fpu_result         4,598     1,918             572
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
+pv_mul_flat           207,240   525               293
 pv_mul_lane           39,108    1,252             none
 pv_perm_fadd          9,161     1,149             none
 pv_perm_fred          52,606    734               471
@@ -1154,21 +1156,31 @@ pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 ====================  ========  ================  =====================
 
-The rows of ``pv_fpu_iter``, ``pv_fpu_result``, ``pv_mul_lane`` and
-``pv_perm_red`` were measured with ``make synth-unit`` on the RTL of commit
-590818c, in which the ALU, MUL, FPU and PERM use the shared request stage
-and write-back queue. The other rows come from earlier RTL. The
-multiplier lane gave the same figures as before, as its RTL has not changed.
-The worst paths of these four runs are:
+The rows of ``pv_fpu_iter``, ``pv_fpu_result``, ``pv_mul_flat``,
+``pv_mul_lane`` and ``pv_perm_red`` were measured with ``make synth-unit`` on
+the RTL of commit 590818c, in which the ALU, MUL, FPU and PERM use the shared
+request stage and write-back queue. The wrapper of ``pv_mul_flat`` was added
+in commit b561250, which changes no RTL. The other rows come from earlier
+RTL. The multiplier lane gave the same figures as before, as its RTL has not
+changed. The worst paths of these five runs are:
 
 ================  =============================  ==================================
 module            start                          end
 ================  =============================  ==================================
 pv_fpu_iter       divider's FP64 flag (fp64_q)   divider's result register, bit 62
 pv_fpu_result     element width input (step_i)   mask accumulator register
+pv_mul_flat       divider lane's remainder       divider lane's result register
 pv_mul_lane       stage 1 operand register (b1)  stage 2 block product register
 pv_perm_red       tree level register            next tree level register
 ================  =============================  ==================================
+
+In the whole multiply and divide unit the worst path is the divider lane's
+negation of a negative remainder, which runs from the partial remainder
+register through a chain of 26 OR gates into the result word (1,955 ps).
+The divider lane alone, whose RTL has not changed, had 1,216 ps of worst
+slack. Every other path of the unit has at least 525 ps of slack, including
+the multiplier lanes' unregistered stage 3 results through the write-back
+queue's fill multiplexers.
 
 The paths that cross modules are estimated from these figures, on the RTL
 after the latest full run:

@@ -415,8 +415,8 @@ Weaknesses
        the other side, so a path that crosses a unit boundary is only timed
        over its own part there. Modules with interface ports cannot be run
        alone, because the front end does not take interface ports at the
-       top. Such a unit needs a flat-port wrapper in ``syn/wrap``, which the
-       ALU has.
+       top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
+       MUL, FPU and permute unit have one.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
@@ -455,21 +455,19 @@ Weaknesses
        written back, so the word takes the waiting entry's value, corrected
        or poisoned.
      - Register-file design.
-   * - The multiplier lane has not been timed inside the multiply unit. A
-       lane alone meets 2.5 ns with 1,252 ps of slack (39,108 cells), its
-       longest stage being the 16 x 16 block products of stage 1. The stage 3
-       result leaves the lane unregistered and reaches the lane output 1,167
-       ps after the clock, which leaves about 1.3 ns for the write-back
-       queue's fill multiplexers and the head register bypass in
-       ``pv_common_wbq``. That part is timed only by a full run.
-     - ``make synth-unit UNIT=pv_mul_lane``.
-   * - The multiply, FP and permute units have not been timed since they took
-       the shared request stage and write-back queue, and neither have the
-       two FP divider paths of the latest full run. ``make synth-unit``
-       flattens the module it runs, and only the ALU has a flat-port wrapper.
-       The MUL (about 215,000 cells in the full run) and the FPU (about
-       340,000) were not run alone, for lack of time on a shared machine.
-     - Synthesis not run.
+   * - The FP and permute units have not been timed whole since they took
+       the shared request stage and write-back queue. Both have flat-port
+       wrappers (``pv_fpu_flat``, ``pv_perm_flat``), but ``make synth-unit``
+       flattens the module it runs. The multiply and divide unit (207,240
+       cells) took 29 minutes on a shared machine and meets 2,500 ps with
+       525 ps of slack. The FPU, at about 340,000 cells in the full run, is
+       expected to take over 40 minutes, and its divide block and write
+       assembly were timed alone instead (architecture note, Synthesis). The
+       FP divider's path from its registered done flag into the write-back
+       queue is therefore estimated from those blocks, not timed. The
+       permute unit (about 215,000 cells) has not been run.
+     - ``make synth-unit UNIT=pv_fpu_flat`` and ``UNIT=pv_perm_flat`` not
+       run.
    * - The permute unit keeps a walker of its own, with two nested group
        counters, beside the shared request stage and write-back queue.
        ``pv_common_walker`` counts one step per group and serves the ALU,
