@@ -1141,7 +1141,7 @@ pv_common_secded_dec  516       1,903             597
 pv_div_lane           9,189     1,216             none
 pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
-pv_fpu_lane           64,084    757               none
+pv_fpu_lane           59,620    717               none
 pv_fpu_result         4,598     1,918             572
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
@@ -1156,18 +1156,20 @@ pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 ====================  ========  ================  =====================
 
-The rows of ``pv_fpu_iter``, ``pv_fpu_result``, ``pv_mul_flat``,
-``pv_mul_lane`` and ``pv_perm_red`` were measured with ``make synth-unit`` on
-the RTL of commit 590818c, in which the ALU, MUL, FPU and PERM use the shared
+The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
+``pv_mul_flat``, ``pv_mul_lane`` and ``pv_perm_red`` were measured with
+``make synth-unit`` on the RTL of commit 590818c, in which the ALU, MUL, FPU and PERM use the shared
 request stage and write-back queue. The wrapper of ``pv_mul_flat`` was added
 in commit b561250, which changes no RTL. The other rows come from earlier
 RTL. The multiplier lane gave the same figures as before, as its RTL has not
-changed. The worst paths of these five runs are:
+changed. The FPU lane, run earlier at 64,084 cells and 757 ps of slack, now
+has 59,620 cells and 717 ps. The worst paths of these six runs are:
 
 ================  =============================  ==================================
 module            start                          end
 ================  =============================  ==================================
 pv_fpu_iter       divider's FP64 flag (fp64_q)   divider's result register, bit 62
+pv_fpu_lane       FP64 stage 1 significand       FP64 stage 2 product register
 pv_fpu_result     element width input (step_i)   mask accumulator register
 pv_mul_flat       divider lane's remainder       divider lane's result register
 pv_mul_lane       stage 1 operand register (b1)  stage 2 block product register
