@@ -76,6 +76,11 @@ Targets
        the window full of committed instructions that still run.
      - Missed. ``ra_window_latency`` in ``make test-directed`` measures 642
        cycles against 40 (see Failing tests).
+   * - Interrupted response within 40 cycles of the request, with the window
+       full of committed instructions that still run and an arithmetic
+       instruction queued.
+     - Missed. ``ra_irq_window_latency`` in ``make test-directed`` measures
+       717 and 718 cycles (see Failing tests).
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Met on the runs measured. The report of ``make coverage`` over the
@@ -94,6 +99,15 @@ Targets
        wrong signals in the measured run and are bound anew, unmeasured.
        ``make coverage`` prints a note for each listed point that a run hits,
        so the list can shrink after a full run.
+   * - Trap report of the two cases that the specification leaves outside
+       the 40-cycle limit.
+     - Measured in ``make test-directed``. ``cq_scalar_ahead`` (an
+       uncommitted vmv.x.s in the dispatch queue ahead of a load that faults
+       at element 16) reports 640 cycles after the faulting response.
+       ``cq_ldbuf_full`` (a faulting load whose earlier elements wait for
+       buffer space held by committed queued LMUL 8 loads) reports 661 cycles
+       after the faulting response and 15 after the last read beat of its
+       earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores.
      - Not measured. The last run took 37 min 42 s on eight cores without
        coverage. By the CPU times below we expect about 30 minutes on eight

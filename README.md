@@ -36,7 +36,7 @@ AXI.
 PV-E (`pv_vpu_e`) runs the same units. `make test-top-e` checks the reference
 model against Spike at Zve32f and VLEN 256 and runs random programs, reset
 tests, TCM errors and range faults at a chosen element on the RTL against the
-model. The measured results below are PV-A figures.
+model. The measured results below are PV-A figures unless they name PV-E.
 
 ## Features
 
@@ -151,6 +151,8 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 7 cycles | `make test-top` (trap_latency_fdiv) |
 | trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 20 cycles | `make test-directed` (trap_latency_page) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run | at most 40 cycles | 642 cycles, missed | `make test-directed` (ra_window_latency) |
+| interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 717 cycles, missed | `make test-directed` (ra_irq_window_latency) |
+| PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 90.2 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 25 cycles, missed | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 90.3 % | `make test-top` (axpy_fp32) |
@@ -200,9 +202,15 @@ The worst path runs from the register file's read stage into the permute
 unit's stage 1, which the operand register added since then cuts. Every other
 failing path starts at the load-store unit's request queue and runs through
 the sequencer's read grant into the units that share it (the listed
-load-store operand path). The modules timed alone, all of which meet 2,500
-ps by themselves, are listed in `doc/architecture.rst` with `make
-synth-unit`. No layout has been run yet.
+load-store operand path). Since that run the ALU, MUL, FPU and PERM units
+present their operand and write-back requests from registers through shared
+blocks, and the FP divider's paths into the undo free count and the FPU
+write-back queue start at registers. Timed alone with `make synth-unit` on
+that RTL, the whole multiply-divide unit meets 2,500 ps with 525 ps of slack
+and the ALU with 1,293 ps. The FPU and the permute unit were timed block by
+block only (the FP lane 717 ps, the FP reduction engine 734 ps). Every module
+timed alone meets 2,500 ps, and `doc/architecture.rst` lists them. The full
+run has not been repeated on this RTL, and no layout has been run yet.
 
 ## Release history
 
