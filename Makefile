@@ -36,7 +36,7 @@ TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_
 TOP_E_LISTS := e_directed e_short e_soak e_fp e_units e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
-	test-long proof-int spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
+	test-long proof-int proof-traps spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
 	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e regress
 .PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
@@ -141,6 +141,12 @@ test-soak:
 proof-int:
 	dv/spike/run.sh dv/spike/int.list
 	dv/run_top.sh dv/tests/cases/top_int.list
+
+# Random indexed, segment, fault-only-first and mask accesses with faults,
+# bus errors and interrupts at random elements, RTL against the model, and
+# the formal proofs, among them chaining order and store release
+proof-traps: harness formal
+	dv/run_top.sh dv/tests/cases/top_memforms.list
 
 spike-long:
 	dv/spike/run.sh dv/spike/long.list

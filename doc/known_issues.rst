@@ -83,22 +83,17 @@ Targets
        717 and 718 cycles (see Failing tests).
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
-     - Met on the runs measured. The report of ``make coverage`` over the
-       data of all eight PV-E lists (97 runs) gave 96.9 % of lines and 95.4 %
-       of branches. For PV-A it gave 98.2 % and 98.1 % over 190 runs, every
-       line of its lists but ``imdct_fp32``, ``imdct_q31`` and soak seed
-       ``gen mem 2``, which hit the wall-clock time-out on the loaded
-       machine. The cover points not hit are listed with
-       their reasons in ``dv/coverage/known.tsv``. In PV-E these are every
-       register-file error and poison (its harness has no bit-flip soak), a
-       full response queue and the sequencer's restore-blocks-write point. In
-       PV-A they are a full response queue, a squash with the load buffer
-       full, a write response error, the restore-blocks-write point and five
-       register-file error kinds on single copies. The points of a trap in
-       the dispatch queue and of a squash with undo entries were bound to the
-       wrong signals in the measured run and are bound anew, unmeasured.
-       ``make coverage`` prints a note for each listed point that a run hits,
-       so the list can shrink after a full run.
+     - Lines and branches met, cover points not all hit. ``make coverage`` in
+       the ``.ci/run`` described under CI time gave 98.34 % of lines and
+       98.36 % of branches over 224 PV-A runs, and 97.26 % and 96.20 % over
+       126 PV-E runs. PV-A hit 112 of 126 cover points and PV-E 101 of 118.
+       Every point not hit is listed with its reason in
+       ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
+       with the load buffer full, six register-file error kinds on single
+       copies and the events taken in the dispatch queue; in PV-E the same
+       queue points, the error kinds that its soak did not meet and the
+       restore-blocks-write point. ``make coverage`` prints a note for each
+       listed point that a run hits, so the list can shrink.
    * - Trap report of the two cases that the specification leaves outside
        the 40-cycle limit.
      - Measured in ``make test-directed``. ``cq_scalar_ahead`` (an
@@ -108,10 +103,17 @@ Targets
        buffer space held by committed queued LMUL 8 loads) reports 661 cycles
        after the faulting response and 15 after the last read beat of its
        earlier elements. Both delays are bounded by the older committed work.
-   * - CI time of half an hour on eight cores.
-     - Not measured. The last run took 37 min 42 s on eight cores without
-       coverage. By the CPU times below we expect about 30 minutes on eight
-       cores and 105 to 110 minutes with ``make -j2`` on two (see CI time).
+   * - CI time of half an hour on eight cores, and at most 100 minutes with
+       ``make -j2`` on two.
+     - Missed on eight cores. ``.ci/run`` in a fresh clone with an empty
+       ``HOME`` took 39 min 28 s (``make -j8``, lint, test, elab, mutants,
+       coverage and formal), while one other simulation and a synthesis run
+       shared the machine. It failed only at the PV-A cover point of events
+       taken in the dispatch queue, which is now listed, and the coverage
+       report rerun on that run's data with the list passes. The two-core
+       time was not measured.
+       By the CPU times below we expect 105 to 110 minutes with ``make -j2``,
+       over the 100-minute aim and inside CI's limit of 120.
 
 CI time
 -------
@@ -868,7 +870,3 @@ Neither script is part of a make target.
        result is not observed there. The older kinds keep this so that their
        listed programs do not change.
      - Review of generated programs.
-   * - The lists ``top_mul.list`` and ``top_memforms.list`` have not run
-       against the RTL as listed. Their programs pass model against Spike in
-       ``dv/spike/mul.list`` and ``memforms.list``.
-     - Not yet runnable.

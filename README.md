@@ -98,11 +98,11 @@ make -j"$(nproc)" lint test elab mutants coverage formal    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 37 min 42 s and passed in a fresh clone with an
-empty `HOME` (`make -j8` on eight cores, tools installed, with the end of a
-synthesis run sharing the machine for the first 20 minutes), against an aim
-of ten minutes. The known issues give the
-breakdown. Under `make -jN` the unit tests, the top-level lists and the
+second command. It took 39 min 28 s in a fresh clone with an empty `HOME`
+(`make -j8` on eight cores, shared with one other simulation and a synthesis
+run), against an aim of 30 minutes, and about 105 to 110 minutes are
+expected with `make -j2` on two cores, which was not measured. The known
+issues give the breakdown. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
 of each list or mutant table (2 by default, the core count when `CI=true`).
 Each harness is built once per build folder and shared by every list. Both
@@ -130,6 +130,7 @@ and the end of the program. Other targets:
 | `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
 | `make test-imdct` | the IMDCT programs held to the RMS limit on Spike and the reference model, part of `make test` |
 | `make proof-int` | 20 random integer programs: model against Spike, RTL against model |
+| `make proof-traps` | random indexed, segment, fault-only-first and mask access programs with faults, bus errors and interrupts at random elements, RTL against model, and `make formal` |
 | `make test-long`, `make spike-long` | longer lists, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make formal` | the SymbiYosys proofs of chaining order, store release, the load and store buffers and commit progress at the VLEN 128 formal build (`doc/verification.rst`) |
@@ -157,6 +158,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 25 cycles, missed | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 90.3 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
+| line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.34 % and 98.36 %, PV-E 97.26 % and 96.20 %; cover points 112 of 126 and 101 of 118 hit, the rest listed | `make coverage` |
 | vfredusum at LMUL 8 and VLMAX, first source read to result write (PV-A) | at most 64 cycles at FP32 and FP64 | 56 (FP32), 51 (FP64) | `make test-perm` |
 | vfwredusum at LMUL 8 and VLMAX, the same (PV-A) | at most 80 cycles | 67 | `make test-perm` |
 | vfredosum at LMUL 8 and VLMAX, the same (PV-A) | one element per adder latency plus a few cycles, checked as 4 x vl + 12 | 518 for 128 FP32 elements, 262 for 64 FP64 elements | `make test-perm` |
@@ -217,6 +219,8 @@ run has not been repeated on this RTL, and no layout has been run yet.
 | release | proof | make target |
 |---|---|---|
 | 0.1 | random integer programs match Spike: the same 20 generated programs agree between the reference model and Spike, and between the RTL and the reference model with wrong-path kills and interrupts (20 of 20 each) | `make proof-int` |
+| 0.2 | chaining and precise traps: random indexed, segment, fault-only-first and mask access programs with page faults, bus errors and interrupts at random elements match the reference model (11 of 11), and SymbiYosys proves chaining order (unbounded) and store release (bounded at 11 cycles) at the VLEN 128 build | `make proof-traps` |
+| 0.3 | multiply, FP, fixed point and permute: softfloatpy operation vectors of every FP operation, rounding mode and special value pass in the FPU testbench, and the FP32 and Q31 IMDCT programs stay within the RMS limit on Spike and the reference model, with the RTL matching the model | `make test-fpu`, `make test-imdct`, `make test-top-imdct` |
 
 ## Documents
 
