@@ -452,8 +452,11 @@ module pv_axi
   // AW CHANNEL
   // ================================================================
 
+  // AW waits for the first beat of its burst as well as its release, because
+  // W beats follow AW order and a store that has not read its data would
+  // otherwise hold every later write.
   assign aw_load = aw_dist < aq_count && !aq_dead[aq_aw] && aq_released[aq_aw]
-                && (!aw_valid || m_axi_awready_i);
+                && aq_filled[aq_aw] != '0 && (!aw_valid || m_axi_awready_i);
   assign aw_step = aw_load || (aw_dist < aq_count && aq_dead[aq_aw]);
 
   always_ff @(posedge clk_i) begin
