@@ -27,6 +27,30 @@ Features not built
      - ``make pnr``, the SymbiYosys proofs at VLEN 128 and the coverage target
        do not exist yet. ``make synth`` times the netlist before placement
        only.
+   * - Stores that commit, trap or stop in the dispatch queue.
+     - A store commits its elements, traps and is stopped by an interrupt
+       only once it holds its window slot. A store fault found during
+       run-ahead is therefore reported after the store gets its slot, and so
+       is a trap of any younger instruction. The store-release counts of the
+       memory side are kept per window slot, and the queue form needs them
+       per memory id.
+   * - Segment and fault-only-first loads that trap in the dispatch queue.
+     - The queued trap is built for loads without fields and without the
+       fault-only-first trim. A fault that run-ahead finds in a segment or
+       fault-only-first load is reported once the load holds its slot. Such
+       loads still commit in the queue when they have no fault.
+   * - Interrupts that stop a store in the dispatch queue.
+     - A queued load at the commit point is stopped in its run-ahead, but a
+       queued store is stopped only once it holds its slot, which can take
+       as long as the oldest committed instruction in the window runs. The
+       reason is the one given for stores that commit in the queue.
+   * - Split of ``pv_commit.sv``, ``pv_lsu.sv`` and ``pv_tcm.sv``.
+     - Each still carries more than 600 lines of logic. The commit unit grew
+       by the queued commit and trap state.
+   * - Queued commit in the commit unit testbench.
+     - The commit unit testbench enters every instruction into the window in
+       the cycle it is dispatched, so the commit and trap paths of queued
+       instructions run only in top-level tests.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -61,8 +85,14 @@ Targets
        cycles of the later of the faulting response and the last read beat.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
-     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 610
-       cycles against 40 (see Failing tests).
+     - Met. ``ra_window_latency`` in ``make test-directed`` reports the trap
+       from the dispatch queue 9 cycles after the later of the faulting
+       response and the last read beat of the earlier elements.
+   * - ``make model`` within its 300 s limit per model.
+     - Not measured on the commit-in-queue version of the pipeline model. Its
+       only run took 804 s on a machine with a load average of about 40 on
+       eight cores, against 132 s for the earlier version, which has a
+       similar state count, on a quieter machine.
    * - CI time of ten minutes.
      - Missed after two attempts. ``.ci/run`` in a fresh clone with an empty
        ``HOME`` and the tools already installed took 37 min 42 s and passed,
@@ -94,17 +124,6 @@ Failing tests
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
-   * - ``make test-directed``, ``known case ra_window_latency``.
-     - The last-slot rule does not keep a slot for the oldest uncommitted
-       instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
-       enter the window, and the seventh takes the last free slot because
-       everything older has committed. It commits at once, so the window
-       holds eight committed instructions that still run. The queued load
-       behind them faults at element 16 during run-ahead and can neither
-       write elements 0 to 15 nor trap until the divide completes, 610 cycles
-       after the faulting response. The pipeline model reaches the same state
-       (cover point "oldest uncommitted instruction queued behind a window of
-       committed instructions").
 
 Weaknesses
 ----------
