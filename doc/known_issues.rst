@@ -124,6 +124,13 @@ Failing tests
        the model takes indexed segment accesses as legal, while the unit
        still decodes them as illegal, so they end in cause-2 traps. The other
        lines of both lists pass and run in ``make test``.
+   * - ``make test-directed``, the first ``ra_window_fault`` line (fixed read
+       latency of 60 cycles, no backpressure).
+     - Fails since the commit point moved over the dispatch queue. The first
+       queued load commits and retires from the dispatch queue, and the
+       second traps there one cycle later, but the first load never writes
+       its destination and the unit hangs behind it. The second line of the
+       case (random latency, wrong paths) passes. The cause is not found yet.
 
 Weaknesses
 ----------
