@@ -290,18 +290,29 @@ module pv_commit
 
   // A trap in the dispatch queue finds every slot committed, so it removes
   // only the queued instructions behind it. A trimmed load keeps its entry.
+  // Ids past the dispatch-queue tail are never named. One released in this
+  // cycle can still own read beats, buffer space or store bursts, and the
+  // load buffer would fall back to its first beat.
   logic [MIDS-1:0] squash_mids;
   logic [MID_W-1:0] trap_mid;
+  logic [MID_W-1:0] queue_end;  // next id to dispatch
+  logic [MID_W-1:0] trap_age;  // trapping id from the window tail
   logic trap_queued;
   logic trap_keep;
 
+  assign queue_end = disp.alloc_mid;
+  assign trap_age  = trap_mid - ctl.tail_ptr;
+
   always_comb begin
     for (int m = 0; m < MIDS; m++) begin
+      logic [MID_W-1:0] age;
+      logic             queued;
+      age    = MID_W'(m) - ctl.tail_ptr;
+      queued = age < MID_W'(queue_end - ctl.tail_ptr);
       if (trap_queued) begin
-        squash_mids[m] = MID_W'(MID_W'(m) - head_ptr) > MID_W'(trap_mid - head_ptr) ||
-            (MID_W'(m) == trap_mid && !trap_keep);
+        squash_mids[m] = queued && (age > trap_age || (age == trap_age && !trap_keep));
       end else begin
-        squash_mids[m] = !mid_entered[m] || squash_mask[m%SLOTS];
+        squash_mids[m] = queued || (mid_entered[m] && squash_mask[m%SLOTS]);
       end
     end
   end
