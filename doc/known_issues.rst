@@ -271,20 +271,12 @@ Failing tests
        CSR read that ends the program with vstart 0, 2,023 cycles after the
        request in ``ra_store_irq`` and 2,024 in ``ra_store_irq_1g`` (840 with
        an MMU latency of 300 to 400 cycles).
-   * - ``make test-directed``, the ``known case cq_seg_fault_queue``,
-       ``cq_seg_store_page`` and ``cq_handler_reads`` lines with
-       ``+trap_latency_max=40``.
-     - A load or store that faults in the dispatch queue behind a window of
-       committed FP instructions reports its trap only once it has a slot,
-       582, 654 and 621 cycles after the faulting response or the last read
-       beat. The lines of the same programs without the limit pass.
-   * - ``make test-directed``, the first ``ra_window_fault`` line (fixed read
-       latency of 60 cycles, no backpressure).
-     - Fails since the commit point moved over the dispatch queue. The first
-       queued load commits and retires from the dispatch queue, and the
-       second traps there one cycle later, but the first load never writes
-       its destination and the unit hangs behind it. The second line of the
-       case (random latency, wrong paths) passes. The cause is not found yet.
+   * - ``make test-directed``, the ``known case cq_seg_fault_queue`` and
+       ``cq_seg_store_page`` lines with ``+trap_latency_max=40``.
+     - A segment load or a store that faults in the dispatch queue behind a
+       window of committed FP instructions reports its trap only once it has
+       a slot, 582 and 654 cycles after the faulting response or the last
+       read beat. The lines of the same programs without the limit pass.
 
 Weaknesses
 ----------
