@@ -599,9 +599,11 @@ module pv_commit
       mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered;
       mid_q_trimmed   <= mid_q_trimmed & ~mid_entered;
       if (trap_load && trap_queued && trap_keep) mid_q_trimmed[trap_mid] <= 1'b1;
+      // An older queued load can commit or retire in the squash cycle, so its
+      // marks are kept along with the squash.
       if (squash_now) begin
-        mid_q_committed <= mid_q_committed & ~mid_entered & ~squash_mids;
-        mid_q_responded <= mid_q_responded & ~mid_entered & ~squash_mids;
+        mid_q_committed <= (mid_q_committed | mid_commit_now) & ~mid_entered & ~squash_mids;
+        mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered & ~squash_mids;
       end
       if (disp_fire && !disp.uop.no_slot) begin
         mid_q_committed[disp.alloc_mid] <= 1'b0;
