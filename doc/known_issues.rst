@@ -33,6 +33,18 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
+   * - Commit, trap and interrupt from the dispatch queue.
+     - The commit point stays at the window, so the last-slot rule still
+       holds and ``ra_window_latency``, ``ra_irq_window_latency``,
+       ``ra_store_irq``, ``cq_seg_fault_queue``, ``cq_seg_store_page`` and
+       ``cq_handler_reads`` stay known. The history holds a version that
+       commits, traps and stops loads in the queue (``ra_window_latency`` at
+       9 cycles, ``cq_handler_reads`` passing), taken back because the
+       bit-flip soak line ``gen mem 1 +flip_interval=2000 +flip_double=4
+       +irq=0.001`` fails with it: a store drops a word that a double flip in
+       one read-port copy poisoned, and the soak keeps the store's value in
+       the model's memory. Stores, segment and fault-only-first loads do not
+       trap or stop in the queue in that version.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
