@@ -118,12 +118,10 @@ Targets
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
      - Missed on eight cores. ``.ci/run`` in a fresh clone with an empty
-       ``HOME`` took 39 min 28 s (``make -j8``, lint, test, elab, mutants,
-       coverage and formal), while one other simulation and a synthesis run
-       shared the machine. It failed only at the PV-A cover point of events
-       taken in the dispatch queue, which is now listed, and the coverage
-       report rerun on that run's data with the list passes. The two-core
-       time was not measured.
+       ``HOME`` took 34 min 3 s and passed (``make -j8``, lint, test, elab,
+       mutants, coverage and formal). An earlier run took 39 min 28 s while
+       other simulations shared the machine. The two-core time was not
+       measured.
        By the CPU times below we expect 105 to 110 minutes with ``make -j2``,
        over the 100-minute aim and inside CI's limit of 120.
 

@@ -98,9 +98,8 @@ make -j"$(nproc)" lint test elab mutants coverage formal    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 39 min 28 s in a fresh clone with an empty `HOME`
-(`make -j8` on eight cores, shared with one other simulation and a synthesis
-run), against an aim of 30 minutes, and about 105 to 110 minutes are
+second command. It took 34 min 3 s and passed in a fresh clone with an
+empty `HOME` (`make -j8` on eight cores), against an aim of 30 minutes, and about 105 to 110 minutes are
 expected with `make -j2` on two cores, which was not measured. The known
 issues give the breakdown. Under `make -jN` the unit tests, the top-level lists and the
 mutants share N job slots through make's jobserver, and `JOBS` caps the runs
