@@ -188,14 +188,9 @@ Dispatch holds behind a fault-only-first load until its final vl is known.
 
 Dispatched instructions wait in program order in the dispatch queue. The
 queue head takes a window slot when one is free, one instruction per cycle.
-The last free slot goes to the head only when no instruction in the window is
-uncommitted. A load that reaches the queue head as the oldest uncommitted
-instruction therefore gets a slot while seven committed instructions that
-still run (an ordered reduction, an FP64 divide) hold the others. Slots are
-still taken in program order, so eight such instructions ahead of the load
-fill the window: the last of them takes the last slot and commits at once,
-and a trap or interrupt found at the load waits until the first of them
-completes.
+Entry is held while commit takes a trap, and in the cycle in which a trap is
+found at a queued instruction, so that the trapping instruction is still
+queued when the squash is applied.
 
 Slots are allocated from a ring in program order, so an instruction's age is
 its distance from the ring head. Every queued or slotted instruction also has
@@ -267,9 +262,10 @@ Commit and responses
 --------------------
 
 An instruction commits once the core has committed it, every older
-instruction has committed, it holds a window slot and it can no longer trap.
-Nothing in the dispatch queue commits, so a squash never removes committed
-work. The conditions are:
+instruction has committed and it can no longer trap. The commit point moves
+over the window and the dispatch queue alike, so the committed instructions
+are always the window's oldest ones and a prefix of the dispatch queue. The
+conditions in the window are:
 
 - arithmetic, permute and vsetvl-family instructions at once,
 - scalar-returning instructions once their sources have been read and decoded,
@@ -280,9 +276,21 @@ work. The conditions are:
   Each element commits when it is translated without fault, and the store
   buffer sends only committed elements.
 
-Several instructions commit in one cycle. Retirement responses leave in
-program order. FP instructions respond at commit and send their flags later,
-in order.
+In the dispatch queue:
+
+- an instruction that is neither a load, a store nor scalar-returning commits
+  at once,
+- a load at the commit point commits once its end token has left the issue
+  stage clean and the memory side holds no open read burst and no read error
+  for its memory id,
+- stores and scalar-returning instructions wait for their slot.
+
+A queued instruction that has committed keeps that state under its memory id,
+and takes its slot later already committed and answered. Several
+instructions commit in one cycle. Retirement responses leave in program
+order. FP instructions respond at commit and send their flags later, in
+order, and ``flags_pending_o`` covers committed FP instructions in the
+dispatch queue as well as in the window.
 
 Traps, interrupts and the undo log
 ----------------------------------
@@ -292,14 +300,33 @@ the old group, check bits included, in the undo log. The log holds eight
 groups. A writer that needs an entry when none is free waits. An entry is
 freed when its writer becomes the oldest uncommitted instruction or commits.
 
-When the oldest uncommitted instruction traps, commit holds dispatch, flushes
-the issue queue and squashes that slot and every younger one in every unit.
-The squash also empties the dispatch queue and removes the load-store state
-of every queued instruction.
-Three cycles later, once writes already granted have landed, it restores the
-undo entries of squashed writers youngest first, reloads the dispatch-time
-vtype, vl and vstart from the architectural copies and sends the trap
-response.
+When the oldest uncommitted instruction traps in the window, commit holds
+dispatch, flushes the issue queue and squashes that slot and every younger
+one in every unit. The squash also empties the dispatch queue and removes the
+load-store state of every queued instruction. Three cycles later, once writes
+already granted have landed, it restores the undo entries of squashed writers
+youngest first, reloads the dispatch-time vtype, vl and vstart from the
+architectural copies and sends the trap response.
+
+The oldest uncommitted instruction can also trap while it waits in the
+dispatch queue behind a window of committed instructions:
+
+- An illegal instruction traps there with cause 2.
+- A load whose run-ahead found a fault at element k traps once its end token
+  has left the issue stage and its reads have all returned without error.
+  Elements 0 to k-1 commit with the trap. The load keeps its dispatch-queue
+  entry and its load-store state, takes its slot later already committed and
+  answered, writes those elements and leaves the window at completion
+  without a second response.
+
+Commit broadcasts the memory ids that such a squash removes, which are only
+those younger than the trapping instruction. The undo log is empty, because
+every slot has committed, and the trap response follows the same sequence.
+Committed instructions are never squashed. The unit raises
+``trim_end_valid`` for every load or store that retires as trapped or
+interrupted, once its writes are out: at once for a load trapped in the
+window, when the write bursts allocated before the response have left for a
+store, and at the slot release for a load trimmed in the dispatch queue.
 
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load stops issuing requests and waits for those
@@ -307,10 +334,14 @@ already issued. It then completes as if it had trapped at the first element
 not completed, with status interrupted. A load or store whose requests have
 all been issued ahead of its slot runs to completion, and the stop moves on
 to the next instruction. Scalar-returning instructions finish first and are
-never stopped. If the window has no uncommitted instruction, the dispatch
-queue head takes its slot and becomes the oldest uncommitted instruction, and
-with an empty dispatch queue the next instruction to dispatch is stopped
-before it starts.
+never stopped. An oldest uncommitted load that waits in the dispatch queue
+is stopped in its run-ahead: its address generation ends, and once the reads
+it sent have returned without error it retires as interrupted from the
+queue, trimmed to the elements below vstart like a load that trapped there.
+A load that has not started ends at once with vstart unchanged. A queued
+store is stopped only once it holds its slot. With no uncommitted
+instruction at all, the next instruction to dispatch is stopped before it
+starts.
 
 Memory run-ahead
 ----------------
@@ -339,8 +370,12 @@ side run ahead of the window instead of growing it.
 - Store data is read, and loads and stores complete, only while they hold a
   slot. Store elements commit as before once the store is the oldest
   uncommitted instruction.
-- A fault found ahead of the window stays with the instruction's end token
-  and is reported once the instruction is the oldest uncommitted one.
+- A fault found ahead of the window stays with the instruction's end token.
+  Commit takes it from the dispatch queue for a plain load, and from the
+  window for the other forms (see Traps, interrupts and the undo log).
+- AW for a store burst goes out once its elements have committed and its
+  first beat is packed, so a store that has not read its data never holds
+  the W channel.
 - A squash frees the buffer space of squashed loads at once. The reservation
   falls back to the first beat of the oldest squashed load not yet written,
   and beats of squashed reads that arrive later are dropped without taking

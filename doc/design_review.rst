@@ -6,7 +6,9 @@ the requirements and the plan. They worked concrete cases through it and
 recomputed its budgets. Each row below is a fault they could show, with the
 change made and the test or run that covers it. Rows 14 to 19 come from a
 second reading of the plan, and row 20 from a measurement on the integrated
-design. Rows RA1 to RA3 come from the review of the fix for row 20. Tests that do not run yet are listed in ``known_issues.rst``.
+design. Rows RA1 to RA3 come from the review of the fix for row 20, and rows
+CQ1 to CQ5 from the review of the fix for RA2. Tests that do not run yet are
+listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -230,8 +232,8 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
      - Nothing commits outside the window. Loads, stores and store elements
        commit only while the instruction holds a slot, so the dispatch queue
        holds only uncommitted work.
-     - checker ``a_commit_in_window`` in every top-level run; commit unit
-       tests; top-level ``ra_window_fault`` (two loads queued behind a window
+     - replaced by the commit-in-queue change (CQ rows below), checker
+       ``a_queued_commit``; commit unit tests; top-level ``ra_window_fault`` (two loads queued behind a window
        of committed FP instructions, the second faulting at element 0) and
        ``ra_store_irq`` (interrupt while a queued store waits for a TLB miss
        at element 64); ``dv/murphi`` pipeline model
@@ -243,10 +245,8 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
      - high
      - The last free slot goes only to the dispatch-queue head when it is the
        oldest uncommitted instruction.
-     - checker ``a_last_slot`` and the sequencer unit tests; top-level
-       ``ra_window_latency`` fails (610 cycles), because an arithmetic queue
-       head can take the last slot and commit at once, see
-       ``known_issues.rst``; ``dv/murphi`` pipeline model
+     - the rule failed (``ra_window_latency`` measured 610 cycles) and was
+       replaced by the commit-in-queue change (CQ rows below)
    * - RA3
      - Four queued LMUL 8 loads reserved and received all 64 buffer beats and
        an interrupt squashed them. Space was freed only for beats still in
@@ -261,3 +261,79 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
        while queued loads hold all 64 beats, then LMUL 8 loads);
        ``dv/murphi`` pipeline model
 
+Review of the commit-in-queue change
+------------------------------------
+
+``ra_window_latency`` measured 610 cycles against the 40-cycle trap limit.
+The last-slot rule of RA2 gave the last slot to an arithmetic instruction,
+which committed at once, so eight committed instructions that still ran
+filled the window ahead of the faulting queued load. The commit point now
+moves over the window and the dispatch queue alike (architecture, Commit and
+responses). One reviewer who had no part in the change read the requirements
+and the revised plan. The trap report from the dispatch queue was
+recomputed at about 6 cycles after the fault is known, and the chained
+budget keeps its two cycles of slack on the commit-to-AW path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - CQ1
+     - A vsse32 (4 KiB stride, vl 16) traps at element 5 in the dispatch
+       queue after run-ahead has translated elements 6 to 15. Their store
+       address entries never commit or get B, and block every later
+       overlapping load and every fence. A trimmed fault-only-first load
+       likewise leaves beats past the cut in its buffer reservation.
+     - high
+     - A trap, stop or fault-only-first trim releases the instruction's own
+       run-ahead work past its cut point as a squash does: translations and
+       store address entries dropped, reads discarded, reservation returned,
+       the last burst cut to the committed bytes.
+     - top-level ``cq_store_trap_release`` and ``cq_fof_trim_release``
+   * - CQ2
+     - A vlseg4e32 faulting on field 2 of segment 2 wrote fields 0 and 1 of
+       segment 2 when it trapped in the window, but not when it trapped in
+       the dispatch queue. A vsseg8e64 whose segment straddles a page could
+       send AW for a beat whose data was never sent.
+     - high
+     - The cut point is the fault in the access's own order, segment-major
+       with the fields before the faulting field, wherever the trap is
+       taken.
+     - top-level ``cq_seg_fault_queue`` and ``cq_seg_store_page``
+   * - CQ3
+     - A committed vse32 at the dispatch-queue head, behind about 600 cycles
+       of committed FP work, sent its AWs at commit and read its data only
+       when it got a slot, holding the W channel for 600 cycles.
+     - medium
+     - AW goes out once the burst's elements have committed and its first
+       beat is packed, so a store still in the queue sends no AW.
+     - top-level ``cq_store_aw_order`` and ``chain_fp32``
+   * - CQ4
+     - Two cases still exceed 40 cycles: a vmv.x.s in the dispatch queue
+       ahead of a load that faults at element 16, and a faulting load whose
+       earlier elements cannot be read because committed LMUL 8 loads in the
+       queue hold the whole buffer.
+     - medium
+     - No fix. A younger trap is precise only once every older instruction
+       is known not to trap, and earlier elements must be read without
+       error before a later fault is reported. Both delays are bounded by
+       the older committed work.
+     - top-level ``cq_scalar_ahead`` and ``cq_ldbuf_full``, with their
+       figures in the known issues
+   * - CQ5
+     - A load trapping in the dispatch queue at element 16 sent its response
+       at t but wrote elements 0 to 15 about 600 cycles later, after younger
+       handler instructions retired, so a per-instruction register check
+       could not find or attribute those writes.
+     - medium
+     - Everything ordered after the trap sees elements 0 to vstart-1. The
+       unit raises ``trim_end_valid`` with the tag once the trimmed
+       instruction's writes are out, and the testbench checks registers and
+       memory there.
+     - top-level ``cq_handler_reads``; commit unit tests check the order
+       of the end events

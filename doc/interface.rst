@@ -478,6 +478,16 @@ poisoned v0 word governs an element of masked load  19     0
 For an element that straddles a page, tval is the element's own address
 whichever half faults, and the element is not written if either half faults.
 
+A load can trap, or be stopped by the interrupt request, before it holds a
+window slot, once its fault or stop point was found ahead of the window and
+every earlier element has returned without error. Its elements 0 to
+vstart-1 may then be written after the response. They are visible to
+everything ordered after the trap: later vector instructions, vector CSR
+accesses (which wait for them) and the end event described under
+Verification monitor. Cause, tval and vstart are those of the same trap
+taken from the window, and the instruction sends no second response. A
+store always traps and stops from its window slot.
+
 Fault-only-first loads trap only when the faulting element is element 0. A
 fault at any later element k, a read access fault from the bus included,
 trims vl to k, the load retires as done with vl
@@ -629,6 +639,10 @@ interrupt and trap on one instruction             whichever reaches the commit
                                                   point first is reported
 two early results and retirements in one cycle    early results first, then
                                                   retirements in program order
+vector instruction or CSR access after a load     sees elements 0 to vstart-1
+that trapped before its slot                      of that load
+write burst of a store that has not read its      AW waits for the first W beat
+data                                              of its burst
 ================================================  ==============================
 
 Verification monitor
@@ -662,4 +676,5 @@ beat has been transferred on W or on the TCM port (store). The event may come
 in the cycle of the response or later, and events come in program order. A
 tag can be reused by a younger instruction before the event of an older
 instruction with that tag, so the event names the oldest trapped or
-interrupted access with that tag whose event has not come.
+interrupted access with that tag whose event has not come. An illegal load or store and an
+instruction stopped before it starts have no writes and get no event.

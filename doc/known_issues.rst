@@ -33,18 +33,30 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Commit, trap and interrupt from the dispatch queue.
-     - The commit point stays at the window, so the last-slot rule still
-       holds and ``ra_window_latency``, ``ra_irq_window_latency``,
-       ``ra_store_irq``, ``cq_seg_fault_queue``, ``cq_seg_store_page`` and
-       ``cq_handler_reads`` stay known. The history holds a version that
-       commits, traps and stops loads in the queue (``ra_window_latency`` at
-       9 cycles, ``cq_handler_reads`` passing), taken back because the
-       bit-flip soak line ``gen mem 1 +flip_interval=2000 +flip_double=4
-       +irq=0.001`` fails with it: a store drops a word that a double flip in
-       one read-port copy poisoned, and the soak keeps the store's value in
-       the model's memory. Stores, segment and fault-only-first loads do not
-       trap or stop in the queue in that version.
+   * - Stores that commit, trap or stop in the dispatch queue.
+     - A store commits its elements, traps and is stopped by an interrupt
+       only once it holds its window slot. A store fault found during
+       run-ahead is therefore reported after the store gets its slot, and so
+       is a trap of any younger instruction. The store-release counts of the
+       memory side are kept per window slot, and the queue form needs them
+       per memory id.
+   * - Segment and fault-only-first loads that trap in the dispatch queue.
+     - The queued trap is built for loads without fields and without the
+       fault-only-first trim. A fault that run-ahead finds in a segment or
+       fault-only-first load is reported once the load holds its slot. Such
+       loads still commit in the queue when they have no fault.
+   * - Interrupts that stop a store in the dispatch queue.
+     - A queued load at the commit point is stopped in its run-ahead, but a
+       queued store is stopped only once it holds its slot, which can take
+       as long as the oldest committed instruction in the window runs. The
+       reason is the one given for stores that commit in the queue.
+   * - Split of ``pv_commit.sv``, ``pv_lsu.sv`` and ``pv_tcm.sv``.
+     - Each still carries more than 600 lines of logic. The commit unit grew
+       by the queued commit and trap state.
+   * - Queued commit in the commit unit testbench.
+     - The commit unit testbench enters every instruction into the window in
+       the cycle it is dispatched, so the commit and trap paths of queued
+       instructions run only in top-level tests.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -221,6 +233,11 @@ We cut the CPU time in these ways:
 Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
 (94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
 six times slower, so the unit builds keep their flags.
+   * - ``make model`` within its 300 s limit per model.
+     - Not measured on the commit-in-queue version of the pipeline model. Its
+       only run took 804 s on a machine with a load average of about 40 on
+       eight cores, against 132 s for the earlier version, which has a
+       similar state count, on a quieter machine.
 
 Failing tests
 -------------
@@ -248,17 +265,6 @@ Failing tests
        ``+trap_latency_max=40``.
      - The trap report comes 48 cycles after the TCM read error response
        (see Targets).
-   * - ``make test-directed``, ``known case ra_window_latency``.
-     - The last-slot rule does not keep a slot for the oldest uncommitted
-       instruction. An LMUL 8 FP64 vfdiv and seven FP instructions behind it
-       enter the window, and the seventh takes the last free slot because
-       everything older has committed. It commits at once, so the window
-       holds eight committed instructions that still run. The queued load
-       behind them faults at element 16 during run-ahead and can neither
-       write elements 0 to 15 nor trap until the divide completes, 642 cycles
-       after the faulting response. The pipeline model reaches the same state
-       (cover point "oldest uncommitted instruction queued behind a window of
-       committed instructions").
    * - ``make test-directed``, ``known case ra_irq_window_latency``.
      - The interrupt request is forced when the queued vadd behind the
        running LMUL 8 FP64 vfdiv is accepted (``+irq_at_insn=queued_add``).
@@ -278,13 +284,12 @@ Failing tests
        CSR read that ends the program with vstart 0, 2,023 cycles after the
        request in ``ra_store_irq`` and 2,024 in ``ra_store_irq_1g`` (840 with
        an MMU latency of 300 to 400 cycles).
-   * - ``make test-directed``, the ``known case cq_seg_fault_queue``,
-       ``cq_seg_store_page`` and ``cq_handler_reads`` lines with
-       ``+trap_latency_max=40``.
-     - A load or store that faults in the dispatch queue behind a window of
-       committed FP instructions reports its trap only once it has a slot,
-       582, 654 and 621 cycles after the faulting response or the last read
-       beat. The lines of the same programs without the limit pass.
+   * - ``make test-directed``, the ``known case cq_seg_fault_queue`` and
+       ``cq_seg_store_page`` lines with ``+trap_latency_max=40``.
+     - A segment load or a store that faults in the dispatch queue behind a
+       window of committed FP instructions reports its trap only once it has
+       a slot, 582 and 654 cycles after the faulting response or the last
+       read beat. The lines of the same programs without the limit pass.
 
 Weaknesses
 ----------

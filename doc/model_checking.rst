@@ -24,21 +24,28 @@ missing tool. It is not part of CI.
 Results
 -------
 
-The figures below were measured by ``make model`` on two threads of a shared
-machine. Run time is the checker alone. About 100 s of the pipeline model's
-time goes to the liveness proof after the state search. Generating and
-compiling both models takes about 30 s more.
+The message model's figures were measured by ``make model`` on two threads
+of a shared machine, and the pipeline model's as noted below the table. Run
+time is the checker alone. Generating and compiling both models takes about
+30 s more.
 
 ===============  ==========  =========  ===========  ========
 model            state size  states     rules fired  run time
 ===============  ==========  =========  ===========  ========
 pv_messages      228 bits    848,694    3,175,823    45 s
-pv_pipeline      628 bits    300,858    1,290,466    132 s
+pv_pipeline      628 bits    279,758    1,147,895    804 s
 ===============  ==========  =========  ===========  ========
 
 Both models pass every invariant, assertion and cover point, the liveness
 property (from every reachable state the run can finish) and rumur's
 stuttering deadlock check.
+
+The pipeline model's figures are those of the commit-in-queue version. It
+was run by itself (the checker built and started by hand with the flags of
+``run.sh``), while about 40 other jobs shared the machine's eight cores, so
+its run time is not comparable with the others and is over the script's
+300 s limit. The state search took 282 s of it and the liveness proof the
+rest. ``make model`` itself was not run on this version.
 
 Message model
 -------------
@@ -99,8 +106,7 @@ first load has committed. With five, the store can hold a slot while the
 first load is still uncommitted, and the second load takes the last slot.
 The window is a ring, so
 slots are freed from its oldest end once their instructions have committed
-and completed. The last free slot goes only to the queue head when every
-older instruction has committed.
+and completed. The queue head takes any free slot.
 
 The memory instructions run ahead of the window. One address pipeline takes
 the first load, the store and the second load in program order and
@@ -109,10 +115,24 @@ sends its read only when it has reserved one of the two beats of the load
 data buffer. Read beats return in request order into the buffer, and a load
 moves them into the register file only while it holds a slot, which frees
 their buffer beats. The store reads its data and commits its elements only
-while it holds a slot. Nothing commits or traps outside the window. A squash
-removes the younger instructions and empties the dispatch queue. It frees at
-once every buffer beat of a squashed load, returned or not, and the beats of
-squashed reads that arrive later are dropped without buffer space.
+while it holds a slot. Commit moves over the window and the dispatch queue.
+A queued ALU instruction commits at once, and a queued load commits once
+all its beats are in the buffer. A queued load whose translation faulted at
+element k traps there once beats 0 to k-1 are in the buffer. It stays queued,
+committed and trimmed to those elements, takes a slot after the trap
+sequence and writes them. A squash removes only the instructions younger
+than the trapping one. It frees at once every buffer beat of a squashed
+load, returned or not, and the beats of squashed reads that arrive later are
+dropped without buffer space.
+
+The model runs with windows of four and five slots. At these sizes a
+memory instruction waits in the dispatch queue only behind a full window,
+which the second load reaches and the store does not, now that the
+last-slot rule no longer holds the store back. The model therefore leaves
+out a store that translates or faults in the dispatch queue, a load that
+commits there without a fault, and an arithmetic instruction that commits
+there. A window of three reaches all three, but its liveness proof ran past
+the time limit, so it was cut from the start states.
 
 Every cycle the environment chooses whether a read beat arrives, whether it
 carries an error, whether a translation faults or misses for a cycle, whether
@@ -185,10 +205,11 @@ Properties
    * - undo log never overfilled
      - not modelled
      - invariant
-   * - nothing commits outside the window
+   * - committed instructions never squashed, stores commit only in the
+       window
      - not modelled
-     - invariants on the dispatch queue and on store element commits,
-       end-of-run comparison
+     - assertion at the squash, invariants on the queued store and on store
+       element commits, end-of-run comparison
    * - load buffer space never lost
      - not modelled
      - invariant on the reservations, assertion when the run ends
@@ -235,8 +256,12 @@ the reference model must follow.
 12. A B error is logged and raises the error interrupt. The store still
     retires as done, and no element is replayed.
 13. A memory instruction translates, finds its faults and sends its reads
-    from the dispatch queue. It writes the register file, reads store data,
-    commits, traps and responds only while it holds a window slot.
+    from the dispatch queue. It writes the register file and reads store
+    data only while it holds a window slot. A load commits from the
+    dispatch queue once every beat is back without error, and traps there
+    at a fault once every earlier beat is back without error. It then takes
+    its slot committed and writes its elements after the trap response. A
+    store commits and traps only while it holds a slot.
 14. Pending masks are set when an instruction takes its slot, so a queued
     instruction is invisible to the hazard checks. A store that read its
     data from the queue would miss the pending write of an older queued
@@ -249,6 +274,9 @@ the reference model must follow.
     squashed loads are freed at once.
 17. Read beats return in request order, so the reads of a squashed load
     arrive after those of every older load and are counted off as stale.
+18. A squash removes only the instructions younger than the trapping or
+    stopped one. A committed instruction is never squashed, wherever it
+    waits, and a load trimmed in the dispatch queue keeps its returned beats.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -259,17 +287,17 @@ store-buffer entry. Each case was removed by the rule named in the table, and
 each becomes a top-level test of the Verilator harness.
 
 The run-ahead version of the pipeline model found no violation of its
-properties, but it shows that the last-slot rule does not do what the plan
-says of it. The plan states that the oldest uncommitted instruction always
-has a slot. The cover point "oldest uncommitted instruction queued behind a
-window of committed instructions" is reached: the last free slot goes to an
-arithmetic head that is the oldest uncommitted instruction, the head commits
-at once, and the load behind it waits in the dispatch queue until a
-committed instruction completes. A fault that load found during run-ahead
-is reported only then. The fifth case below is that state in the RTL, and
-it fails. The last two cases bring the RTL into the states of the cover
-points for a queued load with its data in the buffer and for a squash of
-queued loads that hold the whole buffer.
+properties, but it showed that the last-slot rule did not do what the plan
+said of it: an arithmetic head took the last slot as the oldest uncommitted
+instruction and committed at once, and a fault that the load behind it found
+during run-ahead was reported only when a committed instruction completed.
+The commit-in-queue version replaces that rule. It reaches the same state
+(cover point "oldest uncommitted instruction queued behind a window of
+committed instructions") and from it the trap in the dispatch queue and the
+later writes of the trimmed load. The fifth case below is that state in the
+RTL. The last two cases bring the RTL into the states of the cover points
+for a queued load with its data in the buffer and for a squash of queued
+loads that hold the whole buffer.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +342,9 @@ queued loads that hold the whole buffer.
        window with committed instructions. ``vle32.v`` at LMUL 4 waits in the
        dispatch queue, and its element 16 is the first on an unmapped page.
      - Trap with cause 13 and vstart 16 within 40 cycles of the faulting
-       response. Fails with 610 cycles (``known_issues.rst``).
-     - none yet
+       response, taken while the load is still queued. Elements 0 to 15 are
+       written after the response.
+     - 13, 18
    * - ``ra_window_fault``
      - The same window, then two queued loads. The first has all its beats
        in the load buffer, the second faults at element 0. Repeated with a

@@ -44,6 +44,8 @@ module pv_axi_chk
     input logic [ SLOTS-1:0] committed,
     input logic              squash_valid,
     input logic [ SLOTS-1:0] squash_mask,
+    input logic              squash_queued,
+    input logic [ MID_W-1:0] squash_dq_keep,
     input logic              rel_valid,
     input logic [SLOT_W-1:0] rel_slot,
     input logic [  VL_W-1:0] rel_count,
@@ -166,7 +168,9 @@ module pv_axi_chk
     return age_of(mid) < MID_W'(tail_ptr - head_ptr);
   endfunction
 
+  // A trap in the dispatch queue keeps the queued entries up to its own
   function automatic logic killed(input logic [MID_W-1:0] mid);
+    if (squash_queued) return squash_valid && !in_window(mid) && mid - tail_ptr >= squash_dq_keep;
     return squash_valid && (!in_window(mid) || squash_mask[mid[SLOT_W-1:0]]);
   endfunction
 
@@ -372,6 +376,8 @@ bind pv_axi pv_axi_chk u_pv_axi_chk (
     .committed      (ctl.committed),
     .squash_valid   (ctl.squash_valid),
     .squash_mask    (ctl.squash_mask),
+    .squash_queued  (ctl.squash_queued),
+    .squash_dq_keep (MID_W'(ctl.squash_dq_keep)),
     .rel_valid      (mctl.rel_valid),
     .rel_slot       (mctl.rel_slot),
     .rel_count      (mctl.rel_count),

@@ -55,9 +55,11 @@ module pv_commit_chk
     input logic [$clog2(RQ_DEPTH+1)-1:0]                       rq_count,
     input logic                                                fence_req_i,
     input logic                                                fence_ack_o,
-    input logic [          RQ_DEPTH-1:0]                       commit_now,   // by age
+    input logic [          RQ_DEPTH-1:0]                       commit_now,     // by age
     input logic [          RQ_DEPTH-1:0][$clog2(RQ_DEPTH)-1:0] order_index,
     input logic [          RQ_DEPTH-1:0]                       rq_slotted,
+    input logic [          RQ_DEPTH-1:0]                       rq_store,
+    input logic [          RQ_DEPTH-1:0]                       rq_scalar_ret,
     input logic [          RQ_DEPTH-1:0][           MID_W-1:0] rq_mid,
     input logic [             MID_W-1:0]                       head_ptr,
     input logic [             MID_W-1:0]                       tail_ptr,
@@ -207,21 +209,24 @@ module pv_commit_chk
   end
 
   // NOTHING COMMITS OUTSIDE THE WINDOW
-  logic commit_in_window;
+  // A queued instruction may commit unless it is a store or returns a scalar,
+  // which both need their window slot first.
+  logic queued_commit_ok;
 
   always_comb begin
-    commit_in_window = 1'b1;
+    queued_commit_ok = 1'b1;
     for (int k = 0; k < RQ_DEPTH; k++) begin
       if (commit_now[k] && rq_slotted[order_index[k]] &&
-          MID_W'(rq_mid[order_index[k]] - head_ptr) >= MID_W'(tail_ptr - head_ptr)) begin
-        commit_in_window = 1'b0;
+          MID_W'(rq_mid[order_index[k]] - head_ptr) >= MID_W'(tail_ptr - head_ptr) &&
+          (rq_store[order_index[k]] || rq_scalar_ret[order_index[k]])) begin
+        queued_commit_ok = 1'b0;
       end
     end
   end
 
-  a_commit_in_window :
-  assert property (@(posedge clk_i) disable iff (rst_i) commit_in_window)
-  else $error("an instruction committed without a window slot");
+  a_queued_commit :
+  assert property (@(posedge clk_i) disable iff (rst_i) queued_commit_ok)
+  else $error("a queued store or scalar-returning instruction committed without a window slot");
 
   // PROGRESS
   // Once the oldest uncommitted slot can commit or trap (completed, or its
@@ -295,6 +300,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .commit_now(commit_now),
     .order_index(order_index),
     .rq_slotted(rq_slotted),
+    .rq_store(rq_store),
+    .rq_scalar_ret(rq_scalar_ret),
     .rq_mid(rq_mid),
     .head_ptr(head_ptr),
     .tail_ptr(ctl.tail_ptr),

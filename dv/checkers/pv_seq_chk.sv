@@ -12,6 +12,8 @@ module pv_seq_chk
     input logic                                                            squash_valid,
     input logic        [              SLOT_W-1:0]                          squash_slot,
     input logic        [               SLOTS-1:0]                          squash_mask,
+    input logic                                                            enter_hold,
+    input logic                                                            squash_queued,
     input logic                                                            issue_valid,
     input logic                                                            issue_ready,
     input logic                                                            issue_no_slot,
@@ -405,10 +407,18 @@ module pv_seq_chk
   else $error("tail did not advance on dispatch");
 
   a_squash_tail :
-  assert property (@(posedge clk_i) disable iff (rst_i) squash_valid |=> tail_ptr == $past(
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      squash_valid && !squash_queued |=> tail_ptr == $past(
       squash_tail
   ))
   else $error("tail not set past the squashed slot");
+
+  // A trap in the dispatch queue leaves the window as it is
+  a_queued_squash_tail :
+  assert property (@(posedge clk_i) disable iff (rst_i) squash_valid && squash_queued |=> $stable(
+      tail_ptr
+  ))
+  else $error("tail moved on a squash of queued instructions");
 
   a_hold_tail :
   assert property (@(posedge clk_i) disable iff (rst_i) !dispatch && !squash_valid |=> $stable(
@@ -421,11 +431,10 @@ module pv_seq_chk
       issue_valid && issue_no_slot && !squash_valid |-> issue_ready)
   else $error("slotless instruction not accepted");
 
-  // The last free slot only goes to the oldest uncommitted instruction.
-  a_last_slot :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      dispatch && occupancy == (SLOT_W + 1)'(SLOTS - 1) |-> !oldest_uc_valid)
-  else $error("last free slot given while an older instruction is uncommitted");
+  // No instruction enters the window while commit takes a trap
+  a_enter_hold :
+  assert property (@(posedge clk_i) disable iff (rst_i) enter_hold |-> !dispatch)
+  else $error("window entry while commit holds it");
 
   // INPUT RULES
   logic one_reader_per_slot;
@@ -487,6 +496,8 @@ bind pv_seq pv_seq_chk u_seq_chk (
     .squash_valid(ctl.squash_valid),
     .squash_slot(ctl.squash_slot),
     .squash_mask(ctl.squash_mask),
+    .enter_hold(ctl.enter_hold),
+    .squash_queued(ctl.squash_queued),
     .issue_valid(disp.valid),
     .issue_ready(disp.ready),
     .issue_no_slot(disp.uop.no_slot),

@@ -710,8 +710,41 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- COMMIT
-    -- Nothing commits or traps outside the window.
+    -- In the dispatch queue an arithmetic instruction commits at once. A load
+    -- commits once every beat is back, and traps at a fault or stops for an
+    -- interrupt once every earlier beat is back; it then stays queued,
+    -- trimmed and committed, and writes its elements when it has its slot.
+    -- A store waits for its slot.
     if ctl = CTL_RUN then
+      for t: Insn do
+        if insn[t].live & queued(t) & !insn[t].committed & all_older_committed(t) & !squash then
+          for l: Load do
+            if t = load_insn(l) then
+              k := NUM_ELEMS;
+              for d: Elem do
+                if k = NUM_ELEMS & load_elem[l][d] != L_DATA & load_elem[l][d] != L_GRANTED then k := d; end;
+              end;
+              if k = NUM_ELEMS then
+                insn[t].committed := true;
+              elsif load_elem[l][k] = L_FAULT then
+                insn[t].committed := true;
+                insn[t].trapped := true;
+                insn[t].vstart := k;
+                squash := true;
+                squash_insn := t;
+              elsif load_stop[l] & load_elem[l][k] = L_IDLE
+                    & forall c: Elem do load_elem[l][c] != L_WAIT end then
+                insn[t].committed := true;
+                insn[t].stopped := true;
+                insn[t].vstart := k;
+                squash := true;
+                squash_insn := t;
+              end;
+            end;
+          end;
+          if t = 1 | t = 2 then insn[t].committed := true; end;
+        end;
+      end;
       for t: Insn do
         if insn[t].live & before[t].held & !insn[t].committed & all_older_committed(t) & !squash then
           -- Translated store elements below the trap point commit before the squash.
@@ -757,11 +790,12 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- SQUASH
-    -- Younger instructions leave the window, the dispatch queue is emptied, and
-    -- the buffer beats of squashed loads are freed at once.
+    -- Younger instructions leave the window and the dispatch queue, and the
+    -- buffer beats of squashed loads are freed at once.
     if squash then
       for t: Insn do
-        if t > squash_insn | !insn[t].entered then
+        if t > squash_insn then
+          assert !insn[t].committed "committed instruction squashed";
           insn[t].live := false;
           insn[t].held := false;
           clear_pending(t);
@@ -814,14 +848,13 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- WINDOW ENTRY
-    -- The last free slot goes only to the dispatch-queue head when it is the
-    -- oldest uncommitted instruction.
+    -- A load trimmed in the dispatch queue takes its slot after the trap.
     entering := false;
-    if ctl = CTL_RUN & !squash then
+    if (ctl = CTL_RUN | ctl = CTL_END) & !squash then
       for t: Insn do
         if !entering & queued(t) & (forall o: Insn do o < t -> !queued(o) end) then
           entering := true;
-          if slots_held() < window & (slots_held() < window - 1 | all_older_committed(t)) then
+          if slots_held() < window then
             insn[t].entered := true;
             insn[t].held := true;
             enter_masks(t);
@@ -871,8 +904,8 @@ invariant "pending write of a live older instruction blocks the reader"
 invariant "window within its slots"
   slots_held() <= window;
 
-invariant "dispatch queue holds only uncommitted instructions"
-  forall t: Insn do queued(t) -> !insn[t].committed end;
+invariant "only loads and arithmetic instructions commit in the dispatch queue"
+  queued(STORE) -> !insn[STORE].committed;
 
 invariant "no store element commits outside the window"
   forall e: Elem do store_commit[e] -> insn[STORE].entered end;
@@ -906,12 +939,6 @@ cover "store trap after element 0 was sent"
 cover "store stopped by an interrupt"
   ctl = CTL_END & trap_insn = STORE & insn[STORE].stopped;
 
-cover "store translated before it holds a slot"
-  ctl = CTL_RUN & queued(STORE) & store_xnext = NUM_ELEMS;
-
-cover "store fault found in the dispatch queue"
-  ctl = CTL_RUN & queued(STORE) & store_xlate[0] = X_FAULT;
-
 cover "load buffer full with a beat of a queued load"
   ctl = CTL_RUN & queued(NUM_INSNS - 1) & buffer_free = 0 & load_elem[1][0] = L_DATA;
 
@@ -924,13 +951,19 @@ cover "run-ahead reads dropped after the squash"
 cover "second load trapped after its queued elements were written"
   ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].trapped & insn[NUM_INSNS - 1].vstart = 1;
 
-cover "last free slot withheld from a head that is not the oldest uncommitted"
-  ctl = CTL_RUN & window < NUM_INSNS & slots_held() = window - 1 & queued(STORE) & !queued(2)
-  & !insn[0].committed;
-
--- The last-slot rule does not keep a slot for the oldest uncommitted
--- instruction. An arithmetic head takes the last slot as the oldest
--- uncommitted one and commits at once, and the memory instruction behind it
--- then waits for a committed instruction to complete.
 cover "oldest uncommitted instruction queued behind a window of committed instructions"
   ctl = CTL_RUN & queued(NUM_INSNS - 1) & all_older_committed(NUM_INSNS - 1) & slots_held() = window;
+
+cover "load trapped in the dispatch queue after element 0 returned"
+  ctl = CTL_WAIT & trap_insn = NUM_INSNS - 1 & queued(NUM_INSNS - 1) & insn[NUM_INSNS - 1].vstart = 1;
+
+cover "trimmed load writes element 0 after its trap response"
+  ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].held
+  & load_elem[1][0] = L_GRANTED;
+
+cover "interrupt stop asked of a queued load"
+  ctl = CTL_RUN & queued(NUM_INSNS - 1) & load_stop[1];
+
+cover "load stopped in the dispatch queue after element 0 returned"
+  ctl = CTL_WAIT & trap_insn = NUM_INSNS - 1 & queued(NUM_INSNS - 1) & insn[NUM_INSNS - 1].stopped
+  & insn[NUM_INSNS - 1].vstart = 1;

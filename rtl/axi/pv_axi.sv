@@ -74,7 +74,7 @@ module pv_axi
   logic [MID_W-1:0] rel_mid;
 
   assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
-  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
+  assign mid_dead = ctl.squash_valid ? ctl.squash_mids : '0;
   assign rel_mid  = slot_mid(mctl.rel_slot, ctl.head_ptr);
 
   always_comb begin
@@ -260,6 +260,46 @@ module pv_axi
     if (rd_fire) rt_mid[rt_wr] <= mem.rd_mid;
   end
 
+  // READS PER MEMORY ID
+  // Bursts of a squashed id are still counted until their last beat, and a
+  // new instruction with that id simply waits for them too.
+  logic [MIDS-1:0][BURST_W:0] mid_rd_open;
+  logic [MIDS-1:0] mid_rd_fail;
+  logic [MID_W-1:0] rd_seen_head;
+  logic [MIDS-1:0] rd_mid_freed;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      rd_mid_freed[m] = MID_W'(MID_W'(m) - rd_seen_head) < MID_W'(ctl.head_ptr - rd_seen_head);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_rd_open  <= '0;
+      mid_rd_fail  <= '0;
+      rd_seen_head <= '0;
+    end else begin
+      rd_seen_head <= ctl.head_ptr;
+      for (int m = 0; m < MIDS; m++) begin
+        mid_rd_open[m] <= mid_rd_open[m] + (BURST_W + 1)'(rd_fire && mem.rd_mid == MID_W'(m))
+                        - (BURST_W + 1)'(r_pop && rt_mid[rt_rd] == MID_W'(m));
+        if (mid_dead[m] || rd_mid_freed[m]) begin
+          mid_rd_fail[m] <= 1'b0;
+        end else if (rb_push && m_axi_rresp_i[1] && rt_mid[rt_rd] == MID_W'(m)) begin
+          mid_rd_fail[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mctl.rd_open[m] = mid_rd_open[m] != '0;
+    end
+  end
+  assign mctl.rd_fail = mid_rd_fail;
+
   // READ DATA
   // Beats of squashed loads are taken from AXI and dropped here.
   assign m_axi_rready_o = !rst_i;
@@ -412,8 +452,11 @@ module pv_axi
   // AW CHANNEL
   // ================================================================
 
+  // AW waits for the first beat of its burst as well as its release, because
+  // W beats follow AW order and a store that has not read its data would
+  // otherwise hold every later write.
   assign aw_load = aw_dist < aq_count && !aq_dead[aq_aw] && aq_released[aq_aw]
-                && (!aw_valid || m_axi_awready_i);
+                && aq_filled[aq_aw] != '0 && (!aw_valid || m_axi_awready_i);
   assign aw_step = aw_load || (aw_dist < aq_count && aq_dead[aq_aw]);
 
   always_ff @(posedge clk_i) begin

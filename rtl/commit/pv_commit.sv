@@ -49,6 +49,7 @@ module pv_commit
   localparam int RQ_W = $clog2(RQ_DEPTH);
   localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int NUM_CPL = 6;
+  localparam int DQ_CNT_W = $clog2(DQ_DEPTH + 1);
 
   typedef enum logic [2:0] {
     ST_RUN,
@@ -107,6 +108,24 @@ module pv_commit
   logic [RQ_DEPTH-1:0] rq_vset;
   logic [RQ_DEPTH-1:0] rq_csr;
   logic [RQ_DEPTH-1:0] rq_irq;
+  logic [RQ_DEPTH-1:0] rq_load;
+  logic [RQ_DEPTH-1:0] rq_store;
+  logic [RQ_DEPTH-1:0] rq_scalar_ret;
+  logic [RQ_DEPTH-1:0] rq_illegal;
+  logic [RQ_DEPTH-1:0][31:0] rq_insn;
+  logic [RQ_DEPTH-1:0] rq_windowed;  // holds its window slot
+
+  // QUEUED INSTRUCTIONS
+  // An instruction can commit and respond while it waits in the dispatch
+  // queue. Its memory id carries that state to the slot it takes later.
+  logic [MIDS-1:0] mid_entered;
+  logic [MIDS-1:0] mid_q_committed;
+  logic [MIDS-1:0] mid_q_responded;
+  logic [MIDS-1:0] mid_q_trimmed;  // trapped in the queue with elements still to write
+  logic [MIDS-1:0] mid_fp;
+  logic [MIDS-1:0] mid_commit_now;
+  logic [MIDS-1:0] mid_retire_now;
+  logic [SLOTS-1:0] slot_late;  // answered before its slot, released at completion
   logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid;
   logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot;
   logic [MIDS-1:0][RQ_W-1:0] mid_rq_index;
@@ -176,14 +195,23 @@ module pv_commit
   logic        [  ELEM_W-1:0]           event_vstart;
   logic                                 event_keep_vstart;
   logic                                 event_slotted;
+  logic                                 event_queued;
   logic        [  SLOT_W-1:0]           event_slot;
   logic        [    RQ_W-1:0]           event_index;
 
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
       rq_slot[e] = rq_mid[e][SLOT_W-1:0];
+      rq_windowed[e] = rq_slotted[e] && mid_entered[rq_mid[e]];
     end
   end
+
+  // LOAD AT THE COMMIT POINT
+  logic q_ld_ready;
+
+  assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
+  assign mctl.q_mid  = rq_mid[event_index];
+  assign q_ld_ready  = mctl.q_ld_end && !mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid];
 
   pv_commit_scan #(
       .RQ_DEPTH(RQ_DEPTH)
@@ -199,6 +227,17 @@ module pv_commit
       .rq_mid_i           (rq_mid),
       .rq_slot_i          (rq_slot),
       .rq_vstart_i        (rq_vstart),
+      .rq_load_i          (rq_load),
+      .rq_store_i         (rq_store),
+      .rq_scalar_ret_i    (rq_scalar_ret),
+      .rq_illegal_i       (rq_illegal),
+      .rq_insn_i          (rq_insn),
+      .q_ld_done_i        (q_ld_ready && mctl.q_ld_clean),
+      .q_ld_trap_i        (q_ld_ready && mctl.q_ld_fault),
+      .q_ld_stop_i        (q_ld_ready && mctl.q_ld_stop),
+      .q_ld_cause_i       (mctl.q_ld_cause),
+      .q_ld_tval_i        (mctl.q_ld_tval),
+      .q_ld_vstart_i      (mctl.q_ld_vstart),
       .head_ptr_i         (head_ptr),
       .tail_ptr_i         (ctl.tail_ptr),
       .slot_valid_i       (slot_valid),
@@ -237,6 +276,7 @@ module pv_commit
       .event_vstart_o     (event_vstart),
       .event_keep_vstart_o(event_keep_vstart),
       .event_slotted_o    (event_slotted),
+      .event_queued_o     (event_queued),
       .event_slot_o       (event_slot),
       .event_index_o      (event_index)
   );
@@ -247,6 +287,35 @@ module pv_commit
 
   assign squash_now  = (state == ST_SQUASH) && trap_slotted;
   assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
+
+  // A trap in the dispatch queue finds every slot committed, so it removes
+  // only the queued instructions behind it. A trimmed load keeps its entry.
+  // Ids past the dispatch-queue tail are never named. One released in this
+  // cycle can still own read beats, buffer space or store bursts, and the
+  // load buffer would fall back to its first beat.
+  logic [MIDS-1:0] squash_mids;
+  logic [MID_W-1:0] trap_mid;
+  logic [MID_W-1:0] queue_end;  // next id to dispatch
+  logic [MID_W-1:0] trap_age;  // trapping id from the window tail
+  logic trap_queued;
+  logic trap_keep;
+
+  assign queue_end = disp.alloc_mid;
+  assign trap_age  = trap_mid - ctl.tail_ptr;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      logic [MID_W-1:0] age;
+      logic             queued;
+      age    = MID_W'(m) - ctl.tail_ptr;
+      queued = age < MID_W'(queue_end - ctl.tail_ptr);
+      if (trap_queued) begin
+        squash_mids[m] = queued && (age > trap_age || (age == trap_age && !trap_keep));
+      end else begin
+        squash_mids[m] = queued || (mid_entered[m] && squash_mask[m%SLOTS]);
+      end
+    end
+  end
 
   // RESPONSES
   logic              retire_load;
@@ -265,6 +334,8 @@ module pv_commit
   logic              end_full;
   logic              end_access;  // the trap or stop ends a load or store
   logic              end_store;
+  logic              end_late;  // trapped in the queue, writes when it has its slot
+  logic              late_done;
   logic [ TAG_W-1:0] end_tag;
 
   assign trap_vstart_final = trap_keep_vstart ? arch_vstart : trap_vstart;
@@ -272,83 +343,59 @@ module pv_commit
   pv_commit_rsp #(
       .RQ_DEPTH(RQ_DEPTH)
   ) u_rsp (
-      .clk_i             (clk_i),
-      .rst_i             (rst_i),
-      .rsp_valid_o       (rsp_valid_o),
-      .rsp_ready_i       (rsp_ready_i),
-      .rsp_kind_o        (rsp_kind_o),
-      .rsp_tag_o         (rsp_tag_o),
-      .rsp_status_o      (rsp_status_o),
-      .rsp_scalar_o      (rsp_scalar_o),
-      .rsp_vl_o          (rsp_vl_o),
-      .rsp_cause_o       (rsp_cause_o),
-      .rsp_tval_o        (rsp_tval_o),
-      .rsp_vstart_o      (rsp_vstart_o),
-      .rsp_fflags_o      (rsp_fflags_o),
-      .flags_pending_o   (flags_pending_o),
-      .early_enable_i    (state != ST_SQUASH),
-      .respond_i         ((state == ST_RESPOND) && !end_full),
-      .trap_index_i      (trap_index),
-      .trap_status_i     (trap_status),
-      .trap_cause_i      (trap_cause),
-      .trap_tval_i       (trap_tval),
-      .trap_vstart_i     (trap_vstart_final),
-      .rq_head_i         (rq_head),
-      .order_index_i     (order_index),
-      .order_live_i      (order_live),
-      .rq_early_i        (rq_early),
-      .rq_committed_i    (rq_committed),
-      .rq_slotted_i      (rq_slotted),
-      .rq_vset_i         (rq_vset),
-      .rq_csr_i          (rq_csr),
-      .rq_slot_i         (rq_slot),
-      .rq_tag_i          (rq_tag),
-      .rq_result_i       (rq_result),
-      .rq_vl_i           (rq_vl),
-      .slot_trim_i       (slot_trim),
-      .slot_scalar_ret_i (slot_scalar_ret),
-      .slot_vstart_i     (slot_vstart),
-      .slot_scalar_i     (slot_scalar),
-      .fp_committed_i    (|(slot_valid & slot_committed & slot_fp)),
-      .arch_vl_i         (arch_vl),
-      .arch_vstart_i     (arch_vstart),
-      .flags_push_i      (flags_push),
-      .flags_push_tag_i  (flags_push_tag),
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_ready_i(rsp_ready_i),
+      .rsp_kind_o(rsp_kind_o),
+      .rsp_tag_o(rsp_tag_o),
+      .rsp_status_o(rsp_status_o),
+      .rsp_scalar_o(rsp_scalar_o),
+      .rsp_vl_o(rsp_vl_o),
+      .rsp_cause_o(rsp_cause_o),
+      .rsp_tval_o(rsp_tval_o),
+      .rsp_vstart_o(rsp_vstart_o),
+      .rsp_fflags_o(rsp_fflags_o),
+      .flags_pending_o(flags_pending_o),
+      .early_enable_i(state != ST_SQUASH),
+      .respond_i((state == ST_RESPOND) && !end_full),
+      .trap_index_i(trap_index),
+      .trap_status_i(trap_status),
+      .trap_cause_i(trap_cause),
+      .trap_tval_i(trap_tval),
+      .trap_vstart_i(trap_vstart_final),
+      .rq_head_i(rq_head),
+      .order_index_i(order_index),
+      .order_live_i(order_live),
+      .rq_early_i(rq_early),
+      .rq_committed_i(rq_committed),
+      .rq_slotted_i(rq_windowed),
+      .rq_vset_i(rq_vset),
+      .rq_csr_i(rq_csr),
+      .rq_slot_i(rq_slot),
+      .rq_tag_i(rq_tag),
+      .rq_result_i(rq_result),
+      .rq_vl_i(rq_vl),
+      .slot_trim_i(slot_trim),
+      .slot_scalar_ret_i(slot_scalar_ret),
+      .slot_vstart_i(slot_vstart),
+      .slot_scalar_i(slot_scalar),
+      .fp_committed_i    ((|(slot_valid & slot_committed & slot_fp)) ||
+                          (|(mid_q_committed & mid_fp & ~mid_entered))),
+      .arch_vl_i(arch_vl),
+      .arch_vstart_i(arch_vstart),
+      .flags_push_i(flags_push),
+      .flags_push_tag_i(flags_push_tag),
       .flags_push_value_i(flags_push_value),
-      .flags_full_o      (flags_full),
-      .retire_load_o     (retire_load),
-      .trap_load_o       (trap_load),
-      .early_load_o      (early_load),
-      .early_index_o     (early_index),
-      .head_index_o      (head_index),
-      .head_slot_o       (head_slot),
-      .retire_trim_o     (retire_trim),
-      .retire_vstart_o   (retire_vstart)
-  );
-
-  // END EVENTS
-  // The mark is taken when the trap response is transferred, because the
-  // event must not come before the response.
-  always_ff @(posedge clk_i) begin
-    if (trap_load) begin
-      end_access <= trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
-      end_store  <= slot_store[trap_slot];
-      end_tag    <= slot_tag[trap_slot];
-    end
-  end
-
-  pv_commit_end u_end (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .mark_i        ((state == ST_DRAIN) && rsp_ready_i && end_access),
-      .mark_tag_i    (end_tag),
-      .mark_store_i  (end_store),
-      .full_o        (end_full),
-      .wr_unsent_i   (mctl.wr_unsent),
-      .wr_burst_out_i(mctl.wr_burst_out),
-      .wr_beat_held_i(mctl.wr_beat_held),
-      .end_valid_o   (trim_end_valid_o),
-      .end_tag_o     (trim_end_tag_o)
+      .flags_full_o(flags_full),
+      .retire_load_o(retire_load),
+      .trap_load_o(trap_load),
+      .early_load_o(early_load),
+      .early_index_o(early_index),
+      .head_index_o(head_index),
+      .head_slot_o(head_slot),
+      .retire_trim_o(retire_trim),
+      .retire_vstart_o(retire_vstart)
   );
 
   // SLOT RELEASE
@@ -392,6 +439,42 @@ module pv_commit
     end
   end
 
+  // END EVENTS
+  // The mark is taken when the trap response is transferred, because the
+  // event must not come before the response.
+  always_ff @(posedge clk_i) begin
+    if (trap_load) begin
+      end_access <= trap_queued ? trap_keep :
+          trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
+      end_store <= !trap_queued && slot_store[trap_slot];
+      end_late <= trap_queued;
+      end_tag <= rq_tag[trap_index];
+    end
+  end
+
+  always_comb begin
+    late_done = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (release_now[s] && slot_late[s]) late_done = 1'b1;
+    end
+  end
+
+  pv_commit_end u_end (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .mark_i        ((state == ST_DRAIN) && rsp_ready_i && end_access),
+      .mark_tag_i    (end_tag),
+      .mark_store_i  (end_store),
+      .mark_late_i   (end_late),
+      .late_done_i   (late_done),
+      .full_o        (end_full),
+      .wr_unsent_i   (mctl.wr_unsent),
+      .wr_burst_out_i(mctl.wr_burst_out),
+      .wr_beat_held_i(mctl.wr_beat_held),
+      .end_valid_o   (trim_end_valid_o),
+      .end_tag_o     (trim_end_tag_o)
+  );
+
   // SLOT STATE UPDATE
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -406,6 +489,7 @@ module pv_commit
       slot_trap       <= '0;
       slot_stopped    <= '0;
       slot_trim       <= '0;
+      slot_late       <= '0;
       head_ptr        <= '0;
     end else begin
       head_ptr <= head_ptr + release_count;
@@ -428,12 +512,12 @@ module pv_commit
       if (mctl.st_prog_valid) slot_prog_count[mctl.st_prog_slot] <= mctl.st_prog_count;
 
       for (int k = 0; k < RQ_DEPTH; k++) begin
-        if (commit_now[k] && rq_slotted[order_index[k]])
+        if (commit_now[k] && rq_windowed[order_index[k]])
           slot_committed[rq_slot[order_index[k]]] <= 1'b1;
       end
 
-      if (retire_load && rq_slotted[head_index]) slot_responded[head_slot] <= 1'b1;
-      if (trap_load && trap_slotted) slot_dead[trap_slot] <= 1'b1;
+      if (retire_load && rq_windowed[head_index]) slot_responded[head_slot] <= 1'b1;
+      if (trap_load && trap_slotted && !trap_queued) slot_dead[trap_slot] <= 1'b1;
 
       if (squash_now) slot_valid <= slot_valid & ~(squash_mask & ~(SLOTS'(1) << trap_slot));
       for (int s = 0; s < SLOTS; s++) begin
@@ -442,17 +526,20 @@ module pv_commit
 
       // new slot
       if (enter.valid) begin
-        slot_valid[enter.uop.slot]      <= 1'b1;
-        slot_committed[enter.uop.slot]  <= 1'b0;
-        slot_completed[enter.uop.slot]  <= 1'b0;
-        slot_responded[enter.uop.slot]  <= 1'b0;
-        slot_dead[enter.uop.slot]       <= 1'b0;
-        slot_prog_done[enter.uop.slot]  <= 1'b0;
-        slot_ld_done[enter.uop.slot]    <= 1'b0;
+        slot_valid[enter.uop.slot] <= 1'b1;
+        slot_committed[enter.uop.slot] <= mid_q_committed[enter.mid] || mid_commit_now[enter.mid] ||
+            mid_q_trimmed[enter.mid];
+        slot_completed[enter.uop.slot] <= 1'b0;
+        slot_responded[enter.uop.slot] <= mid_q_responded[enter.mid] || mid_retire_now[enter.mid] ||
+            mid_q_trimmed[enter.mid];
+        slot_late[enter.uop.slot] <= mid_q_trimmed[enter.mid];
+        slot_dead[enter.uop.slot] <= 1'b0;
+        slot_prog_done[enter.uop.slot] <= 1'b0;
+        slot_ld_done[enter.uop.slot] <= 1'b0;
         slot_prog_count[enter.uop.slot] <= '0;
-        slot_trap[enter.uop.slot]       <= 1'b0;
-        slot_stopped[enter.uop.slot]    <= 1'b0;
-        slot_trim[enter.uop.slot]       <= 1'b0;
+        slot_trap[enter.uop.slot] <= 1'b0;
+        slot_stopped[enter.uop.slot] <= 1'b0;
+        slot_trim[enter.uop.slot] <= 1'b0;
       end
     end
   end
@@ -488,6 +575,47 @@ module pv_commit
       slot_illegal[enter.uop.slot]    <= enter.uop.illegal;
       slot_vxsat[enter.uop.slot]      <= 1'b0;
     end
+  end
+
+  // QUEUED STATE PER MEMORY ID
+  always_comb begin
+    mid_commit_now = '0;
+    mid_retire_now = '0;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      if (commit_now[k] && rq_slotted[order_index[k]] && !rq_windowed[order_index[k]])
+        mid_commit_now[rq_mid[order_index[k]]] = 1'b1;
+    end
+    if (retire_load && rq_slotted[head_index] && !rq_windowed[head_index])
+      mid_retire_now[rq_mid[head_index]] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_q_committed <= '0;
+      mid_q_responded <= '0;
+      mid_q_trimmed   <= '0;
+    end else begin
+      mid_q_committed <= (mid_q_committed | mid_commit_now) & ~mid_entered;
+      mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered;
+      mid_q_trimmed   <= mid_q_trimmed & ~mid_entered;
+      if (trap_load && trap_queued && trap_keep) mid_q_trimmed[trap_mid] <= 1'b1;
+      // An older queued load can commit or retire in the squash cycle, so its
+      // marks are kept along with the squash.
+      if (squash_now) begin
+        mid_q_committed <= (mid_q_committed | mid_commit_now) & ~mid_entered & ~squash_mids;
+        mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered & ~squash_mids;
+      end
+      if (disp_fire && !disp.uop.no_slot) begin
+        mid_q_committed[disp.alloc_mid] <= 1'b0;
+        mid_q_responded[disp.alloc_mid] <= 1'b0;
+        mid_q_trimmed[disp.alloc_mid]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_fire && !disp.uop.no_slot)
+      mid_fp[disp.alloc_mid] <= disp.uop.is_fp && !disp.uop.illegal;
   end
 
   // RESPONSE QUEUE UPDATE
@@ -526,16 +654,21 @@ module pv_commit
 
   always_ff @(posedge clk_i) begin
     if (disp_fire) begin
-      rq_slotted[rq_tail] <= !disp.uop.no_slot;
-      rq_vset[rq_tail]    <= disp_vset;
-      rq_csr[rq_tail]     <= disp_csr;
-      rq_irq[rq_tail]     <= disp_irq;
-      rq_mid[rq_tail]     <= disp.alloc_mid;
-      rq_tag[rq_tail]     <= disp.uop.tag;
-      rq_result[rq_tail]  <= disp.uop.result;
-      rq_vl[rq_tail]      <= disp.uop.vl;
-      rq_vtype[rq_tail]   <= disp.uop.vtype;
-      rq_vstart[rq_tail]  <= disp.uop.vstart;
+      rq_slotted[rq_tail]    <= !disp.uop.no_slot;
+      rq_vset[rq_tail]       <= disp_vset;
+      rq_csr[rq_tail]        <= disp_csr;
+      rq_irq[rq_tail]        <= disp_irq;
+      rq_load[rq_tail]       <= disp.uop.is_load && !disp.uop.illegal;
+      rq_store[rq_tail]      <= disp.uop.is_store && !disp.uop.illegal;
+      rq_scalar_ret[rq_tail] <= disp.uop.scalar_ret && !disp.uop.illegal;
+      rq_illegal[rq_tail]    <= disp.uop.illegal;
+      rq_insn[rq_tail]       <= disp.uop.insn;
+      rq_mid[rq_tail]        <= disp.alloc_mid;
+      rq_tag[rq_tail]        <= disp.uop.tag;
+      rq_result[rq_tail]     <= disp.uop.result;
+      rq_vl[rq_tail]         <= disp.uop.vl;
+      rq_vtype[rq_tail]      <= disp.uop.vtype;
+      rq_vstart[rq_tail]     <= disp.uop.vstart;
     end
   end
 
@@ -551,6 +684,9 @@ module pv_commit
       trap_slotted <= 1'b0;
       trap_slot    <= '0;
       trap_index   <= '0;
+      trap_queued  <= 1'b0;
+      trap_keep    <= 1'b0;
+      trap_mid     <= '0;
     end else begin
       if (disp_fire && disp_irq) irq_hold <= 1'b1;
       unique case (state)
@@ -561,6 +697,9 @@ module pv_commit
             trap_slotted <= event_slotted;
             trap_slot    <= event_slot;
             trap_index   <= event_index;
+            trap_queued  <= event_queued;
+            trap_keep    <= event_queued && !rq_illegal[event_index];
+            trap_mid     <= rq_mid[event_index];
           end
         end
         ST_SQUASH: begin
@@ -648,16 +787,30 @@ module pv_commit
   assign ctl.squash_valid = squash_now;
   assign ctl.squash_slot = trap_slot;
   assign ctl.squash_mask = squash_now ? squash_mask : '0;
-  assign ctl.stop_valid      = irq_req_i && (state == ST_RUN) && uc_valid &&
-                               (slot_load[uc_slot] || slot_store[uc_slot]);
+  assign ctl.squash_queued = trap_queued;
+  assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
+  assign ctl.squash_mids = squash_now ? squash_mids : '0;
+  assign ctl.enter_hold = (state != ST_RUN) || (event_now && event_queued);
+  // A load at the commit point that still waits in the dispatch queue behind
+  // a window of committed instructions is stopped in its run-ahead.
+  logic stop_queued;
+
+  assign stop_queued = !uc_valid && uc_live && rq_load[event_index] && rq_slotted[event_index] &&
+      !rq_windowed[event_index];
+  assign ctl.stop_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
+
+  assign ctl.stop_valid = irq_req_i && (state == ST_RUN) &&
+      ((uc_valid && (slot_load[uc_slot] || slot_store[uc_slot])) || stop_queued);
   assign ctl.stop_slot = uc_slot;
+
 
   // The issue port only counts its own queue, so vsetvl and CSR instructions
   // behind a full window could otherwise push the response queue past its depth.
   assign ictl.hold = (state != ST_RUN) || irq_hold || (rq_count == RQ_CNT_W'(RQ_DEPTH));
   assign ictl.flush = (state != ST_RUN);
   assign ictl.irq_stop_next = irq_req_i && (state == ST_RUN) && !irq_hold && !uc_valid && !uc_live;
-  assign ictl.window_empty = (state == ST_RUN) && (slot_valid == '0) && (rq_count == '0);
+  assign ictl.window_empty = (state == ST_RUN) && (slot_valid == '0) && (rq_count == '0) &&
+      (mid_q_responded == '0) && (mid_q_trimmed == '0);
   assign ictl.restore = restore_pulse;
   assign ictl.arch_vtype = restore_vtype;
   assign ictl.arch_vl = restore_vl;

@@ -12,6 +12,8 @@ module pv_commit_end
     input  logic             mark_i,
     input  logic [TAG_W-1:0] mark_tag_i,
     input  logic             mark_store_i,
+    input  logic             mark_late_i,   // due when its instruction's slot is released
+    input  logic             late_done_i,
     output logic             full_o,
 
     // WRITE PROGRESS
@@ -28,6 +30,8 @@ module pv_commit_end
 
   logic [DEPTH-1:0] mark_valid;
   logic [DEPTH-1:0] mark_store;
+  logic [DEPTH-1:0] mark_late;
+  logic [DEPTH-1:0] late_pick;  // oldest late mark still open
   logic [DEPTH-1:0] mark_done;
   logic [DEPTH-1:0][TAG_W-1:0] mark_tag;
   logic [DEPTH-1:0][WR_CNT_W-1:0] mark_unsent;  // bursts ahead of the mark still to go out
@@ -39,6 +43,20 @@ module pv_commit_end
   assign end_valid_o = mark_valid[head] && mark_done[head];
   assign end_tag_o   = mark_tag[head];
   assign pop         = end_valid_o;
+
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    late_pick = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      logic [PTR_W-1:0] i;
+      i = head + PTR_W'(k);
+      if (!found && mark_valid[i] && mark_late[i] && !mark_done[i]) begin
+        found        = 1'b1;
+        late_pick[i] = 1'b1;
+      end
+    end
+  end
 
   // A store mark counts the write bursts allocated before it. Bursts leave in
   // allocation order, so its writes are out once that count reaches zero and
@@ -53,7 +71,11 @@ module pv_commit_end
       for (int i = 0; i < DEPTH; i++) begin
         if (mark_valid[i]) begin
           if (wr_burst_out_i && mark_unsent[i] != '0) mark_unsent[i] <= mark_unsent[i] - 1'b1;
-          if (!mark_store[i] || (mark_unsent[i] == '0 && !wr_beat_held_i)) mark_done[i] <= 1'b1;
+          if (mark_late[i]) begin
+            if (late_done_i && late_pick[i]) mark_done[i] <= 1'b1;
+          end else if (!mark_store[i] || (mark_unsent[i] == '0 && !wr_beat_held_i)) begin
+            mark_done[i] <= 1'b1;
+          end
         end
       end
 
@@ -66,6 +88,7 @@ module pv_commit_end
         mark_valid[tail]  <= 1'b1;
         mark_done[tail]   <= 1'b0;
         mark_store[tail]  <= mark_store_i;
+        mark_late[tail]   <= mark_late_i;
         mark_tag[tail]    <= mark_tag_i;
         mark_unsent[tail] <= wr_unsent_i - WR_CNT_W'(wr_burst_out_i);
         tail              <= tail + 1'b1;

@@ -19,6 +19,19 @@ module pv_commit_scan
     input logic [RQ_DEPTH-1:0][ MID_W-1:0] rq_mid_i,
     input logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot_i,
     input logic [RQ_DEPTH-1:0][ELEM_W-1:0] rq_vstart_i,
+    input logic [RQ_DEPTH-1:0]             rq_load_i,
+    input logic [RQ_DEPTH-1:0]             rq_store_i,
+    input logic [RQ_DEPTH-1:0]             rq_scalar_ret_i,
+    input logic [RQ_DEPTH-1:0]             rq_illegal_i,
+    input logic [RQ_DEPTH-1:0][      31:0] rq_insn_i,
+
+    // LOAD AT THE COMMIT POINT, STILL QUEUED
+    input logic              q_ld_done_i,   // every element translated, every beat back clean
+    input logic              q_ld_trap_i,   // a fault, with every earlier beat back clean
+    input logic              q_ld_stop_i,   // an interrupt stop, with every earlier beat back clean
+    input logic [       5:0] q_ld_cause_i,
+    input logic [  VA_W-1:0] q_ld_tval_i,
+    input logic [ELEM_W-1:0] q_ld_vstart_i,
 
     // WINDOW
     input logic [  SLOT_W:0]             head_ptr_i,
@@ -63,6 +76,7 @@ module pv_commit_scan
     output logic        [  ELEM_W-1:0] event_vstart_o,
     output logic                       event_keep_vstart_o,
     output logic                       event_slotted_o,
+    output logic                       event_queued_o,       // still in the dispatch queue
     output logic        [  SLOT_W-1:0] event_slot_o,
     output logic        [    RQ_W-1:0] event_index_o
 );
@@ -90,6 +104,9 @@ module pv_commit_scan
       entry_age_o[e] = rq_dist(rq_head_i, RQ_W'(e));
     end
   end
+
+  logic [    RQ_W-1:0] uc_index;  // commit point, or the tail when all have committed
+  logic [    RQ_W-1:0] uc_index_next;
 
   // COMMIT CONDITIONS
   // Worked out per queue entry, so only single bits pass through the rotation
@@ -119,9 +136,18 @@ module pv_commit_scan
         entry_can[e]  = !rq_irq_i[e];
         entry_trap[e] = rq_irq_i[e];
       end else if (!mid_entered[rq_mid_i[e]]) begin
-        // nothing commits or traps from the dispatch queue
-        entry_can[e]  = 1'b0;
-        entry_trap[e] = 1'b0;
+        // A queued load or store waits for its slot unless it is a load at
+        // the commit point whose reads have all come back.
+        if (rq_illegal_i[e]) begin
+          entry_can[e]  = 1'b0;
+          entry_trap[e] = 1'b1;
+        end else if (rq_load_i[e]) begin
+          entry_can[e]  = RQ_W'(e) == uc_index && q_ld_done_i;
+          entry_trap[e] = RQ_W'(e) == uc_index && (q_ld_trap_i || q_ld_stop_i);
+        end else begin
+          entry_can[e]  = !rq_store_i[e] && !rq_scalar_ret_i[e];
+          entry_trap[e] = 1'b0;
+        end
       end else if (slot_illegal_i[s]) begin
         entry_can[e]  = 1'b0;
         entry_trap[e] = 1'b1;
@@ -150,8 +176,6 @@ module pv_commit_scan
   // Commit is a prefix of the queue in program order, so several instructions
   // can commit in one cycle. The first entry left uncommitted is registered
   // as the commit point, which is where traps and stops are taken.
-  logic [RQ_W-1:0] uc_index;  // commit point, or the tail when all have committed
-  logic [RQ_W-1:0] uc_index_next;
 
   always_comb begin
     logic prefix;
@@ -194,22 +218,37 @@ module pv_commit_scan
   end
 
   // EVENT DETAILS
+  assign event_index_o = uc_index;
+
   always_comb begin
     logic [SLOT_W-1:0] s;
-    event_index_o       = uc_index;
-    s                   = rq_slot_i[event_index_o];
-    event_slotted_o     = rq_slotted_i[event_index_o];
+    s                   = rq_slot_i[uc_index];
+    event_slotted_o     = rq_slotted_i[uc_index];
+    event_queued_o      = event_slotted_o && !mid_entered[rq_mid_i[uc_index]];
     event_slot_o        = s;
     event_status_o      = RET_TRAP;
     event_cause_o       = slot_cause_i[s];
     event_tval_o        = slot_tval_i[s];
     event_vstart_o      = slot_vstart_i[s];
     event_keep_vstart_o = 1'b0;
-    if (!event_slotted_o) begin
+    if (event_queued_o && rq_illegal_i[uc_index]) begin
+      event_cause_o       = CAUSE_ILLEGAL;
+      event_tval_o        = XLEN'(rq_insn_i[uc_index]);
+      event_keep_vstart_o = 1'b1;
+    end else if (event_queued_o && q_ld_stop_i) begin
       event_status_o = RET_INTERRUPTED;
       event_cause_o  = '0;
       event_tval_o   = '0;
-      event_vstart_o = rq_vstart_i[event_index_o];
+      event_vstart_o = q_ld_vstart_i;
+    end else if (event_queued_o) begin
+      event_cause_o  = q_ld_cause_i;
+      event_tval_o   = XLEN'(q_ld_tval_i);
+      event_vstart_o = q_ld_vstart_i;
+    end else if (!event_slotted_o) begin
+      event_status_o = RET_INTERRUPTED;
+      event_cause_o  = '0;
+      event_tval_o   = '0;
+      event_vstart_o = rq_vstart_i[uc_index];
     end else if (slot_illegal_i[s]) begin
       event_cause_o       = CAUSE_ILLEGAL;
       event_tval_o        = XLEN'(slot_insn_i[s]);

@@ -21,6 +21,23 @@ interface pv_memctl_if;
   logic                ld_done_valid;
   logic [  SLOT_W-1:0] ld_done_slot;
 
+  // QUEUED LOAD (memory path, for q_mid from commit)
+  // The load's requests have all been issued (q_ld_end), either in full
+  // (q_ld_clean) or up to a fault at q_ld_vstart that the dispatch queue may
+  // report (q_ld_fault). Fault-only-first and segment loads never set
+  // q_ld_fault. rd_open and rd_fail are per memory id: a read burst still
+  // awaits its last beat, and a read beat has returned with an error.
+  logic [   MID_W-1:0] q_mid;
+  logic                q_ld_end;
+  logic                q_ld_clean;
+  logic                q_ld_fault;
+  logic                q_ld_stop;  // ended by an interrupt stop at q_ld_vstart
+  logic [         5:0] q_ld_cause;
+  logic [    VA_W-1:0] q_ld_tval;
+  logic [  ELEM_W-1:0] q_ld_vstart;
+  logic [    MIDS-1:0] rd_open;
+  logic [    MIDS-1:0] rd_fail;
+
   // RELEASE (commit)
   // Elements below rel_count of rel_slot are committed and may leave. Every
   // element of a slot marked in the control interface's committed mask may leave.
@@ -45,7 +62,15 @@ interface pv_memctl_if;
       output st_prog_count,
       output st_prog_done,
       output ld_done_valid,
-      output ld_done_slot
+      output ld_done_slot,
+      input q_mid,
+      output q_ld_end,
+      output q_ld_clean,
+      output q_ld_fault,
+      output q_ld_stop,
+      output q_ld_cause,
+      output q_ld_tval,
+      output q_ld_vstart
   );
   modport mem(
       input rel_valid,
@@ -55,7 +80,9 @@ interface pv_memctl_if;
       output rd_idle,
       output wr_unsent,
       output wr_burst_out,
-      output wr_beat_held
+      output wr_beat_held,
+      output rd_open,
+      output rd_fail
   );
   modport commit(
       input st_prog_valid,
@@ -71,6 +98,16 @@ interface pv_memctl_if;
       input rd_idle,
       input wr_unsent,
       input wr_burst_out,
-      input wr_beat_held
+      input wr_beat_held,
+      output q_mid,
+      input q_ld_end,
+      input q_ld_clean,
+      input q_ld_fault,
+      input q_ld_stop,
+      input q_ld_cause,
+      input q_ld_tval,
+      input q_ld_vstart,
+      input rd_open,
+      input rd_fail
   );
 endinterface

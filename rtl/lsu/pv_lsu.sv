@@ -172,8 +172,8 @@ module pv_lsu
   // ================================================================
 
   assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
-  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
-  assign stop_mid = slot_mid(ctl.stop_slot, ctl.head_ptr);
+  assign mid_dead = ctl.squash_valid ? ctl.squash_mids : '0;
+  assign stop_mid = ctl.stop_mid;
   assign uc_mid   = slot_mid(ctl.oldest_uc_slot, ctl.head_ptr);
 
   // ENTRY QUEUE
@@ -497,6 +497,52 @@ module pv_lsu
   assign mctl.st_prog_slot  = ctl.oldest_uc_slot;
   assign mctl.st_prog_count = st_front[uc_mid];
   assign mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
+
+  // QUEUED LOAD STATUS
+  // The end token of a load records how its requests ended, so that commit
+  // can retire or trap it while it waits in the dispatch queue. The record of
+  // an id is withdrawn when the id is dispatched again or squashed.
+  logic [MIDS-1:0] ld_end;
+  logic [MIDS-1:0] ld_clean;
+  logic [MIDS-1:0] ld_fault;
+  logic [MIDS-1:0] ld_stopped;
+  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
+  logic [MIDS-1:0][5:0] ld_cause;
+  logic [MIDS-1:0][VA_W-1:0] ld_tval;
+  logic [MIDS-1:0][VL_W-1:0] ld_limit;
+  logic ld_end_push;
+
+  assign ld_end_push = ldq_push && s3_walk.is_end;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ld_end <= '0;
+    end else begin
+      ld_end <= ld_end & ~mid_dead;
+      if (mdisp.valid && mdisp.ready) ld_end[mdisp.mid] <= 1'b0;
+      if (ld_end_push) ld_end[s3_walk.mid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) ld_plain[nu.mid] <= nu.nf == '0 && !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
+    if (ld_end_push) begin
+      ld_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
+      ld_fault[s3_walk.mid] <= s3_walk.trap && !s3_walk.stopped;
+      ld_stopped[s3_walk.mid] <= s3_walk.stopped && !s3_walk.trap;
+      ld_cause[s3_walk.mid] <= s3_walk.cause;
+      ld_tval[s3_walk.mid] <= s3_walk.tval;
+      ld_limit[s3_walk.mid] <= s3_walk.limit;
+    end
+  end
+
+  assign mctl.q_ld_end    = ld_end[mctl.q_mid];
+  assign mctl.q_ld_clean  = ld_clean[mctl.q_mid];
+  assign mctl.q_ld_fault  = ld_fault[mctl.q_mid] && ld_plain[mctl.q_mid];
+  assign mctl.q_ld_stop   = ld_stopped[mctl.q_mid] && ld_plain[mctl.q_mid];
+  assign mctl.q_ld_cause  = ld_cause[mctl.q_mid];
+  assign mctl.q_ld_tval   = ld_tval[mctl.q_mid];
+  assign mctl.q_ld_vstart = ELEM_W'(ld_limit[mctl.q_mid]);
 
   // ================================================================
   // WALKER QUEUES

@@ -207,17 +207,12 @@ module pv_seq
   end
 
   // WINDOW ENTRY
-  // The last free slot goes to the queue head only when nothing in the window
-  // is uncommitted, so a trap found ahead of the window is never kept waiting
-  // behind committed instructions that still run.
   logic            dispatch;
-  logic            last_slot;
   logic [SLOT_W:0] squash_tail;
 
   assign head_uop = dq_uop[dq_rd_idx];
-  assign last_slot = used_count == (SLOT_W + 1)'(SLOTS - 1);
-  assign dispatch = dq_count != '0 && !window_full && !ctl.squash_valid && !rst_i &&
-      (!last_slot || !ctl.oldest_uc_valid);
+  assign dispatch = dq_count != '0 && !window_full && !ctl.squash_valid && !ctl.enter_hold &&
+      !rst_i;
 
   assign enter.valid = dispatch;
   assign enter.uop = head_uop;
@@ -230,6 +225,8 @@ module pv_seq
     if (rst_i) begin
       tail_q   <= '0;
       dq_count <= '0;
+    end else if (ctl.squash_valid && ctl.squash_queued) begin
+      dq_count <= ctl.squash_dq_keep;
     end else if (ctl.squash_valid) begin
       tail_q   <= squash_tail;
       dq_count <= '0;

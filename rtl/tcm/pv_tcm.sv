@@ -176,7 +176,7 @@ module pv_tcm
   logic  [   MID_W-1:0]             rel_mid;
 
   assign mid_live = mid_window(ctl.head_ptr, ctl.tail_ptr);
-  assign mid_dead = mid_squash(ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr);
+  assign mid_dead = ctl.squash_valid ? ctl.squash_mids : '0;
   assign rel_mid  = slot_mid(mctl.rel_slot, ctl.head_ptr);
 
   always_comb begin
@@ -377,13 +377,56 @@ module pv_tcm
   end
 
   // ================================================================
+  // READS PER MEMORY ID
+  // ================================================================
+
+  // Bursts of a squashed id are still counted until their last beat, and a
+  // new instruction with that id simply waits for them too.
+  logic [MIDS-1:0][BURST_W+1:0] mid_rd_open;
+  logic [MIDS-1:0] mid_rd_fail;
+  logic [MID_W-1:0] rd_seen_head;
+  logic [MIDS-1:0] rd_mid_freed;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      rd_mid_freed[m] = MID_W'(MID_W'(m) - rd_seen_head) < MID_W'(ctl.head_ptr - rd_seen_head);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_rd_open  <= '0;
+      mid_rd_fail  <= '0;
+      rd_seen_head <= '0;
+    end else begin
+      rd_seen_head <= ctl.head_ptr;
+      for (int m = 0; m < MIDS; m++) begin
+        mid_rd_open[m] <= mid_rd_open[m] + (BURST_W + 2)'(rd_fire && mem.rd_mid == MID_W'(m))
+                        - (BURST_W + 2)'(rsp_read && pq_head.last && pq_head.mid == MID_W'(m));
+        if (mid_dead[m] || rd_mid_freed[m]) begin
+          mid_rd_fail[m] <= 1'b0;
+        end else if (rb_push && tcm_rsp_err_i && pq_head.mid == MID_W'(m)) begin
+          mid_rd_fail[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mctl.rd_open[m] = mid_rd_open[m] != '0;
+    end
+  end
+  assign mctl.rd_fail = mid_rd_fail;
+
+  // ================================================================
   // READ DATA
   // ================================================================
 
   // Beats of squashed loads are dropped here; the read buffer never refuses a
   // beat because every read beat sent holds a credit.
   assign rb_push = rsp_read && !pq_dead[pq_rd] && !pq_head.write && !(mid_dead[pq_head.mid]);
-  assign rb_pop  = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
+  assign rb_pop = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

@@ -166,8 +166,9 @@ module tb_commit;
   int csr_phase;  // 0 idle, 1 access presented, 2 dispatch
   logic [63:0] csr_result;
   logic [SLOT_W:0] tail;
+  logic [SLOT_W:0] tail_out;
 
-  assign ctl.tail_ptr = tail;
+  assign ctl.tail_ptr = tail_out;
   int last_tag;  // youngest dispatched tag, -1 after a trap killed it
   int last_rsp_cycle;
 
@@ -249,7 +250,7 @@ module tb_commit;
     uop_t u;
     logic as_irq;
     logic blocked;
-    slots_free   = (tail - ctl.head_ptr) < (SLOT_W + 1)'(SLOTS);
+    slots_free   = (tail_out - ctl.head_ptr) < (SLOT_W + 1)'(SLOTS);
     as_irq       = ictl.irq_stop_next && cand_valid && !(cand.kind == K_CSR && csr_phase != 0);
     u            = '0;
     u.tag        = cand_tag;
@@ -282,18 +283,18 @@ module tb_commit;
       u.is_fp      = 1'b0;
       u.result     = '0;
     end
-    if (!u.no_slot) u.slot = tail[SLOT_W-1:0];
+    if (!u.no_slot) u.slot = tail_out[SLOT_W-1:0];
     blocked = ictl.hold || fof_block || (fence_req && !allow_younger) ||
               (cand.kind == K_CSR && !as_irq && csr_phase != 2);
     disp.uop = u;
     disp.valid = cand_valid && !blocked;
     disp.ready = u.no_slot || slots_free;
-    disp.alloc_slot = tail[SLOT_W-1:0];
-    disp.alloc_mid = tail;
+    disp.alloc_slot = tail_out[SLOT_W-1:0];
+    disp.alloc_mid = tail_out;
     // No dispatch queue here: a slotted instruction takes its slot as it is dispatched
     enter.valid = disp.valid && disp.ready && !u.no_slot;
     enter.uop = u;
-    enter.mid = tail;
+    enter.mid = tail_out;
     // A candidate held back by the fence is younger than it, so the core has not committed it
     ictl.queued_committed = cand_valid && !(fence_req && !allow_younger);
   end
@@ -565,6 +566,15 @@ module tb_commit;
       mctl.ld_done_slot  <= '0;
       mctl.wr_idle       <= 1'b1;
       mctl.rd_idle       <= 1'b1;
+      mctl.q_ld_end      <= 1'b0;
+      mctl.q_ld_clean    <= 1'b0;
+      mctl.q_ld_fault    <= 1'b0;
+      mctl.q_ld_stop     <= 1'b0;
+      mctl.q_ld_cause    <= '0;
+      mctl.q_ld_tval     <= '0;
+      mctl.q_ld_vstart   <= '0;
+      mctl.rd_open       <= '0;
+      mctl.rd_fail       <= '0;
       mctl.wr_unsent     <= '0;
       mctl.wr_burst_out  <= 1'b0;
       mctl.wr_beat_held  <= 1'b0;
@@ -827,6 +837,8 @@ module tb_commit;
         last_rsp_cycle = cycle;
       end
     end
+    // The dispatch side sees the tail of the last edge, as the sequencer's register would
+    tail_out <= tail;
   end
 
   // UNIT MODELS

@@ -100,6 +100,16 @@ module pv_lsu_tb;
   logic                rvalid;
   logic                rready;
 
+  // Traps in these tests are all taken in the window
+  assign ctl.squash_queued = 1'b0;
+  assign ctl.squash_dq_keep = '0;
+  assign ctl.enter_hold = 1'b0;
+  assign ctl.squash_mids = mid_squash(
+      ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr
+  );
+  assign mctl.q_mid = '0;
+  assign ctl.stop_mid = slot_mid(ctl.stop_slot, ctl.head_ptr);
+
   pv_lsu u_lsu (
       .clk_i (clk),
       .rst_i (rst),
@@ -507,8 +517,9 @@ module pv_lsu_tb;
     cause = 0;
     tval  = 0;
     for (int e = mem_start(u); e < mem_evl(u); e++) begin
-      if (!u.is_store && !u.vm && poison_word[seg_of(u, e)/64]
-          && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) begin
+      if (!u.is_store && !u.vm && poison_word[seg_of(
+              u, e
+          )/64] && !(u.mop == MOP_UNIT && (u.umop == LUMOP_WHOLE || u.umop == LUMOP_MASK))) begin
         cause = 19;
         return e;
       end
@@ -627,8 +638,13 @@ module pv_lsu_tb;
       ref_apply(u, mem_evl(u));
     end
     if (u.is_store && has_poison(
-            u, mem_start(u), s.c.trap ? (k < 0 ? int'(s.c.vstart) * fields : k)
-                           : s.c.stopped ? int'(s.c.vstart) * fields : mem_evl(u)
+            u,
+            mem_start(
+                u
+            ),
+            s.c.trap ? (k < 0 ? int'(s.c.vstart) * fields : k)
+                           : s.c.stopped ? int'(s.c.vstart) * fields : mem_evl(
+                u)
         )) begin
       st_expect_err++;
     end
@@ -663,9 +679,9 @@ module pv_lsu_tb;
     mdisp.mid   = '0;
     if (pres >= 0) begin
       mdisp.valid = 1'b1;
-      mdisp.uop   = sl[pres].p.u;
+      mdisp.uop = sl[pres].p.u;
       mdisp.uop.fu = sl[pres].p.u.is_store ? FU_ST : FU_LD;
-      mdisp.mid   = head + MID_W'(older_first(pres));
+      mdisp.mid = head + MID_W'(older_first(pres));
     end
   end
 
@@ -1712,14 +1728,16 @@ module pv_lsu_tb;
     if (fields <= 4 && chance(40)) fregs = 2;
     if (fields == 2 && chance(30)) fregs = 4;
     span = fields * fregs;
-    vl = rnd_range(1, (fregs * 64) >> eew);
-    vm = chance(70);
-    vd = (rnd_range(1, 32 - span) / fregs) * fregs;
+    vl   = rnd_range(1, (fregs * 64) >> eew);
+    vm   = chance(70);
+    vd   = (rnd_range(1, 32 - span) / fregs) * fregs;
     if (vd == 0) vd = fregs;
     mop = chance(50) ? MOP_UNIT : MOP_STRIDE;
     stride = 0;
     if (mop == MOP_STRIDE) begin
-      case (rnd_range(0, 3))
+      case (rnd_range(
+          0, 3
+      ))
         0: stride = longint'(fields << eew);
         1: stride = -longint'(rnd_range(fields << eew, 200));
         default: stride = longint'(rnd_range(1, 300));
@@ -2161,7 +2179,8 @@ module pv_lsu_tb;
         add(mk(0, MOP_UNIT, LUMOP_FF, 3, 0, 0, 16, BASE + 2 * 4096 - 40, 0, 64, 0));
         run_until_idle(40000);
         checks++;
-        if (traps_seen != 0 || trims_seen != 1) fail("the masked fault-only-first load did not trim at element 40");
+        if (traps_seen != 0 || trims_seen != 1)
+          fail("the masked fault-only-first load did not trim at element 40");
         ar_before = ar_count;
         aw_before = aw_count;
         poison_word[1] = 1;
@@ -2169,11 +2188,15 @@ module pv_lsu_tb;
         add(mk(1, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 24, BASE + 3 * 4096 + 7, 0, 300, 0));
         run_until_idle(40000);
         checks++;
-        if (traps_seen != 1) fail($sformatf("%0d traps, expected one on the poisoned mask", traps_seen));
+        if (traps_seen != 1)
+          fail($sformatf("%0d traps, expected one on the poisoned mask", traps_seen));
         if (lsu_err_count == 0) fail("poisoned store mask was not logged");
         if (ar_count - ar_before != 2 || aw_count - aw_before != 4)
-          fail($sformatf("%0d read and %0d write bursts around the poisoned word, expected 2 and 4",
-                         ar_count - ar_before, aw_count - aw_before));
+          fail($sformatf(
+               "%0d read and %0d write bursts around the poisoned word, expected 2 and 4",
+               ar_count - ar_before,
+               aw_count - aw_before
+               ));
       end
 
       // Random program on one 2 MiB page
@@ -2276,7 +2299,7 @@ module pv_lsu_tb;
       // Fault-only-first segment loads: a fault in segment 0 traps, a later one trims
       "seg_fof": begin
         longint hole;
-        uop_t u;
+        uop_t   u;
         reissue = 0;
         setup_region(4);
         hole = BASE + 2 * 4096;

@@ -28,6 +28,14 @@ module tb_pv_tcm;
   logic [MEM_DW-1:0] tcm_rsp_rdata;
   logic              tcm_rsp_err;
 
+  // Traps in these tests are all taken in the window
+  assign ctl.squash_queued = 1'b0;
+  assign ctl.squash_dq_keep = '0;
+  assign ctl.enter_hold = 1'b0;
+  assign ctl.squash_mids = mid_squash(
+      ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr
+  );
+
   pv_tcm u_dut (
       .clk_i          (clk),
       .rst_i          (rst),
@@ -131,7 +139,7 @@ module tb_pv_tcm;
     beat_t data;
     bit    err;
   } tcm_rsp_t;
-  tcm_rsp_t        tcm_pending                                    [$];
+  tcm_rsp_t        tcm_pending                                              [$];
 
   // Offers
   bit              rd_offer;
@@ -777,9 +785,7 @@ module tb_pv_tcm;
   always @(posedge clk) begin
     if (trace && !rst) begin
       if (mem.sa_valid && mem.sa_ready)
-        $display(
-            "%0d sa slot %0d addr %h beats %0d", cycle, mem.sa_mid, mem.sa_addr, mem.sa_beats
-        );
+        $display("%0d sa slot %0d addr %h beats %0d", cycle, mem.sa_mid, mem.sa_addr, mem.sa_beats);
       if (mem.sd_valid && mem.sd_ready)
         $display("%0d sd slot %0d last %0d", cycle, mem.sd_mid, mem.sd_last);
       if (ctl.squash_valid) $display("%0d squash %b", cycle, ctl.squash_mask);

@@ -150,7 +150,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | trap report after a faulting translation response, first element | at most 40 cycles | 16 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 7 cycles | `make test-top` (trap_latency_fdiv) |
 | trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 20 cycles | `make test-directed` (trap_latency_page) |
-| trap report after a fault found during run-ahead, window full of committed FP instructions that still run | at most 40 cycles | 642 cycles, missed | `make test-directed` (ra_window_latency) |
+| trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 717 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 90.2 % | `make test-top` (axpy_int) |
