@@ -399,6 +399,15 @@ Weaknesses
        In both, the unit had dropped the poisoned data element and the
        younger store wrote the model's value.
      - Bit-flip soak, masked-store mismatches.
+   * - In the soak the model memory takes a byte of a vector store only when
+       its write is seen on the bus, and keeps the old byte when the unit
+       drops it, because any data word may be poisoned in the copy that the
+       store reads. A byte that the unit drops without leave therefore shows
+       only at the end of the run, as a store never written, and not in the
+       data of a later load that reads it. A held-back write that reaches the
+       bus after a younger load that reads the byte has retired fails the
+       run at once.
+     - Bit-flip soak, ``gen mem 1`` of ``top_soak.list``.
    * - The soak lets error-log records be lost to a full log. Each masked
        store that meets a poisoned v0 or data word logs a drop record, and
        masked bursts run such stores faster than the harness drains the log

@@ -27,11 +27,14 @@ constexpr uint64_t LATE_WRITE_CYCLES = 2000;
 // byte whose data or mask word may have been poisoned, which the unit drops.
 // A byte from a data word that was clean up to the retirement of its store
 // names that word, because a store can read its data after it retires and an
-// older instruction can still write poison there.
+// older instruction can still write poison there. The model memory takes a
+// byte that the unit may drop only when its write reaches the bus.
 struct ByteSource {
   bool may_drop = false;
   int word = -1;  // register-file word, 8 per 64 bytes of register
   uint64_t since = 0, until = 0;
+  bool on_bus = false;
+  bool read_before = false;  // a younger load that reads it has retired
 };
 
 // Byte-by-byte comparison of AXI write data with the stores of the model.
@@ -97,6 +100,21 @@ class WriteTracker {
 
   bool excused_at(uint64_t pa) const { return dropped_.count(pa) != 0; }
 
+  // Gives the model memory a byte held back until its write reached the bus
+  std::function<void(uint64_t pa, uint8_t value)> on_bus_write;
+
+  // A younger load has read these bytes from the model memory. A load is
+  // read only after the write responses of older stores to its bytes, so a
+  // held-back byte that reaches the bus after this broke that order.
+  void on_model_read(const std::vector<uint64_t> &reads) {
+    for (uint64_t pa : reads) {
+      const auto found = bytes_.find(pa);
+      if (found == bytes_.end()) continue;
+      for (auto &source : found->second.may_drop)
+        if (source.on_bus) source.read_before = true;
+    }
+  }
+
   // Retirement that the next expected bytes belong to, and the first byte of
   // one retirement still waiting for its write
   uint64_t owner = 0;
@@ -121,6 +139,12 @@ class WriteTracker {
            (source.word >= 0 && word_may_be_poisoned &&
             word_may_be_poisoned(unsigned(source.word), source.since, source.until));
   }
+  // A later store that the model wrote to memory at once has the last word
+  static bool last_direct(const Track &track) {
+    return std::all_of(track.may_drop.begin() + 1, track.may_drop.end(),
+                       [](const ByteSource &source) { return source.on_bus; });
+  }
+
   std::map<uint64_t, Track> bytes_;
   std::vector<std::pair<uint64_t, std::string>> suspects_;
   std::set<uint64_t> dropped_;  // bytes excused as stores of possibly poisoned data
@@ -159,6 +183,10 @@ class WriteTracker {
       if (track.expected.front() != track.observed.front())
         report.error(cycle, "AXI write of byte " + hex(pa) + " carries " + hex(track.observed.front()) +
                                 ", model stored " + hex(track.expected.front()));
+      else if (source.read_before)
+        report.error(cycle, "AXI write of byte " + hex(pa) + " after a younger load that reads it retired");
+      else if (source.on_bus && on_bus_write && last_direct(track))
+        on_bus_write(pa, track.observed.front());
       track.expected.pop_front();
       track.may_drop.pop_front();
       track.owners.pop_front();
@@ -921,6 +949,7 @@ class CoreModel {
         std::vector<ByteSource> may_drop;
         const Outcome out = soak_store ? run_store(entry, rsp_vstart, may_drop)
                                        : model_.execute(entry.insn, entry.ops, rsp_vstart);
+        writes_.on_model_read(out.reads);
         if (on_executed) on_executed(before, where);
         if (out.trap)
           report_.error(cycle_, "interrupted at element " + std::to_string(rsp_vstart) +
@@ -951,6 +980,7 @@ class CoreModel {
       const std::vector<uint8_t> before = model_.vreg;
       const uint64_t first = model_.vstart;
       const Outcome out = model_.execute(entry.insn, entry.ops, rsp_vstart);
+      writes_.on_model_read(out.reads);
       if (on_executed) on_executed(before, where);
       if (out.trap || out.trimmed)
         report_.error(cycle_, "hardware-error trap at element " + std::to_string(rsp_vstart) +
@@ -973,6 +1003,7 @@ class CoreModel {
     const uint64_t vl_before = model_.vl;
     std::vector<ByteSource> may_drop;
     const Outcome out = soak_store ? run_store(entry, ~0ull, may_drop) : model_.execute(entry.insn, entry.ops);
+    writes_.on_model_read(out.reads);
     if (on_executed) on_executed(before, where);
     check_mask_words(mask_words, out.trap ? model_.vstart : out.trimmed ? model_.vl : vl_before, where);
     expect_writes(out, may_drop);
@@ -1204,41 +1235,44 @@ class CoreModel {
       if (word.state == Soak::WORD_POISONED && word.first < stop && on_v0_read) on_v0_read(word.word, entry.accept_cycle);
 
     sources.assign(out.writes.size(), ByteSource{unsure});
-    if (unsure || !tag) return out;
-    bool aligned = tagged.size() == out.writes.size();
-    for (size_t i = 0; aligned && i < tagged.size(); ++i)
-      aligned = tagged[i].pa == out.writes[i].pa && tagged[i].value >= 1 && tagged[i].value <= states.size();
-    if (!aligned) {
-      report_.error(cycle_, "cannot tell the data words of the store at " + hex(entry.pc));
-      return out;
-    }
-
     std::vector<bool> dropped(out.writes.size(), false);
-    std::set<uint64_t> touched;
-    for (size_t i = 0; i < tagged.size(); ++i) {
-      const unsigned word = tagged[i].value - 1;
-      if (states[word] == Soak::WORD_POISONED) {
-        dropped[i] = true;
-        touched.insert(out.writes[i].pa);
-      } else if (states[word] == Soak::WORD_MIXED) {
-        sources[i].may_drop = true;
-      } else {
-        sources[i].word = int(data * words_per_reg + word);
-        sources[i].since = entry.accept_cycle;
-        sources[i].until = cycle_ + LATE_WRITE_CYCLES;
+    if (tag && !unsure) {
+      bool aligned = tagged.size() == out.writes.size();
+      for (size_t i = 0; aligned && i < tagged.size(); ++i)
+        aligned = tagged[i].pa == out.writes[i].pa && tagged[i].value >= 1 && tagged[i].value <= states.size();
+      if (!aligned) {
+        report_.error(cycle_, "cannot tell the data words of the store at " + hex(entry.pc));
+        return out;
+      }
+      for (size_t i = 0; i < tagged.size(); ++i) {
+        const unsigned word = tagged[i].value - 1;
+        if (states[word] == Soak::WORD_POISONED) {
+          dropped[i] = true;
+        } else if (states[word] == Soak::WORD_MIXED) {
+          sources[i].may_drop = true;
+        } else {
+          sources[i].word = int(data * words_per_reg + word);
+          sources[i].since = entry.accept_cycle;
+          sources[i].until = cycle_ + LATE_WRITE_CYCLES;
+        }
       }
     }
-    if (touched.empty()) return out;
 
-    // Dropped bytes keep the memory value from before the store, or a later
-    // element's write to the same byte.
+    // Dropped bytes keep the memory value from before the store, and bytes
+    // the unit may drop keep it until their write is seen on the bus.
+    std::set<uint64_t> touched;
+    for (size_t i = 0; i < out.writes.size(); ++i) {
+      if (!hart_.mem.contains(out.writes[i].pa)) continue;
+      sources[i].on_bus = sources[i].may_drop || sources[i].word >= 0;
+      if (dropped[i] || sources[i].on_bus) touched.insert(out.writes[i].pa);
+    }
     for (uint64_t pa : touched) {
-      if (!hart_.mem.contains(pa)) continue;
       uint8_t value = memory[pa - RAM_BASE];
       for (size_t i = 0; i < out.writes.size(); ++i)
-        if (out.writes[i].pa == pa && !dropped[i]) value = out.writes[i].value;
+        if (out.writes[i].pa == pa && !dropped[i] && !sources[i].on_bus) value = out.writes[i].value;
       hart_.mem.bytes[pa - RAM_BASE] = value;
     }
+    if (std::none_of(dropped.begin(), dropped.end(), [](bool drop) { return drop; })) return out;
     std::vector<ByteWrite> kept;
     std::vector<ByteSource> kept_sources;
     for (size_t i = 0; i < out.writes.size(); ++i) {

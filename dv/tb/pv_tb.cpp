@@ -276,6 +276,9 @@ class Testbench {
     writes_.word_may_be_poisoned = [this](unsigned word, uint64_t since, uint64_t until) {
       return soak_.data_state(word / Soak::REG_WORDS, word % Soak::REG_WORDS, since, until) != Soak::WORD_CLEAN;
     };
+    writes_.on_bus_write = [this](uint64_t pa, uint8_t value) {
+      if (memory_.contains(pa)) memory_.bytes[pa - RAM_BASE] = value;
+    };
   }
 
   // Holds reset for the given cycles with every model reset and the program reloaded.
