@@ -55,6 +55,26 @@ run_test() {
   return $rc
 }
 
+# The copy holds the work tree as the main make test sees it: tracked files
+# with their edits and new files not yet added, without ignored ones (build
+# output) or files deleted from the work tree.
+copy_tree() {
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard |
+    while IFS= read -r -d '' path; do [ -f "$path" ] && printf '%s\0' "$path"; done |
+    xargs -0 cp --parents -t "$1")
+}
+
+# A mutated line can only change the lint of the builds whose file list names
+# its file. The other builds lint exactly as the tree does, which make lint
+# checks.
+lint_targets() {
+  local targets=()
+  grep -qx "$1" "$root/rtl/pv_vpu_a.f" && targets+=(lint-a)
+  grep -qx "$1" "$root/rtl/pv_vpu_e.f" && targets+=(lint-e)
+  ((${#targets[@]} > 0)) || targets=(lint)
+  echo "${targets[@]}"
+}
+
 # One mutant: copy, apply, lint and run, classify
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 operator=$5 old=$6 new=$7 test=$8
@@ -62,14 +82,14 @@ run_mutant() {
   local result
   rm -rf "$build/$id"
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  copy_tree "$copy"
   if ! python3 "$root/dv/mutants/mutate.py" apply "$copy" "$file" "$line" "$old" "$new"; then
     result="cannot apply"
   else
     # Lint runs beside the test. A copy that fails it does not build, so its
     # test is stopped and its result ignored.
-    (cd "$copy" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD_DIR="$build/$id/build" make lint) \
-      >"$build/$id/lint.log" 2>&1 &
+    (cd "$copy" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD_DIR="$build/$id/build" \
+      make $(lint_targets "$file")) >"$build/$id/lint.log" 2>&1 &
     lint_pid=$!
     lint_rc=0
     local log=$build/$id/test.log
