@@ -31,6 +31,7 @@ SRC=(
   "$ROOT/dv/checkers/pv_lsu_chk.sv"
   "$ROOT/dv/checkers/pv_lsu_index_chk.sv"
   "$ROOT/dv/checkers/pv_xlate_chk.sv"
+  "$ROOT/dv/checkers/pv_store_chk.sv"
   "$ROOT/dv/checkers/pv_axi_chk.sv"
   "$HERE/pv_lsu_tb.sv"
 )
