@@ -31,7 +31,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
-UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range
+UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range ldbuf
 TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_indexed
 TOP_E_LISTS := e_directed e_short e_soak e_fp e_units e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 

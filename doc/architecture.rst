@@ -379,7 +379,9 @@ side run ahead of the window instead of growing it.
 - A squash frees the buffer space of squashed loads at once. The reservation
   falls back to the first beat of the oldest squashed load not yet written,
   and beats of squashed reads that arrive later are dropped without taking
-  space.
+  space. A beat that load write-back takes in the squash cycle counts as
+  written, even when its load is squashed, so the fallback never goes
+  behind it.
 - The fence and the shootdown drain cover the dispatch queue like the window,
   because queued instructions are in the response queue and their reads and
   writes are in the trackers.

@@ -53,6 +53,7 @@ module pv_axi_ldbuf
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic [PTR_W-1:0] cons_ptr;
+  logic             cons_take;  // load write-back takes a live beat
 
   function automatic logic [PTR_W-1:0] offset(input logic [PTR_W-1:0] pos,
                                               input logic [PTR_W-1:0] base);
@@ -69,10 +70,13 @@ module pv_axi_ldbuf
   logic                        fall_found;
   logic [PTR_W-1:0]            fall_ptr;
 
-  // Beats a squashed load has already written stay consumed, so the
-  // fallback never goes behind cons_ptr.
+  // Beats a squashed load has already written stay consumed, and so does a
+  // beat that load write-back takes in the squash cycle itself, which the
+  // interface allows. The fallback therefore never goes behind the position
+  // after that beat.
   always_comb begin
     logic [PTR_W-1:0] start;
+    logic [PTR_W-1:0] cons_next;
     fall_found = 1'b0;
     start      = res_ptr;
     for (int k = MIDS - 1; k >= 0; k--) begin
@@ -83,7 +87,8 @@ module pv_axi_ldbuf
         start      = pos_start[m];
       end
     end
-    fall_ptr = (offset(start, cons_ptr) > offset(res_ptr, cons_ptr)) ? cons_ptr : start;
+    cons_next = cons_ptr + PTR_W'(cons_take);
+    fall_ptr  = (offset(start, cons_next) > offset(res_ptr, cons_next)) ? cons_next : start;
     for (int m = 0; m < MIDS; m++) begin
       mid_freed[m] = MID_W'(MID_W'(m) - seen_head) < MID_W'(head_ptr_i - seen_head);
     end
@@ -172,6 +177,7 @@ module pv_axi_ldbuf
   end
 
   assign ob_pop = ob_count != '0 && (ob_dead[ob_rd] || rdat_ready_i);
+  assign cons_take = ob_pop && !ob_dead[ob_rd];
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -207,7 +213,7 @@ module pv_axi_ldbuf
   // because its first reservation can lie more than a lap of positions back.
   always_ff @(posedge clk_i) begin
     if (res_valid_i && !has_res[res_mid_i]) pos_start[res_mid_i] <= res_ptr;
-    if (ob_pop && !ob_dead[ob_rd]) pos_start[ob_beat[ob_rd].mid] <= cons_ptr + 1'b1;
+    if (cons_take) pos_start[ob_beat[ob_rd].mid] <= cons_ptr + 1'b1;
   end
 
   // POINTERS
@@ -228,7 +234,7 @@ module pv_axi_ldbuf
       else if (res_valid_i) res_ptr <= res_ptr + PTR_W'(res_beats_i);
       wr_ptr <= clamp(wr_ptr + PTR_W'(wr_valid_i));
       rd_ptr <= clamp(rd_ptr + PTR_W'(bypass || ram_read));
-      if (ob_pop && !ob_dead[ob_rd]) cons_ptr <= cons_ptr + 1'b1;
+      if (cons_take) cons_ptr <= cons_ptr + 1'b1;
     end
   end
 

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+OUT=${BUILD_DIR:-$ROOT/build}/ldbuf
+SEEDS=${LDBUF_SEEDS:-"1 2 3"}
+
+SOURCES=(
+  "$ROOT/rtl/pkg/pv_pkg.sv"
+  "$ROOT/rtl/common/pv_common_ram_1r1w.sv"
+  "$ROOT/rtl/axi/pv_axi_ldbuf.sv"
+  "$ROOT/dv/unit/ldbuf/tb_pv_axi_ldbuf.sv"
+)
+
+mdir="$OUT/obj"
+mkdir -p "$mdir"
+(cd "$ROOT" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -O2 --x-assign unique --x-initial unique -j 2 \
+  --top-module tb_pv_axi_ldbuf --Mdir "$mdir" -o sim \
+  "${SOURCES[@]#"$ROOT"/}") > "$mdir/build.log" 2>&1 || { cat "$mdir/build.log"; echo "FAIL ldbuf build"; exit 1; }
+
+status=0
+for seed in $SEEDS; do
+  log="$OUT/run_$seed.log"
+  timeout 300 "$mdir/sim" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || true
+  if grep -q "^PASS" "$log" && ! grep -q -E "^ERROR|Assertion failed|%Error" "$log"; then
+    grep "^PASS" "$log"
+  else
+    echo "FAIL ldbuf seed $seed (see $log)"
+    grep -m 10 -E "^ERROR|Assertion failed|%Error" "$log" || tail -n 5 "$log"
+    status=1
+  fi
+done
+exit $status
