@@ -32,7 +32,7 @@ YOSYS ?= yosys
 
 # Longest first, so that the unit runs that take several builds in a row start early
 UNIT_TESTS := seq mul alu perm fpu vrf commit lsu issue tcm range ldbuf
-TOP_UNIT_LISTS := imdct fp perm mul mem_fof mem_mask mem_masked mem_segment mem_indexed
+TOP_UNIT_LISTS := imdct mem_indexed mem_segment mem_fof mem_masked fp mem_mask perm mul
 TOP_E_LISTS := e_directed e_short e_soak e_fp e_units e_mem_fof e_mem_mask e_mem_masked e_mem_segment e_mem_indexed
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
@@ -77,9 +77,19 @@ elab-e:
 
 # TESTS
 # The two harnesses come first, because every top-level list waits for one of
-# them. Make starts the lists once a harness is built and job slots free up.
-test: harness harness-e test-soak test-units test-directed test-top test-top-e test-unit \
+# them, and the longest PV-A lists follow them. Make starts the lists once a
+# harness is built and job slots free up.
+test: harness harness-e test-directed test-units test-soak test-top test-top-e test-unit \
 	test-spike test-imdct
+
+# Make dispatches the goals in order and comes back to a target whose
+# prerequisite is still being built only after it has started every other
+# goal. When the tests run in the same call, the mutants therefore wait for
+# the PV-A harness, so that the PV-A lists and the coverage report behind them
+# start before the mutants take the free job slots.
+ifneq ($(filter test coverage coverage-a,$(MAKECMDGOALS)),)
+mutants: | harness
+endif
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 

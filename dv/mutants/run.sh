@@ -137,6 +137,15 @@ while IFS=$'\t' read -r id unit file line kind operator old new test; do
   rows+=("$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done <"$table"
 
+# Tests with more rows carry more of the run, so they go first in each round.
+sorted=()
+while read -r _ test; do sorted+=("$test"); done < <(
+  for test in "${tests[@]}"; do
+    read -r -a indices <<<"${test_rows[$test]}"
+    echo "${#indices[@]} $test"
+  done | sort -s -k1,1nr)
+tests=("${sorted[@]}")
+
 order=()
 round=0
 while ((${#order[@]} < ${#rows[@]})); do
