@@ -1,16 +1,21 @@
 -- CONSTANTS
 
 const
-  NUM_ELEMS: 4;     -- elements of the first load and the store, one group each
-  TAIL_ELEMS: 2;    -- elements of the second load
-  NUM_GROUPS: 10;   -- va, vb, then the first groups of vc
-  NUM_INSNS: 5;     -- vle va, vadd vb vb, vadd vb va, vse vb, vle vc
-  WINDOW: 5;        -- most window slots, the whole program
+  NUM_ELEMS: 2;     -- elements of every load and store, one group each
+  NUM_POS: 5;       -- vle va, vadd vb vb, vadd vb va, vse vb, vle vc over the stored words
+  NUM_INSNS: 10;    -- the program, then its restart after the first trap
+  NUM_GROUPS: 6;    -- va, vb, vc
+  WINDOW: 3;        -- most window slots
   BUFFER: 2;        -- load data buffer beats
-  STORE: 3;         -- program position of the store
-  UNDO_DEPTH: 7;    -- most groups the program can log before the load commits
+  UNDO_DEPTH: 2;
   WB_DEPTH: 2;
   SQUASH_WAIT: 3;
+
+  FIRST_LOAD: 0;
+  BUMP: 1;          -- independent of the load, so its writes are logged
+  ADD: 2;           -- chained on the load, WAW and WAR on vb
+  STORE: 3;
+  LAST_LOAD: 4;
 
 -- TYPES
 
@@ -19,20 +24,22 @@ type
   Elem: 0..NUM_ELEMS-1;
   ElemCount: 0..NUM_ELEMS;
   Insn: 0..NUM_INSNS-1;
-  Load: 0..1;
+  InsnOrNone: 0..NUM_INSNS;
+  Pos: 0..NUM_POS-1;
+  Pass: 0..1;
   Bank: 0..1;
   SlotCount: 0..WINDOW;
   BufferCount: 0..BUFFER;
+  StaleCount: 0..2*BUFFER;
   UndoIndex: 0..UNDO_DEPTH-1;
   UndoCount: 0..UNDO_DEPTH;
   WbIndex: 0..WB_DEPTH-1;
   WbCount: 0..WB_DEPTH;
-  AluStep: 0..2*NUM_ELEMS;   -- instruction 1 groups, then instruction 2 groups, then finished
   WaitCount: 0..SQUASH_WAIT;
 
-  Value: enum { V_INIT, V_LOAD, V_ALU1, V_ALU2, V_BAD };
-  LoadState: enum { L_IDLE, L_WAIT, L_DATA, L_GRANTED, L_FAULT, L_BUSERR };
-  XlateState: enum { X_IDLE, X_OK, X_FAULT };
+  Value: enum { V_INIT, V_LOAD, V_ONE, V_SUM, V_BAD };
+  LoadState: enum { L_IDLE, L_WAIT, L_DATA, L_DONE, L_FAULT, L_BUSERR, L_NONE };
+  StoreState: enum { S_IDLE, S_XLATED, S_FAULT, S_COMMIT, S_SENT, S_DONE, S_NONE };
   CtlState: enum { CTL_RUN, CTL_WAIT, CTL_RESTORE, CTL_END };
 
   InsnInfo: record
@@ -43,6 +50,7 @@ type
     committed: boolean;
     trapped: boolean;
     stopped: boolean;
+    stop_req: boolean;
     vstart: ElemCount;
     pw: array [Group] of boolean;
     pr: array [Group] of boolean;
@@ -73,47 +81,48 @@ type
   end;
 
   AluResult: record
-    step: AluStep;
+    insn: Insn;
+    elem: Elem;
     value: Value;
   end;
+
+  ElemTable: array [Insn] of ElemCount;
 
 -- STATE
 
 var
-  undo_limit: UndoCount;
   window: SlotCount;                      -- window slots of this run
   insn: InsnTable;
+  pass: Pass;
   reg: array [Group] of Value;
-  mem: array [Elem] of Value;
+  mem: array [Elem] of Value;             -- words of the store, read back by the last load
   written: array [Elem] of boolean;
   irq: boolean;
   ctl: CtlState;
   wait: WaitCount;
   trap_insn: Insn;
 
-  -- load units and the load data buffer
-  load_elem: array [Load] of array [Elem] of LoadState;
-  load_next: array [Load] of ElemCount;
-  load_stop: array [Load] of boolean;
+  -- loads and the load data buffer
+  load_elem: array [Insn] of array [Elem] of LoadState;
+  load_value: array [Insn] of array [Elem] of Value;   -- defined while a beat is read or held
   buffer_free: BufferCount;
-  stale: BufferCount;                     -- reads of squashed loads still in flight
+  stale: StaleCount;                      -- released or squashed reads still in flight
 
-  -- ALU unit
-  alu_step: AluStep;
+  -- ALU
+  alu_next: ElemTable;                    -- groups read, per instruction
+  alu_done: ElemTable;                    -- groups written
   alu_read: boolean;
-  alu_read_step: AluStep;
-  alu_done: array [Insn] of ElemCount;
+  alu_read_insn: Insn;
+  alu_read_elem: Elem;
   wb: array [WbIndex] of AluResult;
   wb_count: WbCount;
 
-  -- store unit and store buffer
-  store_xlate: array [Elem] of XlateState;
-  store_xnext: ElemCount;
-  store_stop: boolean;
-  store_read_next: ElemCount;
+  -- store unit, store-address entries and store buffer
+  store_elem: array [Insn] of array [Elem] of StoreState;
+  store_read_next: array [Insn] of ElemCount;
+  store_data: array [Insn] of array [Elem] of Value;  -- defined from the data read to the W beat
   store_read: boolean;
-  store_data: array [Elem] of Value;      -- defined once the data read has landed
-  store_commit: array [Elem] of boolean;
+  store_read_insn: Insn;
 
   -- VRF write ports and undo log
   port: array [Bank] of WritePort;
@@ -124,39 +133,50 @@ var
 
 -- HELPERS
 
-function alu_insn(s: AluStep): Insn;
+function pos(i: Insn): Pos;
 begin
-  return (s < NUM_ELEMS ? 1 : 2);
+  return i % NUM_POS;
 end;
 
-function alu_src(s: AluStep): Group;
+function is_load(i: Insn): boolean;
 begin
-  return (s < NUM_ELEMS ? NUM_ELEMS + s : s - NUM_ELEMS);
+  return pos(i) = FIRST_LOAD | pos(i) = LAST_LOAD;
 end;
 
-function result_group(e: Elem): Group;
+function is_store(i: Insn): boolean;
+begin
+  return pos(i) = STORE;
+end;
+
+function is_alu(i: Insn): boolean;
+begin
+  return pos(i) = BUMP | pos(i) = ADD;
+end;
+
+function alu_src(i: Insn; e: Elem): Group;
+begin
+  return (pos(i) = ADD ? e : NUM_ELEMS + e);
+end;
+
+-- Value each ALU instruction must read, from the sequential program
+function alu_expected(i: Insn): Value;
+begin
+  return (pos(i) = ADD ? V_LOAD : V_INIT);
+end;
+
+function alu_result(i: Insn): Value;
+begin
+  return (pos(i) = ADD ? V_SUM : V_ONE);
+end;
+
+function load_group(i: Insn; e: Elem): Group;
+begin
+  return (pos(i) = FIRST_LOAD ? e : 2 * NUM_ELEMS + e);
+end;
+
+function sum_group(e: Elem): Group;
 begin
   return NUM_ELEMS + e;
-end;
-
-function alu_dst(s: AluStep): Group;
-begin
-  return NUM_ELEMS + s % NUM_ELEMS;
-end;
-
-function load_insn(l: Load): Insn;
-begin
-  return (l = 0 ? 0 : NUM_INSNS - 1);
-end;
-
-function load_length(l: Load): ElemCount;
-begin
-  return (l = 0 ? NUM_ELEMS : TAIL_ELEMS);
-end;
-
-function load_group(l: Load; e: Elem): Group;
-begin
-  return (l = 0 ? e : 2 * NUM_ELEMS + e);
 end;
 
 function bank_of(g: Group): Bank;
@@ -174,12 +194,12 @@ begin
   return exists t: Insn do t < s & table[t].live & table[t].pr[g] end;
 end;
 
-function oldest_uncommitted(): Insn;
+function oldest_uncommitted(): InsnOrNone;
 begin
   for t: Insn do
     if insn[t].live & !insn[t].committed then return t; end;
   end;
-  return NUM_INSNS - 1;
+  return NUM_INSNS;
 end;
 
 function all_older_committed(s: Insn): boolean;
@@ -203,56 +223,59 @@ begin
   return insn[t].live & !insn[t].entered;
 end;
 
-function buffer_held(): 0..2*NUM_ELEMS;
+function buffer_held(): 0..NUM_INSNS*NUM_ELEMS;
 var
-  n: 0..2*NUM_ELEMS;
+  n: 0..NUM_INSNS*NUM_ELEMS;
 begin
   n := 0;
-  for l: Load do
-    if insn[load_insn(l)].live then
-      for d: Elem do
-        if load_elem[l][d] = L_WAIT | load_elem[l][d] = L_DATA then n := n + 1; end;
-      end;
+  for t: Insn do
+    for e: Elem do
+      if load_elem[t][e] = L_WAIT | load_elem[t][e] = L_DATA then n := n + 1; end;
     end;
   end;
   return n;
 end;
 
--- Value the chained reader must see, from the sequential program.
-function expected_source(s: AluStep): Value;
+function store_limit(i: Insn): ElemCount;
 begin
-  return (s < NUM_ELEMS ? V_INIT : V_LOAD);
+  return (insn[i].trapped | insn[i].stopped ? insn[i].vstart : NUM_ELEMS);
 end;
 
-function compute(s: AluStep; v: Value): Value;
+function entry_open(x: StoreState): boolean;
 begin
-  if v != expected_source(s) then return V_BAD; end;
-  return (s < NUM_ELEMS ? V_ALU1 : V_ALU2);
+  return x = S_XLATED | x = S_COMMIT | x = S_SENT;
 end;
 
--- Sequential program state after elements 0 to vstart-1 of the trapping instruction.
-function applied(i: Insn; e: Elem): boolean;
+-- An older store's open entry on the same word holds the read until its B response.
+function store_blocks(i: Insn; e: Elem): boolean;
 begin
-  if ctl != CTL_END then return true; end;
-  return trap_insn > i | (trap_insn = i & e < insn[i].vstart);
+  return pos(i) = LAST_LOAD
+    & exists s: Insn do s < i & is_store(s) & entry_open(store_elem[s][e]) end;
+end;
+
+-- Sequential program state after elements 0 to vstart-1 of the last trapping
+-- instruction. The restart repeats the program from the first trap, so only a
+-- trap of the restart shows in the final state.
+function applied(p: Pos; e: Elem): boolean;
+begin
+  if !(ctl = CTL_END & pass = 1) then return true; end;
+  return pos(trap_insn) > p | (pos(trap_insn) = p & e < insn[trap_insn].vstart);
 end;
 
 function golden_reg(g: Group): Value;
 begin
   if g < NUM_ELEMS then
-    return (applied(0, g) ? V_LOAD : V_INIT);
+    return (applied(FIRST_LOAD, g) ? V_LOAD : V_INIT);
+  elsif g < 2 * NUM_ELEMS then
+    if applied(ADD, g - NUM_ELEMS) then return V_SUM; end;
+    return (applied(BUMP, g - NUM_ELEMS) ? V_ONE : V_INIT);
   end;
-  if g >= 2 * NUM_ELEMS then
-    return (applied(NUM_INSNS - 1, g - 2 * NUM_ELEMS) ? V_LOAD : V_INIT);
-  end;
-  if applied(2, g - NUM_ELEMS) then return V_ALU2; end;
-  if applied(1, g - NUM_ELEMS) then return V_ALU1; end;
-  return V_INIT;
+  return (applied(LAST_LOAD, g - 2 * NUM_ELEMS) ? V_SUM : V_INIT);
 end;
 
 function golden_mem(e: Elem): Value;
 begin
-  return (applied(STORE, e) ? V_ALU2 : V_INIT);
+  return (applied(STORE, e) ? V_SUM : V_INIT);
 end;
 
 procedure clear_pending(s: Insn);
@@ -263,22 +286,18 @@ begin
   end;
 end;
 
--- Pending masks are set when an instruction takes its slot. A load that
--- faulted at element 0 in the dispatch queue has nothing left to write.
+-- Pending masks are set when an instruction takes its slot, for the elements
+-- it still has to write or read.
 procedure enter_masks(t: Insn);
 begin
   for e: Elem do
-    switch t
-      case 0: insn[t].pw[e] := !insn[t].cpl;
-      case 1:
-        insn[t].pr[NUM_ELEMS + e] := true;
-        insn[t].pw[NUM_ELEMS + e] := true;
-      case 2:
-        insn[t].pr[e] := true;
-        insn[t].pw[NUM_ELEMS + e] := true;
-      case STORE: insn[t].pr[NUM_ELEMS + e] := true;
+    if is_load(t) then
+      insn[t].pw[load_group(t, e)] := load_elem[t][e] != L_NONE & load_elem[t][e] != L_DONE;
+    elsif is_alu(t) then
+      insn[t].pr[alu_src(t, e)] := true;
+      insn[t].pw[sum_group(e)] := true;
     else
-      if e < TAIL_ELEMS then insn[t].pw[2 * NUM_ELEMS + e] := !insn[t].cpl; end;
+      insn[t].pr[sum_group(e)] := e >= store_read_next[t] & e < store_limit(t);
     end;
   end;
 end;
@@ -291,37 +310,42 @@ begin
   undefine x.old;
 end;
 
-procedure reset_run(depth: UndoCount; slots: SlotCount);
+-- Elements below first were done before the restart.
+procedure issue(i: Insn; first: ElemCount);
 begin
-  undo_limit := depth;
+  insn[i].live := true;
+  insn[i].entered := false;
+  insn[i].held := false;
+  insn[i].cpl := false;
+  insn[i].committed := false;
+  insn[i].trapped := false;
+  insn[i].stopped := false;
+  insn[i].stop_req := false;
+  insn[i].vstart := first;
+  clear_pending(i);
+  for e: Elem do
+    load_elem[i][e] := (is_load(i) & e >= first ? L_IDLE : L_NONE);
+    undefine load_value[i][e];
+    store_elem[i][e] := (is_store(i) & e >= first ? S_IDLE : S_NONE);
+    undefine store_data[i][e];
+  end;
+  store_read_next[i] := (is_store(i) ? first : 0);
+  alu_next[i] := 0;
+  alu_done[i] := 0;
+end;
+
+procedure reset_run(slots: SlotCount);
+begin
   window := slots;
   for s: Insn do
-    insn[s].live := true;
-    insn[s].entered := false;
-    insn[s].held := false;
-    insn[s].cpl := false;
-    insn[s].committed := false;
-    insn[s].trapped := false;
-    insn[s].stopped := false;
-    insn[s].vstart := 0;
-    clear_pending(s);
-    alu_done[s] := 0;
+    issue(s, (s < NUM_POS ? 0 : NUM_ELEMS));
+    insn[s].live := s < NUM_POS;
   end;
+  pass := 0;
   for g: Group do reg[g] := V_INIT; end;
   for e: Elem do
     mem[e] := V_INIT;
     written[e] := false;
-    store_xlate[e] := X_IDLE;
-    undefine store_data[e];
-    store_commit[e] := false;
-  end;
-  -- Elements past the second load's length stay granted, so they never hold it back.
-  for l: Load do
-    for e: Elem do
-      load_elem[l][e] := (e < load_length(l) ? L_IDLE : L_GRANTED);
-    end;
-    load_next[l] := 0;
-    load_stop[l] := false;
   end;
   buffer_free := BUFFER;
   stale := 0;
@@ -329,15 +353,13 @@ begin
   ctl := CTL_RUN;
   wait := 0;
   undefine trap_insn;
-  alu_step := 0;
   alu_read := false;
-  undefine alu_read_step;
+  undefine alu_read_insn;
+  undefine alu_read_elem;
   for w: WbIndex do undefine wb[w]; end;
   wb_count := 0;
-  store_xnext := 0;
-  store_stop := false;
-  store_read_next := 0;
   store_read := false;
+  undefine store_read_insn;
   for b: Bank do
     port[b].valid := false;
     undefine port[b].insn;
@@ -372,40 +394,99 @@ begin
   undefine undo[undo_count];
 end;
 
+-- Work past the cut point is released as for a squashed instruction:
+-- outstanding reads are counted off as stale, buffer beats are returned and
+-- store-address entries are dropped.
+procedure release(i: Insn; k: ElemCount);
+begin
+  for e: Elem do
+    if e >= k then
+      if load_elem[i][e] = L_WAIT then
+        stale := stale + 1;
+        buffer_free := buffer_free + 1;
+      elsif load_elem[i][e] = L_DATA then
+        buffer_free := buffer_free + 1;
+      end;
+      load_elem[i][e] := L_NONE;
+      undefine load_value[i][e];
+      assert !(store_elem[i][e] = S_COMMIT | store_elem[i][e] = S_SENT | store_elem[i][e] = S_DONE)
+        "committed store element past the cut point";
+      store_elem[i][e] := S_NONE;
+      undefine store_data[i][e];
+      if is_load(i) then insn[i].pw[load_group(i, e)] := false; end;
+      if is_store(i) then insn[i].pr[sum_group(e)] := false; end;
+    end;
+  end;
+end;
+
 function reads_outstanding(): boolean;
 begin
-  return stale > 0 | exists l: Load do exists d: Elem do load_elem[l][d] = L_WAIT end end;
+  return stale > 0 | exists t: Insn do exists e: Elem do load_elem[t][e] = L_WAIT end end;
+end;
+
+-- The address pipeline takes memory instructions in program order, one
+-- element per cycle. A fault does not stop it, because the requests of
+-- later elements may already be out.
+function xlate_insn(): InsnOrNone;
+begin
+  for t: Insn do
+    if insn[t].live & !insn[t].stop_req & !insn[t].trapped & !insn[t].stopped
+       & exists e: Elem do load_elem[t][e] = L_IDLE | store_elem[t][e] = S_IDLE end then
+      return t;
+    end;
+  end;
+  return NUM_INSNS;
+end;
+
+function xlate_elem(t: Insn): Elem;
+begin
+  for e: Elem do
+    if load_elem[t][e] = L_IDLE | store_elem[t][e] = S_IDLE then return e; end;
+  end;
+  error "no element to translate";
+end;
+
+-- A load element translates only when it can send its read at once.
+function can_translate(): boolean;
+var
+  t: InsnOrNone;
+begin
+  t := xlate_insn();
+  if t = NUM_INSNS then return false; end;
+  if is_store(t) then return true; end;
+  return buffer_free > 0 & !store_blocks(t, xlate_elem(t));
+end;
+
+function load_writer(): InsnOrNone;
+begin
+  for t: Insn do
+    if insn[t].live & insn[t].held & is_load(t) then
+      for e: Elem do
+        if load_elem[t][e] = L_DATA
+           & forall c: Elem do c < e -> (load_elem[t][c] = L_DONE | load_elem[t][c] = L_NONE) end then
+          return t;
+        end;
+      end;
+    end;
+  end;
+  return NUM_INSNS;
+end;
+
+-- A write can be granted in this cycle from a result or beat that lands in it.
+function write_wanted(): boolean;
+begin
+  return wb_count > 0 | alu_read
+    | exists t: Insn do insn[t].live & insn[t].held & is_load(t)
+        & exists e: Elem do load_elem[t][e] = L_WAIT | load_elem[t][e] = L_DATA end end;
 end;
 
 function quiet(): boolean;
 begin
-  return !port[0].valid & !port[1].valid & undo_reserved = 0 & wb_count = 0 & !alu_read & !store_read
-    & !reads_outstanding()
-    & (ctl = CTL_END | (ctl = CTL_RUN & forall s: Insn do insn[s].committed end))
+  return !port[0].valid & !port[1].valid & undo_reserved = 0 & undo_count = 0 & wb_count = 0
+    & !alu_read & !store_read & !reads_outstanding()
+    & ((ctl = CTL_END & pass = 1) | (ctl = CTL_RUN & forall s: Insn do insn[s].live -> insn[s].committed end))
     & (forall s: Insn do insn[s].live -> insn[s].cpl end)
-    & (forall e: Elem do store_commit[e] -> written[e] end)
-    & (insn[STORE].live
-       -> store_read_next >= (insn[STORE].trapped | insn[STORE].stopped ? insn[STORE].vstart : NUM_ELEMS));
-end;
-
--- The address pipeline takes the memory instructions in program order.
-function address_turn(l: Load): boolean;
-begin
-  if l = 0 then return true; end;
-  return (!insn[0].live | insn[0].cpl | load_next[0] = NUM_ELEMS)
-    & (!insn[STORE].live | insn[STORE].cpl | store_xnext = NUM_ELEMS);
-end;
-
-function address_busy(): boolean;
-begin
-  return (insn[0].live & !insn[0].cpl & load_next[0] < NUM_ELEMS)
-    | (insn[STORE].live & !insn[STORE].cpl & store_xnext < NUM_ELEMS)
-    | (insn[NUM_INSNS - 1].live & !insn[NUM_INSNS - 1].cpl & load_next[1] < TAIL_ELEMS);
-end;
-
-function write_wanted(): boolean;
-begin
-  return wb_count > 0 | exists l: Load do exists d: Elem do load_elem[l][d] = L_DATA end end;
+    & (forall s: Insn do forall e: Elem do !entry_open(store_elem[s][e]) end end);
 end;
 
 -- CLOCK
@@ -415,26 +496,31 @@ end;
 -- ports. Choices that cannot change the next state are left out.
 ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise: boolean; hold: boolean do
   rule "cycle"
-    !quiet() & (bus_error -> beat) & !(fault & miss) & (beat -> reads_outstanding())
-    & ((fault | miss) -> address_busy()) & (raise -> !irq & ctl = CTL_RUN) & (hold -> write_wanted())
+    (bus_error -> beat & stale = 0) & !(fault & miss) & (raise -> !irq & ctl = CTL_RUN & pass = 0)
+    & (beat -> reads_outstanding()) & ((fault | miss) -> can_translate())
+    & (raise -> oldest_uncommitted() != NUM_INSNS) & (hold -> write_wanted()) & !quiet()
   ==>
   var
     before: InsnTable;
-    u: UndoCount;
+    ctl_before: CtlState;
+    oldest: InsnOrNone;
     grant_bank: array [Bank] of boolean;
+    next_port: array [Bank] of WritePort;
     reservations: UndoCount;
-    oldest: Insn;
+    u: UndoCount;
     k: ElemCount;
     e: Elem;
     g: Group;
     s: Insn;
-    sent: boolean;
-    delivered: boolean;
-    translated: boolean;
+    x: InsnOrNone;
+    a: InsnOrNone;
+    done: boolean;
+    earlier_written: boolean;
     squash: boolean;
     squash_insn: Insn;
+    squash_self: boolean;
     entering: boolean;
-    next_port: array [Bank] of WritePort;
+    load_first: boolean;
   begin
     for b: Bank do
       grant_bank[b] := false;
@@ -447,42 +533,39 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
     reservations := 0;
     before := insn;
+    ctl_before := ctl;
     oldest := oldest_uncommitted();
     squash := false;
-    translated := false;
+    squash_self := false;
+    undefine squash_insn;
 
-    -- INTERRUPT
-    -- The oldest uncommitted memory instruction is stopped, in the window or
-    -- still in the dispatch queue.
-    if raise & ctl = CTL_RUN then irq := true; end;
-    if irq & ctl = CTL_RUN & insn[oldest].live & !insn[oldest].committed then
-      for l: Load do
-        if oldest = load_insn(l) then load_stop[l] := true; end;
-      end;
-      if oldest = STORE then store_stop := true; end;
-    end;
+    if raise then irq := true; end;
 
     -- OPERAND READS PRESENTED
     if alu_read then
-      s := alu_insn(alu_read_step);
-      if insn[s].live then
-        g := alu_src(alu_read_step);
-        assert reg[g] = expected_source(alu_read_step) "chained reader saw a group before its producer wrote it";
+      a := alu_read_insn;
+      if insn[a].live then
+        g := alu_src(a, alu_read_elem);
+        assert reg[g] = alu_expected(a) "chained reader saw a group before its producer wrote it";
         assert wb_count < WB_DEPTH "write-back queue overrun";
-        wb[wb_count].step := alu_read_step;
-        wb[wb_count].value := compute(alu_read_step, reg[g]);
+        wb[wb_count].insn := a;
+        wb[wb_count].elem := alu_read_elem;
+        wb[wb_count].value := (reg[g] = alu_expected(a) ? alu_result(a) : V_BAD);
         wb_count := wb_count + 1;
       end;
       alu_read := false;
-      undefine alu_read_step;
+      undefine alu_read_insn;
+      undefine alu_read_elem;
     end;
     if store_read then
-      e := store_read_next - 1;
-      if insn[STORE].live then
-        assert reg[result_group(e)] = V_ALU2 "store read its data before the producer wrote it";
-        store_data[e] := reg[result_group(e)];
+      s := store_read_insn;
+      if insn[s].live then
+        e := store_read_next[s] - 1;
+        assert reg[sum_group(e)] = V_SUM "store read its data before the producer wrote it";
+        if store_elem[s][e] != S_NONE then store_data[s][e] := reg[sum_group(e)]; end;
       end;
       store_read := false;
+      undefine store_read_insn;
     end;
 
     -- UNDO CAPTURE
@@ -513,9 +596,9 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- UNDO RESTORE
-    -- Restore writes own the bank write port, youngest entry first. An entry of a
-    -- writer that survived the squash is dropped, because its write was granted
-    -- before the writer committed and must stay.
+    -- Restore writes own the bank write port, youngest entry first. An entry of
+    -- a writer that survived the squash is dropped, because its write was
+    -- granted before the writer committed and must stay.
     while ctl = CTL_RESTORE & undo_count > 0 & insn[undo[undo_count - 1].insn].live do
       remove_undo(undo_count - 1);
     end;
@@ -531,253 +614,291 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- READ DATA
-    -- One ID, so beats return in request order: the first load, the second,
-    -- then reads of squashed loads, which are dropped without buffer space.
-    delivered := !beat;
-    for l: Load do
+    -- One ID, so beats return in request order. Reads released at a cut or
+    -- squash were sent before every live one and are dropped first, without
+    -- buffer space.
+    if beat then
+      if stale > 0 then
+        stale := stale - 1;
+      else
+        done := false;
+        for t: Insn do
+          for d: Elem do
+            if !done & load_elem[t][d] = L_WAIT then
+              done := true;
+              if bus_error then
+                load_elem[t][d] := L_BUSERR;
+                undefine load_value[t][d];
+                buffer_free := buffer_free + 1;
+              else
+                load_elem[t][d] := L_DATA;
+              end;
+            end;
+          end;
+        end;
+      end;
+    end;
+
+    -- B RESPONSE
+    -- One cycle after the W beat
+    for t: Insn do
       for d: Elem do
-        if !delivered & load_elem[l][d] = L_WAIT then
-          delivered := true;
-          if exists c: Elem do c < d & (load_elem[l][c] = L_BUSERR | load_elem[l][c] = L_FAULT) end then
-            load_elem[l][d] := L_IDLE;
-            buffer_free := buffer_free + 1;
-          elsif bus_error then
-            load_elem[l][d] := L_BUSERR;
-            buffer_free := buffer_free + 1;
-          else
-            load_elem[l][d] := L_DATA;
-          end;
-        end;
-      end;
-    end;
-    if !delivered & stale > 0 then
-      stale := stale - 1;
-    end;
-
-    -- LOAD UNITS
-    for l: Load do
-      s := load_insn(l);
-      if insn[s].live & !insn[s].cpl then
-        -- write-back of the oldest returned beat, only while the load holds a slot
-        for d: Elem do
-          if !hold & insn[s].held & load_elem[l][d] = L_DATA
-             & (forall c: Elem do c < d -> load_elem[l][c] != L_DATA end)
-             & !grant_bank[bank_of(load_group(l, d))]
-             & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
-            g := load_group(l, d);
-            grant_bank[bank_of(g)] := true;
-            next_port[bank_of(g)].valid := true;
-            next_port[bank_of(g)].insn := s;
-            next_port[bank_of(g)].group := g;
-            next_port[bank_of(g)].value := V_LOAD;
-            next_port[bank_of(g)].log := s != oldest & !before[s].committed;
-            if s != oldest & !before[s].committed then reservations := reservations + 1; end;
-            insn[s].pw[g] := false;
-            load_elem[l][d] := L_GRANTED;
-            buffer_free := buffer_free + 1;
-          end;
-        end;
-
-        -- translate and send the read once a buffer beat is reserved, from the
-        -- dispatch queue on
-        if !translated & address_turn(l) & load_next[l] < load_length(l) & !load_stop[l] & !miss
-           & buffer_free > 0 & (forall c: Elem do load_elem[l][c] != L_FAULT end) then
-          translated := true;
-          if fault then
-            load_elem[l][load_next[l]] := L_FAULT;
-          else
-            load_elem[l][load_next[l]] := L_WAIT;
-            load_next[l] := load_next[l] + 1;
-            buffer_free := buffer_free - 1;
-          end;
-        end;
-
-        -- completion
-        k := NUM_ELEMS;
-        for d: Elem do
-          if k = NUM_ELEMS & load_elem[l][d] != L_GRANTED then k := d; end;
-        end;
-        if k = NUM_ELEMS then
-          insn[s].cpl := true;
-        elsif load_elem[l][k] = L_FAULT | load_elem[l][k] = L_BUSERR then
-          insn[s].cpl := true;
-          insn[s].trapped := true;
-          insn[s].vstart := k;
-        elsif load_stop[l] & forall c: Elem do load_elem[l][c] != L_WAIT & load_elem[l][c] != L_DATA end then
-          insn[s].cpl := true;
-          insn[s].stopped := true;
-          insn[s].vstart := k;
-        end;
-        if insn[s].cpl then clear_pending(s); end;
+        if store_elem[t][d] = S_SENT then store_elem[t][d] := S_DONE; end;
       end;
     end;
 
-    -- ALU UNIT
+    -- VRF WRITE GRANTS
+    -- The load unit and the ALU are served oldest instruction first.
+    x := load_writer();
+    a := NUM_INSNS;
     if wb_count > 0 then
-      s := alu_insn(wb[0].step);
-      g := alu_dst(wb[0].step);
-      if !insn[s].live then
+      if !insn[wb[0].insn].live then
         pop_wb();
-      elsif !hold & !older_writes(before, s, g) & !older_reads(before, s, g) & !grant_bank[bank_of(g)]
-            & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
-        grant_bank[bank_of(g)] := true;
-        next_port[bank_of(g)].valid := true;
-        next_port[bank_of(g)].insn := s;
-        next_port[bank_of(g)].group := g;
-        next_port[bank_of(g)].value := wb[0].value;
-        next_port[bank_of(g)].log := s != oldest & !before[s].committed;
-        if s != oldest & !before[s].committed then reservations := reservations + 1; end;
-        insn[s].pw[g] := false;
-        alu_done[s] := alu_done[s] + 1;
-        if alu_done[s] = NUM_ELEMS then
-          insn[s].cpl := true;
-          clear_pending(s);
-        end;
-        pop_wb();
+      else
+        a := wb[0].insn;
       end;
     end;
-    while alu_step < 2 * NUM_ELEMS & !insn[alu_insn(alu_step)].live do
-      alu_step := alu_step + 1;
-    end;
-    if alu_step < 2 * NUM_ELEMS & !alu_read & wb_count < WB_DEPTH & before[alu_insn(alu_step)].held then
-      s := alu_insn(alu_step);
-      g := alu_src(alu_step);
-      if !older_writes(before, s, g) then
-        insn[s].pr[g] := false;
-        alu_read := true;
-        alu_read_step := alu_step;
-        alu_step := alu_step + 1;
+    load_first := x < a;
+    for turn: 0..1 do
+      if (turn = 0) = load_first & x != NUM_INSNS then
+        -- load write-back, only while the load holds a slot
+        s := x;
+        for d: Elem do
+          if load_elem[s][d] = L_DATA
+             & forall c: Elem do c < d -> (load_elem[s][c] = L_DONE | load_elem[s][c] = L_NONE) end then
+            g := load_group(s, d);
+            if !hold & !grant_bank[bank_of(g)] & !older_writes(before, s, g) & !older_reads(before, s, g)
+               & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < UNDO_DEPTH) then
+              grant_bank[bank_of(g)] := true;
+              next_port[bank_of(g)].valid := true;
+              next_port[bank_of(g)].insn := s;
+              next_port[bank_of(g)].group := g;
+              next_port[bank_of(g)].value := load_value[s][d];
+              next_port[bank_of(g)].log := s != oldest & !before[s].committed;
+              if s != oldest & !before[s].committed then reservations := reservations + 1; end;
+              insn[s].pw[g] := false;
+              load_elem[s][d] := L_DONE;
+              undefine load_value[s][d];
+              buffer_free := buffer_free + 1;
+            end;
+          end;
+        end;
+      elsif (turn = 0) != load_first & a != NUM_INSNS then
+        s := a;
+        g := sum_group(wb[0].elem);
+        if !hold & !grant_bank[bank_of(g)] & !older_writes(before, s, g) & !older_reads(before, s, g)
+           & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < UNDO_DEPTH) then
+          grant_bank[bank_of(g)] := true;
+          next_port[bank_of(g)].valid := true;
+          next_port[bank_of(g)].insn := s;
+          next_port[bank_of(g)].group := g;
+          next_port[bank_of(g)].value := wb[0].value;
+          next_port[bank_of(g)].log := s != oldest & !before[s].committed;
+          if s != oldest & !before[s].committed then reservations := reservations + 1; end;
+          insn[s].pw[g] := false;
+          alu_done[s] := alu_done[s] + 1;
+          pop_wb();
+        end;
       end;
     end;
 
-    -- STORE UNIT
-    if insn[STORE].live then
-      -- store data read, only while the store holds a slot
-      if !store_read & store_read_next < NUM_ELEMS & before[STORE].held
-         & (!insn[STORE].cpl | store_read_next < insn[STORE].vstart
-            | !(insn[STORE].trapped | insn[STORE].stopped)) then
-        g := result_group(store_read_next);
-        if !older_writes(before, STORE, g) then
-          insn[STORE].pr[g] := false;
+    -- ALU OPERAND READ
+    -- In program order, only while the instruction holds a slot
+    done := false;
+    for t: Insn do
+      if !done & is_alu(t) & insn[t].live & alu_next[t] < NUM_ELEMS then
+        done := true;
+        g := alu_src(t, alu_next[t]);
+        if !alu_read & wb_count < WB_DEPTH & before[t].held & !older_writes(before, t, g) then
+          insn[t].pr[g] := false;
+          alu_read := true;
+          alu_read_insn := t;
+          alu_read_elem := alu_next[t];
+          alu_next[t] := alu_next[t] + 1;
+        end;
+      end;
+    end;
+
+    -- STORE DATA READ
+    -- In element order, only while the store holds a slot
+    done := false;
+    for t: Insn do
+      if !done & !store_read & is_store(t) & insn[t].live & before[t].held & store_read_next[t] < store_limit(t) then
+        done := true;
+        g := sum_group(store_read_next[t]);
+        if !older_writes(before, t, g) then
+          insn[t].pr[g] := false;
           store_read := true;
-          store_read_next := store_read_next + 1;
+          store_read_insn := t;
+          store_read_next[t] := store_read_next[t] + 1;
         end;
       end;
+    end;
 
-      -- one beat per cycle, committed elements only
-      sent := false;
+    -- W BEAT
+    -- One beat per cycle in program and element order, committed elements only
+    done := false;
+    for t: Insn do
       for d: Elem do
-        if !sent & store_commit[d] & !written[d] & !isundefined(store_data[d])
-           & (forall c: Elem do c < d -> written[c] end) then
-          assert all_older_committed(STORE) & store_xlate[d] = X_OK "store beat carries an uncommitted element";
-          assert !written[d] "element written twice";
-          mem[d] := store_data[d];
-          written[d] := true;
-          sent := true;
+        if !done & store_elem[t][d] = S_COMMIT then
+          done := true;
+          if !isundefined(store_data[t][d]) then
+            assert all_older_committed(t) "store beat carries an uncommitted element";
+            assert !written[d] "element written twice";
+            mem[d] := store_data[t][d];
+            written[d] := true;
+            store_elem[t][d] := S_SENT;
+            undefine store_data[t][d];
+          end;
         end;
       end;
+    end;
 
-      -- address translation from the dispatch queue on, behind the first load
-      if !translated & !insn[STORE].cpl & store_xnext < NUM_ELEMS & !store_stop & !miss
-         & (forall c: Elem do store_xlate[c] != X_FAULT end)
-         & (!insn[0].live | insn[0].cpl | load_next[0] = NUM_ELEMS) then
-        translated := true;
+    -- ADDRESS PIPELINE
+    -- From the dispatch queue on. A load element sends its read in the cycle it
+    -- is translated, once it has a buffer beat and no older store entry covers
+    -- its word.
+    if !miss & can_translate() then
+      s := xlate_insn();
+      e := xlate_elem(s);
+      if is_load(s) then
         if fault then
-          store_xlate[store_xnext] := X_FAULT;
+          load_elem[s][e] := L_FAULT;
         else
-          store_xlate[store_xnext] := X_OK;
-          store_xnext := store_xnext + 1;
+          load_elem[s][e] := L_WAIT;
+          load_value[s][e] := (pos(s) = FIRST_LOAD ? V_LOAD : mem[e]);
+          buffer_free := buffer_free - 1;
         end;
+      else
+        store_elem[s][e] := (fault ? S_FAULT : S_XLATED);
       end;
+    end;
 
-      -- completion
-      if !insn[STORE].cpl then
-        if store_xnext = NUM_ELEMS & store_read_next = NUM_ELEMS & !store_read then
-          insn[STORE].cpl := true;
-        elsif exists c: Elem do store_xlate[c] = X_FAULT end then
-          insn[STORE].cpl := true;
-          insn[STORE].trapped := true;
-          insn[STORE].vstart := store_xnext;
-        elsif store_stop & store_xnext < NUM_ELEMS then
-          insn[STORE].cpl := true;
-          insn[STORE].stopped := true;
-          insn[STORE].vstart := store_xnext;
+    -- COMPLETION
+    for t: Insn do
+      if insn[t].live & !insn[t].cpl then
+        if is_load(t) then
+          if forall d: Elem do load_elem[t][d] = L_DONE | load_elem[t][d] = L_NONE end then
+            insn[t].cpl := true;
+          end;
+        elsif is_alu(t) then
+          if alu_done[t] = NUM_ELEMS then insn[t].cpl := true; end;
+        elsif insn[t].committed & store_read_next[t] >= store_limit(t)
+              & !(store_read & store_read_insn = t) then
+          insn[t].cpl := true;
         end;
-        if insn[STORE].cpl then
-          for c: Group do insn[STORE].pw[c] := false; end;
-        end;
+        if insn[t].cpl then clear_pending(t); end;
       end;
     end;
 
     -- COMMIT
-    -- In the dispatch queue an arithmetic instruction commits at once. A load
-    -- commits once every beat is back, and traps at a fault or stops for an
-    -- interrupt once every earlier beat is back; it then stays queued,
-    -- trimmed and committed, and writes its elements when it has its slot.
-    -- A store waits for its slot.
+    -- Over the window and the dispatch queue in program order. The instruction
+    -- at the commit point commits, traps or stops wherever it waits.
     if ctl = CTL_RUN then
       for t: Insn do
-        if insn[t].live & queued(t) & !insn[t].committed & all_older_committed(t) & !squash then
-          for l: Load do
-            if t = load_insn(l) then
-              k := NUM_ELEMS;
-              for d: Elem do
-                if k = NUM_ELEMS & load_elem[l][d] != L_DATA & load_elem[l][d] != L_GRANTED then k := d; end;
-              end;
-              if k = NUM_ELEMS then
-                insn[t].committed := true;
-              elsif load_elem[l][k] = L_FAULT then
-                insn[t].committed := true;
-                insn[t].trapped := true;
-                insn[t].vstart := k;
-                squash := true;
-                squash_insn := t;
-              elsif load_stop[l] & load_elem[l][k] = L_IDLE
-                    & forall c: Elem do load_elem[l][c] != L_WAIT end then
-                insn[t].committed := true;
-                insn[t].stopped := true;
-                insn[t].vstart := k;
-                squash := true;
-                squash_insn := t;
+        if !squash & insn[t].live & !insn[t].committed & all_older_committed(t) then
+          if irq & !is_alu(t) then insn[t].stop_req := true; end;
+
+          if is_alu(t) then
+            -- Not started, so the interrupt stops it with vstart unchanged.
+            if irq & queued(t) then
+              insn[t].stopped := true;
+              insn[t].committed := true;
+              squash := true;
+              squash_insn := t;
+              squash_self := true;
+            else
+              insn[t].committed := true;
+            end;
+
+          elsif is_load(t) then
+            k := NUM_ELEMS;
+            for d: Elem do
+              if k = NUM_ELEMS & load_elem[t][d] != L_DATA & load_elem[t][d] != L_DONE
+                 & load_elem[t][d] != L_NONE then
+                k := d;
               end;
             end;
-          end;
-          if t = 1 | t = 2 then insn[t].committed := true; end;
-        end;
-      end;
-      for t: Insn do
-        if insn[t].live & before[t].held & !insn[t].committed & all_older_committed(t) & !squash then
-          -- Translated store elements below the trap point commit before the squash.
-          if t = STORE then
-            for c: Elem do
-              if store_xlate[c] = X_OK & (forall d: Elem do d < c -> store_commit[d] end) then
-                store_commit[c] := true;
+            -- A load in the window traps or stops once its earlier elements are
+            -- written, and one in the dispatch queue once they are in the buffer.
+            earlier_written := forall d: Elem do d < k -> (load_elem[t][d] = L_DONE | load_elem[t][d] = L_NONE) end;
+            if k = NUM_ELEMS then
+              insn[t].committed := true;
+            elsif (load_elem[t][k] = L_FAULT | load_elem[t][k] = L_BUSERR) & (earlier_written | !insn[t].entered) then
+              cover "read past the cut point released"
+                exists d: Elem do d > k & load_elem[t][d] = L_WAIT end;
+              insn[t].trapped := true;
+            elsif insn[t].stop_req & (earlier_written | !insn[t].entered)
+                  & forall d: Elem do load_elem[t][d] != L_WAIT end then
+              insn[t].stopped := true;
+            end;
+            if insn[t].trapped | insn[t].stopped then
+              insn[t].committed := true;
+              insn[t].vstart := k;
+              release(t, k);
+              squash := true;
+              squash_insn := t;
+            end;
+
+          else
+            -- Translated elements commit up to the trap or stop point.
+            for d: Elem do
+              if store_elem[t][d] = S_XLATED
+                 & forall c: Elem do c < d -> !(store_elem[t][c] = S_IDLE | store_elem[t][c] = S_XLATED
+                                                 | store_elem[t][c] = S_FAULT) end then
+                store_elem[t][d] := S_COMMIT;
               end;
+            end;
+            k := NUM_ELEMS;
+            for d: Elem do
+              if k = NUM_ELEMS & (store_elem[t][d] = S_IDLE | store_elem[t][d] = S_XLATED
+                                  | store_elem[t][d] = S_FAULT) then
+                k := d;
+              end;
+            end;
+            if k = NUM_ELEMS then
+              insn[t].committed := true;
+            elsif store_elem[t][k] = S_FAULT then
+              cover "store-address entry past the cut point dropped"
+                exists d: Elem do d > k & store_elem[t][d] = S_XLATED end;
+              insn[t].trapped := true;
+            elsif insn[t].stop_req then
+              insn[t].stopped := true;
+            end;
+            if insn[t].trapped | insn[t].stopped then
+              insn[t].committed := true;
+              insn[t].vstart := k;
+              release(t, k);
+              squash := true;
+              squash_insn := t;
             end;
           end;
 
-          if (insn[t].trapped | insn[t].stopped) & insn[t].cpl then
-            squash := true;
-            squash_insn := t;
-          elsif t = load_insn(0) then
-            if forall c: Elem do load_elem[0][c] = L_DATA | load_elem[0][c] = L_GRANTED end then
-              insn[t].committed := true;
-            end;
-          elsif t = load_insn(1) then
-            if forall c: Elem do load_elem[1][c] = L_DATA | load_elem[1][c] = L_GRANTED end then
-              insn[t].committed := true;
-            end;
-          elsif t = STORE then
-            if forall c: Elem do store_commit[c] end then insn[t].committed := true; end;
-          else
-            insn[t].committed := true;
+          if insn[t].committed & queued(t) then
+            cover "store element committed in the dispatch queue"
+              is_store(t) & exists d: Elem do store_elem[t][d] = S_COMMIT end;
+            cover "load trapped in the dispatch queue after element 0 returned"
+              is_load(t) & insn[t].trapped & insn[t].vstart = 1;
+            cover "store trapped in the dispatch queue after element 0 committed"
+              is_store(t) & insn[t].trapped & insn[t].vstart = 1;
+            cover "load stopped in the dispatch queue after element 0 returned"
+              is_load(t) & insn[t].stopped & insn[t].vstart = 1;
+            cover "store stopped in the dispatch queue after element 0 committed"
+              is_store(t) & insn[t].stopped & insn[t].vstart = 1;
+            cover "queued arithmetic instruction stopped before it starts"
+              is_alu(t) & insn[t].stopped;
+            cover "trap behind a trimmed instruction in the dispatch queue"
+              (insn[t].trapped | insn[t].stopped) & pass = 1
+              & exists o: Insn do o < NUM_POS & queued(o) & (before[o].trapped | before[o].stopped) end;
           end;
         end;
       end;
     end;
 
     -- UNDO FREE
-    if ctl = CTL_RUN then
+    -- Left to the restore in a squash cycle, which drops the entries of
+    -- survivors.
+    if ctl = CTL_RUN & !squash then
       u := 0;
       while u < undo_count do
         if insn[undo[u].insn].live
@@ -790,41 +911,34 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- SQUASH
-    -- Younger instructions leave the window and the dispatch queue, and the
-    -- buffer beats of squashed loads are freed at once.
+    -- Only younger instructions leave the window and the dispatch queue. An
+    -- instruction stopped before it starts leaves with them.
     if squash then
       for t: Insn do
-        if t > squash_insn then
-          assert !insn[t].committed "committed instruction squashed";
+        if insn[t].live & (t > squash_insn | (squash_self & t = squash_insn)) then
+          assert t = squash_insn | !insn[t].committed "committed instruction squashed";
+          for d: Elem do
+            assert !(store_elem[t][d] = S_COMMIT | store_elem[t][d] = S_SENT | store_elem[t][d] = S_DONE)
+              "squashed store had committed data";
+          end;
+          release(t, 0);
           insn[t].live := false;
           insn[t].held := false;
           clear_pending(t);
-          if t = STORE then
-            for c: Elem do
-              assert !written[c] "squashed store had sent data";
-              store_commit[c] := false;
-            end;
-          end;
-          for l: Load do
-            if t = load_insn(l) then
-              cover "squash frees a returned beat of a queued load"
-                !insn[t].entered & exists d: Elem do load_elem[l][d] = L_DATA end;
-              for d: Elem do
-                if load_elem[l][d] = L_WAIT then
-                  stale := stale + 1;
-                  buffer_free := buffer_free + 1;
-                elsif load_elem[l][d] = L_DATA then
-                  buffer_free := buffer_free + 1;
-                end;
-                if d < load_length(l) then load_elem[l][d] := L_IDLE; end;
-              end;
-            end;
-          end;
         end;
       end;
-      if alu_read & alu_insn(alu_read_step) > squash_insn then
-        alu_read := false;
-        undefine alu_read_step;
+      if alu_read then
+        if !insn[alu_read_insn].live then
+          alu_read := false;
+          undefine alu_read_insn;
+          undefine alu_read_elem;
+        end;
+      end;
+      if store_read then
+        if !insn[store_read_insn].live then
+          store_read := false;
+          undefine store_read_insn;
+        end;
       end;
       ctl := CTL_WAIT;
       wait := SQUASH_WAIT;
@@ -848,17 +962,30 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- WINDOW ENTRY
-    -- A load trimmed in the dispatch queue takes its slot after the trap.
+    -- An instruction trimmed in the dispatch queue takes its slot after the trap.
     entering := false;
     if (ctl = CTL_RUN | ctl = CTL_END) & !squash then
       for t: Insn do
-        if !entering & queued(t) & (forall o: Insn do o < t -> !queued(o) end) then
+        if !entering & queued(t) then
           entering := true;
           if slots_held() < window then
             insn[t].entered := true;
             insn[t].held := true;
             enter_masks(t);
           end;
+        end;
+      end;
+    end;
+
+    -- RESTART
+    -- After the first trap response the core sends the program again from the
+    -- trapping instruction, which starts at its vstart.
+    if ctl_before = CTL_END & pass = 0 then
+      pass := 1;
+      ctl := CTL_RUN;
+      for p: Pos do
+        if p >= pos(trap_insn) then
+          issue(NUM_POS + p, (p = pos(trap_insn) ? insn[trap_insn].vstart : 0));
         end;
       end;
     end;
@@ -878,92 +1005,80 @@ begin
   for e: Elem do
     assert mem[e] = golden_mem(e) "memory differs from elements 0 to vstart-1";
   end;
-  assert buffer_free = BUFFER "load buffer space lost at the end of the run";
-  reset_run(undo_limit, window);
+  assert buffer_free = BUFFER & stale = 0 "load buffer space lost at the end of the run";
+  reset_run(window);
 end;
 
--- The smallest and largest undo log, each with a window of one slot fewer
--- than the program and with one that holds it all.
-ruleset large: boolean; slots: WINDOW-1..WINDOW do
+ruleset slots: WINDOW-1..WINDOW do
   startstate
   begin
-    reset_run((large ? UNDO_DEPTH : NUM_ELEMS), slots);
+    reset_run(slots);
   end;
 end;
 
 -- PROPERTIES
 
 invariant "undo log within its depth"
-  undo_count + undo_reserved <= undo_limit;
-
-invariant "pending write of a live older instruction blocks the reader"
-  forall e: Elem do
-    (store_read & store_read_next = e + 1) -> !older_writes(insn, STORE, result_group(e))
-  end;
+  undo_count + undo_reserved <= UNDO_DEPTH;
 
 invariant "window within its slots"
   slots_held() <= window;
 
-invariant "only loads and arithmetic instructions commit in the dispatch queue"
-  queued(STORE) -> !insn[STORE].committed;
-
-invariant "no store element commits outside the window"
-  forall e: Elem do store_commit[e] -> insn[STORE].entered end;
-
 invariant "load buffer beats match the reservations"
   buffer_free + buffer_held() = BUFFER;
 
+invariant "store elements commit only at the commit point"
+  forall t: Insn do forall e: Elem do
+    (store_elem[t][e] = S_COMMIT | store_elem[t][e] = S_SENT | store_elem[t][e] = S_DONE)
+    -> all_older_committed(t)
+  end end;
+
+invariant "nothing held past the cut point"
+  forall t: Insn do forall e: Elem do
+    (insn[t].live & (insn[t].trapped | insn[t].stopped) & e >= insn[t].vstart)
+    -> (load_elem[t][e] = L_NONE & store_elem[t][e] = S_NONE)
+  end end;
+
+invariant "committed instructions form a prefix"
+  forall t: Insn do forall o: Insn do
+    (o < t & insn[t].live & insn[t].committed & insn[o].live) -> insn[o].committed
+  end end;
+
 liveness "every run can finish"
-  ctl = CTL_RUN & alu_step = 0 & load_next[0] = 0 & store_xnext = 0;
+  ctl = CTL_RUN & pass = 0 & alu_next[BUMP] = 0 & load_elem[FIRST_LOAD][0] = L_IDLE & store_elem[STORE][0] = S_IDLE;
 
 -- REACHABILITY
 
-cover "restore of more undo entries than one register holds"
-  ctl = CTL_RESTORE & undo_count > NUM_ELEMS;
+cover "restore of every undo entry"
+  ctl = CTL_RESTORE & undo_count = UNDO_DEPTH;
 
 cover "undo capture still in flight after the squash"
   ctl = CTL_WAIT & (capture[0][1].valid | capture[1][1].valid | capture[0][0].valid | capture[1][0].valid);
 
 cover "write-back stalled on a full undo log"
-  ctl = CTL_RUN & wb_count > 0 & undo_count + undo_reserved = undo_limit & undo_limit = NUM_ELEMS;
-
-cover "load trap at element 1 with younger writes logged"
-  ctl = CTL_RESTORE & trap_insn = 0 & insn[0].trapped & insn[0].vstart = 1 & undo_count > 0;
-
-cover "load stopped after element 0"
-  ctl = CTL_END & trap_insn = 0 & insn[0].stopped & insn[0].vstart = 1;
-
-cover "store trap after element 0 was sent"
-  ctl = CTL_END & trap_insn = STORE & insn[STORE].trapped & insn[STORE].vstart = 1;
-
-cover "store stopped by an interrupt"
-  ctl = CTL_END & trap_insn = STORE & insn[STORE].stopped;
-
-cover "load buffer full with a beat of a queued load"
-  ctl = CTL_RUN & queued(NUM_INSNS - 1) & buffer_free = 0 & load_elem[1][0] = L_DATA;
+  ctl = CTL_RUN & wb_count > 0 & undo_count + undo_reserved = UNDO_DEPTH;
 
 cover "squash with run-ahead reads outstanding"
   ctl = CTL_WAIT & stale > 0;
 
-cover "run-ahead reads dropped after the squash"
-  ctl = CTL_END & stale > 0;
-
-cover "second load trapped after its queued elements were written"
-  ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].trapped & insn[NUM_INSNS - 1].vstart = 1;
+cover "stale reads still in flight after the restart"
+  pass = 1 & ctl = CTL_RUN & stale > 0;
 
 cover "oldest uncommitted instruction queued behind a window of committed instructions"
-  ctl = CTL_RUN & queued(NUM_INSNS - 1) & all_older_committed(NUM_INSNS - 1) & slots_held() = window;
+  ctl = CTL_RUN & exists t: Insn do queued(t) & !insn[t].committed & all_older_committed(t) end
+  & slots_held() = window;
 
-cover "load trapped in the dispatch queue after element 0 returned"
-  ctl = CTL_WAIT & trap_insn = NUM_INSNS - 1 & queued(NUM_INSNS - 1) & insn[NUM_INSNS - 1].vstart = 1;
+cover "trimmed store sends element 0 after its trap response"
+  ctl != CTL_WAIT & ctl != CTL_RESTORE & insn[STORE].trapped & store_elem[STORE][0] = S_SENT;
 
 cover "trimmed load writes element 0 after its trap response"
-  ctl = CTL_END & trap_insn = NUM_INSNS - 1 & insn[NUM_INSNS - 1].held
-  & load_elem[1][0] = L_GRANTED;
+  pass = 1 & insn[LAST_LOAD].live & insn[LAST_LOAD].trapped & load_elem[LAST_LOAD][0] = L_DONE
+  & insn[NUM_POS + LAST_LOAD].live;
 
-cover "interrupt stop asked of a queued load"
-  ctl = CTL_RUN & queued(NUM_INSNS - 1) & load_stop[1];
+cover "read of the restart waits for the trimmed store"
+  pass = 1 & insn[STORE].live & insn[STORE].trapped & entry_open(store_elem[STORE][0])
+  & insn[NUM_POS + LAST_LOAD].live & load_elem[NUM_POS + LAST_LOAD][0] = L_IDLE;
 
-cover "load stopped in the dispatch queue after element 0 returned"
-  ctl = CTL_WAIT & trap_insn = NUM_INSNS - 1 & queued(NUM_INSNS - 1) & insn[NUM_INSNS - 1].stopped
-  & insn[NUM_INSNS - 1].vstart = 1;
+cover "restarted add reads a group of the trimmed load"
+  pass = 1 & insn[NUM_POS + ADD].live & insn[FIRST_LOAD].trapped & insn[FIRST_LOAD].vstart = 1
+  & alu_read & alu_read_insn = NUM_POS + ADD & alu_read_elem = 0;
