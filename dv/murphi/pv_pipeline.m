@@ -896,8 +896,9 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
     end;
 
     -- UNDO FREE
-    -- Left to the restore in a squash cycle, which drops the entries of
-    -- survivors.
+    -- Nothing is freed in a squash cycle. The trapping instruction commits
+    -- with its trap, so the next one looks like the oldest uncommitted
+    -- instruction although its entries must still be restored.
     if ctl = CTL_RUN & !squash then
       u := 0;
       while u < undo_count do
