@@ -178,7 +178,7 @@ regress:
 # counts per unit from its netlist.
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=4
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=3
 
 synth: synth-timing
 	python3 syn/read_reports.py $(SYNTH_DIR)

@@ -12,7 +12,10 @@ export SDC_FILE      = $(PV_ROOT)/syn/constraint.sdc
 # FRONT END
 export SYNTH_HDL_FRONTEND = slang
 # The segment byte networks unroll past the front end's default limit of 4,000.
-export SYNTH_SLANG_ARGS   = --unroll-limit 65536
+# Instance caching gives every set of identical instances (the lanes of a
+# unit, the FMA cores, the read decoders) one shared module, so each is
+# mapped once and linked into every instance.
+export SYNTH_SLANG_ARGS   = --unroll-limit 65536 --disable-instance-caching=false
 # Resource sharing is skipped because its SAT search over the grant logic
 # ran for over a quarter of an hour, and it only trades muxes for adders.
 # Multipliers are mapped to Booth-encoded trees, because the default array

@@ -3,9 +3,9 @@
 setattr -mod -set keep_hierarchy 1 $::env(DESIGN_NAME)/c:u_* %M
 
 # LARGE BLOCKS
-# The front end gives every instance a module of its own, so a flattened unit
-# is mapped by ABC in one piece. The lanes and other large blocks are kept
-# whole to bound the size of each ABC run.
+# A flattened unit is mapped by ABC in one piece. The lanes and other large
+# blocks are kept whole to bound the size of each ABC run, and a block kept
+# whole is mapped once for all its identical instances.
 setattr -mod -set keep_hierarchy 1 \
   pv_alu_lane* pv_mul_lane* pv_div_lane* pv_fpu_lane* pv_fpu_fma_core* \
   pv_fpu_divsqrt* pv_fpu_cvt* pv_perm_net* pv_perm_red* pv_perm_fred* pv_perm_fadd* \
