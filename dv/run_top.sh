@@ -105,8 +105,14 @@ run_one() {
     return
   fi
   rm -f "$base.dat"
-  timeout "$TIMEOUT" "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$base.dat" "$@" "${extra[@]}" > "$base.log" 2>&1
+  # The limit is in CPU seconds, so that a run on a machine with fewer cores
+  # than runs, as under make -j2 beside the mutants' lint, is not cut short.
+  # A wall-clock limit of four times as long stops a run that waits.
+  (
+    ulimit -t "$TIMEOUT"
+    exec timeout $((4 * TIMEOUT)) "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$base.dat" "$@" "${extra[@]}"
+  ) > "$base.log" 2>&1
   local rc=$?
   # Only passing runs count towards coverage
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$base.log"; then
@@ -122,7 +128,11 @@ run_one() {
     rm -f "$base.dat"
     echo "FAIL $name" >> "$RESULTS"
     {
-      [ $rc -eq 124 ] && echo "FAIL $name: time-out after ${TIMEOUT}s" || echo "FAIL $name $* (exit $rc)"
+      case $rc in
+        124) echo "FAIL $name: time-out after $((4 * TIMEOUT)) s of wall time" ;;
+        137 | 152) echo "FAIL $name: time-out after ${TIMEOUT} CPU-seconds" ;;
+        *) echo "FAIL $name $* (exit $rc)" ;;
+      esac
       grep -E '^(ERROR|INFO|%Error|%Warning)' "$base.log" | head -12 | sed 's/^/    /'
     } > "$base.report"
     cat "$base.report"
