@@ -76,20 +76,15 @@ elab-e:
 		$(YOSYS) -q -c syn/elab.tcl
 
 # TESTS
-# The two harnesses come first, because every top-level list waits for one of
-# them, and the longest PV-A lists follow them. Make starts the lists once a
-# harness is built and job slots free up.
+# The two harnesses come first, and the PV-A lists, longest first, follow
+# them. Make dispatches the goals in order and comes back to a target whose
+# prerequisite is still being built only after it has started every other
+# goal, so the PV-A lists in make test do not wait for the harness target.
+# run_top.sh holds them at its build lock until the harness exists, and they
+# start ahead of the unit tests, the mutants and the proofs, which fill the
+# job slots left over.
 test: harness harness-e test-directed test-units test-soak test-top test-top-e test-unit \
 	test-spike test-imdct
-
-# Make dispatches the goals in order and comes back to a target whose
-# prerequisite is still being built only after it has started every other
-# goal. When the tests run in the same call, the mutants therefore wait for
-# the PV-A harness, so that the PV-A lists and the coverage report behind them
-# start before the mutants take the free job slots.
-ifneq ($(filter test coverage coverage-a,$(MAKECMDGOALS)),)
-mutants: | harness
-endif
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
@@ -109,7 +104,7 @@ harness:
 harness-e:
 	PV_BUILD=e dv/run_top.sh build
 
-test-top test-directed test-long proof-int test-soak $(addprefix test-top-,$(TOP_UNIT_LISTS)): harness
+test-long proof-int: harness
 
 test-top:
 	dv/run_top.sh short
