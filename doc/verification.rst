@@ -24,33 +24,47 @@ the known issues. Work folders go to ``build/formal``.
 
 Every harness starts in reset and keeps reset low afterwards. Memory ids,
 slots and the window follow the unit interfaces: the low bits of an id are its
-slot, the ids of the window run from ``head_ptr`` up to ``tail_ptr``, and a
-squash kills the squashed slots and every id outside the window (the dispatch
-queue).
+slot, and the ids of the window run from ``head_ptr`` up to ``tail_ptr``. The
+three memory-side harnesses share their commit side (``pv_mem_fv_ctl``), and
+the AXI and TCM store harnesses share their store side (``pv_store_fv``), so
+that the two store paths are proved against one model:
+
+- a squash in the window removes a slot and every younger one, never a
+  committed slot, and kills every queued id,
+- a trap taken in the dispatch queue (``squash_queued``) kills the queued ids
+  from a free point on and no slot of the window, and the harness drives
+  ``squash_mids`` with exactly the killed ids,
+- ``head_ptr`` only retires slots of the window, and ``tail_ptr`` takes at
+  most one slot a cycle or falls back into the window after a squash there.
 
 Proofs
 ------
 
-=================  =========  ===========================  ==========  =====  ================================
-proof              unit       engine, depth                result      time   concurrent form in the checker
-=================  =========  ===========================  ==========  =====  ================================
-seq_chain_grant    pv_seq     smtbmc yices, k-induction 1  pass        81 s   ``a_chain_order``, pv_seq_chk
-seq_chain_pending  pv_seq     smtbmc yices, k-induction 1  pass        45 s   ``a_chain_order``, pv_seq_chk
-store_release      pv_axi     abc bmc3, 11 cycles          pass        51 s   ``store_release``, pv_axi_chk
-store_buffer       pv_axi     abc bmc3, 11 cycles          pass        65 s   ``store_kept``, pv_axi_chk
-ldbuf              pv_axi     smtbmc yices, 10 cycles      known fail  27 s   ``ldbuf_space``, ``ldbuf_once``,
-                                                                              ``ldbuf_kept``, pv_axi_chk
-progress           pv_commit  abc bmc3, 16 cycles          pass        120 s  ``a_progress``, pv_commit_chk
-tcm_store_release  pv_tcm     abc bmc3, 11 cycles          pass        156 s  ``store_release``, pv_tcm_chk
-tcm_store_buffer   pv_tcm     abc bmc3, 11 cycles          pass        125 s  ``store_kept``, pv_tcm_chk
-=================  =========  ===========================  ==========  =====  ================================
+=================  =========  ===========================  ======  =====  ================================
+proof              unit       engine, depth                result  time   concurrent form in the checker
+=================  =========  ===========================  ======  =====  ================================
+ldbuf              pv_axi     smtbmc yices, 7 cycles       pass    232 s  ``ldbuf_space``, pv_axi_chk
+progress           pv_commit  abc bmc3, 16 cycles          pass    286 s  ``a_progress``, pv_commit_chk
+seq_chain_grant    pv_seq     smtbmc yices, k-induction 1  pass    130 s  ``a_chain_order``, pv_seq_chk
+tcm_store_buffer   pv_tcm     abc bmc3, 11 cycles          pass    303 s  ``store_kept``, pv_store_chk
+ldbuf_order        pv_axi     smtbmc yices, 8 cycles       pass    55 s   ``ldbuf_once``, ``ldbuf_kept``,
+                                                                          pv_axi_chk
+tcm_store_release  pv_tcm     abc bmc3, 11 cycles          pass    149 s  ``store_release``, pv_store_chk
+store_buffer       pv_axi     abc bmc3, 11 cycles          pass    82 s   ``store_kept``, pv_store_chk
+store_release      pv_axi     abc bmc3, 11 cycles          pass    62 s   ``store_release``, pv_store_chk
+seq_chain_pending  pv_seq     smtbmc yices, k-induction 1  pass    33 s   ``a_chain_order``, pv_seq_chk
+=================  =========  ===========================  ======  =====  ================================
 
-The results and times are those of one ``make formal`` run with ``JOBS=2``
-on a machine whose load average stood at about 50 on 8 cores. The whole run
-took 370 s of wall time.
+The proofs are listed longest first, the order in which ``make formal``
+starts them. The results and times are those of one ``make formal`` run with
+``JOBS=2`` on a machine whose load average stood at about 32 on 8 cores. The
+whole run took 683 s of wall time and 400 CPU-seconds. The store checks of
+``pv_axi_chk`` and ``pv_tcm_chk`` sit in ``pv_store_chk``, which both
+checkers instantiate.
 
 Five of the proofs were also run against one planted fault each, applied to
-a copy of the RTL, and each of them failed: a read grant that ignores the
+a copy of the RTL, on the harnesses before the memory side was shared, and
+each of them failed: a read grant that ignores the
 hazard unless its first operand is enabled (seq_chain_grant), pending-write
 bits cleared by last reads instead of last writes (seq_chain_pending), AW sent
 for a complete burst that is not released (store_release), a store data
@@ -64,8 +78,13 @@ nothing about longer ones. We ran abc pdr on the store release, load buffer
 and progress harnesses and on a first chaining harness that shadowed every
 slot and group, and on a shared machine none of them converged within 10 to
 20 minutes. For the bounded proofs abc bmc3 reached the stated depth in a few
-minutes, where smtbmc took longer than that for a single further step. The ldbuf proof fails on the RTL (see the
-known issues) and stays in the list as known.
+minutes, where smtbmc took longer than that for a single further step. The
+two load buffer proofs are split because the space count is much harder for
+the solvers than the tagged beat. ldbuf is bounded at 7 cycles, the shortest
+depth that holds the trace it found on the earlier buffer, where a beat taken
+in its own load's squash cycle was given back as well (it fails at step 6 on
+that RTL), and ldbuf_order at 8. The known issues give the steps that did not
+finish.
 
 The harnesses name internal signals only where a port cannot serve. The
 chaining proofs read the sequencer's pending-write masks (``pend_wr_q``), and
@@ -138,23 +157,31 @@ Load data buffer
 Every reserved beat of the load data buffer is handed to load write-back or
 freed by a squash, exactly once. The harness counts, per memory id, the beats
 reserved by accepted reads and not yet taken on ``rdat``, and clears the
-count of a killed id. It checks that:
+count of a killed id. Two proofs check it on the same harness:
 
-- the space in use (64 minus ``space_o``) equals the sum of those counts,
-- one R beat, chosen freely and tagged by bit 0 of its data, leaves on
-  ``rdat`` at most once, with its own load's id, and never after that load
-  has been squashed,
-- ``rd_idle`` stays low while the tagged beat waits.
+- ldbuf: the space in use (64 minus ``space_o``) equals the sum of those
+  counts,
+- ldbuf_order: one R beat, chosen freely and tagged by bit 0 of its data,
+  leaves on ``rdat`` at most once, with its own load's id, and never after
+  that load has been squashed, and ``rd_idle`` stays low while it waits.
+
+Load write-back is free to take a beat in any cycle, a squash cycle
+included. A beat taken in the cycle of its own load's squash counts as taken,
+and the buffer keeps the reservation from falling back behind it.
+``make test-ldbuf`` drives ``pv_axi_ldbuf`` alone with random reservations,
+beats, squashes and takes, about 280 of them in squash cycles per seed, and
+starts with the case the ldbuf proof first found: the first beat of a load
+taken in the cycle of that load's squash.
 
 Assumptions:
 
 - reads are sent in program order, so a read never names an id older than
-  one that still holds beats,
+  one that has already sent a read and has neither left the window nor been
+  killed,
 - an id leaves the window only once it holds no beats,
 - R beats answer the reads in order, only after their AR, with RLAST on the
   last beat of each,
-- reads have 1 to 4 beats, the window holds at most 8 slots and a squash
-  never removes a committed slot.
+- reads have 1 to 4 beats.
 
 Progress
 ~~~~~~~~

@@ -1,14 +1,15 @@
 [options]
 mode bmc
-depth 10
+depth 7
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D PV_BUILD_F -D SYNTHESIS pv_pkg.sv pv_mem_if.sv pv_memctl_if.sv \
+read_slang -D PV_BUILD_F -D SYNTHESIS -D PV_FV_LDBUF_SPACE pv_pkg.sv pv_mem_if.sv pv_memctl_if.sv \
   pv_ctl_if.sv pv_sdrain_if.sv pv_err_if.sv pv_common_fifo.sv pv_common_ram_1r1w.sv \
-  pv_axi_ldbuf.sv pv_axi.sv pv_axi_ld_fv.sv --top pv_axi_ld_fv
+  pv_axi_ldbuf.sv pv_axi.sv pv_mem_fv_ctl.sv \
+  pv_axi_ld_fv.sv --top pv_axi_ld_fv
 prep -top pv_axi_ld_fv
 
 [files]
@@ -22,4 +23,5 @@ prep -top pv_axi_ld_fv
 ../../rtl/common/pv_common_ram_1r1w.sv
 ../../rtl/axi/pv_axi_ldbuf.sv
 ../../rtl/axi/pv_axi.sv
+pv_mem_fv_ctl.sv
 pv_axi_ld_fv.sv

@@ -28,6 +28,8 @@ module pv_axi_ld_fv
     input logic [SLOTS-1:0] committed_i,
     input logic             squash_valid_i,
     input logic [SLOTS-1:0] squash_mask_i,
+    input logic             squash_queued_i,
+    input logic [MID_W-1:0] squash_from_i,
 
     // AXI SLAVE
     input logic              arready_i,
@@ -45,6 +47,8 @@ module pv_axi_ld_fv
   pv_ctl_if ctl ();
   pv_sdrain_if sdrain ();
   pv_err_if err ();
+
+  logic [             MIDS-1:0] killed;
 
   logic                         arvalid;
   logic                         rready;
@@ -78,10 +82,15 @@ module pv_axi_ld_fv
   assign ctl.squash_valid = squash_valid_i;
   assign ctl.squash_slot = '0;
   assign ctl.squash_mask = squash_mask_i;
+  assign ctl.squash_queued = squash_queued_i;
+  assign ctl.squash_dq_keep = squash_from_i;
+  assign ctl.squash_mids = killed;
+  assign ctl.enter_hold = 1'b0;
   assign ctl.oldest_uc_valid = 1'b0;
   assign ctl.oldest_uc_slot = '0;
   assign ctl.stop_valid = 1'b0;
   assign ctl.stop_slot = '0;
+  assign ctl.stop_mid = '0;
 
   assign sdrain.mem_req = 1'b0;
   assign err.ready = 1'b1;
@@ -128,56 +137,41 @@ module pv_axi_ld_fv
   // The load data buffer reports its free space on a port of its own.
   assign space = dut.u_ldbuf.space_o;
 
-  // RESET
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
-  always_comb begin
-    if (init_q) begin
-      assume (rst_i);
-    end else begin
-      assume (!rst_i);
-    end
-  end
+  // COMMIT SIDE
+  pv_mem_fv_ctl u_ctl (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .head_ptr_i     (head_ptr_i),
+      .tail_ptr_i     (tail_ptr_i),
+      .committed_i    (committed_i),
+      .squash_valid_i (squash_valid_i),
+      .squash_mask_i  (squash_mask_i),
+      .squash_queued_i(squash_queued_i),
+      .squash_from_i  (squash_from_i),
+      .killed_o       (killed)
+  );
 
   // MEMORY IDS
   function automatic logic [MID_W-1:0] age_of(input logic [MID_W-1:0] mid);
     return mid - head_ptr_i;
   endfunction
 
-  function automatic logic in_window(input logic [MID_W-1:0] mid);
-    return age_of(mid) < MID_W'(tail_ptr_i - head_ptr_i);
-  endfunction
-
-  function automatic logic killed(input logic [MID_W-1:0] mid);
-    return squash_valid_i && (!in_window(mid) || squash_mask_i[mid[SLOT_W-1:0]]);
-  endfunction
-
-  // The window is a ring of SLOTS, and a squash never removes a committed slot.
   logic [MID_W-1:0] head_q;
 
   always_ff @(posedge clk_i) head_q <= head_ptr_i;
 
-  always_comb begin
-    if (!rst_i) begin
-      assume (MID_W'(tail_ptr_i - head_ptr_i) <= MID_W'(SLOTS));
-      for (int s = 0; s < SLOTS; s++) begin
-        if (squash_valid_i && squash_mask_i[s]) assume (!committed_i[s]);
-      end
-    end
-  end
-
   // READ ORDER AND RESERVATIONS
   // Reads are sent in program order, so a read never names an id older than
-  // one that still holds beats. Each id counts the beats it has reserved and
-  // not yet taken from the buffer. A squash gives them all back, and an id
-  // leaves the window only once it holds none.
+  // one that has already sent a read and has neither left the window nor
+  // been killed. Each id counts the beats it has reserved and not yet taken
+  // from the buffer. A squash gives them all back, and an id leaves the
+  // window only once it holds none.
   localparam int CNT_W = $clog2(LDBUF_BEATS) + 1;
 
   logic [ MIDS-1:0][CNT_W-1:0] held;
   logic [ MIDS-1:0][CNT_W-1:0] held_next;
   logic [ MIDS-1:0]            retired;
+  logic [ MIDS-1:0]            sent;
   logic                        rd_fire;
   logic                        rdat_fire;
   logic [CNT_W+3:0]            held_sum;
@@ -196,13 +190,20 @@ module pv_axi_ld_fv
     if (rdat_fire) held_next[mem.rdat_mid] = held_next[mem.rdat_mid] - 1'b1;
     if (rd_fire) held_next[rd_mid_i] = held_next[rd_mid_i] + CNT_W'(rd_beats_i);
     for (int m = 0; m < MIDS; m++) begin
-      if (killed(MID_W'(m))) held_next[m] = '0;
+      if (killed[m]) held_next[m] = '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) held <= '0;
-    else held <= held_next;
+    if (rst_i) begin
+      held <= '0;
+      sent <= '0;
+    end else begin
+      held <= held_next;
+      for (int m = 0; m < MIDS; m++) begin
+        sent[m] <= (sent[m] && !retired[m] && !killed[m]) || (rd_fire && rd_mid_i == MID_W'(m));
+      end
+    end
   end
 
   always_comb begin
@@ -215,7 +216,7 @@ module pv_axi_ld_fv
       if (rd_valid_i) begin
         assume (rd_beats_i >= 3'd1 && rd_beats_i <= 3'(AXI_MAX_BEATS));
         for (int m = 0; m < MIDS; m++) begin
-          if (held[m] != '0) assume (age_of(MID_W'(m)) <= age_of(rd_mid_i));
+          if (sent[m] && !retired[m]) assume (age_of(MID_W'(m)) <= age_of(rd_mid_i));
         end
       end
       for (int m = 0; m < MIDS; m++) begin
@@ -243,7 +244,7 @@ module pv_axi_ld_fv
 
   assign head_idx = read_head[IDX_W-1:0];
   assign r_fire   = rvalid_i && rready;
-  assign r_alive  = !read_dead[head_idx] && !killed(read_mid[head_idx]);
+  assign r_alive  = !read_dead[head_idx] && !killed[read_mid[head_idx]];
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -254,7 +255,7 @@ module pv_axi_ld_fv
       read_dead <= '0;
     end else begin
       for (int i = 0; i < BURSTS; i++) begin
-        if (killed(read_mid[i])) read_dead[i] <= 1'b1;
+        if (killed[read_mid[i]]) read_dead[i] <= 1'b1;
       end
       if (rd_fire) begin
         read_mid[read_tail[IDX_W-1:0]]   <= rd_mid_i;
@@ -279,6 +280,18 @@ module pv_axi_ld_fv
     end
   end
 
+`ifdef PV_FV_LDBUF_SPACE
+  // LOAD DATA BUFFER SPACE
+  // Every reserved beat is either taken by load write-back or given back by a
+  // squash, exactly once, so the space in use equals the beats still held.
+  always_comb begin
+    if (!rst_i) begin
+      a_ldbuf_space : assert (CNT_W'(LDBUF_BEATS) - space == CNT_W'(held_sum));
+    end
+  end
+`endif
+
+`ifdef PV_FV_LDBUF_TAG
   // TAGGED READ BEAT
   // Exactly one R beat of a live read carries data bit 0 set.
   logic             tag_now;
@@ -308,24 +321,22 @@ module pv_axi_ld_fv
         tag_taken <= 1'b1;
         tag_mid   <= read_mid[head_idx];
       end
-      if (tag_taken && killed(tag_mid)) tag_dead <= 1'b1;
+      if (tag_taken && killed[tag_mid]) tag_dead <= 1'b1;
       if (tag_out) tag_delivered <= 1'b1;
     end
   end
 
-  // LOAD DATA BUFFER
-  // Every reserved beat is either taken by load write-back or given back by a
-  // squash, exactly once, so the space in use equals the beats still held.
+  // LOAD DATA BUFFER ORDER
   // The tagged beat leaves at most once, for its own load, never after its
   // load has been squashed, and the read side is not idle while it waits.
   always_comb begin
     if (!rst_i) begin
-      a_ldbuf_space : assert (CNT_W'(LDBUF_BEATS) - space == CNT_W'(held_sum));
       if (tag_out)
         a_ldbuf_once : assert (tag_taken && !tag_delivered && !tag_dead && mem.rdat_mid == tag_mid);
       if (tag_taken && !tag_delivered && !tag_dead) a_ldbuf_kept : assert (!mctl.rd_idle);
     end
   end
+`endif
 
   logic unused;
   assign unused = ^{rd_addr_i, sa_addr_i, rresp_i, space, mem.rdat_err, mem.rdat_last,

@@ -35,6 +35,8 @@ module pv_tcm_st_fv
     input logic              squash_valid_i,
     input logic [SLOT_W-1:0] squash_slot_i,
     input logic [ SLOTS-1:0] squash_mask_i,
+    input logic              squash_queued_i,
+    input logic [ MID_W-1:0] squash_from_i,
     input logic              drain_req_i,
     input logic              err_ready_i,
 
@@ -50,6 +52,8 @@ module pv_tcm_st_fv
   pv_ctl_if ctl ();
   pv_sdrain_if sdrain ();
   pv_err_if err ();
+
+  logic [  MIDS-1:0] killed;
 
   logic              req_valid;
   logic              req_we;
@@ -83,10 +87,15 @@ module pv_tcm_st_fv
   assign ctl.squash_valid = squash_valid_i;
   assign ctl.squash_slot = squash_slot_i;
   assign ctl.squash_mask = squash_mask_i;
+  assign ctl.squash_queued = squash_queued_i;
+  assign ctl.squash_dq_keep = squash_from_i;
+  assign ctl.squash_mids = killed;
+  assign ctl.enter_hold = 1'b0;
   assign ctl.oldest_uc_valid = 1'b0;
   assign ctl.oldest_uc_slot = '0;
   assign ctl.stop_valid = 1'b0;
   assign ctl.stop_slot = '0;
+  assign ctl.stop_mid = '0;
 
   assign sdrain.mem_req = drain_req_i;
   assign err.ready = err_ready_i;
@@ -110,113 +119,45 @@ module pv_tcm_st_fv
       .tcm_rsp_err_i  (tcm_rsp_err_i)
   );
 
-  // RESET
-  logic init_q = 1'b1;
+  // COMMIT SIDE AND STORE SIDE
+  pv_mem_fv_ctl u_ctl (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .head_ptr_i     (head_ptr_i),
+      .tail_ptr_i     (tail_ptr_i),
+      .committed_i    (committed_i),
+      .squash_valid_i (squash_valid_i),
+      .squash_mask_i  (squash_mask_i),
+      .squash_queued_i(squash_queued_i),
+      .squash_from_i  (squash_from_i),
+      .killed_o       (killed)
+  );
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
-  always_comb begin
-    if (init_q) begin
-      assume (rst_i);
-    end else begin
-      assume (!rst_i);
-    end
-  end
-
-  // MEMORY IDS
-  function automatic logic [MID_W-1:0] age_of(input logic [MID_W-1:0] mid);
-    return mid - head_ptr_i;
-  endfunction
-
-  function automatic logic in_window(input logic [MID_W-1:0] mid);
-    return age_of(mid) < MID_W'(tail_ptr_i - head_ptr_i);
-  endfunction
-
-  // A squash kills the squashed slots and every id of the dispatch queue.
-  function automatic logic killed(input logic [MID_W-1:0] mid);
-    return squash_valid_i && (!in_window(mid) || squash_mask_i[mid[SLOT_W-1:0]]);
-  endfunction
-
-  function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return (in_window(mid) && committed_i[mid[SLOT_W-1:0]]) ||
-        (rel_valid_i && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot_i &&
-         rel_count_i > VL_W'(elem));
-  endfunction
-
-  // The window is a ring of SLOTS, and a squash never removes a committed slot.
-  always_comb begin
-    if (!rst_i) begin
-      assume (MID_W'(tail_ptr_i - head_ptr_i) <= MID_W'(SLOTS));
-      for (int s = 0; s < SLOTS; s++) begin
-        if (squash_valid_i && squash_mask_i[s]) assume (!committed_i[s]);
-      end
-    end
-  end
-
-  // STORE BURST ORDER
-  // Data beats follow the announced bursts in order, and no beat is offered
-  // for a burst whose id has been squashed. The elements of a burst ascend,
-  // so its last beat names its highest element.
-  localparam int BURSTS = AXI_MAX_BURSTS;
-  localparam int IDX_W = $clog2(BURSTS);
-
-  logic [BURSTS-1:0][MID_W-1:0] burst_mid;
-  logic [BURSTS-1:0][      2:0] burst_beats;
-  logic [BURSTS-1:0]            burst_dead;
-  logic [   IDX_W:0]            burst_tail;
-  logic [   IDX_W:0]            burst_fill;
-  logic [       2:0]            burst_filled;
-  logic [ELEM_W-1:0]            burst_elem;  // highest element of the beats taken so far
-  logic                         fill_open;
-  logic [ IDX_W-1:0]            fill_idx;
-  logic                         sa_fire;
-  logic                         sd_fire;
-  logic                         sd_kept;
-
-  assign sa_fire   = mem.sa_valid && mem.sa_ready;
-  assign sd_fire   = mem.sd_valid && mem.sd_ready;
-  assign sd_kept   = sd_fire && !killed(sd_mid_i);
-  assign fill_open = burst_fill != burst_tail;
-  assign fill_idx  = burst_fill[IDX_W-1:0];
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      burst_tail   <= '0;
-      burst_fill   <= '0;
-      burst_filled <= '0;
-      burst_dead   <= '0;
-    end else begin
-      for (int i = 0; i < BURSTS; i++) begin
-        if (killed(burst_mid[i])) burst_dead[i] <= 1'b1;
-      end
-      if (sa_fire) begin
-        burst_mid[burst_tail[IDX_W-1:0]]   <= sa_mid_i;
-        burst_beats[burst_tail[IDX_W-1:0]] <= sa_beats_i;
-        burst_dead[burst_tail[IDX_W-1:0]]  <= killed(sa_mid_i);
-        burst_tail                         <= burst_tail + 1'b1;
-      end
-      if (fill_open && burst_dead[fill_idx]) begin
-        burst_fill   <= burst_fill + 1'b1;
-        burst_filled <= '0;
-      end else if (sd_kept && sd_last_i) begin
-        burst_fill   <= burst_fill + 1'b1;
-        burst_filled <= '0;
-      end else if (sd_kept) begin
-        burst_filled <= burst_filled + 1'b1;
-      end
-      if (sd_kept) burst_elem <= sd_elem_last_i;
-    end
-  end
-
-  always_comb begin
-    if (!rst_i && sa_valid_i) assume (sa_beats_i >= 3'd1 && sa_beats_i <= 3'(AXI_MAX_BEATS));
-    if (!rst_i && sd_valid_i) begin
-      assume (fill_open && !burst_dead[fill_idx]);
-      assume (sd_mid_i == burst_mid[fill_idx]);
-      assume (sd_last_i == (burst_filled == burst_beats[fill_idx] - 3'd1));
-      if (burst_filled != '0) assume (sd_elem_last_i >= burst_elem);
-    end
-  end
+  pv_store_fv u_store (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .sa_valid_i    (sa_valid_i),
+      .sa_ready_i    (mem.sa_ready),
+      .sa_beats_i    (sa_beats_i),
+      .sa_mid_i      (sa_mid_i),
+      .sd_valid_i    (sd_valid_i),
+      .sd_ready_i    (mem.sd_ready),
+      .sd_tag_i      (sd_data_i[0]),
+      .sd_elem_last_i(sd_elem_last_i),
+      .sd_last_i     (sd_last_i),
+      .sd_mid_i      (sd_mid_i),
+      .pick_i        (pick_i),
+      .rel_valid_i   (rel_valid_i),
+      .rel_slot_i    (rel_slot_i),
+      .rel_count_i   (rel_count_i),
+      .head_ptr_i    (head_ptr_i),
+      .tail_ptr_i    (tail_ptr_i),
+      .committed_i   (committed_i),
+      .killed_i      (killed),
+      .beat_out_i    (req_valid && tcm_req_ready_i && req_we),
+      .beat_tag_i    (req_wdata[0]),
+      .wr_idle_i     (mctl.wr_idle)
+  );
 
   // TCM RESPONSES
   // The TCM answers every request it has taken, once, in order and at least
@@ -234,78 +175,6 @@ module pv_tcm_st_fv
   always_comb begin
     if (!rst_i && tcm_rsp_valid_i) assume (requests_open != '0);
   end
-
-  // TAGGED STORE BEAT
-  // Exactly one kept store beat carries data bit 0 set. The tag follows it
-  // through the buffer and tells its W beat apart from every other.
-  logic              tag_now;
-  logic              tag_taken;
-  logic [ MID_W-1:0] tag_mid;
-  logic [ELEM_W-1:0] tag_elem;
-  logic              tag_last;
-  logic              tag_released;  // its element has been released
-  logic              tag_rel_late;  // released after the beat was taken
-  logic              tag_dead;  // squashed before its release
-  logic              tag_sent;
-  logic              tag_w;
-
-  assign tag_now = sd_kept && pick_i && !tag_taken;
-  assign tag_w   = req_valid && tcm_req_ready_i && req_we && req_wdata[0];
-
-  always_comb begin
-    if (!rst_i && sd_valid_i) assume (sd_data_i[0] == (pick_i && !tag_taken));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      tag_taken    <= 1'b0;
-      tag_released <= 1'b0;
-      tag_rel_late <= 1'b0;
-      tag_dead     <= 1'b0;
-      tag_sent     <= 1'b0;
-    end else begin
-      if (tag_now) begin
-        tag_taken    <= 1'b1;
-        tag_mid      <= sd_mid_i;
-        tag_elem     <= sd_elem_last_i;
-        tag_last     <= sd_last_i;
-        tag_released <= covers(sd_mid_i, sd_elem_last_i);
-      end
-      if (tag_taken) begin
-        if (covers(tag_mid, tag_elem)) begin
-          tag_released <= 1'b1;
-          tag_rel_late <= 1'b1;
-        end
-        if (killed(tag_mid) && !tag_rel_late && !covers(tag_mid, tag_elem)) tag_dead <= 1'b1;
-      end
-      if (tag_w) tag_sent <= 1'b1;
-    end
-  end
-
-`ifdef PV_FV_STORE_RELEASE
-  // STORE RELEASE
-  // The tagged beat reaches the TCM only once its element has been released.
-  always_comb begin
-    if (!rst_i && tag_w) begin
-      a_store_release : assert (tag_taken && (tag_released || covers(tag_mid, tag_elem)));
-    end
-  end
-`endif
-
-`ifdef PV_FV_STORE_BUFFER
-  // STORE BUFFER
-  // The tagged beat is written at most once and never after a squash has
-  // dropped its burst. The last beat of a burst that is not dropped stays
-  // until it has left, so the write side does not report idle before then.
-  always_comb begin
-    if (!rst_i && tag_w) begin
-      a_store_once : assert (tag_taken && !tag_sent && !tag_dead);
-    end
-    if (!rst_i && tag_taken && tag_last && !tag_sent && !tag_dead) begin
-      a_store_kept : assert (!mctl.wr_idle);
-    end
-  end
-`endif
 
   logic unused;
   assign unused = ^{mctl.rd_idle, sdrain.mem_done, err.valid, err.rec, squash_slot_i, sa_addr_i,

@@ -8,7 +8,8 @@ abc bmc3
 [script]
 read_slang -D PV_BUILD_F -D SYNTHESIS -D PV_FV_STORE_RELEASE pv_pkg.sv pv_mem_if.sv pv_memctl_if.sv \
   pv_ctl_if.sv pv_sdrain_if.sv pv_err_if.sv pv_common_fifo.sv pv_common_ram_1r1w.sv \
-  pv_axi_ldbuf.sv pv_axi.sv pv_axi_st_fv.sv --top pv_axi_st_fv
+  pv_axi_ldbuf.sv pv_axi.sv pv_mem_fv_ctl.sv pv_store_fv.sv \
+  pv_axi_st_fv.sv --top pv_axi_st_fv
 prep -top pv_axi_st_fv
 
 [files]
@@ -22,4 +23,6 @@ prep -top pv_axi_st_fv
 ../../rtl/common/pv_common_ram_1r1w.sv
 ../../rtl/axi/pv_axi_ldbuf.sv
 ../../rtl/axi/pv_axi.sv
+pv_mem_fv_ctl.sv
+pv_store_fv.sv
 pv_axi_st_fv.sv
