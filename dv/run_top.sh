@@ -110,8 +110,9 @@ run_one() {
   # A wall-clock limit of four times as long stops a run that waits.
   (
     ulimit -t "$TIMEOUT"
-    exec timeout $((4 * TIMEOUT)) "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
+    timeout $((4 * TIMEOUT)) "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$base.dat" "$@" "${extra[@]}"
+    exit $?
   ) > "$base.log" 2>&1
   local rc=$?
   # Only passing runs count towards coverage
