@@ -129,16 +129,149 @@ Targets
        earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
-     - Missed on eight cores. ``.ci/run`` in a fresh clone with an empty
-       ``HOME`` took 34 min 3 s and passed (``make -j8``, lint, test, elab,
-       mutants, coverage and formal). An earlier run took 39 min 28 s while
-       other simulations shared the machine. The two-core time was not
-       measured.
-       By the CPU times below we expect 105 to 110 minutes with ``make -j2``,
-       over the 100-minute aim and inside CI's limit of 120.
+     - Missed on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
+       took 34 min 3 s with ``make -j8`` and 116 min 44 s with ``make -j2``,
+       and passed both times, before the scheduling changes under CI time.
+       From the job times of those runs we expect about 30 minutes on eight
+       cores and about 114 on two for the current tree, which has not been
+       run whole. The work itself, and not its order, keeps two cores over
+       the aim (see CI time).
+   * - ``make model`` within its 300 s limit per model.
+     - Not measured on the commit-in-queue version of the pipeline model. Its
+       only run took 804 s on a machine with a load average of about 40 on
+       eight cores, against 132 s for the earlier version, which has a
+       similar state count, on a quieter machine.
 
 CI time
 -------
+
+Two-core run
+~~~~~~~~~~~~
+
+``.ci/run`` on the commit before the changes below took 116 min 44 s with
+``make -j2`` on two cores that nothing else used, in a fresh clone with an
+empty ``HOME``, and passed. The table gives the wall time of each job of
+that run, from the first to the last write of its logs. The two cores
+carried up to four processes at once, because the harness builds compile
+beside their job slot and each mutant lints its copy beside its test, so
+these are not CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - job
+     - wall (s)
+     - note
+   * - PV-A harness, PV-E harness
+     - 930, 626
+     - built side by side from the start
+   * - the ten PV-E lists
+     - 319
+     - 127 runs, at most 21 s each
+   * - unit tests: lsu, seq, issue, fpu, mul, perm, vrf, alu, commit
+     - 351, 226, 226, 184, 152, 120, 84, 83, 71
+     - fpu without its blocks, 39 s more
+   * - Spike flows of PV-A and PV-E, elaboration
+     - 167, 103, 194
+     - both builds each
+   * - formal, eight proofs one after another
+     - 492
+     - longest tcm_store_buffer, 159
+   * - 35 mutants, one after another
+     - 4,185
+     - 59 to 458 each, most of them as long as the lint of the copy
+   * - PV-A lists: ``directed``, ``imdct``, ``mem_indexed``,
+       ``mem_segment``, ``mem_fof``, ``mem_masked``, ``fp``, ``mem_mask``,
+       ``perm``, ``mul``, ``soak``, ``short``
+     - 674, 893, 387, 234, 428, 234, 507, 89, 81, 82, 623, 207
+     - 234 runs, 4,582 s in all, at most 463 s each
+
+Make dispatches the goals in order and comes back to a target whose
+prerequisite is still being built only after it has started every other
+goal. The PV-A harness was ready after 930 s, but the first PV-A list
+started after 2,977 s, behind the PV-E lists, every unit test, the
+elaboration, the formal proofs and the first mutants. The mutants then held
+one of the two job slots until 6,269 s, so the PV-A lists ran one run at
+a time, and they and the PV-A coverage report were the last jobs of the run.
+The eight-core run of 34 min 3 s had the same order, with the PV-A lists and
+their coverage report at its end. On two cores the order costs little,
+because both cores are busy throughout and the run is bound by its work. On
+eight cores it leaves the longest chain, the PV-A harness, the PV-A lists and
+their coverage report, for last.
+
+Changes
+~~~~~~~
+
+- The PV-A lists of ``make test`` no longer wait for the harness target in
+  make. ``run_top.sh`` holds them at its build lock until the harness
+  exists, so make starts them right after the two harnesses, longest first
+  (``top_directed``, then ``imdct``, ``mem_indexed``, ``mem_segment``,
+  ``mem_fof``, ``mem_masked``, ``fp``, ``mem_mask``, ``perm``, ``mul``,
+  ``top_soak`` and ``top_short``). The PV-E lists, unit tests, mutants and
+  proofs fill the job slots that are left, and the PV-A coverage report runs
+  when the PV-A lists end instead of last.
+- A list, mutant table or proof list whose own run has ended while its last
+  runs still hold job tokens hands one token back to make, so its slot does
+  not stand idle while they finish. A test with ``make -j4`` and four such
+  callers left exactly three tokens free at the end, as it should.
+- Each top-level run may take 600 CPU-seconds (``TOP_TIMEOUT``) and four
+  times that in wall time, where it had 600 s of wall time. In the two-core
+  run ``imdct_fp32`` took 463 s of wall time with a mutant linting beside it,
+  so the wall-clock limit could fail a passing run on two cores.
+- Mutants start with the tests that have most rows, lint only the builds
+  whose file list holds the mutated file (``make lint-a`` alone for
+  ``pv_axi`` and ``pv_xlate``), and copy the work tree as ``make test`` sees
+  it. The issue testbench is verilated from the root with relative paths
+  like the others. With absolute paths its model carries the checker's file
+  name in the assertion messages, so the file that holds them differs
+  between copies whatever line is mutated. Of three issue mutants run one
+  after another, the second and third compiled 5 of their 23 object files
+  between them and took the rest from the cache.
+- The formal proofs start longest first. The load buffer proof is split into
+  ``ldbuf`` and ``ldbuf_order``, and both pass.
+- No further random seeds went to ``make regress``. The soak seeds left in
+  ``make test`` are the ones that hit the register-file error kinds of the
+  coverage report, and showing that a moved seed loses no cover point takes
+  a full coverage run, which we did not make.
+
+Estimates
+~~~~~~~~~
+
+The two-core run kept both cores busy until its last minute, when the PV-A
+coverage report ran alone, so its work is about twice its length, 233
+core-minutes. Our changes move work
+more than they remove it. The second and later issue mutants find most of
+their objects in the compiler cache, and the ``pv_axi`` and ``pv_xlate``
+mutants skip the PV-E lint, about 3 CPU-minutes less in all, while ``make test-ldbuf`` and
+the two load buffer proofs add about 1. They also remove idle time: no slot
+waits for the last runs of its list, and the run ends with short mutants and
+proofs rather than with a PV-A list and the coverage report behind it. We
+therefore expect about 114 minutes with ``make -j2``, over the aim of
+100 minutes and close to CI's limit of 120.
+
+On eight cores the same work takes 29 minutes with every slot busy. The
+longest chain after the changes, the PV-A harness (about 4 minutes beside the
+PV-E harness), the PV-A lists at eight runs at a time and the PV-A coverage
+report, takes about 15 minutes, so the run is bound by its work. The
+eight-core run of 34 min 3 s lost about 5 minutes to the PV-A lists and the
+coverage report that came last. With the proofs before the
+mutants and the mutants' runs at the end, we expect about 30 minutes,
+which meets the aim only while every slot stays busy to the end.
+
+Most of the work is simulation of the Verilated design. The PV-A lists took
+4,582 s of run time in the two-core run and the 35 mutants 69 minutes of one
+slot, most of it the lint of each copy (46 CPU-seconds). A profile of one
+PV-A run on the instrumented harness (``perf``, a multiply program of 4,849
+cycles at about 620 cycles a second) spent 92 % of its time in the clocked
+evaluation of the design and under 2 % in the testbench and reference model.
+The eight FPU lane blocks took 23 % although the program runs no FP
+instruction, and the largest single function was dominated by the SECDED
+decoders of the register-file read ports. A model that is cheaper per cycle
+is the largest lever left, and we have not changed it.
+
+Earlier CPU measurements
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The CPU times below were measured with ``/usr/bin/time``, each target or
 step run alone, on a machine that other builds loaded to four to seven times
@@ -192,26 +325,26 @@ system seconds.
    * - three ALU mutants, one after another
      - 333
      - 47 of each in lint of the copy
+   * - Verilator lint of PV-A and PV-E, slang of PV-A and PV-E
+     - 28.9, 15.3, 1.4, 0.6
+     - the parts of a mutant's lint
+   * - ``make test-issue``, ``make test-tcm``, ``make test-ldbuf``
+     - 193, 146, 9
+     - issue with relative paths, tcm with the shared store checker
+   * - ``make formal``, nine proofs
+     - 400
+     - 683 s of wall time with ``JOBS=2``
 
 Coverage counters doubled the CPU time of ``top_e_units.list`` and added
 half to the PV-E harness build. We did not measure how much of that the
 covergroups take, which sample every cycle, against the line counters.
 
 The PV-A lists took 61 CPU-minutes in all, 28 of them in
-``top_directed.list``. Our estimate of the whole CI run adds the measured
-steps, about 24 CPU-minutes for the unit tests not measured (the multiply and
-permute units taken as the ALU, the FPU's ten builds at about 80
-CPU-seconds each, and issue), 3 more for the IMDCT runs that timed out, 5 for
-the Spike and IMDCT flows, and 111 CPU-seconds for each of the 35 mutants.
-That gives about 210 CPU-minutes. If make keeps every slot busy, eight cores
-take that divided by eight plus the start of the PV-A harness build that
-every PV-A list waits for, about 30 minutes. Two cores (``make -j2``) take
-about 105 to 110 minutes, over the aim of 100 and under CI's limit of 120.
-The unmeasured parts carry about 20 CPU-minutes of doubt either way. The
-largest parts left are the PV-A lists with their doubled run time, the
-mutants and the unit builds.
+``top_directed.list``. Adding the unmeasured steps, these figures put the
+whole run at about 210 CPU-minutes and 105 to 110 minutes on two cores. The
+two-core run above took 233 core-minutes and 116 min 44 s.
 
-We cut the CPU time in these ways:
+Before this round we cut the CPU time in these ways:
 
 - Both harnesses carry coverage counters and every list runs on them, so
   coverage adds no build.
@@ -233,11 +366,6 @@ We cut the CPU time in these ways:
 Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
 (94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
 six times slower, so the unit builds keep their flags.
-   * - ``make model`` within its 300 s limit per model.
-     - Not measured on the commit-in-queue version of the pipeline model. Its
-       only run took 804 s on a machine with a load average of about 40 on
-       eight cores, against 132 s for the earlier version, which has a
-       similar state count, on a quieter machine.
 
 Failing tests
 -------------
@@ -248,19 +376,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``make formal``, ``known proof ldbuf``.
-     - The load data buffer gives back more space than it holds when load
-       write-back takes a beat of a load in the cycle of the squash that kills
-       that load. In a trace of 7 cycles from reset a beat of id 12 is taken
-       on ``rdat`` while the squash falls the reservation back to the first
-       position of that load. ``res_ptr`` returns to the position just taken
-       while ``cons_ptr`` moves past it, so ``space_o`` reads 65 of 64 beats
-       (``a_ldbuf_space``), and a read could then be accepted for beats the
-       buffer cannot hold. Load write-back keeps ``rdat_ready`` low in every
-       squash cycle, so the assembled unit does not reach this state, but
-       ``pv_mem_if`` does not state that rule and the proof does not assume
-       it. The bounded check stops at this trace, so the proof's other
-       assertions are checked only up to that depth.
    * - ``top_e_soak.list``, the ``known case e_tcm_error`` line with
        ``+trap_latency_max=40``.
      - The trap report comes 48 cycles after the TCM read error response
@@ -301,11 +416,18 @@ Weaknesses
    * - weakness
      - found by
    * - The store release, store buffer, load buffer and progress proofs are
-       bounded at 10 to 16 cycles from reset, so they cannot reach a full
+       bounded at 7 to 16 cycles from reset, so they cannot reach a full
        store or load buffer, a wrap of the memory ids or a trap after long
-       traffic. Those states are checked only by the concurrent forms of the
-       same properties in the Verilator checkers. abc pdr did not converge on
-       these harnesses within 10 to 20 minutes.
+       traffic. The load buffer space proof (ldbuf) is bounded at 7 cycles,
+       the shortest depth that holds the trace it found on the earlier
+       buffer, and ldbuf_order at 8. On a machine loaded to about five times
+       its cores, step 7 of ldbuf ran for more than 12 minutes and step 8 of
+       ldbuf_order for more than 7 minutes under smtbmc with yices without an
+       answer. On an earlier form of the harness, abc bmc3 and smtbmc with
+       bitwuzla were no faster than yices at the step that held. Those states
+       are checked only by the concurrent forms of the same properties in the
+       Verilator checkers and by ``make test-ldbuf``. abc pdr did not
+       converge on these harnesses within 10 to 20 minutes.
      - ``make formal``.
    * - The progress proof runs with the undo log empty, the core taking every
        response at once and no fence or CSR access. The bound of 8 cycles
@@ -610,13 +732,6 @@ Weaknesses
    * - When several lanes fail in one read, only the lowest lane gets a repair
        entry. The others are found again by a later read or the scrubber.
      - Register-file design.
-   * - The harness time-out of ``run_top.sh`` is 600 s of wall time, and
-       coverage counters double the CPU time of a run. On a machine loaded to
-       about five times its cores, ``imdct_fp32`` and ``imdct_q31`` ran past
-       it with 65 CPU-seconds each. A run that has a core to itself needs
-       about a tenth of the limit, so only a machine shared far beyond its
-       cores makes them fail.
-     - CI time measurement.
    * - The error log merges a dropped poisoned store element into the drop
        record of the same tag while that record is unpopped, so it names only
        the first dropped element of a store. A tag that the core reuses while

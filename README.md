@@ -94,19 +94,25 @@ model. The measured results below are PV-A figures unless they name PV-E.
 
 ```
 make setup                                  # assembler, Spike (once)
-make -j"$(nproc)" lint test elab mutants coverage formal    # what CI runs
+make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. It took 34 min 3 s and passed in a fresh clone with an
-empty `HOME` (`make -j8` on eight cores), against an aim of 30 minutes, and about 105 to 110 minutes are
-expected with `make -j2` on two cores, which was not measured. The known
-issues give the breakdown. Under `make -jN` the unit tests, the top-level lists and the
-mutants share N job slots through make's jobserver, and `JOBS` caps the runs
-of each list or mutant table (2 by default, the core count when `CI=true`).
-Each harness is built once per build folder and shared by every list. Both
-harnesses are started first and every top-level list is a target of its own,
-so a list starts as soon as its harness exists and the lists run side by side.
+second command. Before the scheduling changes listed in the known issues (CI
+time), it took 34 min 3 s with `make -j8` on eight cores and 116 min 44 s
+with `make -j2` on two, each in a fresh clone with an empty `HOME` and
+passing, against aims of 30 and 100 minutes. From the job times of those
+runs we expect about 30 minutes on eight cores and about 114 on two for the
+current tree, which has not been run whole. Under `make -jN` the unit tests,
+the top-level lists, the mutants and the proofs share N job slots through
+make's jobserver, and `JOBS` caps the runs of each list, mutant table or
+proof list (2 by default, the core count when `CI=true`). Each harness is
+built once per build folder and shared by every list. The two harnesses
+start first and the PV-A lists, longest first, follow them: they wait for
+the harness at its build lock rather than in make, so make starts them ahead
+of the unit tests, mutants and proofs. A list whose own run has ended hands
+a job token back while its last runs finish. Each top-level run may take 600
+CPU-seconds (`TOP_TIMEOUT`) and four times that in wall time.
 The Verilator run-time library is compiled through ccache when it is
 installed, so every testbench after the first reuses it. Mutated copies
 compile their model without optimization.
@@ -117,7 +123,7 @@ and the end of the program. Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, mul, fpu, lsu, perm, range, tcm |
+| `make test-<unit>` | one unit testbench: issue, seq, commit, vrf, alu, mul, fpu, lsu, perm, range, tcm, ldbuf |
 | `make lint-a`, `make lint-e`, `make elab-a`, `make elab-e` | lint or elaboration of one build; `make lint` and `make elab` run both |
 | `make test-spike` | reference model against Spike on the short list and the lists of the FP, multiply, permute and memory-form instructions |
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
