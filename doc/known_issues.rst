@@ -149,8 +149,10 @@ Two-core run
 ~~~~~~~~~~~~
 
 ``.ci/run`` on the commit before the changes below took 116 min 44 s with
-``make -j2`` on two cores that nothing else used, in a fresh clone with an
-empty ``HOME``, and passed. The table gives the wall time of each job of
+``make -j2`` on two cores reserved for it, in a fresh clone with an empty
+``HOME``, and passed. The other six cores ran other builds throughout (load
+average about 30), so memory and cache contention made it slower than a
+quiet two-core machine would be. The table gives the wall time of each job of
 that run, from the first to the last write of its logs. The two cores
 carried up to four processes at once, because the harness builds compile
 beside their job slot and each mutant lints its copy beside its test, so
