@@ -34,8 +34,11 @@ that the two store paths are proved against one model:
 - a trap taken in the dispatch queue (``squash_queued``) kills the queued ids
   from a free point on and no slot of the window, and the harness drives
   ``squash_mids`` with exactly the killed ids,
-- ``head_ptr`` only retires slots of the window, and ``tail_ptr`` takes at
-  most one slot a cycle or falls back into the window after a squash there.
+- the window is empty after reset, ``head_ptr`` only retires slots of the
+  window, and ``tail_ptr`` takes at most one slot a cycle or falls back into
+  the window after a squash there,
+- an id that leaves the window in the squash cycle is not killed, as commit
+  never names it.
 
 Proofs
 ------
@@ -169,7 +172,7 @@ Load write-back is free to take a beat in any cycle, a squash cycle
 included. A beat taken in the cycle of its own load's squash counts as taken,
 and the buffer keeps the reservation from falling back behind it.
 ``make test-ldbuf`` drives ``pv_axi_ldbuf`` alone with random reservations,
-beats, squashes and takes, about 280 of them in squash cycles per seed, and
+beats, squashes and takes, 261 to 294 of them in squash cycles per seed, and
 starts with the case the ldbuf proof first found: the first beat of a load
 taken in the cycle of that load's squash.
 
