@@ -918,6 +918,8 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       for t: Insn do
         if insn[t].live & (t > squash_insn | (squash_self & t = squash_insn)) then
           assert t = squash_insn | !insn[t].committed "committed instruction squashed";
+          cover "squash frees a returned beat of a queued load"
+            queued(t) & exists d: Elem do load_elem[t][d] = L_DATA end;
           for d: Elem do
             assert !(store_elem[t][d] = S_COMMIT | store_elem[t][d] = S_SENT | store_elem[t][d] = S_DONE)
               "squashed store had committed data";
