@@ -641,6 +641,11 @@ two early results and retirements in one cycle    early results first, then
                                                   retirements in program order
 vector instruction or CSR access after a load     sees elements 0 to vstart-1
 that trapped before its slot                      of that load
+vector load of words written by a store that      waits for the store's elements
+trapped or stopped before its slot                0 to vstart-1 and sees them
+interrupt request high when an arithmetic         retires as interrupted with
+instruction reaches the commit point before its   vstart unchanged, not executed
+slot
 write burst of a store that has not read its      AW waits for the first W beat
 data                                              of its burst
 ================================================  ==============================
