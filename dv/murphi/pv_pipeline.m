@@ -5,7 +5,7 @@ const
   NUM_POS: 5;       -- vle va, vadd vb vb, vadd vb va, vse vb, vle vc over the stored words
   NUM_INSNS: 10;    -- the program, then its restart after the first trap
   NUM_GROUPS: 6;    -- va, vb, vc
-  WINDOW: 3;        -- most window slots
+  WINDOW: 4;        -- most window slots
   BUFFER: 2;        -- load data buffer beats
   UNDO_DEPTH: 2;
   WB_DEPTH: 2;
@@ -1012,10 +1012,13 @@ begin
   reset_run(window);
 end;
 
-ruleset slots: WINDOW-1..WINDOW do
+-- A window of two keeps the chained add, the store and the last load in the
+-- dispatch queue. One of four lets the store hold its slot before the first
+-- load commits.
+ruleset half: 1..2 do
   startstate
   begin
-    reset_run(slots);
+    reset_run(half * WINDOW / 2);
   end;
 end;
 
@@ -1070,6 +1073,11 @@ cover "stale reads still in flight after the restart"
 cover "oldest uncommitted instruction queued behind a window of committed instructions"
   ctl = CTL_RUN & exists t: Insn do queued(t) & !insn[t].committed & all_older_committed(t) end
   & slots_held() = window;
+
+cover "uncommitted store element with its data read"
+  exists t: Insn do exists e: Elem do
+    store_elem[t][e] = S_XLATED & !isundefined(store_data[t][e])
+  end end;
 
 cover "trimmed store sends element 0 after its trap response"
   ctl != CTL_WAIT & ctl != CTL_RESTORE & insn[STORE].trapped & store_elem[STORE][0] = S_SENT;
