@@ -7,7 +7,7 @@ const
   NUM_GROUPS: 6;    -- va, vb, vc
   WINDOW: 4;        -- most window slots
   BUFFER: 2;        -- load data buffer beats
-  UNDO_DEPTH: 2;
+  UNDO_DEPTH: 3;    -- largest undo log
   WB_DEPTH: 2;
   SQUASH_WAIT: 3;
 
@@ -92,6 +92,7 @@ type
 
 var
   window: SlotCount;                      -- window slots of this run
+  undo_limit: UndoCount;                  -- undo log entries of this run
   insn: InsnTable;
   pass: Pass;
   reg: array [Group] of Value;
@@ -334,9 +335,10 @@ begin
   alu_done[i] := 0;
 end;
 
-procedure reset_run(slots: SlotCount);
+procedure reset_run(slots: SlotCount; depth: UndoCount);
 begin
   window := slots;
+  undo_limit := depth;
   for s: Insn do
     issue(s, (s < NUM_POS ? 0 : NUM_ELEMS));
     insn[s].live := s < NUM_POS;
@@ -668,7 +670,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
              & forall c: Elem do c < d -> (load_elem[s][c] = L_DONE | load_elem[s][c] = L_NONE) end then
             g := load_group(s, d);
             if !hold & !grant_bank[bank_of(g)] & !older_writes(before, s, g) & !older_reads(before, s, g)
-               & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < UNDO_DEPTH) then
+               & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
               grant_bank[bank_of(g)] := true;
               next_port[bank_of(g)].valid := true;
               next_port[bank_of(g)].insn := s;
@@ -687,7 +689,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
         s := a;
         g := sum_group(wb[0].elem);
         if !hold & !grant_bank[bank_of(g)] & !older_writes(before, s, g) & !older_reads(before, s, g)
-           & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < UNDO_DEPTH) then
+           & (s = oldest | before[s].committed | undo_count + undo_reserved + reservations < undo_limit) then
           grant_bank[bank_of(g)] := true;
           next_port[bank_of(g)].valid := true;
           next_port[bank_of(g)].insn := s;
@@ -1009,23 +1011,24 @@ begin
     assert mem[e] = golden_mem(e) "memory differs from elements 0 to vstart-1";
   end;
   assert buffer_free = BUFFER & stale = 0 "load buffer space lost at the end of the run";
-  reset_run(window);
+  reset_run(window, undo_limit);
 end;
 
 -- A window of two keeps the chained add, the store and the last load in the
--- dispatch queue. One of four lets the store hold its slot before the first
--- load commits.
+-- dispatch queue, and an undo log of one entry stalls the independent add.
+-- A window of four lets the store hold its slot and read its data before the
+-- first load commits, which needs room for three logged groups.
 ruleset half: 1..2 do
   startstate
   begin
-    reset_run(half * WINDOW / 2);
+    reset_run(half * WINDOW / 2, (half = 1 ? 1 : UNDO_DEPTH));
   end;
 end;
 
 -- PROPERTIES
 
 invariant "undo log within its depth"
-  undo_count + undo_reserved <= UNDO_DEPTH;
+  undo_count + undo_reserved <= undo_limit;
 
 invariant "window within its slots"
   slots_held() <= window;
@@ -1056,13 +1059,13 @@ liveness "every run can finish"
 -- REACHABILITY
 
 cover "restore of every undo entry"
-  ctl = CTL_RESTORE & undo_count = UNDO_DEPTH;
+  ctl = CTL_RESTORE & undo_count = undo_limit;
 
 cover "undo capture still in flight after the squash"
   ctl = CTL_WAIT & (capture[0][1].valid | capture[1][1].valid | capture[0][0].valid | capture[1][0].valid);
 
 cover "write-back stalled on a full undo log"
-  ctl = CTL_RUN & wb_count > 0 & undo_count + undo_reserved = UNDO_DEPTH;
+  ctl = CTL_RUN & wb_count > 0 & undo_count + undo_reserved = undo_limit;
 
 cover "squash with run-ahead reads outstanding"
   ctl = CTL_WAIT & stale > 0;
