@@ -233,11 +233,6 @@ We cut the CPU time in these ways:
 Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
 (94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
 six times slower, so the unit builds keep their flags.
-   * - ``make model`` within its 300 s limit per model.
-     - Not measured on the commit-in-queue version of the pipeline model. Its
-       only run took 804 s on a machine with a load average of about 40 on
-       eight cores, against 132 s for the earlier version, which has a
-       similar state count, on a quieter machine.
 
 Failing tests
 -------------
@@ -885,3 +880,13 @@ Neither script is part of a make target.
        result is not observed there. The older kinds keep this so that their
        listed programs do not change.
      - Review of generated programs.
+   * - The pipeline model has no fault-only-first load and no segment access,
+       so the release at a fault-only-first trim and the cut point inside a
+       segment are checked only by the top-level tests
+       ``cq_fof_trim_release``, ``cq_seg_fault_queue`` and
+       ``cq_seg_store_page``.
+     - Review of the pipeline model.
+   * - The pipeline model compares registers and memory only when a run
+       ends. An add that is stopped before it starts but still executes is
+       not caught, because the restart repeats it with the same result.
+     - Planted fault in the pipeline model.

@@ -11,41 +11,40 @@ masks, the undo log and the store buffer cycle by cycle. Both keep a golden
 sequential state and compare the real state with it after every trap,
 interrupt and run.
 
-The pipeline model includes the dispatch queue and the memory run-ahead: a
-window with fewer slots than its program, memory instructions that translate
-and read from the dispatch queue, and a load data buffer reserved before each
-read.
+The pipeline model includes the dispatch queue, the memory run-ahead and
+commit from the dispatch queue: a window with fewer slots than its program,
+memory instructions that translate, read, commit, trap and stop in the
+dispatch queue, a load data buffer reserved before each read, store-address
+entries that hold later reads of the same word, and the restart of the
+program after a trap.
 
 ``make model`` calls ``dv/murphi/run.sh``. The script generates each checker
-with rumur, compiles it with ``cc -O2 -mcx16``, runs it on two threads with a
-300 s limit, and fails on any error, deadlock, unhit cover point, time-out or
-missing tool. It is not part of CI.
+with rumur, compiles it with ``cc -O2 -mcx16``, runs it on one thread with a
+limit of 300 s of CPU time, and fails on any error, deadlock, unhit cover
+point, time-out or missing tool. The limit is on CPU time because the
+machines are shared, and a wall-clock limit of ten times as long catches a
+checker that stops running. It is not part of CI.
 
 Results
 -------
 
-The message model's figures were measured by ``make model`` on two threads
-of a shared machine, and the pipeline model's as noted below the table. Run
-time is the checker alone. Generating and compiling both models takes about
-30 s more.
+The figures below come from one run of ``taskset -c 2 make model``, on a
+machine whose eight cores were shared with other jobs (load average about
+30). CPU time is the checker alone, and the wall time shows how much of its
+core it got. Generating and compiling both models took about a minute more
+in that run.
 
-===============  ==========  =========  ===========  ========
-model            state size  states     rules fired  run time
-===============  ==========  =========  ===========  ========
-pv_messages      228 bits    848,694    3,175,823    45 s
-pv_pipeline      628 bits    279,758    1,147,895    804 s
-===============  ==========  =========  ===========  ========
+===============  ==========  =======  ===========  ========  =========
+model            state size  states   rules fired  CPU time  wall time
+===============  ==========  =======  ===========  ========  =========
+pv_messages      228 bits    848,694  3,175,823    47 s      64 s
+pv_pipeline      923 bits    224,693  1,000,143    215 s     232 s
+===============  ==========  =======  ===========  ========  =========
 
 Both models pass every invariant, assertion and cover point, the liveness
 property (from every reachable state the run can finish) and rumur's
-stuttering deadlock check.
-
-The pipeline model's figures are those of the commit-in-queue version. It
-was run by itself (the checker built and started by hand with the flags of
-``run.sh``), while about 40 other jobs shared the machine's eight cores, so
-its run time is not comparable with the others and is over the script's
-300 s limit. The state search took 282 s of it and the liveness proof the
-rest. ``make model`` itself was not run on this version.
+stuttering deadlock check. The state search of the pipeline model took
+about half of its time and the liveness proof the rest.
 
 Message model
 -------------
@@ -89,61 +88,82 @@ R (OKAY or error)           AXI to unit   beat of a squashed load or above a fai
 Pipeline model
 --------------
 
-The model runs a fixed program of five instructions over two registers of
-four element groups each (``va`` in groups 0 to 3, ``vb`` in groups 4 to 7)
-and the first two groups of a third (``vc``), with alternating banks:
+The model runs a fixed program of five instructions over three registers of
+two element groups each (``va`` in groups 0 and 1, ``vb`` in 2 and 3, ``vc``
+in 4 and 5), with alternating banks:
 
 - 0: ``vle32 va``, one read beat per element group
 - 1: ``vadd vb, vb``, independent of the load, so its writes are logged
 - 2: ``vadd vb, va``, chained on the load, WAW and WAR on ``vb``
-- 3: ``vse32 vb``, chained on instruction 2, committed element by element
-- 4: ``vle32 vc``, two elements, run ahead behind the store
+- 3: ``vse32 vb``, chained on instruction 2
+- 4: ``vle32 vc`` of the two words that the store writes
+
+When the first trap or interrupt response has been taken, the core sends the
+program again from the trapping instruction, which starts at its vstart, as
+the handler's return would. The restart can trap once more, and the run ends
+when everything has drained. An instruction trimmed by the first trap is
+still waiting for its slot or its writes while the restart runs, so the
+restart's reads of ``va`` and of the stored words and its own traps meet the
+trimmed load or store.
 
 Instructions wait for a window slot in program order in the dispatch queue.
-A run has a window of four slots, one fewer than the program, or of five.
-With four, the store takes the last slot and so holds one only once the
-first load has committed. With five, the store can hold a slot while the
-first load is still uncommitted, and the second load takes the last slot.
-The window is a ring, so
+A run has a window of two or of four slots. With two, the chained add, the
+store and the last load wait in the queue behind the first load and the
+independent add. With four, the chained add and the store hold slots before
+the first load commits, so the add writes through the undo log and the store
+reads its data before its elements can commit. The window is a ring, so
 slots are freed from its oldest end once their instructions have committed
 and completed. The queue head takes any free slot.
 
 The memory instructions run ahead of the window. One address pipeline takes
-the first load, the store and the second load in program order and
-translates one element per cycle from the dispatch queue on. A load element
-sends its read only when it has reserved one of the two beats of the load
-data buffer. Read beats return in request order into the buffer, and a load
-moves them into the register file only while it holds a slot, which frees
-their buffer beats. The store reads its data and commits its elements only
-while it holds a slot. Commit moves over the window and the dispatch queue.
-A queued ALU instruction commits at once, and a queued load commits once
-all its beats are in the buffer. A queued load whose translation faulted at
-element k traps there once beats 0 to k-1 are in the buffer. It stays queued,
-committed and trimmed to those elements, takes a slot after the trap
-sequence and writes them. A squash removes only the instructions younger
-than the trapping one. It frees at once every buffer beat of a squashed
-load, returned or not, and the beats of squashed reads that arrive later are
-dropped without buffer space.
+them in program order and translates one element per cycle from the dispatch
+queue on. A fault does not stop it, because the requests of later elements
+may already be out. A load element sends its read in the cycle it is
+translated, once it has reserved one of the two beats of the load data
+buffer and no older store has a store-address entry on the same word. A
+store element gets its entry when it is translated, and the entry is freed
+by the B response, which comes in the cycle after the W beat. Read beats
+return in request order into the buffer, and a load moves them into the
+register file only while it holds a slot. The store reads its data only
+while it holds a slot. The store buffer sends one beat per cycle in program
+and element order, and only for committed elements.
 
-The model runs with windows of four and five slots. At these sizes a
-memory instruction waits in the dispatch queue only behind a full window,
-which the second load reaches and the store does not, now that the
-last-slot rule no longer holds the store back. The model therefore leaves
-out a store that translates or faults in the dispatch queue, a load that
-commits there without a fault, and an arithmetic instruction that commits
-there. A window of three reaches all three, but its liveness proof ran past
-the time limit, so it was cut from the start states.
+Commit moves over the window and the dispatch queue in program order. At the
+commit point:
+
+- an add commits, unless the interrupt request is high and the add is still
+  queued, in which case it is stopped before it starts and removed with the
+  younger instructions;
+- a load commits once all its beats are in the buffer, and traps at a fault
+  or bus error, or stops for an interrupt once its outstanding reads are
+  back, as soon as every earlier beat is in the buffer (queued) or written
+  (in the window);
+- a store commits each translated element in order, commits as a whole with
+  its last element, and traps at a fault or stops for an interrupt at the
+  first element not yet translated.
+
+A load or store that traps or stops is committed and trimmed to the elements
+before its cut point. Its reads, buffer beats and store-address entries past
+that point are released as a squashed instruction's are, and it keeps its
+place, takes its slot later if it is queued, and writes or sends the elements
+it kept. A squash removes only the younger instructions. Reads released at a
+cut or squash still come back, before any read sent later, and are dropped
+without buffer space.
 
 Every cycle the environment chooses whether a read beat arrives, whether it
 carries an error, whether a translation faults or misses for a cycle, whether
 the interrupt request rises, and whether the write-back grants of the loads
 and the ALU are held for a cycle. A held write-back stands for a unit that
 runs long or for another unit on the write ports. A choice is not offered
-when it leads to the same next state as leaving it off (a beat with no read
-outstanding, a fault or miss with nothing to translate, a second rise of the
-interrupt request, a hold with nothing to write). The undo log limit is 4
-or 7 entries, and the four start states pair each limit with each window
-size. The timing follows the plan:
+when it cannot change the next state (a beat with no read outstanding, a
+fault or miss with nothing to translate, a second rise of the interrupt
+request, a hold with nothing to write). The interrupt request rises only
+before the first trap, so the restart sees faults and bus errors but no
+interrupt. The undo log holds one entry with the window of two, so that the
+independent add stalls on it, and three with the window of four, so that the
+chained add and then the store can go ahead of the first load. The ALU
+write-back queue holds two results.
+The timing follows the plan:
 
 =====================================  ============================================
 event                                  cycle
@@ -160,10 +180,10 @@ first undo restore grant               s+4, youngest entry first, top priority
 
 Checks use the pending masks as they stood at the start of the cycle.
 Arbitration is oldest first and a request that is not granted holds nothing.
-The ALU reserves write-back queue space (two entries) before it reads. A
-logged write, from the ALU or the second load, is granted only while the undo
-log has a free entry after this cycle's reservations. The store buffer sends
-one beat per cycle, in element order, and only for committed elements.
+Pending masks are set when an instruction takes its slot, for the elements
+it still has to write or read. The ALU reserves write-back queue space before
+it reads. A logged write is granted only while the undo log has a free entry
+after this cycle's reservations.
 
 Properties
 ----------
@@ -180,13 +200,13 @@ Properties
      - assertion at the W beat
    * - state after a trap equals elements 0 to vstart-1
      - assertion at each trap or interrupt response and at the end of the run
-     - assertion when the run ends
+     - assertion when the run ends, after the restart has drained
    * - no element lost or written twice
      - end-of-run comparison, assertion at W
      - end-of-run comparison, assertion at W
    * - retirement responses in program order
      - assertion at the core
-     - one response per run
+     - not modelled
    * - chained reader never sees a group early
      - load value checked at its response
      - assertion at every read presented
@@ -205,14 +225,21 @@ Properties
    * - undo log never overfilled
      - not modelled
      - invariant
-   * - committed instructions never squashed, stores commit only in the
-       window
+   * - committed instructions never squashed, store elements commit only at
+       the commit point
      - not modelled
-     - assertion at the squash, invariants on the queued store and on store
-       element commits, end-of-run comparison
+     - assertion at the squash, invariants on store element commits and on
+       the committed prefix, end-of-run comparison
    * - load buffer space never lost
      - not modelled
      - invariant on the reservations, assertion when the run ends
+   * - nothing kept past a cut point
+     - not modelled
+     - invariant on the reads, buffer beats and store-address entries of a
+       trapped or stopped instruction
+   * - a read sees the older stores to its word
+     - load value checked at its response
+     - end-of-run comparison of the last load's data
    * - window within its slots
      - not modelled
      - invariant
@@ -257,26 +284,45 @@ the reference model must follow.
     retires as done, and no element is replayed.
 13. A memory instruction translates, finds its faults and sends its reads
     from the dispatch queue. It writes the register file and reads store
-    data only while it holds a window slot. A load commits from the
-    dispatch queue once every beat is back without error, and traps there
-    at a fault once every earlier beat is back without error. It then takes
-    its slot committed and writes its elements after the trap response. A
-    store commits and traps only while it holds a slot.
-14. Pending masks are set when an instruction takes its slot, so a queued
-    instruction is invisible to the hazard checks. A store that read its
-    data from the queue would miss the pending write of an older queued
-    producer.
-15. An interrupt stops the oldest uncommitted memory instruction also while
-    it waits in the dispatch queue. It sends no further requests, and its
-    response waits until it holds a slot and its returned beats are written.
-16. A load that traps keeps the buffer beats of reads it sent past the
-    faulting element until they arrive and are dropped. Only the beats of
-    squashed loads are freed at once.
-17. Read beats return in request order, so the reads of a squashed load
-    arrive after those of every older load and are counted off as stale.
+    data only while it holds a window slot. At the commit point in the
+    dispatch queue a load commits once every beat is back without error, and
+    a store commits each element as it is translated. Either traps or stops
+    there, and then takes its slot committed and trimmed and writes or sends
+    the elements before its cut point after the response.
+14. Pending masks are set when an instruction takes its slot, and only for
+    the elements it still has to write or read, so a queued instruction is
+    invisible to the hazard checks. A store that read its data from the queue
+    would miss the pending write of an older queued producer.
+15. An interrupt stops the oldest uncommitted load or store wherever it
+    waits. It sends no further requests and stops once its outstanding reads
+    are back. An add that reaches the commit point in the dispatch queue
+    while the request is high is stopped before it starts, with vstart
+    unchanged, and leaves with the younger instructions. In the window it
+    commits, because it has started.
+16. A trap or stop releases the instruction's own work past its cut point as
+    a squash releases a younger instruction's. Outstanding reads are counted
+    off as stale, buffer beats are freed at once, and store-address entries
+    of translated elements are dropped. A dropped entry that stayed would
+    hold every later read of its word.
+17. Read beats return in request order. When a trap or stop is taken, every
+    read still outstanding belongs to the trapping instruction past its cut
+    point or to a younger one, because the committed loads before it have all
+    their beats. The released reads therefore come back before any read sent
+    after the trap and are counted off first.
 18. A squash removes only the instructions younger than the trapping or
     stopped one. A committed instruction is never squashed, wherever it
     waits, and a load trimmed in the dispatch queue keeps its returned beats.
+19. A load in the window traps or stops once its earlier elements are
+    written. In the dispatch queue it does so once they are in the load data
+    buffer, and writes them after the response.
+20. No undo entry is freed in the cycle of a trap or stop. The trapping
+    instruction commits with its trap, which makes the next younger one the
+    oldest uncommitted instruction in that cycle, and freeing that writer's
+    entries would leave its writes in place after the squash.
+21. A read waits for an older store's entry on its word from translation to
+    the B response, committed or not. This includes the committed elements of
+    a store trimmed in the dispatch queue, which send their data only once the
+    store has its slot.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -295,9 +341,17 @@ The commit-in-queue version replaces that rule. It reaches the same state
 (cover point "oldest uncommitted instruction queued behind a window of
 committed instructions") and from it the trap in the dispatch queue and the
 later writes of the trimmed load. The fifth case below is that state in the
-RTL. The last two cases bring the RTL into the states of the cover points
+RTL. The next two cases bring the RTL into the states of the cover points
 for a queued load with its data in the buffer and for a squash of queued
 loads that hold the whole buffer.
+
+The version that commits, traps and stops stores and adds in the dispatch
+queue and restarts the program after a trap found one violation in its first
+form. A load that trapped was marked committed, the add chained on it became
+the oldest uncommitted instruction in the same cycle, and the undo log freed
+the add's entry before the squash, so the add's write to ``vb`` survived the
+trap. Rule 20 removed it, and the last case below drives the RTL through the
+same cycle. The final version finds no violation.
 
 .. list-table::
    :header-rows: 1
@@ -360,16 +414,31 @@ loads that hold the whole buffer.
      - The squash frees the buffer, and the re-issued LMUL 8 loads and the
        LMUL 8 load after them complete and match the model.
      - 16, 17
+   * - ``trap_restores_younger_writer``
+     - An LMUL 8 FP64 ``vfdiv.vv`` and a ``vmv.x.s`` of its last register,
+       which stays uncommitted until the divide writes it. Behind them
+       ``vle32.v v4`` at vl 16, whose element 8 is the first on an unmapped
+       page, and ``vadd.vv v8, v4, v4``, which writes group 0 of v8 through
+       the undo log while the move waits.
+     - Once the move commits, the load traps with cause 13 and vstart 8. At
+       the trap response v8 holds its old value in every element and v4
+       holds the loaded elements 0 to 7.
+     - 20
 
 Planted faults
 --------------
 
 To show that every property can fail, we applied one fault at a time to a
 copy of a model outside the repository and ran the checker on it. Every fault
-below was caught, in under 300 s and 400,000 states. A queued load that
-writes its beats into the register file before it holds a slot is not
-caught, because nothing in the program reads ``vc`` and the undo log
-restores those writes on a squash.
+below was caught but one, which is marked. The pipeline faults were applied
+to the current model while it still ran windows of two and three slots with
+an undo log of two entries, except the store beat sent before commit, which
+was applied to the final model. The faults marked "earlier version" were
+applied to the pipeline model before the commit from the dispatch queue and
+the restart were added, and were not repeated on the current one. A queued
+load that wrote its beats into the register file before it held a slot was
+not caught by that version, because nothing read ``vc`` and the undo log
+restored those writes on a squash.
 
 .. list-table::
    :header-rows: 1
@@ -379,30 +448,16 @@ restores those writes on a squash.
      - property that fired
    * - store buffer releases an entry without its element commit (messages)
      - invariant on released entries
-   * - store beat sent for a translated element before commit (pipeline)
-     - no store beat carries an uncommitted element
    * - beats above a failed element written to the register (messages)
      - state after trap equals elements 0 to vstart-1
-   * - undo restore oldest entry first (pipeline)
-     - state after trap equals elements 0 to vstart-1
-   * - restore starts one cycle after the squash (pipeline)
-     - state after trap equals elements 0 to vstart-1
-   * - a committed element sent twice (pipeline)
-     - element written twice
    * - retirement response not held behind older ones (messages)
      - retirement responses in program order
-   * - operand check uses pending bits already cleared this cycle (pipeline)
-     - chained reader saw a group before its producer wrote it
    * - overlap check against every store entry (messages)
-     - deadlock
-   * - WAR check against younger readers as well (pipeline)
      - deadlock
    * - issue not dropped between squash and trap response (messages)
      - deadlock
    * - issue queue not flushed by the squash (messages)
      - deadlock
-   * - logged write granted with the undo log full (pipeline)
-     - undo log within its depth
    * - fault-only-first load traps at element 1 (messages)
      - fault-only-first load never traps past element 0
    * - interrupt stop applied to a scalar-returning instruction (messages)
@@ -413,16 +468,48 @@ restores those writes on a squash.
      - stale TLB entry at shootdown ack
    * - fence ack without waiting for B (messages)
      - fence acknowledged with an older write outstanding
-   * - commit and trap outside the window (pipeline)
-     - memory differs from elements 0 to vstart-1
+   * - store-address entries past the cut point kept at a trap or stop
+       (pipeline, with the invariant on the cut point left out)
+     - deadlock
+   * - reads past the cut point dropped without returning their buffer beats
+       (pipeline)
+     - load buffer beats match the reservations
    * - squash frees only the buffer beats still in flight (pipeline)
      - load buffer beats match the reservations
-   * - squash keeps the dispatch queue (pipeline)
+   * - a read waits only for uncommitted entries of older stores (pipeline)
+     - register state differs from elements 0 to vstart-1
+   * - squash also removes the queued instructions older than the trapping
+       one (pipeline)
+     - committed instruction squashed
+   * - undo entries freed in the squash cycle (pipeline)
+     - chained reader saw a group before its producer wrote it, in the
+       restart
+   * - a queued add stopped by the interrupt still executes (pipeline)
+     - not caught, because the restart repeats the add with the same result
+       and registers are compared only when the run ends
+   * - store beat sent for a translated element before commit (pipeline)
+     - no store beat carries an uncommitted element
+   * - store beat sent for a translated element before commit (pipeline,
+       earlier version)
+     - no store beat carries an uncommitted element
+   * - undo restore oldest entry first (pipeline, earlier version)
+     - state after trap equals elements 0 to vstart-1
+   * - restore starts one cycle after the squash (pipeline, earlier version)
+     - state after trap equals elements 0 to vstart-1
+   * - a committed element sent twice (pipeline, earlier version)
+     - element written twice
+   * - operand check uses pending bits already cleared this cycle (pipeline,
+       earlier version)
+     - chained reader saw a group before its producer wrote it
+   * - WAR check against younger readers as well (pipeline, earlier version)
      - deadlock
-   * - store data read from the dispatch queue (pipeline)
+   * - logged write granted with the undo log full (pipeline, earlier
+       version)
+     - undo log within its depth
+   * - squash keeps the dispatch queue (pipeline, earlier version)
+     - deadlock
+   * - store data read from the dispatch queue (pipeline, earlier version)
      - store read its data before the producer wrote it
-   * - last-slot rule left out (pipeline)
-     - cover point "store translated before it holds a slot" not hit
 
 What the models leave out
 -------------------------
@@ -433,27 +520,36 @@ What the models leave out
 - Interrupt, fence and shootdown never meet in one run of the message model.
   Each of them meets traps, kills, bus errors and MMU faults.
 - Tags are never reused within a run, and neither the issue queue nor the
-  two-slot window ever fills in the message model. The pipeline model covers
-  the stalls that a full undo log and a full write-back queue cause.
+  two-slot window ever fills in the message model. No instruction waits in
+  the dispatch queue there, so commit from the dispatch queue is checked by
+  the pipeline model alone. The pipeline model also covers the stalls that a
+  full undo log and a full write-back queue cause.
 - Elements never straddle a page, loads and stores use one beat per element,
-  and segment accesses are not modelled.
+  and segment accesses are not modelled, so neither the cut point inside a
+  segment nor a burst cut to the committed bytes is checked.
 - The message model keeps one TLB entry per page and no ASID, and a
   shootdown always flushes every entry.
-- The undo log limits of 5 and 6 entries, which the model checked before the
-  run-ahead was added, are left out to keep the run near two minutes.
+- The pipeline model was cut to fit the time limit with the restart added:
+  two elements per instruction instead of four, windows of two and four
+  slots instead of four and five, and undo logs of one and three entries
+  instead of four and seven. The interrupt request rises only before the first trap, so
+  the restart meets faults and bus errors but no interrupt. In an earlier
+  form of the model with the window of two alone, interrupts in the restart
+  took the state count from 78,173 to 206,582.
 - The pipeline model has one fixed program. It has no MUL, FPU or PERM unit,
   no scalar-returning instruction, no fault-only-first load, no v0 mask and
   no read-port conflicts, and the ALU takes one cycle. Long-running units
-  appear only as held write-back grants.
-- The run-ahead is modelled with a window of four or five slots, a dispatch
-  queue that holds what the window does not (at most four instructions), a
-  load buffer of two beats with one beat per element, and no store-address
-  queue or AXI write path. Masked and indexed accesses, which wait for a slot
-  before address generation, are not modelled.
-- The interrupt stops only memory instructions. An arithmetic instruction
-  that is the oldest uncommitted one while queued is not stopped before it
-  starts, and fence and shootdown drains are left to the message model.
+  appear only as held write-back grants. A fault-only-first trim, which
+  releases work past its cut point like a trap, is not checked.
+- The dispatch queue holds whatever the window does not, the load buffer has
+  two beats with one beat per element, and every translated store element
+  gets a store-address entry with no limit on their number. The B response
+  comes in the cycle after its W beat. Masked and indexed accesses, which
+  wait for a slot before address generation, are not modelled.
+- The whole program is in the dispatch queue from the first cycle, so the
+  next instruction to dispatch is never stopped before it starts. Fence and
+  shootdown drains are left to the message model.
 - Store data in the pipeline model is read after the producer's write, and
-  AXI write latency and B responses are left to the message model.
+  AXI write latency and B errors are left to the message model.
 - ECC, poison and the scrubber are not modelled.
 - Reset is not modelled. Each run starts from the reset state.
