@@ -351,7 +351,8 @@ form. A load that trapped was marked committed, the add chained on it became
 the oldest uncommitted instruction in the same cycle, and the undo log freed
 the add's entry before the squash, so the add's write to ``vb`` survived the
 trap. Rule 20 removed it, and the last case below drives the RTL through the
-same cycle. The final version finds no violation.
+same cycle. That test passes on the current design in ``make
+test-directed``. The final version of the model finds no violation.
 
 .. list-table::
    :header-rows: 1
