@@ -1011,3 +1011,13 @@ Neither script is part of a make target.
        result is not observed there. The older kinds keep this so that their
        listed programs do not change.
      - Review of generated programs.
+   * - The pipeline model has no fault-only-first load and no segment access,
+       so the release at a fault-only-first trim and the cut point inside a
+       segment are checked only by the top-level tests
+       ``cq_fof_trim_release``, ``cq_seg_fault_queue`` and
+       ``cq_seg_store_page``.
+     - Review of the pipeline model.
+   * - The pipeline model compares registers and memory only when a run
+       ends. An add that is stopped before it starts but still executes is
+       not caught, because the restart repeats it with the same result.
+     - Planted fault in the pipeline model.
