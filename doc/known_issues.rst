@@ -716,12 +716,13 @@ Weaknesses
      - Harness design.
    * - The interface specification does not say where the v0 copy of a bank
        keeps each word. The soak takes the word of v0 row ``r`` and lane
-       ``l`` at address ``r * LANES + l``, which is the lane number in PV-A,
-       where v0 has one row per bank. In PV-E, where it has two, the
-       uncorrectable records of the v0 copy in ``top_e_soak.list`` name the
-       words that the soak flipped, which they would not under the other
-       order.
-     - PV-E bit-flip soak.
+       ``l`` at address ``r * LANES + l`` and checks it in every run: each
+       64 cycles, once v0 has not been written for 16 cycles, every word of
+       the v0 copies that holds no flip and no poison must equal the v0 word
+       that the write monitor saw for that place, or the run fails. A run
+       in which v0 is never quiet checks nothing, and the count of matched
+       words is printed with the soak figures.
+     - Bit-flip soak design.
    * - The soak reads the v0 copy back through the write monitor's DPI
        function, which reaches into the register file by its instance path
        (``u_vrf.g_bank[b].u_bank.u_v0_copy``), so a renamed instance stops
@@ -763,11 +764,15 @@ Weaknesses
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.
      - Review of the FPU testbench.
-   * - Under the soak, the flags update of an FP instruction is still
-       compared with the model's flags for clean operands, although a
-       poisoned operand may change them, so the random FP programs do not
-       run under the soak. ``poison_fmv_store`` takes the root of 2.0, which
-       is inexact with the error and without it.
+   * - The interface specification does not say which flags an FP
+       instruction raises on a poisoned operand. Under the soak a flags
+       update may therefore differ from the model when a register of its
+       operand groups (vs2, vs1 of the .vv forms, vd of the multiply-add
+       forms, and v0 when masked) may have held poison between its accept
+       and the update. The soak counts such updates and compares every other
+       one. It takes whole groups, and widening and narrowing operands at
+       twice the group, so it excuses some updates whose instruction never
+       read the poisoned word.
      - Harness design.
    * - ``+poison_at`` holds the vector instruction at the named address until
        the core model has no vector instruction in flight. The program must

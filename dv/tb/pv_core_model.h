@@ -217,6 +217,7 @@ class CoreModel {
   uint64_t mask_drops = 0;     // poisoned v0 words whose store elements the model dropped
   uint64_t data_drops = 0;     // store bytes the model dropped for poisoned data
   uint64_t unsure_stores = 0;  // stores whose v0 poison changed while they ran
+  uint64_t flags_excused = 0;  // flags updates that differ after a possibly poisoned operand
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
@@ -230,6 +231,8 @@ class CoreModel {
   // a masked access met
   std::function<std::vector<unsigned>(uint64_t since)> v0_states;
   std::function<unsigned(unsigned reg, unsigned word, uint64_t since)> data_state;
+  // Whether one of a set of registers may have held poison since a cycle
+  std::function<bool(uint32_t regs, uint64_t since)> regs_may_be_poisoned;
   // Whether an older retired instruction still has to write the word
   std::function<bool(unsigned reg, unsigned word)> data_pending;
   std::function<void(unsigned word, uint64_t since)> on_v0_read;
@@ -391,7 +394,7 @@ class CoreModel {
 #endif
     if (top_.rsp_valid_o && top_.rsp_ready_i) on_response();
     if (!flags_expected_.empty() && !top_.flags_pending_o)
-      report_.error(cycle_, "flags_pending_o low while tag " + std::to_string(flags_expected_.front().first) +
+      report_.error(cycle_, "flags_pending_o low while tag " + std::to_string(flags_expected_.front().tag) +
                                 " owes its flags update");
   }
 
@@ -454,7 +457,15 @@ class CoreModel {
   bool probe_after_reset_ = true;
   bool probe_wanted_ = false;
   bool offer_now_ = false;
-  std::deque<std::pair<unsigned, unsigned>> flags_expected_;  // tag and fflags, in program order
+  // Flags owed in program order. An FP instruction whose operands may have
+  // been poisoned since its accept may raise any flags.
+  struct FlagsOwed {
+    unsigned tag;
+    unsigned fflags;
+    uint32_t sources;  // vector registers that its operands span
+    uint64_t since;
+  };
+  std::deque<FlagsOwed> flags_expected_;
   unsigned accrued_ = 0;  // flags received since the hart last wrote fflags
   std::vector<uint32_t> recent_;
   bool log_draining_ = false;
@@ -874,12 +885,15 @@ class CoreModel {
         report_.error(cycle_, "flags update for tag " + std::to_string(tag) + " with none owed");
         return;
       }
-      const auto expected = flags_expected_.front();
+      const FlagsOwed expected = flags_expected_.front();
       flags_expected_.pop_front();
-      if (expected.first != tag || expected.second != fflags)
+      const bool unsure = expected.fflags != fflags && expected.sources && regs_may_be_poisoned &&
+                          regs_may_be_poisoned(expected.sources, expected.since);
+      if (unsure) ++flags_excused;
+      if (expected.tag != tag || (expected.fflags != fflags && !unsure))
         report_.error(cycle_, "flags update tag " + std::to_string(tag) + " fflags " + std::to_string(fflags) +
-                                  ", expected tag " + std::to_string(expected.first) + " fflags " +
-                                  std::to_string(expected.second));
+                                  ", expected tag " + std::to_string(expected.tag) + " fflags " +
+                                  std::to_string(expected.fflags));
       hart_.fcsr |= fflags & 0x1f;
       accrued_ |= fflags & 0x1f;
       return;
@@ -1040,7 +1054,7 @@ class CoreModel {
       report_.error(cycle_, "vsetvl retired without an early result at " + where);
     check_csr_state(rsp_vl, where);
 
-    if (out.is_fp) flags_expected_.push_back({entry.tag, out.fflags});
+    if (out.is_fp) flags_expected_.push_back({entry.tag, out.fflags, fp_sources(entry.insn), entry.accept_cycle});
     if (entry.waited && wait_active_ && entry.tag == wait_tag_ && !wait_ready_) {
       wait_ready_ = true;
       wait_value_ = rsp_scalar;
@@ -1132,6 +1146,29 @@ class CoreModel {
       out.writes = std::move(writes);
     }
     return out;
+  }
+
+  // Vector registers whose data can reach the flags of an FP instruction:
+  // vs2, vs1 of the .vv forms, vd of the multiply-add forms and v0 when
+  // masked. Widening and narrowing operands span twice the group.
+  uint32_t fp_sources(uint32_t insn) const {
+    const unsigned funct3 = (insn >> 12) & 7;
+    const unsigned funct6 = insn >> 26;
+    const unsigned group = model_.lmul_log2() > 0 ? 1u << model_.lmul_log2() : 1u;
+    const bool wide_vs2 = (funct6 >= 0x34 && funct6 <= 0x37) || funct6 == 0x12;
+    const bool reduction = funct6 == 0x01 || funct6 == 0x03 || funct6 == 0x05 || funct6 == 0x07 ||
+                           funct6 == 0x31 || funct6 == 0x33;
+    const bool unary = funct6 == 0x10 || funct6 == 0x12 || funct6 == 0x13;
+    const bool multiply_add = (funct6 >= 0x28 && funct6 <= 0x2f) || funct6 >= 0x3c;
+    uint32_t regs = 0;
+    const auto span = [&](unsigned first, unsigned count) {
+      for (unsigned reg = first; reg < std::min(32u, first + count); ++reg) regs |= 1u << reg;
+    };
+    span((insn >> 20) & 31, wide_vs2 ? 2 * group : group);
+    if (funct3 == 1 && !unary) span((insn >> 15) & 31, reduction ? 1 : group);
+    if (multiply_add) span((insn >> 7) & 31, funct6 >= 0x3c ? 2 * group : group);
+    if (!((insn >> 25) & 1)) regs |= 1;
+    return regs;
   }
 
   // Registers of the data group of a store

@@ -8,6 +8,7 @@
 #include <utility>
 #include <vector>
 
+#include "pv_refmodel.h"
 #include "pv_tb_util.h"
 
 namespace pv {
@@ -50,7 +51,11 @@ class Soak {
   static constexpr unsigned ROWS = 32 * REG_ROWS;
   static constexpr unsigned POISON_BIT = DATA_BITS;
 
-  // The v0 copy of a bank holds the rows of v0 in that bank, one word per lane.
+  static constexpr uint64_t V0_QUIET_CYCLES = 16;  // v0 copies are compared this long after a v0 write
+
+  // The v0 copy of a bank holds the rows of v0 in that bank, one word per
+  // lane. The interface specification does not say so, so check_v0_copies()
+  // holds every run to it.
   static unsigned v0_address(unsigned row, unsigned lane) { return row * LANES + lane; }
 
   // A register-file word seen over a stretch of cycles
@@ -62,11 +67,14 @@ class Soak {
   std::function<bool(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> flip_bit;
   // Reads one stored bit of any copy; -1 when it cannot be reached.
   std::function<int(unsigned bank, unsigned copy, unsigned lane, unsigned address, unsigned bit)> peek_bit;
+  // Lane word k of v0 as the write monitor saw it; false while it is poisoned.
+  std::function<bool(unsigned word, uint64_t &data)> v0_word;
 
   uint64_t interval = 0;      // cycles between flips, 0 when off
   unsigned double_every = 0;  // every n-th flip is a double-bit error
   int only_copy = -1;         // flips in one copy only, for directed runs
   uint64_t singles = 0, doubles = 0, corrected = 0, uncorrectable = 0, dropped = 0, overwritten = 0, rewritten = 0;
+  uint64_t v0_copy_matches = 0;  // words of the v0 copies found to hold their v0 word
 
   bool directed = false;      // only the flips placed by poison_word, with every soak check on
 
@@ -106,6 +114,9 @@ class Soak {
 
   void reset() {
     std::fill(poison_until_, poison_until_ + 32, 0);
+    v0_written_ = 0;
+    v0_copy_matches = 0;
+    v0_copy_failed_ = false;
     for (auto &history : v0_history_) history.clear();
     for (auto &history : word_history_) history.clear();
     poison_writes_.clear();
@@ -116,7 +127,10 @@ class Soak {
 
   void tick(bool inject_flips) {
     if (!enabled() || cycle_ == 0) return;
-    if (cycle_ % 64 == 0) look_for_rewrites();
+    if (cycle_ % 64 == 0) {
+      look_for_rewrites();
+      check_v0_copies();
+    }
     sample_v0();
     if (inject_flips && interval && cycle_ % interval == 0) inject();
   }
@@ -173,6 +187,7 @@ class Soak {
 
   void on_poison(unsigned reg, bool poisoned) {
     if (reg >= 32) return;
+    if (reg == 0) v0_written_ = cycle_;
     if (poisoned) poison_until_[reg] = ~0ull;
     else if (poison_until_[reg] == ~0ull) poison_until_[reg] = cycle_;
   }
@@ -319,6 +334,8 @@ class Soak {
   std::vector<uint64_t> poison_writes_;  // cycles of poisoned register writes and store drops
   std::vector<uint64_t> fatal_records_;  // cycles of uncorrectable records
   History v0_history_[REG_WORDS];
+  uint64_t v0_written_ = 0;
+  bool v0_copy_failed_ = false;
   History word_history_[32 * REG_WORDS];
 
   static WordState state_over(const History &history, uint64_t since, uint64_t until = ~0ull) {
@@ -339,6 +356,34 @@ class Soak {
 
   static unsigned address_of(const Flip &flip) {
     return flip.copy == V0_COPY ? v0_address(flip.row, flip.lane) : flip.row;
+  }
+
+  // Once v0 has been quiet for a while, every word of the v0 copies that
+  // holds no flip and no poison must equal the v0 word the soak places there.
+  void check_v0_copies() {
+    if (!v0_word || v0_copy_failed_ || cycle_ < v0_written_ + V0_QUIET_CYCLES) return;
+    for (unsigned word = 0; word < REG_WORDS; ++word) {
+      const unsigned group = word / LANES;
+      const unsigned bank = group % BANKS;
+      const unsigned address = v0_address(group / BANKS, word % LANES);
+      uint64_t data = 0;
+      if (!v0_word(word, data) || peek_bit(bank, V0_COPY, 0, address, POISON_BIT) != 0) continue;
+      const bool flipped = std::any_of(flips_.begin(), flips_.end(), [&](const Flip &flip) {
+        return !flip.clean && flip.copy == V0_COPY && holds(flip, 0, word);
+      });
+      if (flipped) continue;
+      uint64_t stored = 0;
+      for (unsigned bit = 0; bit < DATA_BITS; ++bit)
+        stored |= uint64_t(peek_bit(bank, V0_COPY, 0, address, bit) == 1) << bit;
+      if (stored == data) {
+        ++v0_copy_matches;
+        continue;
+      }
+      report_.error(cycle_, "word " + std::to_string(address) + " of the v0 copy of bank " + std::to_string(bank) +
+                                " holds " + hex(stored) + ", where v0 word " + std::to_string(word) + " is " + hex(data));
+      v0_copy_failed_ = true;
+      return;
+    }
   }
 
   bool v0_poisoned(unsigned word) const {

@@ -211,6 +211,11 @@ class Testbench {
     soak = &soak_;
     soak_.flip_bit = flip_register_bit;
     soak_.peek_bit = peek_register_bit;
+    soak_.v0_word = [](unsigned word, uint64_t &data) {
+      data = 0;
+      std::memcpy(&data, &shadow[word * LANE_BYTES], LANE_BYTES);
+      return !shadow_poison[word];
+    };
     core_.on_log_record = [this](uint64_t info, uint64_t address) { on_log_record(info, address); };
     core_.index_may_be_poisoned = [this](uint32_t insn, uint64_t since) {
       return index_may_be_poisoned(insn, since);
@@ -275,6 +280,11 @@ class Testbench {
     };
     writes_.word_may_be_poisoned = [this](unsigned word, uint64_t since, uint64_t until) {
       return soak_.data_state(word / Soak::REG_WORDS, word % Soak::REG_WORDS, since, until) != Soak::WORD_CLEAN;
+    };
+    core_.regs_may_be_poisoned = [this](uint32_t regs, uint64_t since) {
+      for (unsigned reg = 0; reg < 32; ++reg)
+        if (((regs >> reg) & 1) && soak_.may_be_poisoned(reg, since)) return true;
+      return false;
     };
     writes_.on_bus_write = [this](uint64_t pa, uint8_t value) {
       if (memory_.contains(pa)) memory_.bytes[pa - RAM_BASE] = value;
@@ -755,12 +765,12 @@ class Testbench {
     if (top.err_irq_o) report.error(cycle, "error interrupt still high after the log was drained");
     std::printf("INFO soak: %llu single and %llu double flips, %llu corrected and %llu uncorrectable records, "
                 "%llu dropped store elements, %llu flips overwritten, %llu rewritten, %llu log reads, "
-                "%llu records lost\n",
+                "%llu records lost, %llu v0 copy words matched\n",
                 (unsigned long long)soak_.singles, (unsigned long long)soak_.doubles,
                 (unsigned long long)soak_.corrected, (unsigned long long)soak_.uncorrectable,
                 (unsigned long long)soak_.dropped, (unsigned long long)soak_.overwritten,
                 (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads,
-                (unsigned long long)core_.records_lost);
+                (unsigned long long)core_.records_lost, (unsigned long long)soak_.v0_copy_matches);
     return true;
   }
 
@@ -848,10 +858,10 @@ class Testbench {
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
                   "with a v0 word that changed, %llu bytes that may be poisoned never written, %llu masked loads "
-                  "trapped on a poisoned v0 word\n",
+                  "trapped on a poisoned v0 word, %llu flags updates that differ after a possibly poisoned operand\n",
                   (unsigned long long)core_.data_drops, (unsigned long long)core_.mask_drops,
                   (unsigned long long)core_.unsure_stores, (unsigned long long)writes_.excused_bytes,
-                  (unsigned long long)core_.poison_traps);
+                  (unsigned long long)core_.poison_traps, (unsigned long long)core_.flags_excused);
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;
