@@ -1139,8 +1139,30 @@ class Generator:
                 self.arith(simple_only=True)
 
     # PROGRAM
+    # LONG COMMITTED WORK
+    # An LMUL 8 divide, square root or ordered sum commits at once and runs
+    # for hundreds of cycles, and a few short instructions behind it fill the
+    # window, so the memory instructions that follow wait in the dispatch
+    # queue with their faults, bus errors and interrupts.
+    def long_work(self):
+        sew, lmul = self.sew, self.lmul
+        dest, first, second = self.rng.sample([8, 16, 24], 3)
+        self.emit("li a1, 4096")
+        self.emit("vsetvli a2, a1, e32, m8, ta, ma")
+        op = self.rng.choice(["vfdiv", "vfsqrt", "vdivu", "vfredosum"])
+        if op == "vfsqrt":
+            self.emit(f"vfsqrt.v v{dest}, v{first}")
+        elif op == "vfredosum":
+            self.emit(f"vfredosum.vs v{dest}, v{first}, v{second}")
+        else:
+            self.emit(f"{op}.vv v{dest}, v{first}, v{second}")
+        self.emit("vsetvli a2, a1, e32, m1, ta, ma")
+        for _ in range(self.rng.randrange(8)):
+            self.emit(f"vadd.vv v{self.rng.randrange(1, 8)}, v{self.rng.randrange(32)}, v{self.rng.randrange(32)}")
+        self.vset(sew, lmul)
+
     def program(self, kind, count):
-        self.fault_rate = 0.25 if kind in ("mem", "mix") or kind in EXTENDED_KINDS else 0.0
+        self.fault_rate = 0.25 if kind in ("mem", "mix", "memqueue") or kind in EXTENDED_KINDS else 0.0
         out = [".include \"pv_env.inc\"", f"PV_PROLOGUE {self.rng.getrandbits(63) | 1:#x}", ""]
         self.emit("li a0, DATA_BASE")
         self.emit("csrr a1, vlenb")
@@ -1156,6 +1178,9 @@ class Generator:
                 self.extended_step(kind)
                 if self.faults >= 40:
                     self.fault_rate = 0.0
+                continue
+            if kind == "memqueue" and self.rng.random() < 0.08:
+                self.long_work()
                 continue
             roll = self.rng.random()
             if roll < 0.10:
@@ -1191,7 +1216,8 @@ class Generator:
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--kind", choices=["int", "mem", "mix", "mul", "perm", "fp"] + sorted(EXTENDED_KINDS), required=True)
+    parser.add_argument("--kind", choices=["int", "mem", "mix", "mul", "perm", "fp", "memqueue"] + sorted(EXTENDED_KINDS),
+                        required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=300)
     parser.add_argument("--vlen", type=int, default=512)
@@ -1204,7 +1230,7 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     elen = args.elen or (64 if args.vlen >= 512 else 32)
-    codes = {"int": 1, "mem": 2, "mix": 3, "mul": 4, "perm": 5, "fp": 6}
+    codes = {"int": 1, "mem": 2, "mix": 3, "mul": 4, "perm": 5, "fp": 6, "memqueue": 19}
     codes.update(EXTENDED_KINDS)
     generator = Generator(args.seed * 1000003 + codes[args.kind], args.vlen, elen)
     generator.arith_restart = args.arith_restart
