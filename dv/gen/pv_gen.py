@@ -1138,7 +1138,6 @@ class Generator:
             else:
                 self.arith(simple_only=True)
 
-    # PROGRAM
     # LONG COMMITTED WORK
     # An LMUL 8 divide, square root or ordered sum commits at once and runs
     # for hundreds of cycles, and a few short instructions behind it fill the
@@ -1161,6 +1160,7 @@ class Generator:
             self.emit(f"vadd.vv v{self.rng.randrange(1, 8)}, v{self.rng.randrange(32)}, v{self.rng.randrange(32)}")
         self.vset(sew, lmul)
 
+    # PROGRAM
     def program(self, kind, count):
         self.fault_rate = 0.25 if kind in ("mem", "mix", "memqueue") or kind in EXTENDED_KINDS else 0.0
         out = [".include \"pv_env.inc\"", f"PV_PROLOGUE {self.rng.getrandbits(63) | 1:#x}", ""]
