@@ -407,6 +407,24 @@ Failing tests
        window of committed FP instructions reports its trap only once it has
        a slot, 582 and 654 cycles after the faulting response or the last
        read beat. The lines of the same programs without the limit pass.
+   * - ``make test-directed``, the ``known case cq_irq_queued_load`` lines
+       with ``+irq_at_mmu_req=1``.
+     - The queued LMUL 4 load behind a window of committed FP instructions
+       has its first page in the TLB and waits for the MMU to translate its
+       second page when the interrupt request is forced, so it must stop at
+       element 32. It is not stopped in the dispatch queue. It and the
+       instructions behind it complete, and the interrupt is taken at the
+       CSR read that ends the program with vstart 0, 633 cycles after the
+       request (629 with the second seed).
+   * - ``make test-directed`` and ``make test-top-e``, the ``known gen
+       memqueue`` lines of ``top_directed.list`` and
+       ``top_e_directed.list``.
+     - The checker assertion ``a_no_stop`` fails in the ALU, the FPU or the
+       multiply unit of both builds. An interrupt stop names a slot that the
+       unit holds, although only loads, stores and instructions that have
+       not started may be stopped. Without interrupts the PV-E seed 1
+       program passes. The run ends at the assertion, so what the core
+       would have seen is not known.
 
 Weaknesses
 ----------
@@ -833,12 +851,13 @@ Weaknesses
      - Harness design.
    * - The interface specification does not say where the v0 copy of a bank
        keeps each word. The soak takes the word of v0 row ``r`` and lane
-       ``l`` at address ``r * LANES + l``, which is the lane number in PV-A,
-       where v0 has one row per bank. In PV-E, where it has two, the
-       uncorrectable records of the v0 copy in ``top_e_soak.list`` name the
-       words that the soak flipped, which they would not under the other
-       order.
-     - PV-E bit-flip soak.
+       ``l`` at address ``r * LANES + l`` and checks it in every run: each
+       64 cycles, once v0 has not been written for 16 cycles, every word of
+       the v0 copies that holds no flip and no poison must equal the v0 word
+       that the write monitor saw for that place, or the run fails. A run
+       in which v0 is never quiet checks nothing, and the count of matched
+       words is printed with the soak figures.
+     - Bit-flip soak design.
    * - The soak reads the v0 copy back through the write monitor's DPI
        function, which reaches into the register file by its instance path
        (``u_vrf.g_bank[b].u_bank.u_v0_copy``), so a renamed instance stops
@@ -880,11 +899,15 @@ Weaknesses
        estimate instructions against the Python reference written for the
        estimate block's own test, not an outside library.
      - Review of the FPU testbench.
-   * - Under the soak, the flags update of an FP instruction is still
-       compared with the model's flags for clean operands, although a
-       poisoned operand may change them, so the random FP programs do not
-       run under the soak. ``poison_fmv_store`` takes the root of 2.0, which
-       is inexact with the error and without it.
+   * - The interface specification does not say which flags an FP
+       instruction raises on a poisoned operand. Under the soak a flags
+       update may therefore differ from the model when a register of its
+       operand groups (vs2, vs1 of the .vv forms, vd of the multiply-add
+       forms, and v0 when masked) may have held poison between its accept
+       and the update. The soak counts such updates and compares every other
+       one. It takes whole groups, and widening and narrowing operands at
+       twice the group, so it excuses some updates whose instruction never
+       read the poisoned word.
      - Harness design.
    * - ``+poison_at`` holds the vector instruction at the named address until
        the core model has no vector instruction in flight. The program must
