@@ -99,5 +99,7 @@ rtl/commit/pv_commit_scan.sv
 rtl/commit/pv_commit_rsp.sv
 rtl/commit/pv_commit_arch.sv
 rtl/commit/pv_commit_end.sv
+rtl/commit/pv_commit_slot.sv
+rtl/commit/pv_commit_rq.sv
 rtl/commit/pv_commit.sv
 rtl/top/pv_vpu_a.sv

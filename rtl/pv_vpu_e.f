@@ -91,6 +91,7 @@ rtl/lsu/pv_lsu_agen.sv
 rtl/lsu/pv_lsu_issue.sv
 rtl/lsu/pv_lsu.sv
 rtl/range/pv_range.sv
+rtl/tcm/pv_tcm_st.sv
 rtl/tcm/pv_tcm.sv
 rtl/commit/pv_commit_undo.sv
 rtl/commit/pv_commit_fence.sv
@@ -98,5 +99,7 @@ rtl/commit/pv_commit_scan.sv
 rtl/commit/pv_commit_rsp.sv
 rtl/commit/pv_commit_arch.sv
 rtl/commit/pv_commit_end.sv
+rtl/commit/pv_commit_slot.sv
+rtl/commit/pv_commit_rq.sv
 rtl/commit/pv_commit.sv
 rtl/top/pv_vpu_e.sv

@@ -208,9 +208,9 @@ module pv_commit_chk
     end
   end
 
-  // NOTHING COMMITS OUTSIDE THE WINDOW
-  // A queued instruction may commit unless it is a store or returns a scalar,
-  // which both need their window slot first.
+  // NO SCALAR RESULT COMMITS OUTSIDE THE WINDOW
+  // A queued instruction may commit unless it returns a scalar, which needs
+  // its window slot to read its sources first.
   logic queued_commit_ok;
 
   always_comb begin
@@ -218,7 +218,7 @@ module pv_commit_chk
     for (int k = 0; k < RQ_DEPTH; k++) begin
       if (commit_now[k] && rq_slotted[order_index[k]] &&
           MID_W'(rq_mid[order_index[k]] - head_ptr) >= MID_W'(tail_ptr - head_ptr) &&
-          (rq_store[order_index[k]] || rq_scalar_ret[order_index[k]])) begin
+          rq_scalar_ret[order_index[k]]) begin
         queued_commit_ok = 1'b0;
       end
     end
@@ -226,7 +226,7 @@ module pv_commit_chk
 
   a_queued_commit :
   assert property (@(posedge clk_i) disable iff (rst_i) queued_commit_ok)
-  else $error("a queued store or scalar-returning instruction committed without a window slot");
+  else $error("a queued scalar-returning instruction committed without a window slot");
 
   // PROGRESS
   // Once the oldest uncommitted slot can commit or trap (completed, or its

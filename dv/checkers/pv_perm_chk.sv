@@ -119,7 +119,7 @@ bind pv_perm pv_common_unit_chk #(
     .cpl          (cpl.cpl),
     .squash_valid (ctl.squash_valid),
     .squash_mask  (ctl.squash_mask),
-    .stop_valid   (ctl.stop_valid),
+    .stop_valid   (ctl.stop_valid && ctl.oldest_uc_valid),
     .stop_slot    (ctl.stop_slot),
     .wbq_reserve  (u_wbq.reserve_i),
     .wbq_room     (u_wbq.room_o),

@@ -47,8 +47,8 @@ bind pv_tcm pv_tcm_cov u_tcm_cov (
     .reads_outstanding(rd_bursts != '0),
     .pending_full     (pq_count == (PEND_W + 1)'(PENDING)),
     .read_buffer_full (rb_count == (RB_W + 1)'(RB_DEPTH)),
-    .store_bursts_full(aq_count == (BURST_W + 1)'(BURSTS)),
-    .store_buffer_full(db_count == (DB_W + 1)'(DB_DEPTH)),
+    .store_bursts_full(u_st.aq_count >= BURSTS),
+    .store_buffer_full(u_st.db_count >= DB_DEPTH),
     .read_error       (tcm_rsp_valid_i && tcm_rsp_err_i && rsp_read),
     .write_error      (tcm_rsp_valid_i && tcm_rsp_err_i && rsp_write)
 );

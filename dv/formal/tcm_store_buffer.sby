@@ -8,7 +8,7 @@ abc bmc3
 [script]
 read_slang -D PV_BUILD_F -D SYNTHESIS -D PV_FV_STORE_BUFFER pv_pkg.sv pv_mem_if.sv pv_memctl_if.sv \
   pv_ctl_if.sv pv_sdrain_if.sv pv_err_if.sv pv_common_fifo.sv pv_common_ram_1r1w.sv \
-  pv_tcm.sv pv_tcm_st_fv.sv --top pv_tcm_st_fv
+  pv_tcm_st.sv pv_tcm.sv pv_tcm_st_fv.sv --top pv_tcm_st_fv
 prep -top pv_tcm_st_fv
 
 [files]
@@ -20,5 +20,6 @@ prep -top pv_tcm_st_fv
 ../../rtl/if/pv_err_if.sv
 ../../rtl/common/pv_common_fifo.sv
 ../../rtl/common/pv_common_ram_1r1w.sv
+../../rtl/tcm/pv_tcm_st.sv
 ../../rtl/tcm/pv_tcm.sv
 pv_tcm_st_fv.sv

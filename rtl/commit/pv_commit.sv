@@ -60,15 +60,6 @@ module pv_commit
     ST_DRAIN
   } trap_state_e;
 
-  function automatic logic [RQ_W-1:0] rq_wrap(input logic [RQ_W:0] sum);
-    return (sum >= (RQ_W + 1)'(RQ_DEPTH)) ? RQ_W'(sum - (RQ_W + 1)'(RQ_DEPTH)) : RQ_W'(sum);
-  endfunction
-
-  // Distance from a to b going forward around the queue
-  function automatic logic [RQ_W-1:0] rq_dist(input logic [RQ_W-1:0] a, input logic [RQ_W-1:0] b);
-    return (b >= a) ? RQ_W'(b - a) : RQ_W'((RQ_W + 1)'(b) + (RQ_W + 1)'(RQ_DEPTH) - (RQ_W + 1)'(a));
-  endfunction
-
   // WINDOW SLOT STATE
   logic [SLOTS-1:0] slot_valid;
   logic [SLOTS-1:0] slot_committed;
@@ -85,7 +76,7 @@ module pv_commit
   logic [SLOTS-1:0] slot_trap;
   logic [SLOTS-1:0] slot_stopped;
   logic [SLOTS-1:0] slot_trim;
-  logic [SLOTS-1:0] slot_vxsat;
+  logic [SLOTS-1:0] slot_late;  // answered before its slot, released at completion
   logic [SLOTS-1:0][TAG_W-1:0] slot_tag;
   logic [SLOTS-1:0][VL_W-1:0] slot_prog_count;  // elements translated, stores only
   logic [SLOTS-1:0][RQ_W-1:0] slot_rq_index;
@@ -94,13 +85,13 @@ module pv_commit
   logic [SLOTS-1:0][XLEN-1:0] slot_tval;
   logic [SLOTS-1:0][ELEM_W-1:0] slot_vstart;
   logic [SLOTS-1:0][XLEN-1:0] slot_scalar;
-  logic [SLOTS-1:0][4:0] slot_fflags;
   logic [SLOT_W:0] head_ptr;
 
   // RESPONSE QUEUE
   // Every dispatched instruction, slotted or not, in program order until its
   // retirement response leaves.
   logic [RQ_W-1:0] rq_head;
+  logic [RQ_W-1:0] rq_tail;
   logic [RQ_CNT_W-1:0] rq_count;
   logic [RQ_DEPTH-1:0] rq_committed;
   logic [RQ_DEPTH-1:0] rq_early;  // early result still to send
@@ -114,26 +105,20 @@ module pv_commit
   logic [RQ_DEPTH-1:0] rq_illegal;
   logic [RQ_DEPTH-1:0][31:0] rq_insn;
   logic [RQ_DEPTH-1:0] rq_windowed;  // holds its window slot
-
-  // QUEUED INSTRUCTIONS
-  // An instruction can commit and respond while it waits in the dispatch
-  // queue. Its memory id carries that state to the slot it takes later.
-  logic [MIDS-1:0] mid_entered;
-  logic [MIDS-1:0] mid_q_committed;
-  logic [MIDS-1:0] mid_q_responded;
-  logic [MIDS-1:0] mid_q_trimmed;  // trapped in the queue with elements still to write
-  logic [MIDS-1:0] mid_fp;
-  logic [MIDS-1:0] mid_commit_now;
-  logic [MIDS-1:0] mid_retire_now;
-  logic [SLOTS-1:0] slot_late;  // answered before its slot, released at completion
   logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid;
   logic [RQ_DEPTH-1:0][SLOT_W-1:0] rq_slot;
-  logic [MIDS-1:0][RQ_W-1:0] mid_rq_index;
   logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag;
   logic [RQ_DEPTH-1:0][XLEN-1:0] rq_result;
   logic [RQ_DEPTH-1:0][VL_W-1:0] rq_vl;
   vtype_t [RQ_DEPTH-1:0] rq_vtype;
   logic [RQ_DEPTH-1:0][ELEM_W-1:0] rq_vstart;
+
+  // QUEUED INSTRUCTIONS
+  logic [MIDS-1:0] mid_entered;
+  logic [MIDS-1:0] mid_q_committed;
+  logic [MIDS-1:0] mid_q_responded;
+  logic [MIDS-1:0] mid_q_trimmed;  // trapped in the queue with elements still to write
+  logic [MIDS-1:0] mid_fp;
 
   // ARCHITECTURAL STATE
   logic [VL_W-1:0] arch_vl;
@@ -196,6 +181,7 @@ module pv_commit
   logic                                 event_keep_vstart;
   logic                                 event_slotted;
   logic                                 event_queued;
+  logic                                 event_drop;
   logic        [  SLOT_W-1:0]           event_slot;
   logic        [    RQ_W-1:0]           event_index;
 
@@ -206,12 +192,12 @@ module pv_commit
     end
   end
 
-  // LOAD AT THE COMMIT POINT
-  logic q_ld_ready;
+  // ACCESS AT THE COMMIT POINT
+  logic q_ready;
 
   assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
   assign mctl.q_mid  = rq_mid[event_index];
-  assign q_ld_ready  = mctl.q_ld_end && !mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid];
+  assign q_ready     = mctl.q_end && !mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid];
 
   pv_commit_scan #(
       .RQ_DEPTH(RQ_DEPTH)
@@ -232,12 +218,14 @@ module pv_commit
       .rq_scalar_ret_i    (rq_scalar_ret),
       .rq_illegal_i       (rq_illegal),
       .rq_insn_i          (rq_insn),
-      .q_ld_done_i        (q_ld_ready && mctl.q_ld_clean),
-      .q_ld_trap_i        (q_ld_ready && mctl.q_ld_fault),
-      .q_ld_stop_i        (q_ld_ready && mctl.q_ld_stop),
-      .q_ld_cause_i       (mctl.q_ld_cause),
-      .q_ld_tval_i        (mctl.q_ld_tval),
-      .q_ld_vstart_i      (mctl.q_ld_vstart),
+      .irq_i              (irq_req_i),
+      .q_started_i        (mctl.q_started),
+      .q_done_i           (q_ready && mctl.q_clean),
+      .q_trap_i           (q_ready && mctl.q_fault),
+      .q_stop_i           (q_ready && mctl.q_stop),
+      .q_cause_i          (mctl.q_cause),
+      .q_tval_i           (mctl.q_tval),
+      .q_vstart_i         (mctl.q_vstart),
       .head_ptr_i         (head_ptr),
       .tail_ptr_i         (ctl.tail_ptr),
       .slot_valid_i       (slot_valid),
@@ -277,6 +265,7 @@ module pv_commit
       .event_keep_vstart_o(event_keep_vstart),
       .event_slotted_o    (event_slotted),
       .event_queued_o     (event_queued),
+      .event_drop_o       (event_drop),
       .event_slot_o       (event_slot),
       .event_index_o      (event_index)
   );
@@ -398,46 +387,83 @@ module pv_commit
       .retire_vstart_o(retire_vstart)
   );
 
-  // SLOT RELEASE
-  // The head slot leaves once it has committed, completed and answered, or
-  // once it has trapped and answered. At most one FP slot leaves per cycle
-  // because each pushes one flags update.
+  // SLOT STATE AND RELEASE
   logic [SLOTS-1:0] release_now;  // by slot
-  logic [ SLOT_W:0] release_count;
   logic             vxsat_set;
 
-  always_comb begin
-    logic prefix;
-    logic fp_taken;
-    prefix           = 1'b1;
-    fp_taken         = 1'b0;
-    release_now      = '0;
-    release_count    = '0;
-    flags_push       = 1'b0;
-    flags_push_tag   = '0;
-    flags_push_value = '0;
-    vxsat_set        = 1'b0;
-    for (int k = 0; k < SLOTS; k++) begin
-      logic [SLOT_W-1:0] s;
-      logic              done;
-      logic              needs_flags;
-      s           = head_ptr[SLOT_W-1:0] + SLOT_W'(k);
-      done        = slot_dead[s] || (slot_committed[s] && slot_completed[s] && slot_responded[s]);
-      needs_flags = slot_fp[s] && !slot_dead[s];
-      prefix      = prefix && slot_valid[s] && done && !(needs_flags && (fp_taken || flags_full));
-      if (prefix) begin
-        release_now[s] = 1'b1;
-        release_count  = release_count + 1'b1;
-        if (needs_flags) begin
-          fp_taken         = 1'b1;
-          flags_push       = 1'b1;
-          flags_push_tag   = slot_tag[s];
-          flags_push_value = slot_fflags[s];
-        end
-        if (!slot_dead[s] && slot_vxsat[s]) vxsat_set = 1'b1;
-      end
-    end
-  end
+  pv_commit_slot #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .NUM_CPL (NUM_CPL)
+  ) u_slot (
+      .clk_i             (clk_i),
+      .rst_i             (rst_i),
+      .disp_fire_i       (disp_fire && !disp.uop.no_slot),
+      .disp_fp_i         (disp.uop.is_fp && !disp.uop.illegal),
+      .disp_mid_i        (disp.alloc_mid),
+      .rq_tail_i         (rq_tail),
+      .enter             (enter),
+      .mid_entered_i     (mid_entered),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_data_i        (cpl_data),
+      .st_prog_valid_i   (mctl.st_prog_valid),
+      .st_prog_done_i    (mctl.st_prog_done),
+      .st_prog_slot_i    (mctl.st_prog_slot),
+      .st_prog_count_i   (mctl.st_prog_count),
+      .ld_done_valid_i   (mctl.ld_done_valid),
+      .ld_done_slot_i    (mctl.ld_done_slot),
+      .commit_now_i      (commit_now),
+      .order_index_i     (order_index),
+      .rq_slotted_i      (rq_slotted),
+      .rq_windowed_i     (rq_windowed),
+      .rq_mid_i          (rq_mid),
+      .retire_i          (retire_load),
+      .head_index_i      (head_index),
+      .head_slot_i       (head_slot),
+      .trap_sent_i       (trap_load),
+      .trap_slotted_i    (trap_slotted),
+      .trap_queued_i     (trap_queued),
+      .trap_keep_i       (trap_keep),
+      .trap_slot_i       (trap_slot),
+      .trap_mid_i        (trap_mid),
+      .squash_now_i      (squash_now),
+      .squash_mask_i     (squash_mask),
+      .squash_mids_i     (squash_mids),
+      .flags_full_i      (flags_full),
+      .release_now_o     (release_now),
+      .flags_push_o      (flags_push),
+      .flags_push_tag_o  (flags_push_tag),
+      .flags_push_value_o(flags_push_value),
+      .vxsat_set_o       (vxsat_set),
+      .head_ptr_o        (head_ptr),
+      .slot_valid_o      (slot_valid),
+      .slot_committed_o  (slot_committed),
+      .slot_completed_o  (slot_completed),
+      .slot_responded_o  (slot_responded),
+      .slot_dead_o       (slot_dead),
+      .slot_prog_done_o  (slot_prog_done),
+      .slot_ld_done_o    (slot_ld_done),
+      .slot_load_o       (slot_load),
+      .slot_store_o      (slot_store),
+      .slot_scalar_ret_o (slot_scalar_ret),
+      .slot_fp_o         (slot_fp),
+      .slot_illegal_o    (slot_illegal),
+      .slot_trap_o       (slot_trap),
+      .slot_stopped_o    (slot_stopped),
+      .slot_trim_o       (slot_trim),
+      .slot_late_o       (slot_late),
+      .slot_tag_o        (slot_tag),
+      .slot_prog_count_o (slot_prog_count),
+      .slot_rq_index_o   (slot_rq_index),
+      .slot_insn_o       (slot_insn),
+      .slot_cause_o      (slot_cause),
+      .slot_tval_o       (slot_tval),
+      .slot_vstart_o     (slot_vstart),
+      .slot_scalar_o     (slot_scalar),
+      .mid_q_committed_o (mid_q_committed),
+      .mid_q_responded_o (mid_q_responded),
+      .mid_q_trimmed_o   (mid_q_trimmed),
+      .mid_fp_o          (mid_fp)
+  );
 
   // END EVENTS
   // The mark is taken when the trap response is transferred, because the
@@ -446,7 +472,7 @@ module pv_commit
     if (trap_load) begin
       end_access <= trap_queued ? trap_keep :
           trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
-      end_store <= !trap_queued && slot_store[trap_slot];
+      end_store <= trap_queued ? rq_store[trap_index] : slot_store[trap_slot];
       end_late <= trap_queued;
       end_tag <= rq_tag[trap_index];
     end
@@ -475,202 +501,50 @@ module pv_commit
       .end_tag_o     (trim_end_tag_o)
   );
 
-  // SLOT STATE UPDATE
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      slot_valid      <= '0;
-      slot_committed  <= '0;
-      slot_completed  <= '0;
-      slot_responded  <= '0;
-      slot_dead       <= '0;
-      slot_prog_done  <= '0;
-      slot_ld_done    <= '0;
-      slot_prog_count <= '0;
-      slot_trap       <= '0;
-      slot_stopped    <= '0;
-      slot_trim       <= '0;
-      slot_late       <= '0;
-      head_ptr        <= '0;
-    end else begin
-      head_ptr <= head_ptr + release_count;
+  // RESPONSE QUEUE
+  logic rq_pop;
 
-      // completions of live slots
-      for (int u = 0; u < NUM_CPL; u++) begin
-        logic [SLOT_W-1:0] s;
-        s = cpl_data[u].slot;
-        if (cpl_valid[u] && slot_valid[s] && !slot_completed[s] && !(squash_now && squash_mask[s])) begin
-          slot_completed[s] <= 1'b1;
-          slot_trap[s]      <= cpl_data[u].trap;
-          slot_stopped[s]   <= cpl_data[u].stopped;
-          slot_trim[s]      <= cpl_data[u].trim;
-        end
-      end
+  assign rq_pop = retire_load || trap_load;
 
-      if (mctl.st_prog_valid && mctl.st_prog_done) slot_prog_done[mctl.st_prog_slot] <= 1'b1;
-      if (mctl.ld_done_valid && slot_valid[mctl.ld_done_slot])
-        slot_ld_done[mctl.ld_done_slot] <= 1'b1;
-      if (mctl.st_prog_valid) slot_prog_count[mctl.st_prog_slot] <= mctl.st_prog_count;
-
-      for (int k = 0; k < RQ_DEPTH; k++) begin
-        if (commit_now[k] && rq_windowed[order_index[k]])
-          slot_committed[rq_slot[order_index[k]]] <= 1'b1;
-      end
-
-      if (retire_load && rq_windowed[head_index]) slot_responded[head_slot] <= 1'b1;
-      if (trap_load && trap_slotted && !trap_queued) slot_dead[trap_slot] <= 1'b1;
-
-      if (squash_now) slot_valid <= slot_valid & ~(squash_mask & ~(SLOTS'(1) << trap_slot));
-      for (int s = 0; s < SLOTS; s++) begin
-        if (release_now[s]) slot_valid[s] <= 1'b0;
-      end
-
-      // new slot
-      if (enter.valid) begin
-        slot_valid[enter.uop.slot] <= 1'b1;
-        slot_committed[enter.uop.slot] <= mid_q_committed[enter.mid] || mid_commit_now[enter.mid] ||
-            mid_q_trimmed[enter.mid];
-        slot_completed[enter.uop.slot] <= 1'b0;
-        slot_responded[enter.uop.slot] <= mid_q_responded[enter.mid] || mid_retire_now[enter.mid] ||
-            mid_q_trimmed[enter.mid];
-        slot_late[enter.uop.slot] <= mid_q_trimmed[enter.mid];
-        slot_dead[enter.uop.slot] <= 1'b0;
-        slot_prog_done[enter.uop.slot] <= 1'b0;
-        slot_ld_done[enter.uop.slot] <= 1'b0;
-        slot_prog_count[enter.uop.slot] <= '0;
-        slot_trap[enter.uop.slot] <= 1'b0;
-        slot_stopped[enter.uop.slot] <= 1'b0;
-        slot_trim[enter.uop.slot] <= 1'b0;
-      end
-    end
-  end
-
-  // SLOT ATTRIBUTES AND COMPLETION DATA
-  always_ff @(posedge clk_i) begin
-    for (int u = 0; u < NUM_CPL; u++) begin
-      if (cpl_valid[u]) begin
-        slot_cause[cpl_data[u].slot]  <= cpl_data[u].cause;
-        slot_tval[cpl_data[u].slot]   <= cpl_data[u].tval;
-        slot_vstart[cpl_data[u].slot] <= cpl_data[u].vstart;
-        slot_scalar[cpl_data[u].slot] <= cpl_data[u].scalar;
-        slot_fflags[cpl_data[u].slot] <= cpl_data[u].fflags;
-        slot_vxsat[cpl_data[u].slot]  <= cpl_data[u].vxsat;
-      end
-    end
-    if (disp_fire && !disp.uop.no_slot) begin
-      mid_rq_index[disp.alloc_mid] <= rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
-    end
-    if (enter.valid) begin
-      slot_tag[enter.uop.slot] <= enter.uop.tag;
-      // An instruction can take its slot in the cycle it is dispatched
-      if (disp_fire && !disp.uop.no_slot && disp.alloc_mid == enter.mid) begin
-        slot_rq_index[enter.uop.slot] <= rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
-      end else begin
-        slot_rq_index[enter.uop.slot] <= mid_rq_index[enter.mid];
-      end
-      slot_insn[enter.uop.slot]       <= enter.uop.insn;
-      slot_load[enter.uop.slot]       <= enter.uop.is_load && !enter.uop.illegal;
-      slot_store[enter.uop.slot]      <= enter.uop.is_store && !enter.uop.illegal;
-      slot_scalar_ret[enter.uop.slot] <= enter.uop.scalar_ret && !enter.uop.illegal;
-      slot_fp[enter.uop.slot]         <= enter.uop.is_fp && !enter.uop.illegal;
-      slot_illegal[enter.uop.slot]    <= enter.uop.illegal;
-      slot_vxsat[enter.uop.slot]      <= 1'b0;
-    end
-  end
-
-  // QUEUED STATE PER MEMORY ID
-  always_comb begin
-    mid_commit_now = '0;
-    mid_retire_now = '0;
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      if (commit_now[k] && rq_slotted[order_index[k]] && !rq_windowed[order_index[k]])
-        mid_commit_now[rq_mid[order_index[k]]] = 1'b1;
-    end
-    if (retire_load && rq_slotted[head_index] && !rq_windowed[head_index])
-      mid_retire_now[rq_mid[head_index]] = 1'b1;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      mid_q_committed <= '0;
-      mid_q_responded <= '0;
-      mid_q_trimmed   <= '0;
-    end else begin
-      mid_q_committed <= (mid_q_committed | mid_commit_now) & ~mid_entered;
-      mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered;
-      mid_q_trimmed   <= mid_q_trimmed & ~mid_entered;
-      if (trap_load && trap_queued && trap_keep) mid_q_trimmed[trap_mid] <= 1'b1;
-      // An older queued load can commit or retire in the squash cycle, so its
-      // marks are kept along with the squash.
-      if (squash_now) begin
-        mid_q_committed <= (mid_q_committed | mid_commit_now) & ~mid_entered & ~squash_mids;
-        mid_q_responded <= (mid_q_responded | mid_retire_now) & ~mid_entered & ~squash_mids;
-      end
-      if (disp_fire && !disp.uop.no_slot) begin
-        mid_q_committed[disp.alloc_mid] <= 1'b0;
-        mid_q_responded[disp.alloc_mid] <= 1'b0;
-        mid_q_trimmed[disp.alloc_mid]   <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (disp_fire && !disp.uop.no_slot)
-      mid_fp[disp.alloc_mid] <= disp.uop.is_fp && !disp.uop.illegal;
-  end
-
-  // RESPONSE QUEUE UPDATE
-  logic            rq_pop;
-  logic [RQ_W-1:0] rq_tail;
-  logic [RQ_W-1:0] head_after_pop;
-
-  assign rq_pop         = retire_load || trap_load;
-  assign rq_tail        = rq_wrap((RQ_W + 1)'(rq_head) + (RQ_W + 1)'(rq_count));
-  assign head_after_pop = rq_pop ? rq_wrap((RQ_W + 1)'(rq_head) + 1'b1) : rq_head;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rq_head      <= '0;
-      rq_count     <= '0;
-      rq_committed <= '0;
-      rq_early     <= '0;
-    end else begin
-      rq_head <= head_after_pop;
-      if (state == ST_SQUASH) begin
-        // drop every entry younger than the trapping one
-        rq_count <= RQ_CNT_W'(rq_dist(head_after_pop, trap_index)) + 1'b1;
-      end else begin
-        rq_count <= rq_count + RQ_CNT_W'(disp_fire) - RQ_CNT_W'(rq_pop);
-      end
-      for (int k = 0; k < RQ_DEPTH; k++) begin
-        if (commit_now[k]) rq_committed[order_index[k]] <= 1'b1;
-      end
-      if (early_load) rq_early[early_index] <= 1'b0;
-      if (disp_fire) begin
-        rq_committed[rq_tail] <= 1'b0;
-        rq_early[rq_tail]     <= disp_vset;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (disp_fire) begin
-      rq_slotted[rq_tail]    <= !disp.uop.no_slot;
-      rq_vset[rq_tail]       <= disp_vset;
-      rq_csr[rq_tail]        <= disp_csr;
-      rq_irq[rq_tail]        <= disp_irq;
-      rq_load[rq_tail]       <= disp.uop.is_load && !disp.uop.illegal;
-      rq_store[rq_tail]      <= disp.uop.is_store && !disp.uop.illegal;
-      rq_scalar_ret[rq_tail] <= disp.uop.scalar_ret && !disp.uop.illegal;
-      rq_illegal[rq_tail]    <= disp.uop.illegal;
-      rq_insn[rq_tail]       <= disp.uop.insn;
-      rq_mid[rq_tail]        <= disp.alloc_mid;
-      rq_tag[rq_tail]        <= disp.uop.tag;
-      rq_result[rq_tail]     <= disp.uop.result;
-      rq_vl[rq_tail]         <= disp.uop.vl;
-      rq_vtype[rq_tail]      <= disp.uop.vtype;
-      rq_vstart[rq_tail]     <= disp.uop.vstart;
-    end
-  end
+  pv_commit_rq #(
+      .RQ_DEPTH(RQ_DEPTH)
+  ) u_rq (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .disp_fire_i     (disp_fire),
+      .disp_uop_i      (disp.uop),
+      .disp_mid_i      (disp.alloc_mid),
+      .disp_vset_i     (disp_vset),
+      .disp_csr_i      (disp_csr),
+      .disp_irq_i      (disp_irq),
+      .commit_now_i    (commit_now),
+      .order_index_i   (order_index),
+      .early_sent_i    (early_load),
+      .early_index_i   (early_index),
+      .pop_i           (rq_pop),
+      .squash_i        (state == ST_SQUASH),
+      .trap_index_i    (trap_index),
+      .head_o          (rq_head),
+      .tail_o          (rq_tail),
+      .count_o         (rq_count),
+      .committed_o     (rq_committed),
+      .early_o         (rq_early),
+      .slotted_o       (rq_slotted),
+      .vset_o          (rq_vset),
+      .csr_o           (rq_csr),
+      .irq_o           (rq_irq),
+      .load_o          (rq_load),
+      .store_o         (rq_store),
+      .scalar_ret_o    (rq_scalar_ret),
+      .illegal_o       (rq_illegal),
+      .insn_o          (rq_insn),
+      .mid_o           (rq_mid),
+      .tag_o           (rq_tag),
+      .result_o        (rq_result),
+      .vl_o            (rq_vl),
+      .vtype_o         (rq_vtype),
+      .vstart_o        (rq_vstart)
+  );
 
   // TRAP SEQUENCE
   logic restore_done;
@@ -698,7 +572,7 @@ module pv_commit
             trap_slot    <= event_slot;
             trap_index   <= event_index;
             trap_queued  <= event_queued;
-            trap_keep    <= event_queued && !rq_illegal[event_index];
+            trap_keep    <= event_queued && !event_drop;
             trap_mid     <= rq_mid[event_index];
           end
         end
@@ -791,12 +665,13 @@ module pv_commit
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
   assign ctl.squash_mids = squash_now ? squash_mids : '0;
   assign ctl.enter_hold = (state != ST_RUN) || (event_now && event_queued);
-  // A load at the commit point that still waits in the dispatch queue behind
-  // a window of committed instructions is stopped in its run-ahead.
+  // A load or store at the commit point that still waits in the dispatch
+  // queue behind a window of committed instructions is stopped in its
+  // run-ahead.
   logic stop_queued;
 
-  assign stop_queued = !uc_valid && uc_live && rq_load[event_index] && rq_slotted[event_index] &&
-      !rq_windowed[event_index];
+  assign stop_queued = !uc_valid && uc_live && (rq_load[event_index] || rq_store[event_index]) &&
+      rq_slotted[event_index] && !rq_windowed[event_index];
   assign ctl.stop_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
 
   assign ctl.stop_valid = irq_req_i && (state == ST_RUN) &&
@@ -806,7 +681,11 @@ module pv_commit
 
   // The issue port only counts its own queue, so vsetvl and CSR instructions
   // behind a full window could otherwise push the response queue past its depth.
-  assign ictl.hold = (state != ST_RUN) || irq_hold || (rq_count == RQ_CNT_W'(RQ_DEPTH));
+  // While an interrupt request waits for the oldest uncommitted instruction,
+  // nothing else is dispatched, because it would only start run-ahead work
+  // that the stop must then wait for or squash.
+  assign ictl.hold = (state != ST_RUN) || irq_hold || (rq_count == RQ_CNT_W'(RQ_DEPTH)) ||
+      (irq_req_i && !ictl.irq_stop_next);
   assign ictl.flush = (state != ST_RUN);
   assign ictl.irq_stop_next = irq_req_i && (state == ST_RUN) && !irq_hold && !uc_valid && !uc_live;
   assign ictl.window_empty = (state == ST_RUN) && (slot_valid == '0) && (rq_count == '0) &&

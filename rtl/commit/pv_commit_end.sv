@@ -72,7 +72,16 @@ module pv_commit_end
         if (mark_valid[i]) begin
           if (wr_burst_out_i && mark_unsent[i] != '0) mark_unsent[i] <= mark_unsent[i] - 1'b1;
           if (mark_late[i]) begin
-            if (late_done_i && late_pick[i]) mark_done[i] <= 1'b1;
+            // A store trimmed in the dispatch queue has allocated every burst
+            // by the time its slot is released, and then waits for them to go out.
+            if (late_done_i && late_pick[i]) begin
+              if (mark_store[i]) begin
+                mark_late[i]   <= 1'b0;
+                mark_unsent[i] <= wr_unsent_i - WR_CNT_W'(wr_burst_out_i);
+              end else begin
+                mark_done[i] <= 1'b1;
+              end
+            end
           end else if (!mark_store[i] || (mark_unsent[i] == '0 && !wr_beat_held_i)) begin
             mark_done[i] <= 1'b1;
           end

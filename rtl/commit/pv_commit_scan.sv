@@ -25,13 +25,15 @@ module pv_commit_scan
     input logic [RQ_DEPTH-1:0]             rq_illegal_i,
     input logic [RQ_DEPTH-1:0][      31:0] rq_insn_i,
 
-    // LOAD AT THE COMMIT POINT, STILL QUEUED
-    input logic              q_ld_done_i,   // every element translated, every beat back clean
-    input logic              q_ld_trap_i,   // a fault, with every earlier beat back clean
-    input logic              q_ld_stop_i,   // an interrupt stop, with every earlier beat back clean
-    input logic [       5:0] q_ld_cause_i,
-    input logic [  VA_W-1:0] q_ld_tval_i,
-    input logic [ELEM_W-1:0] q_ld_vstart_i,
+    // ACCESS AT THE COMMIT POINT, STILL QUEUED
+    input logic              irq_i,        // interrupt request while the trap sequence is idle
+    input logic              q_started_i,  // the address pipeline has taken it
+    input logic              q_done_i,     // every element translated, every beat back clean
+    input logic              q_trap_i,     // a fault, with every earlier beat back clean
+    input logic              q_stop_i,     // an interrupt stop, with every earlier beat back clean
+    input logic [       5:0] q_cause_i,
+    input logic [  VA_W-1:0] q_tval_i,
+    input logic [ELEM_W-1:0] q_vstart_i,
 
     // WINDOW
     input logic [  SLOT_W:0]             head_ptr_i,
@@ -77,6 +79,7 @@ module pv_commit_scan
     output logic                       event_keep_vstart_o,
     output logic                       event_slotted_o,
     output logic                       event_queued_o,       // still in the dispatch queue
+    output logic                       event_drop_o,         // queued and removed by its own squash
     output logic        [  SLOT_W-1:0] event_slot_o,
     output logic        [    RQ_W-1:0] event_index_o
 );
@@ -136,16 +139,21 @@ module pv_commit_scan
         entry_can[e]  = !rq_irq_i[e];
         entry_trap[e] = rq_irq_i[e];
       end else if (!mid_entered[rq_mid_i[e]]) begin
-        // A queued load or store waits for its slot unless it is a load at
-        // the commit point whose reads have all come back.
+        // A queued access at the commit point commits, traps or stops from
+        // its run-ahead status. One that has not started, and a scalar
+        // result, are stopped before they start.
         if (rq_illegal_i[e]) begin
           entry_can[e]  = 1'b0;
           entry_trap[e] = 1'b1;
-        end else if (rq_load_i[e]) begin
-          entry_can[e]  = RQ_W'(e) == uc_index && q_ld_done_i;
-          entry_trap[e] = RQ_W'(e) == uc_index && (q_ld_trap_i || q_ld_stop_i);
+        end else if (rq_load_i[e] || rq_store_i[e]) begin
+          entry_can[e]  = RQ_W'(e) == uc_index && q_done_i;
+          entry_trap[e] = RQ_W'(e) == uc_index &&
+              (q_trap_i || q_stop_i || (irq_i && !q_started_i));
+        end else if (rq_scalar_ret_i[e]) begin
+          entry_can[e]  = 1'b0;
+          entry_trap[e] = RQ_W'(e) == uc_index && irq_i;
         end else begin
-          entry_can[e]  = !rq_store_i[e] && !rq_scalar_ret_i[e];
+          entry_can[e]  = 1'b1;
           entry_trap[e] = 1'b0;
         end
       end else if (slot_illegal_i[s]) begin
@@ -231,19 +239,27 @@ module pv_commit_scan
     event_tval_o        = slot_tval_i[s];
     event_vstart_o      = slot_vstart_i[s];
     event_keep_vstart_o = 1'b0;
+    event_drop_o        = 1'b0;
     if (event_queued_o && rq_illegal_i[uc_index]) begin
       event_cause_o       = CAUSE_ILLEGAL;
       event_tval_o        = XLEN'(rq_insn_i[uc_index]);
       event_keep_vstart_o = 1'b1;
-    end else if (event_queued_o && q_ld_stop_i) begin
+      event_drop_o        = 1'b1;
+    end else if (event_queued_o && (rq_scalar_ret_i[uc_index] || !q_started_i)) begin
       event_status_o = RET_INTERRUPTED;
       event_cause_o  = '0;
       event_tval_o   = '0;
-      event_vstart_o = q_ld_vstart_i;
+      event_vstart_o = rq_vstart_i[uc_index];
+      event_drop_o   = 1'b1;
+    end else if (event_queued_o && q_stop_i) begin
+      event_status_o = RET_INTERRUPTED;
+      event_cause_o  = '0;
+      event_tval_o   = '0;
+      event_vstart_o = q_vstart_i;
     end else if (event_queued_o) begin
-      event_cause_o  = q_ld_cause_i;
-      event_tval_o   = XLEN'(q_ld_tval_i);
-      event_vstart_o = q_ld_vstart_i;
+      event_cause_o  = q_cause_i;
+      event_tval_o   = XLEN'(q_tval_i);
+      event_vstart_o = q_vstart_i;
     end else if (!event_slotted_o) begin
       event_status_o = RET_INTERRUPTED;
       event_cause_o  = '0;

@@ -26,7 +26,8 @@ interface pv_ctl_if;
 
   // INTERRUPT STOP
   // The unit running stop_slot stops at its next element-group boundary and
-  // completes with cpl.stopped set.
+  // completes with cpl.stopped set. With oldest_uc_valid low the stopped
+  // access waits in the dispatch queue, and only stop_mid names it.
   logic                stop_valid;
   logic [  SLOT_W-1:0] stop_slot;
   logic [   MID_W-1:0] stop_mid;  // memory id of the stopped instruction, queued or not

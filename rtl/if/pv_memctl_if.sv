@@ -21,20 +21,22 @@ interface pv_memctl_if;
   logic                ld_done_valid;
   logic [  SLOT_W-1:0] ld_done_slot;
 
-  // QUEUED LOAD (memory path, for q_mid from commit)
-  // The load's requests have all been issued (q_ld_end), either in full
-  // (q_ld_clean) or up to a fault at q_ld_vstart that the dispatch queue may
-  // report (q_ld_fault). Fault-only-first and segment loads never set
-  // q_ld_fault. rd_open and rd_fail are per memory id: a read burst still
+  // QUEUED ACCESS (memory path, for q_mid from commit)
+  // The load's or store's requests have all been issued (q_end), either in
+  // full (q_clean) or up to a fault at q_vstart that the dispatch queue may
+  // report (q_fault). Fault-only-first loads and segment stores never set
+  // q_fault or q_stop. q_started is set once the address pipeline has taken
+  // the access. rd_open and rd_fail are per memory id: a read burst still
   // awaits its last beat, and a read beat has returned with an error.
   logic [   MID_W-1:0] q_mid;
-  logic                q_ld_end;
-  logic                q_ld_clean;
-  logic                q_ld_fault;
-  logic                q_ld_stop;  // ended by an interrupt stop at q_ld_vstart
-  logic [         5:0] q_ld_cause;
-  logic [    VA_W-1:0] q_ld_tval;
-  logic [  ELEM_W-1:0] q_ld_vstart;
+  logic                q_started;
+  logic                q_end;
+  logic                q_clean;
+  logic                q_fault;
+  logic                q_stop;  // ended by an interrupt stop at q_vstart
+  logic [         5:0] q_cause;
+  logic [    VA_W-1:0] q_tval;
+  logic [  ELEM_W-1:0] q_vstart;
   logic [    MIDS-1:0] rd_open;
   logic [    MIDS-1:0] rd_fail;
 
@@ -64,13 +66,14 @@ interface pv_memctl_if;
       output ld_done_valid,
       output ld_done_slot,
       input q_mid,
-      output q_ld_end,
-      output q_ld_clean,
-      output q_ld_fault,
-      output q_ld_stop,
-      output q_ld_cause,
-      output q_ld_tval,
-      output q_ld_vstart
+      output q_started,
+      output q_end,
+      output q_clean,
+      output q_fault,
+      output q_stop,
+      output q_cause,
+      output q_tval,
+      output q_vstart
   );
   modport mem(
       input rel_valid,
@@ -100,13 +103,14 @@ interface pv_memctl_if;
       input wr_burst_out,
       input wr_beat_held,
       output q_mid,
-      input q_ld_end,
-      input q_ld_clean,
-      input q_ld_fault,
-      input q_ld_stop,
-      input q_ld_cause,
-      input q_ld_tval,
-      input q_ld_vstart,
+      input q_started,
+      input q_end,
+      input q_clean,
+      input q_fault,
+      input q_stop,
+      input q_cause,
+      input q_tval,
+      input q_vstart,
       input rd_open,
       input rd_fail
   );

@@ -159,6 +159,12 @@ module pv_lsu
   pv_cpl_if cpl_ld_fields ();
   pv_cpl_if cpl_st_fields ();
 
+  // Queued access status
+  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
+  logic [MIDS-1:0] ld_queue_cut;  // may trap or stop from the dispatch queue
+  logic [MIDS-1:0] ld_seg;
+  logic [MIDS-1:0][3:0] ld_fields;
+
   // Logs
   logic sp_err_valid;
   err_rec_t sp_err_rec;
@@ -408,6 +414,9 @@ module pv_lsu
       .clk_i          (clk_i),
       .rst_i          (rst_i),
       .squash_mask_i  (mid_dead),
+      .stop_valid_i   (ctl.stop_valid),
+      .stop_mid_i     (stop_mid),
+      .plain_i        (ld_plain),
       .tq_valid_i     (!tq_empty),
       .tq_dead_i      (tq_dead),
       .tq_head_i      (tq_head),
@@ -498,51 +507,70 @@ module pv_lsu
   assign mctl.st_prog_count = st_front[uc_mid];
   assign mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
 
-  // QUEUED LOAD STATUS
-  // The end token of a load records how its requests ended, so that commit
-  // can retire or trap it while it waits in the dispatch queue. The record of
-  // an id is withdrawn when the id is dispatched again or squashed.
+  // QUEUED ACCESS STATUS
+  // The end token of a load or store records how its requests ended, so that
+  // commit can retire, trap or stop it while it waits in the dispatch queue.
+  // The record of an id is withdrawn when the id is dispatched again or
+  // squashed.
+  logic [MIDS-1:0] ld_started;
   logic [MIDS-1:0] ld_end;
   logic [MIDS-1:0] ld_clean;
   logic [MIDS-1:0] ld_fault;
   logic [MIDS-1:0] ld_stopped;
-  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
   logic [MIDS-1:0][5:0] ld_cause;
   logic [MIDS-1:0][VA_W-1:0] ld_tval;
   logic [MIDS-1:0][VL_W-1:0] ld_limit;
   logic ld_end_push;
+  logic nu_seg;
 
-  assign ld_end_push = ldq_push && s3_walk.is_end;
+  assign ld_end_push = (ldq_push || stq_push) && s3_walk.is_end;
+  assign nu_seg = nu.nf != '0 &&
+      !(nu.mop == MOP_UNIT && (nu.umop == LUMOP_WHOLE || nu.umop == LUMOP_MASK));
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      ld_end <= '0;
+      ld_end     <= '0;
+      ld_started <= '0;
     end else begin
-      ld_end <= ld_end & ~mid_dead;
-      if (mdisp.valid && mdisp.ready) ld_end[mdisp.mid] <= 1'b0;
+      ld_end     <= ld_end & ~mid_dead;
+      ld_started <= ld_started & ~mid_dead;
+      if (mdisp.valid && mdisp.ready) begin
+        ld_end[mdisp.mid]     <= 1'b0;
+        ld_started[mdisp.mid] <= 1'b0;
+      end
+      if (accept) ld_started[nu.mid] <= 1'b1;
       if (ld_end_push) ld_end[s3_walk.mid] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) ld_plain[nu.mid] <= nu.nf == '0 && !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
+    if (accept) begin
+      ld_plain[nu.mid] <= nu.nf == '0 && !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
+      ld_seg[nu.mid] <= nu_seg;
+      // Fault-only-first loads and segment stores are cut only from their slot
+      ld_queue_cut[nu.mid] <= nu.store ? !nu_seg : !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
+      ld_fields[nu.mid] <= {1'b0, nu.nf} + 4'd1;
+    end
     if (ld_end_push) begin
       ld_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
       ld_fault[s3_walk.mid] <= s3_walk.trap && !s3_walk.stopped;
       ld_stopped[s3_walk.mid] <= s3_walk.stopped && !s3_walk.trap;
       ld_cause[s3_walk.mid] <= s3_walk.cause;
       ld_tval[s3_walk.mid] <= s3_walk.tval;
-      ld_limit[s3_walk.mid] <= s3_walk.limit;
+      // A segment access reports the segment of its limit
+      ld_limit[s3_walk.mid] <= ld_seg[s3_walk.mid] ?
+          VL_W'(seg_index(s3_walk.limit, ld_fields[s3_walk.mid])) : s3_walk.limit;
     end
   end
 
-  assign mctl.q_ld_end    = ld_end[mctl.q_mid];
-  assign mctl.q_ld_clean  = ld_clean[mctl.q_mid];
-  assign mctl.q_ld_fault  = ld_fault[mctl.q_mid] && ld_plain[mctl.q_mid];
-  assign mctl.q_ld_stop   = ld_stopped[mctl.q_mid] && ld_plain[mctl.q_mid];
-  assign mctl.q_ld_cause  = ld_cause[mctl.q_mid];
-  assign mctl.q_ld_tval   = ld_tval[mctl.q_mid];
-  assign mctl.q_ld_vstart = ELEM_W'(ld_limit[mctl.q_mid]);
+  assign mctl.q_started = ld_started[mctl.q_mid];
+  assign mctl.q_end     = ld_end[mctl.q_mid];
+  assign mctl.q_clean   = ld_clean[mctl.q_mid];
+  assign mctl.q_fault   = ld_fault[mctl.q_mid] && ld_queue_cut[mctl.q_mid];
+  assign mctl.q_stop    = ld_stopped[mctl.q_mid] && ld_queue_cut[mctl.q_mid];
+  assign mctl.q_cause   = ld_cause[mctl.q_mid];
+  assign mctl.q_tval    = ld_tval[mctl.q_mid];
+  assign mctl.q_vstart  = ELEM_W'(ld_limit[mctl.q_mid]);
 
   // ================================================================
   // WALKER QUEUES

@@ -7,6 +7,11 @@ module pv_lsu_issue
     input logic            rst_i,
     input logic [MIDS-1:0] squash_mask_i,
 
+    // INTERRUPT STOP
+    input logic             stop_valid_i,
+    input logic [MID_W-1:0] stop_mid_i,
+    input logic [ MIDS-1:0] plain_i,       // neither segment nor fault-only-first
+
     // TRANSLATION QUEUE HEAD
     input  logic      tq_valid_i,
     input  logic      tq_dead_i,
@@ -63,6 +68,9 @@ module pv_lsu_issue
   logic s3_dead;
   logic s3_dropped;
   logic s3_faults;
+  logic s3_stops;
+  logic s3_stop_q;  // taken from the queue after the stop
+  logic tq_whole;  // starts on an element boundary
   logic s3_issue;
   lsu_desc_t s3_end;
   lsu_grange_t rgq_in;
@@ -75,6 +83,7 @@ module pv_lsu_issue
   logic [ELEM_W-1:0] drop_elem;
   logic [5:0] drop_cause;
   logic [VA_W-1:0] drop_tval;
+  logic drop_stopped;
 
   // Shootdown drain
   logic drain_pend;
@@ -93,16 +102,34 @@ module pv_lsu_issue
   assign s3_dead = squash_mask_i[s3_desc.mid];
   assign s3_dropped = drop_valid && drop_mid == s3_desc.mid && !s3_desc.is_end;
   assign s3_faults = !s3_desc.is_end && s3_fault != MMU_OK;
-  assign s3_issue = s3_valid && !s3_dead && !s3_dropped && !s3_faults;
+  // A request whose translation comes back while the interrupt stop is asked
+  // is not sent, so the stop does not wait for the requests queued behind a
+  // TLB miss. The decision is taken as the request enters this stage, so a
+  // request once offered is held. Segment accesses stop only on the segment
+  // boundaries that address generation picks.
+  assign tq_whole = tq_head_i.contig ?
+      (tq_head_i.ro_lo[2:0] & ((3'd1 << tq_head_i.eew) - 3'd1)) == '0 : tq_head_i.first_lo == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s3_stop_q <= 1'b0;
+    end else if (s3_load) begin
+      s3_stop_q <= !tq_head_i.is_end && tq_whole && stop_valid_i &&
+          stop_mid_i == tq_head_i.mid && plain_i[tq_head_i.mid];
+    end
+  end
+
+  assign s3_stops = s3_valid && s3_stop_q && !s3_dead && !s3_dropped;
+  assign s3_issue = s3_valid && !s3_dead && !s3_dropped && !s3_faults && !s3_stops;
 
   always_comb begin
     s3_end = s3_desc;
     if (drop_valid && drop_mid == s3_desc.mid) begin
-      s3_end.trap    = 1'b1;
+      s3_end.trap    = !drop_stopped;
       s3_end.limit   = VL_W'(drop_elem);
       s3_end.cause   = drop_cause;
       s3_end.tval    = drop_tval;
-      s3_end.stopped = 1'b0;
+      s3_end.stopped = drop_stopped;
     end
   end
 
@@ -142,7 +169,7 @@ module pv_lsu_issue
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       drop_valid <= 1'b0;
-    end else if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
+    end else if (s3_stops || (s3_valid && !s3_dead && !s3_dropped && s3_faults)) begin
       drop_valid <= 1'b1;
     end else if ((s3_valid && s3_desc.is_end && s3_leave && drop_mid == s3_desc.mid)
                  || squash_mask_i[drop_mid]) begin
@@ -151,7 +178,8 @@ module pv_lsu_issue
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid && !s3_dead && !s3_dropped && s3_faults) begin
+    if (s3_stops || (s3_valid && !s3_dead && !s3_dropped && s3_faults)) begin
+      drop_stopped <= s3_stops;
       drop_mid <= s3_desc.mid;
       drop_elem <= s3_desc.e_first;
       drop_tval <= s3_desc.tval;
@@ -212,7 +240,7 @@ module pv_lsu_issue
   assign drain_mem_req_o = drain_pend && !(s3_valid && s3_old);
   assign drain_done_o    = !drain_pend;
 
-  assign fault_valid_o   = s3_valid && !s3_dead && !s3_dropped && s3_faults;
+  assign fault_valid_o   = s3_valid && !s3_dead && !s3_dropped && s3_faults && !s3_stops;
   assign fault_mid_o     = s3_desc.mid;
   assign s3_valid_o      = s3_valid;
   assign walk_desc_o     = s3_desc.is_end ? s3_end : s3_desc;

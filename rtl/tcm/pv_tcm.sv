@@ -30,9 +30,7 @@ module pv_tcm
   localparam int RB_W = $clog2(RB_DEPTH);
   localparam int BURSTS = 8;  // store bursts from address to last response
   localparam int BURST_W = $clog2(BURSTS);
-  localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1);
   localparam int DB_DEPTH = 16;  // store data beats
-  localparam int DB_W = $clog2(DB_DEPTH);
   localparam int W_WAIT_MAX = 8;  // cycles a ready write beat yields to reads
   localparam int W_WAIT_W = $clog2(W_WAIT_MAX + 1);
 
@@ -114,54 +112,28 @@ module pv_tcm
   logic                             rb_pop;
   logic                             rd_credit;
 
-  // STORE BURSTS
-  logic  [  BURSTS-1:0][  PA_W-1:0] aq_addr;
-  logic  [  BURSTS-1:0][       2:0] aq_beats;
-  logic  [  BURSTS-1:0][ MID_W-1:0] aq_mid;
-  logic  [  BURSTS-1:0][ TAG_W-1:0] aq_tag;
-  logic  [  BURSTS-1:0][  VA_W-1:0] aq_vaddr;
-  logic  [  BURSTS-1:0][       2:0] aq_filled;
-  logic  [  BURSTS-1:0][ELEM_W-1:0] aq_elem_last;
-  logic  [  BURSTS-1:0]             aq_complete;
-  logic  [  BURSTS-1:0]             aq_released;
-  logic  [  BURSTS-1:0]             aq_dead;
-  logic  [  BURSTS-1:0]             aq_done;  // last response received
-  logic  [  BURSTS-1:0]             aq_err;  // a beat came back with an error
-  logic  [  BURSTS-1:0]             aq_live;
-  logic  [  BURSTS-1:0]             aq_rel_now;
-  logic  [   BURST_W:0]             aq_head_ptr;  // pointers carry a wrap bit
-  logic  [   BURST_W:0]             aq_tail_ptr;
-  logic  [   BURST_W:0]             aq_fill_ptr;
-  logic  [   BURST_W:0]             aq_send_ptr;
-  logic  [ BURST_W-1:0]             aq_head;
-  logic  [ BURST_W-1:0]             aq_tail;
-  logic  [ BURST_W-1:0]             aq_fill;
-  logic  [ BURST_W-1:0]             aq_send;
-  logic  [   BURST_W:0]             aq_count;
-  logic  [   BURST_W:0]             aq_count_next;
-  logic  [   BURST_W:0]             unsent_count;
-  logic  [   BURST_W:0]             fill_dist;
-  logic  [   BURST_W:0]             send_dist;
+  // STORE SIDE
+  logic  [  BURSTS-1:0]             st_live;
+  logic  [  BURSTS-1:0]             st_dead;
+  logic  [  BURSTS-1:0][  PA_W-1:0] st_addr;
+  logic  [  BURSTS-1:0][       2:0] st_beats;
+  logic  [ BURST_W-1:0]             st_head;
+  logic  [ BURST_W-1:0]             st_tail;
+  logic                             st_head_pop;
   logic                             sa_fire;
-  logic                             sd_fire;
-  logic                             sd_keep;
-  logic                             fill_skip;
-  logic                             head_pop;
-
-  // STORE DATA BUFFER AND SEND
-  logic  [DB_DEPTH-1:0][MEM_DW-1:0] db_data;
-  logic  [DB_DEPTH-1:0][MEM_DB-1:0] db_strb;
-  logic  [    DB_W-1:0]             db_wr;
-  logic  [    DB_W-1:0]             db_rd;
-  logic  [      DB_W:0]             db_count;
-  logic                             db_pop;
-  logic  [         2:0]             w_sent;  // beats of the current burst sent or dropped
+  logic  [   BURST_W:0]             st_older;
+  logic  [   BURST_W:0]             st_count_next;
+  logic                             st_send_ready;
+  logic  [    PA_W-1:0]             st_send_addr;
+  logic  [  MEM_DW-1:0]             st_send_data;
+  logic  [  MEM_DB-1:0]             st_send_strb;
+  logic                             st_send_last;
+  logic  [ BURST_W-1:0]             st_send_burst;
+  logic                             w_done;
   logic                             w_ready;
   logic                             w_turn;
   logic  [W_WAIT_W-1:0]             w_wait;
   logic                             w_send;
-  logic                             w_discard;
-  logic                             w_done;
 
   logic  [ BURST_W+1:0]             old_rd_count;
   logic  [   BURST_W:0]             old_wr_count;
@@ -195,15 +167,15 @@ module pv_tcm
   // because it is released only after the load has all its data.
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
-      rd_hits[i] = aq_live[i] && !aq_dead[i] && !(head_pop && BURST_W'(i) == aq_head)
-                && ranges_overlap(mem.rd_addr, mem.rd_beats, aq_addr[i], aq_beats[i]);
+      rd_hits[i] = st_live[i] && !st_dead[i] && !(st_head_pop && BURST_W'(i) == st_head)
+                && ranges_overlap(mem.rd_addr, mem.rd_beats, st_addr[i], st_beats[i]);
     end
     if (sa_fire && ranges_overlap(mem.rd_addr, mem.rd_beats, mem.sa_addr, mem.sa_beats)) begin
-      rd_hits[aq_tail] = 1'b1;
+      rd_hits[st_tail] = 1'b1;
     end
   end
 
-  assign rd_older = aq_tail_ptr + (BURST_W + 1)'(sa_fire) - aq_send_ptr - (BURST_W + 1)'(w_done);
+  assign rd_older = st_older + (BURST_W + 1)'(sa_fire) - (BURST_W + 1)'(w_done);
 
   // A burst moves on in the cycle the one ahead of it sends its last beat, so
   // single-beat bursts follow each other without a gap.
@@ -223,7 +195,7 @@ module pv_tcm
     end else begin
       if (rp_move) rp_valid <= 1'b0;
       for (int i = 0; i < BURSTS; i++) begin
-        if (aq_dead[i] || (head_pop && BURST_W'(i) == aq_head)) rp_wait[i] <= 1'b0;
+        if (st_dead[i] || (st_head_pop && BURST_W'(i) == st_head)) rp_wait[i] <= 1'b0;
       end
     end
   end
@@ -286,7 +258,7 @@ module pv_tcm
   // older store must be able to pass a read that has no buffer room, because
   // the buffer can be full of a younger load that waits for the store.
   assign wr_older = rq_valid ? rq_older != '0 : (!rp_valid || rp_older != '0);
-  assign w_ready = wr_older && send_dist < aq_count && !aq_dead[aq_send] && aq_rel_now[aq_send];
+  assign w_ready = wr_older && st_send_ready;
   assign rd_credit = (rd_inflight + (RB_W + 1)'(rb_count)) < (RB_W + 1)'(RB_DEPTH);
   assign req_load = (!req_valid || tcm_req_ready_i) && pq_count < (PEND_W + 1)'(PENDING) && !rst_i;
 
@@ -322,10 +294,10 @@ module pv_tcm
       req_we   <= 1'b0;
       req_strb <= '0;
     end else if (w_send) begin
-      req_addr  <= aq_addr[aq_send][TCM_AW-1:0] + (TCM_AW'(w_sent) << MEM_BEAT_OFS_W);
+      req_addr  <= st_send_addr[TCM_AW-1:0];
       req_we    <= 1'b1;
-      req_wdata <= db_data[db_rd];
-      req_strb  <= db_strb[db_rd];
+      req_wdata <= st_send_data;
+      req_strb  <= st_send_strb;
     end
   end
 
@@ -344,9 +316,9 @@ module pv_tcm
   always_comb begin
     pq_new       = '0;
     pq_new.write = w_send;
-    pq_new.last  = w_send ? (w_sent == aq_beats[aq_send] - 3'd1) : (rq_left == 3'd1);
+    pq_new.last  = w_send ? st_send_last : (rq_left == 3'd1);
     pq_new.mid   = rq_mid;
-    pq_new.burst = aq_send;
+    pq_new.burst = st_send_burst;
   end
 
   assign pq_head   = pq_entry[pq_rd];
@@ -471,173 +443,67 @@ module pv_tcm
   assign mem.rdat_mid   = rb_mid[rb_rd];
 
   // ================================================================
-  // STORE BURSTS
+  // STORE SIDE
   // ================================================================
 
-  assign mem.sa_ready   = aq_count < (BURST_W + 1)'(BURSTS) && !rst_i;
-  assign sa_fire        = mem.sa_valid && mem.sa_ready;
-  assign aq_count_next  = aq_count + (BURST_W + 1)'(sa_fire) - (BURST_W + 1)'(head_pop);
-
-  always_comb begin
-    for (int i = 0; i < BURSTS; i++) begin
-      logic [BURST_W-1:0] offset;
-      offset = BURST_W'(i) - aq_head;
-      aq_live[i] = {1'b0, offset} < aq_count;
-    end
-  end
-
-  assign aq_head   = aq_head_ptr[BURST_W-1:0];
-  assign aq_tail   = aq_tail_ptr[BURST_W-1:0];
-  assign aq_fill   = aq_fill_ptr[BURST_W-1:0];
-  assign aq_send   = aq_send_ptr[BURST_W-1:0];
-  assign fill_dist = aq_fill_ptr - aq_head_ptr;
-  assign send_dist = aq_send_ptr - aq_head_ptr;
-
-  // Release is latched per burst because the slot can be reused once the store completes.
-  always_comb begin
-    for (int i = 0; i < BURSTS; i++) begin
-      aq_rel_now[i] = aq_released[i]
-                   || (aq_complete[i] && !aq_dead[i]
-                       && (mid_committed[aq_mid[i]]
-                           || (mctl.rel_valid && rel_mid == aq_mid[i]
-                               && mctl.rel_count > VL_W'(aq_elem_last[i]))));
-    end
-  end
-
-  // Store data intake
-  assign fill_skip = fill_dist < aq_count && (aq_dead[aq_fill] || aq_complete[aq_fill]);
-  assign mem.sd_ready = fill_dist < aq_count && !aq_dead[aq_fill] && !aq_complete[aq_fill]
-                     && db_count < (DB_W + 1)'(DB_DEPTH) && !rst_i;
-  assign sd_fire = mem.sd_valid && mem.sd_ready;
-  assign sd_keep = sd_fire && !(mid_dead[mem.sd_mid]);
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      aq_head_ptr <= '0;
-      aq_tail_ptr <= '0;
-      aq_fill_ptr <= '0;
-      aq_send_ptr <= '0;
-      aq_count    <= '0;
-      aq_complete <= '0;
-      aq_released <= '0;
-      aq_dead     <= '0;
-      aq_done     <= '0;
-      aq_err      <= '0;
-      aq_filled   <= '0;
-    end else begin
-      aq_count <= aq_count_next;
-      if (sa_fire) aq_tail_ptr <= aq_tail_ptr + 1'b1;
-      if (head_pop) aq_head_ptr <= aq_head_ptr + 1'b1;
-      if (fill_skip || (sd_keep && mem.sd_last)) aq_fill_ptr <= aq_fill_ptr + 1'b1;
-      if (w_done) aq_send_ptr <= aq_send_ptr + 1'b1;
-
-      for (int i = 0; i < BURSTS; i++) begin
-        if (aq_rel_now[i]) aq_released[i] <= 1'b1;
-        if (mid_dead[aq_mid[i]] && !aq_rel_now[i]) begin
-          aq_dead[i] <= 1'b1;
-        end
-      end
-
-      if (rsp_write) begin
-        if (tcm_rsp_err_i) aq_err[pq_head.burst] <= 1'b1;
-        if (pq_head.last) aq_done[pq_head.burst] <= 1'b1;
-      end
-
-      if (sd_keep) begin
-        aq_filled[aq_fill] <= aq_filled[aq_fill] + 1'b1;
-        if (mem.sd_last) aq_complete[aq_fill] <= 1'b1;
-      end
-
-      if (sa_fire) begin
-        aq_filled[aq_tail]   <= '0;
-        aq_complete[aq_tail] <= 1'b0;
-        aq_released[aq_tail] <= 1'b0;
-        aq_done[aq_tail]     <= 1'b0;
-        aq_err[aq_tail]      <= 1'b0;
-        aq_dead[aq_tail]     <= mid_dead[mem.sa_mid];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sa_fire) begin
-      aq_addr[aq_tail]  <= mem.sa_addr;
-      aq_beats[aq_tail] <= mem.sa_beats;
-      aq_mid[aq_tail]   <= mem.sa_mid;
-      aq_tag[aq_tail]   <= mem.sa_tag;
-      aq_vaddr[aq_tail] <= mem.sa_vaddr;
-    end
-    if (sd_keep && mem.sd_last) aq_elem_last[aq_fill] <= mem.sd_elem_last;
-  end
-
-  // STORE DATA BUFFER
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      db_wr    <= '0;
-      db_rd    <= '0;
-      db_count <= '0;
-    end else begin
-      if (sd_keep) db_wr <= db_wr + 1'b1;
-      if (db_pop) db_rd <= db_rd + 1'b1;
-      db_count <= db_count + (DB_W + 1)'(sd_keep) - (DB_W + 1)'(db_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sd_keep) begin
-      db_data[db_wr] <= mem.sd_data;
-      db_strb[db_wr] <= mem.sd_strb;
-    end
-  end
-
-  // ================================================================
-  // WRITE BEATS
-  // ================================================================
-
-  // A dead burst gives back whatever data it had collected, one beat per cycle.
-  assign w_discard = send_dist < aq_count && aq_dead[aq_send] && w_sent != aq_filled[aq_send];
-  assign db_pop = w_send || w_discard;
-  assign w_done    = send_dist < aq_count
-                  && (aq_dead[aq_send] ? (w_sent == aq_filled[aq_send])
-                                       : (w_send && w_sent == aq_beats[aq_send] - 3'd1));
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      w_sent <= '0;
-    end else if (w_done) begin
-      w_sent <= '0;
-    end else if (db_pop) begin
-      w_sent <= w_sent + 1'b1;
-    end
-  end
-
-  // ================================================================
-  // WRITE ERRORS
-  // ================================================================
-
-  // Bursts finish in order, so the error of the head burst is logged before
-  // the burst leaves. A write error is only logged because its store has
-  // already retired.
-  assign err.valid = aq_count != '0 && aq_done[aq_head] && aq_err[aq_head];
-  always_comb begin
-    err.rec      = '0;
-    err.rec.kind = ERR_BUS_WRITE;
-    err.rec.tag  = aq_tag[aq_head];
-    err.rec.addr = aq_vaddr[aq_head];
-    err.rec.irq  = 1'b1;
-  end
-
-  assign head_pop = aq_count != '0
-                 && ((aq_done[aq_head] && (!aq_err[aq_head] || err.ready))
-                     || (aq_dead[aq_head] && send_dist != '0));
+  pv_tcm_st #(
+      .BURSTS  (BURSTS),
+      .DB_DEPTH(DB_DEPTH)
+  ) u_st (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .sa_valid_i     (mem.sa_valid),
+      .sa_ready_o     (mem.sa_ready),
+      .sa_addr_i      (mem.sa_addr),
+      .sa_beats_i     (mem.sa_beats),
+      .sa_mid_i       (mem.sa_mid),
+      .sa_tag_i       (mem.sa_tag),
+      .sa_vaddr_i     (mem.sa_vaddr),
+      .sd_valid_i     (mem.sd_valid),
+      .sd_ready_o     (mem.sd_ready),
+      .sd_data_i      (mem.sd_data),
+      .sd_strb_i      (mem.sd_strb),
+      .sd_elem_last_i (mem.sd_elem_last),
+      .sd_last_i      (mem.sd_last),
+      .sd_mid_i       (mem.sd_mid),
+      .mid_dead_i     (mid_dead),
+      .mid_committed_i(mid_committed),
+      .rel_valid_i    (mctl.rel_valid),
+      .rel_mid_i      (rel_mid),
+      .rel_count_i    (mctl.rel_count),
+      .live_o         (st_live),
+      .dead_o         (st_dead),
+      .addr_o         (st_addr),
+      .beats_o        (st_beats),
+      .head_o         (st_head),
+      .tail_o         (st_tail),
+      .head_pop_o     (st_head_pop),
+      .sa_fire_o      (sa_fire),
+      .older_o        (st_older),
+      .send_i         (w_send),
+      .send_ready_o   (st_send_ready),
+      .send_addr_o    (st_send_addr),
+      .send_data_o    (st_send_data),
+      .send_strb_o    (st_send_strb),
+      .send_last_o    (st_send_last),
+      .send_burst_o   (st_send_burst),
+      .burst_out_o    (w_done),
+      .rsp_valid_i    (rsp_write),
+      .rsp_burst_i    (pq_head.burst),
+      .rsp_last_i     (pq_head.last),
+      .rsp_err_i      (tcm_rsp_err_i),
+      .err_valid_o    (err.valid),
+      .err_rec_o      (err.rec),
+      .err_ready_i    (err.ready),
+      .idle_o         (mctl.wr_idle),
+      .unsent_o       (mctl.wr_unsent),
+      .count_next_o   (st_count_next)
+  );
 
   // ================================================================
   // STATUS AND SHOOTDOWN DRAIN
   // ================================================================
 
-  assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
-  assign unsent_count = aq_tail_ptr - aq_send_ptr;
-  assign mctl.wr_unsent = WR_CNT_W'(unsent_count);
   assign mctl.wr_burst_out = w_done;
   assign mctl.wr_beat_held = req_valid && req_we && !tcm_req_ready_i;
   assign mctl.rd_idle = (rd_bursts == '0) && (rb_count == '0);
@@ -654,8 +520,8 @@ module pv_tcm
         old_rd_count <= old_rd_count - 1'b1;
       end
       if (sdrain.mem_req) begin
-        old_wr_count <= aq_count_next;
-      end else if (head_pop && old_wr_count != '0) begin
+        old_wr_count <= st_count_next;
+      end else if (st_head_pop && old_wr_count != '0) begin
         old_wr_count <= old_wr_count - 1'b1;
       end
     end
@@ -664,6 +530,6 @@ module pv_tcm
   assign sdrain.mem_done = (old_rd_count == '0) && (old_wr_count == '0);
 
   logic unused_bits;
-  assign unused_bits = ^{aq_addr[aq_send][PA_W-1:TCM_AW], rq_addr[PA_W-1:TCM_AW]};
+  assign unused_bits = ^{st_send_addr[PA_W-1:TCM_AW], rq_addr[PA_W-1:TCM_AW]};
 
 endmodule

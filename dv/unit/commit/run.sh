@@ -15,6 +15,8 @@ sources=(
   "$root/rtl/commit/pv_commit_rsp.sv"
   "$root/rtl/commit/pv_commit_arch.sv"
   "$root/rtl/commit/pv_commit_end.sv"
+  "$root/rtl/commit/pv_commit_slot.sv"
+  "$root/rtl/commit/pv_commit_rq.sv"
   "$root/rtl/commit/pv_commit.sv"
   "$root/dv/checkers/pv_commit_chk.sv"
   "$here/commit_tb_pkg.sv"

@@ -12,6 +12,7 @@ SOURCES=(
   "$ROOT/rtl/if/pv_ctl_if.sv"
   "$ROOT/rtl/if/pv_sdrain_if.sv"
   "$ROOT/rtl/if/pv_err_if.sv"
+  "$ROOT/rtl/tcm/pv_tcm_st.sv"
   "$ROOT/rtl/tcm/pv_tcm.sv"
   "$ROOT/dv/checkers/pv_tcm_chk.sv"
   "$ROOT/dv/unit/tcm/tb_pv_tcm.sv"

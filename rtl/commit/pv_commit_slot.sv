@@ -1,0 +1,283 @@
+// Window slot state of the commit unit, the queued state kept per memory id, and slot release.
+module pv_commit_slot
+  import pv_pkg::*;
+#(
+    parameter  int RQ_DEPTH = IQ_DEPTH + DQ_DEPTH + SLOTS,
+    parameter  int NUM_CPL  = 6,
+    localparam int RQ_W     = $clog2(RQ_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    // DISPATCH AND WINDOW ENTRY
+    input logic                   disp_fire_i,  // a slotted instruction is dispatched
+    input logic                   disp_fp_i,
+    input logic       [MID_W-1:0] disp_mid_i,
+    input logic       [ RQ_W-1:0] rq_tail_i,
+    pv_enter_if.mon               enter,
+    input logic       [ MIDS-1:0] mid_entered_i,
+
+    // COMPLETIONS
+    input logic [NUM_CPL-1:0] cpl_valid_i,
+    input cpl_t [NUM_CPL-1:0] cpl_data_i,
+
+    // MEMORY PROGRESS
+    input logic              st_prog_valid_i,
+    input logic              st_prog_done_i,
+    input logic [SLOT_W-1:0] st_prog_slot_i,
+    input logic [  VL_W-1:0] st_prog_count_i,
+    input logic              ld_done_valid_i,
+    input logic [SLOT_W-1:0] ld_done_slot_i,
+
+    // COMMIT AND RESPONSES
+    input logic [RQ_DEPTH-1:0]             commit_now_i,   // by age
+    input logic [RQ_DEPTH-1:0][  RQ_W-1:0] order_index_i,
+    input logic [RQ_DEPTH-1:0]             rq_slotted_i,
+    input logic [RQ_DEPTH-1:0]             rq_windowed_i,
+    input logic [RQ_DEPTH-1:0][ MID_W-1:0] rq_mid_i,
+    input logic                            retire_i,
+    input logic [    RQ_W-1:0]             head_index_i,
+    input logic [  SLOT_W-1:0]             head_slot_i,
+
+    // TRAP AND SQUASH
+    input logic                  trap_sent_i,    // trap response transferred
+    input logic                  trap_slotted_i,
+    input logic                  trap_queued_i,
+    input logic                  trap_keep_i,
+    input logic [  SLOT_W-1:0]   trap_slot_i,
+    input logic [   MID_W-1:0]   trap_mid_i,
+    input logic                  squash_now_i,
+    input logic [   SLOTS-1:0]   squash_mask_i,
+    input logic [    MIDS-1:0]   squash_mids_i,
+
+    // SLOT RELEASE AND FLAGS
+    input  logic                flags_full_i,
+    output logic [   SLOTS-1:0] release_now_o,
+    output logic                flags_push_o,
+    output logic [   TAG_W-1:0] flags_push_tag_o,
+    output logic [         4:0] flags_push_value_o,
+    output logic                vxsat_set_o,
+
+    // WINDOW SLOTS
+    output logic [SLOT_W:0]                   head_ptr_o,
+    output logic [ SLOTS-1:0]                 slot_valid_o,
+    output logic [ SLOTS-1:0]                 slot_committed_o,
+    output logic [ SLOTS-1:0]                 slot_completed_o,
+    output logic [ SLOTS-1:0]                 slot_responded_o,
+    output logic [ SLOTS-1:0]                 slot_dead_o,        // trapped and answered
+    output logic [ SLOTS-1:0]                 slot_prog_done_o,   // store fully translated
+    output logic [ SLOTS-1:0]                 slot_ld_done_o,     // every beat returned
+    output logic [ SLOTS-1:0]                 slot_load_o,
+    output logic [ SLOTS-1:0]                 slot_store_o,
+    output logic [ SLOTS-1:0]                 slot_scalar_ret_o,
+    output logic [ SLOTS-1:0]                 slot_fp_o,
+    output logic [ SLOTS-1:0]                 slot_illegal_o,
+    output logic [ SLOTS-1:0]                 slot_trap_o,
+    output logic [ SLOTS-1:0]                 slot_stopped_o,
+    output logic [ SLOTS-1:0]                 slot_trim_o,
+    output logic [ SLOTS-1:0]                 slot_late_o,        // answered before its slot
+    output logic [ SLOTS-1:0][   TAG_W-1:0]   slot_tag_o,
+    output logic [ SLOTS-1:0][    VL_W-1:0]   slot_prog_count_o,
+    output logic [ SLOTS-1:0][    RQ_W-1:0]   slot_rq_index_o,
+    output logic [ SLOTS-1:0][        31:0]   slot_insn_o,
+    output logic [ SLOTS-1:0][         5:0]   slot_cause_o,
+    output logic [ SLOTS-1:0][    XLEN-1:0]   slot_tval_o,
+    output logic [ SLOTS-1:0][  ELEM_W-1:0]   slot_vstart_o,
+    output logic [ SLOTS-1:0][    XLEN-1:0]   slot_scalar_o,
+
+    // QUEUED STATE
+    output logic [MIDS-1:0] mid_q_committed_o,
+    output logic [MIDS-1:0] mid_q_responded_o,
+    output logic [MIDS-1:0] mid_q_trimmed_o,    // trapped in the queue with elements still to write
+    output logic [MIDS-1:0] mid_fp_o
+);
+
+  logic [SLOTS-1:0][4:0] slot_fflags;
+  logic [SLOTS-1:0] slot_vxsat;
+  logic [MIDS-1:0][RQ_W-1:0] mid_rq_index;
+  logic [MIDS-1:0] mid_commit_now;
+  logic [MIDS-1:0] mid_retire_now;
+  logic [SLOT_W:0] release_count;
+
+  // SLOT RELEASE
+  // The head slot leaves once it has committed, completed and answered, or
+  // once it has trapped and answered. At most one FP slot leaves per cycle
+  // because each pushes one flags update.
+  always_comb begin
+    logic prefix;
+    logic fp_taken;
+    prefix             = 1'b1;
+    fp_taken           = 1'b0;
+    release_now_o      = '0;
+    release_count      = '0;
+    flags_push_o       = 1'b0;
+    flags_push_tag_o   = '0;
+    flags_push_value_o = '0;
+    vxsat_set_o        = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      logic [SLOT_W-1:0] s;
+      logic              done;
+      logic              needs_flags;
+      s           = head_ptr_o[SLOT_W-1:0] + SLOT_W'(k);
+      done        = slot_dead_o[s] ||
+          (slot_committed_o[s] && slot_completed_o[s] && slot_responded_o[s]);
+      needs_flags = slot_fp_o[s] && !slot_dead_o[s];
+      prefix      = prefix && slot_valid_o[s] && done &&
+          !(needs_flags && (fp_taken || flags_full_i));
+      if (prefix) begin
+        release_now_o[s] = 1'b1;
+        release_count    = release_count + 1'b1;
+        if (needs_flags) begin
+          fp_taken           = 1'b1;
+          flags_push_o       = 1'b1;
+          flags_push_tag_o   = slot_tag_o[s];
+          flags_push_value_o = slot_fflags[s];
+        end
+        if (!slot_dead_o[s] && slot_vxsat[s]) vxsat_set_o = 1'b1;
+      end
+    end
+  end
+
+  // SLOT STATE UPDATE
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      slot_valid_o      <= '0;
+      slot_committed_o  <= '0;
+      slot_completed_o  <= '0;
+      slot_responded_o  <= '0;
+      slot_dead_o       <= '0;
+      slot_prog_done_o  <= '0;
+      slot_ld_done_o    <= '0;
+      slot_prog_count_o <= '0;
+      slot_trap_o       <= '0;
+      slot_stopped_o    <= '0;
+      slot_trim_o       <= '0;
+      slot_late_o       <= '0;
+      head_ptr_o        <= '0;
+    end else begin
+      head_ptr_o <= head_ptr_o + release_count;
+
+      // completions of live slots
+      for (int u = 0; u < NUM_CPL; u++) begin
+        logic [SLOT_W-1:0] s;
+        s = cpl_data_i[u].slot;
+        if (cpl_valid_i[u] && slot_valid_o[s] && !slot_completed_o[s] &&
+            !(squash_now_i && squash_mask_i[s])) begin
+          slot_completed_o[s] <= 1'b1;
+          slot_trap_o[s]      <= cpl_data_i[u].trap;
+          slot_stopped_o[s]   <= cpl_data_i[u].stopped;
+          slot_trim_o[s]      <= cpl_data_i[u].trim;
+        end
+      end
+
+      if (st_prog_valid_i && st_prog_done_i) slot_prog_done_o[st_prog_slot_i] <= 1'b1;
+      if (ld_done_valid_i && slot_valid_o[ld_done_slot_i]) slot_ld_done_o[ld_done_slot_i] <= 1'b1;
+      if (st_prog_valid_i) slot_prog_count_o[st_prog_slot_i] <= st_prog_count_i;
+
+      for (int k = 0; k < RQ_DEPTH; k++) begin
+        if (commit_now_i[k] && rq_windowed_i[order_index_i[k]])
+          slot_committed_o[rq_mid_i[order_index_i[k]][SLOT_W-1:0]] <= 1'b1;
+      end
+
+      if (retire_i && rq_windowed_i[head_index_i]) slot_responded_o[head_slot_i] <= 1'b1;
+      if (trap_sent_i && trap_slotted_i && !trap_queued_i) slot_dead_o[trap_slot_i] <= 1'b1;
+
+      if (squash_now_i) slot_valid_o <= slot_valid_o & ~(squash_mask_i & ~(SLOTS'(1) << trap_slot_i));
+      for (int s = 0; s < SLOTS; s++) begin
+        if (release_now_o[s]) slot_valid_o[s] <= 1'b0;
+      end
+
+      // new slot
+      if (enter.valid) begin
+        slot_valid_o[enter.uop.slot] <= 1'b1;
+        slot_committed_o[enter.uop.slot] <= mid_q_committed_o[enter.mid] ||
+            mid_commit_now[enter.mid] || mid_q_trimmed_o[enter.mid];
+        slot_completed_o[enter.uop.slot] <= 1'b0;
+        slot_responded_o[enter.uop.slot] <= mid_q_responded_o[enter.mid] ||
+            mid_retire_now[enter.mid] || mid_q_trimmed_o[enter.mid];
+        slot_late_o[enter.uop.slot] <= mid_q_trimmed_o[enter.mid];
+        slot_dead_o[enter.uop.slot] <= 1'b0;
+        slot_prog_done_o[enter.uop.slot] <= 1'b0;
+        slot_ld_done_o[enter.uop.slot] <= 1'b0;
+        slot_prog_count_o[enter.uop.slot] <= '0;
+        slot_trap_o[enter.uop.slot] <= 1'b0;
+        slot_stopped_o[enter.uop.slot] <= 1'b0;
+        slot_trim_o[enter.uop.slot] <= 1'b0;
+      end
+    end
+  end
+
+  // SLOT ATTRIBUTES AND COMPLETION DATA
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < NUM_CPL; u++) begin
+      if (cpl_valid_i[u]) begin
+        slot_cause_o[cpl_data_i[u].slot]  <= cpl_data_i[u].cause;
+        slot_tval_o[cpl_data_i[u].slot]   <= cpl_data_i[u].tval;
+        slot_vstart_o[cpl_data_i[u].slot] <= cpl_data_i[u].vstart;
+        slot_scalar_o[cpl_data_i[u].slot] <= cpl_data_i[u].scalar;
+        slot_fflags[cpl_data_i[u].slot]   <= cpl_data_i[u].fflags;
+        slot_vxsat[cpl_data_i[u].slot]    <= cpl_data_i[u].vxsat;
+      end
+    end
+    if (disp_fire_i) mid_rq_index[disp_mid_i] <= rq_tail_i;
+    if (enter.valid) begin
+      slot_tag_o[enter.uop.slot] <= enter.uop.tag;
+      // An instruction can take its slot in the cycle it is dispatched
+      if (disp_fire_i && disp_mid_i == enter.mid) begin
+        slot_rq_index_o[enter.uop.slot] <= rq_tail_i;
+      end else begin
+        slot_rq_index_o[enter.uop.slot] <= mid_rq_index[enter.mid];
+      end
+      slot_insn_o[enter.uop.slot]       <= enter.uop.insn;
+      slot_load_o[enter.uop.slot]       <= enter.uop.is_load && !enter.uop.illegal;
+      slot_store_o[enter.uop.slot]      <= enter.uop.is_store && !enter.uop.illegal;
+      slot_scalar_ret_o[enter.uop.slot] <= enter.uop.scalar_ret && !enter.uop.illegal;
+      slot_fp_o[enter.uop.slot]         <= enter.uop.is_fp && !enter.uop.illegal;
+      slot_illegal_o[enter.uop.slot]    <= enter.uop.illegal;
+      slot_vxsat[enter.uop.slot]        <= 1'b0;
+    end
+  end
+
+  // QUEUED STATE PER MEMORY ID
+  // An instruction can commit and respond while it waits in the dispatch
+  // queue. Its memory id carries that state to the slot it takes later.
+  always_comb begin
+    mid_commit_now = '0;
+    mid_retire_now = '0;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      if (commit_now_i[k] && rq_slotted_i[order_index_i[k]] && !rq_windowed_i[order_index_i[k]])
+        mid_commit_now[rq_mid_i[order_index_i[k]]] = 1'b1;
+    end
+    if (retire_i && rq_slotted_i[head_index_i] && !rq_windowed_i[head_index_i])
+      mid_retire_now[rq_mid_i[head_index_i]] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_q_committed_o <= '0;
+      mid_q_responded_o <= '0;
+      mid_q_trimmed_o   <= '0;
+    end else begin
+      mid_q_committed_o <= (mid_q_committed_o | mid_commit_now) & ~mid_entered_i;
+      mid_q_responded_o <= (mid_q_responded_o | mid_retire_now) & ~mid_entered_i;
+      mid_q_trimmed_o   <= mid_q_trimmed_o & ~mid_entered_i;
+      if (trap_sent_i && trap_queued_i && trap_keep_i) mid_q_trimmed_o[trap_mid_i] <= 1'b1;
+      // An older queued access can commit or retire in the squash cycle, so
+      // its marks are kept along with the squash.
+      if (squash_now_i) begin
+        mid_q_committed_o <= (mid_q_committed_o | mid_commit_now) & ~mid_entered_i & ~squash_mids_i;
+        mid_q_responded_o <= (mid_q_responded_o | mid_retire_now) & ~mid_entered_i & ~squash_mids_i;
+      end
+      if (disp_fire_i) begin
+        mid_q_committed_o[disp_mid_i] <= 1'b0;
+        mid_q_responded_o[disp_mid_i] <= 1'b0;
+        mid_q_trimmed_o[disp_mid_i]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_fire_i) mid_fp_o[disp_mid_i] <= disp_fp_i;
+  end
+
+endmodule
