@@ -262,7 +262,10 @@ Commit and responses
 --------------------
 
 An instruction commits once the core has committed it, every older
-instruction has committed and it can no longer trap. The commit point moves
+instruction has committed and it can no longer trap. The commit unit keeps
+the window slots and the state that queued instructions carry under their
+memory ids in ``pv_commit_slot``, and every dispatched instruction in program
+order until its retirement response in ``pv_commit_rq``. The commit point moves
 over the window and the dispatch queue alike, so the committed instructions
 are always the window's oldest ones and a prefix of the dispatch queue. The
 conditions in the window are:
@@ -283,7 +286,10 @@ In the dispatch queue:
 - a load at the commit point commits once its end token has left the issue
   stage clean and the memory side holds no open read burst and no read error
   for its memory id,
-- stores and scalar-returning instructions wait for their slot.
+- a store at the commit point commits once its end token has left the issue
+  stage clean, which means every element has been translated and holds its
+  store address entry,
+- scalar-returning instructions wait for their slot.
 
 A queued instruction that has committed keeps that state under its memory id,
 and takes its slot later already committed and answered. Several
@@ -312,12 +318,27 @@ The oldest uncommitted instruction can also trap while it waits in the
 dispatch queue behind a window of committed instructions:
 
 - An illegal instruction traps there with cause 2.
-- A load whose run-ahead found a fault at element k traps once its end token
-  has left the issue stage and its reads have all returned without error.
-  Elements 0 to k-1 commit with the trap. The load keeps its dispatch-queue
-  entry and its load-store state, takes its slot later already committed and
-  answered, writes those elements and leaves the window at completion
-  without a second response.
+- A load or store whose run-ahead found a fault at element k traps once its
+  end token has left the issue stage and, for a load, its reads have all
+  returned without error. Elements 0 to k-1 commit with the trap (for a
+  segment access, the fields of segment k before the faulting field too).
+  The instruction keeps its dispatch-queue entry and its load-store state,
+  takes its slot later already committed and answered, writes those elements
+  (load) or reads and sends their data (store) and leaves the window at
+  completion without a second response.
+- A fault-only-first load and a segment store still report their fault,
+  trim or stop from their slot. A segment store cut inside a segment needs
+  the squash of the window trap to drop the burst of its cut field.
+
+Nothing needs to be cut at the trap point, because the issue stage drops
+every request of an instruction behind its first fault or stop, up to the
+end token. The requests that reached memory, the store address entries and
+the buffer reservation therefore all belong to elements below the cut, apart
+from the first half of a cut element that straddles a page, whose strobes
+the store packer clears. A store trimmed in the queue keeps its store address
+entries, which are released by the committed mask once it holds its slot and
+its bursts are filled, so the memory side needs no release count per memory
+id.
 
 Commit broadcasts the memory ids that such a squash removes, which are only
 those younger than the trapping instruction. The undo log is empty, because
@@ -326,22 +347,40 @@ Committed instructions are never squashed. The unit raises
 ``trim_end_valid`` for every load or store that retires as trapped or
 interrupted, once its writes are out: at once for a load trapped in the
 window, when the write bursts allocated before the response have left for a
-store, and at the slot release for a load trimmed in the dispatch queue.
+store, at the slot release for a load trimmed in the dispatch queue, and for
+a store trimmed there when the bursts allocated before its slot release have
+left.
 
 An interrupt request stops the oldest uncommitted load or store at its next
-element-group boundary. A load stops issuing requests and waits for those
-already issued. It then completes as if it had trapped at the first element
-not completed, with status interrupted. A load or store whose requests have
-all been issued ahead of its slot runs to completion, and the stop moves on
-to the next instruction. Scalar-returning instructions finish first and are
-never stopped. An oldest uncommitted load that waits in the dispatch queue
-is stopped in its run-ahead: its address generation ends, and once the reads
-it sent have returned without error it retires as interrupted from the
-queue, trimmed to the elements below vstart like a load that trapped there.
-A load that has not started ends at once with vstart unchanged. A queued
-store is stopped only once it holds its slot. With no uncommitted
-instruction at all, the next instruction to dispatch is stopped before it
-starts.
+element-group boundary. A load or store stops issuing requests and waits for
+those already issued. Address generation ends at its next request, and the
+issue stage ends the access at the first request whose translation arrives
+while the stop is asked, provided that request starts on an element boundary
+and the access is neither a segment nor a fault-only-first access. That
+request and the ones behind it are dropped like those behind a fault, so a
+stop waits for a TLB miss only as long as the miss itself. The
+access then completes as if it had trapped at the first element not
+completed, with status interrupted. A load or store whose requests have all
+been issued runs to completion, and the stop moves on to the next
+instruction. Scalar-returning instructions are never stopped once they hold
+their slot.
+
+The oldest uncommitted instruction can be stopped in the dispatch queue as
+well:
+
+- A load or store that address generation has taken is stopped in its
+  run-ahead as above. Once its end token has left the issue stage (and a
+  load's reads have returned without error) it retires as interrupted from
+  the queue, trimmed to the elements below vstart like an access that
+  trapped there.
+- Any other instruction, including a masked or indexed access that waits for
+  its slot before address generation takes it and a scalar-returning
+  instruction, is stopped at once with vstart unchanged. It is removed from
+  the dispatch queue with the instructions behind it.
+
+With no uncommitted instruction at all, the next instruction to dispatch is
+stopped before it starts. The interrupted response therefore never waits for
+committed work in the window.
 
 Memory run-ahead
 ----------------
@@ -371,8 +410,9 @@ side run ahead of the window instead of growing it.
   slot. Store elements commit as before once the store is the oldest
   uncommitted instruction.
 - A fault found ahead of the window stays with the instruction's end token.
-  Commit takes it from the dispatch queue for a plain load, and from the
-  window for the other forms (see Traps, interrupts and the undo log).
+  Commit takes it from the dispatch queue for loads other than
+  fault-only-first ones and for stores other than segment stores, and from
+  the window for those two (see Traps, interrupts and the undo log).
 - AW for a store burst goes out once its elements have committed and its
   first beat is packed, so a store that has not read its data never holds
   the W channel.
@@ -1005,9 +1045,10 @@ older store must be able to pass a read that waits for buffer room, because
 the buffer can be full of beats of younger loads whose write-back waits, in
 program order, for that store to read its data from the register file.
 
-Stores work as in ``pv_axi``. Addresses go into an 8-burst queue that also
-feeds the registered overlap check for reads, data goes into a 16-beat
-buffer, and a burst is sent only after commit has released its last element.
+Stores work as in ``pv_axi``, in their own block (``pv_tcm_st``). Addresses
+go into an 8-burst queue that also feeds the registered overlap check for
+reads, data goes into a 16-beat buffer, and a burst is sent only after commit
+has released its last element.
 Each burst collects the error bits of its write responses. When its last
 response is in and an error was seen, the burst stays at the head of the
 queue until the error log takes its record, so no record is lost although

@@ -233,7 +233,8 @@ and the chained case still ends at R15+18 with all eight undo entries in use.
        commit only while the instruction holds a slot, so the dispatch queue
        holds only uncommitted work.
      - replaced by the commit-in-queue change (CQ rows below), checker
-       ``a_queued_commit``; commit unit tests; top-level ``ra_window_fault`` (two loads queued behind a window
+       ``a_queued_commit`` (no scalar-returning instruction commits in the
+       queue); commit unit tests; top-level ``ra_window_fault`` (two loads queued behind a window
        of committed FP instructions, the second faulting at element 0) and
        ``ra_store_irq`` (interrupt while a queued store waits for a TLB miss
        at element 64); ``dv/murphi`` pipeline model
@@ -304,7 +305,9 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - The cut point is the fault in the access's own order, segment-major
        with the fields before the faulting field, wherever the trap is
        taken.
-     - top-level ``cq_seg_fault_queue`` and ``cq_seg_store_page``
+     - top-level ``cq_seg_fault_queue`` (trap in the queue, also with
+       ``+trap_latency_max=40``) and ``cq_seg_store_page`` (trap from the
+       slot; the queued form is listed in the known issues)
    * - CQ3
      - A committed vse32 at the dispatch-queue head, behind about 600 cycles
        of committed FP work, sent its AWs at commit and read its data only

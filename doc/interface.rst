@@ -161,13 +161,25 @@ Interrupt request
 interrupt. While it is high, the oldest uncommitted load or store stops at its
 next element-group boundary (segment boundary for segment accesses) and
 retires with status interrupted and vstart set to the first element not
-completed. A load or store that has already issued all its requests is not
-stopped and retires normally, and the stop passes to the next instruction.
-Younger instructions are dead as after a trap. If no instruction is
-uncommitted, the next instruction to leave the issue queue retires as
-interrupted at its own vstart without executing. Committed instructions keep
-running. vcpop.m, vfirst.m and the other scalar-returning instructions are
-never stopped, because RVV requires vstart zero for some of them. The core
+completed. A request that still waits for its translation has not been
+issued, and the stop may fall before it. A load or store that has already
+issued all its requests is not stopped and retires normally, and the stop
+passes to the next instruction. Younger instructions are dead as after a
+trap. If no instruction is uncommitted, the next instruction to leave the
+issue queue retires as interrupted at its own vstart without executing.
+Committed instructions keep running, so the interrupted response never waits
+for them. While the request is high and an older instruction is still
+uncommitted, no further instruction leaves the issue queue.
+
+The oldest uncommitted instruction may still wait behind a window of
+committed instructions. A load or store there that has started to generate
+addresses stops as above, and its elements 0 to vstart-1 may be written after
+the response as for a trap taken there (see Traps). Any other instruction
+there, a masked or indexed access that has not started and a
+scalar-returning instruction included, retires as interrupted at its own
+vstart without executing. vcpop.m, vfirst.m and the other scalar-returning
+instructions are never stopped once they have started, because RVV requires
+vstart zero for some of them. The core
 drops ``irq_req_i`` once it has an interrupted response, or earlier if it no
 longer wants the interrupt. A load or store that has been asked to stop
 retires as interrupted even if the request falls before it stops. An
@@ -478,15 +490,19 @@ poisoned v0 word governs an element of masked load  19     0
 For an element that straddles a page, tval is the element's own address
 whichever half faults, and the element is not written if either half faults.
 
-A load can trap, or be stopped by the interrupt request, before it holds a
-window slot, once its fault or stop point was found ahead of the window and
-every earlier element has returned without error. Its elements 0 to
-vstart-1 may then be written after the response. They are visible to
-everything ordered after the trap: later vector instructions, vector CSR
-accesses (which wait for them) and the end event described under
-Verification monitor. Cause, tval and vstart are those of the same trap
-taken from the window, and the instruction sends no second response. A
-store always traps and stops from its window slot.
+A load or store can trap, or be stopped by the interrupt request, before it
+holds a window slot, once its fault or stop point was found ahead of the
+window and every earlier element is complete (loads: returned without error,
+stores: translated). Its elements 0 to vstart-1, and for a segment access
+the fields of segment vstart before the faulting field, are then written to
+registers or memory after the response. They are visible to everything
+ordered after the trap: later vector instructions, vector CSR accesses (which
+wait for them), scalar accesses behind a fence and the end event described
+under Verification monitor. Cause, tval and vstart are those of the same trap
+taken from the window, and the instruction sends no second response. A store
+that waits there sends no write burst before it holds its slot and has read
+the burst's data. A fault-only-first load and a segment store report their
+fault, trim or stop only from their window slot.
 
 Fault-only-first loads trap only when the faulting element is element 0. A
 fault at any later element k, a read access fault from the bus included,
@@ -639,8 +655,9 @@ interrupt and trap on one instruction             whichever reaches the commit
                                                   point first is reported
 two early results and retirements in one cycle    early results first, then
                                                   retirements in program order
-vector instruction or CSR access after a load     sees elements 0 to vstart-1
-that trapped before its slot                      of that load
+vector instruction, CSR access or fenced scalar   sees elements 0 to vstart-1
+access after a load or store that trapped or      of that access
+stopped before its slot
 write burst of a store that has not read its      AW waits for the first W beat
 data                                              of its burst
 ================================================  ==============================

@@ -33,26 +33,19 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Stores that commit, trap or stop in the dispatch queue.
-     - A store commits its elements, traps and is stopped by an interrupt
-       only once it holds its window slot. A store fault found during
-       run-ahead is therefore reported after the store gets its slot, and so
-       is a trap of any younger instruction. The store-release counts of the
-       memory side are kept per window slot, and the queue form needs them
-       per memory id.
-   * - Segment and fault-only-first loads that trap in the dispatch queue.
-     - The queued trap is built for loads without fields and without the
-       fault-only-first trim. A fault that run-ahead finds in a segment or
-       fault-only-first load is reported once the load holds its slot. Such
-       loads still commit in the queue when they have no fault.
-   * - Interrupts that stop a store in the dispatch queue.
-     - A queued load at the commit point is stopped in its run-ahead, but a
-       queued store is stopped only once it holds its slot, which can take
-       as long as the oldest committed instruction in the window runs. The
-       reason is the one given for stores that commit in the queue.
-   * - Split of ``pv_commit.sv``, ``pv_lsu.sv`` and ``pv_tcm.sv``.
-     - Each still carries more than 600 lines of logic. The commit unit grew
-       by the queued commit and trap state.
+   * - Segment stores and fault-only-first loads that trap or stop in the
+       dispatch queue.
+     - Both commit in the queue when they have no fault, but a fault or stop
+       that run-ahead finds in them is reported once they hold their slot,
+       and so is a trap of any younger instruction. A segment store trimmed
+       in the queue at a field that straddles a page hung in
+       ``cq_seg_store_page``: its stores were kept whole, while the window
+       trap drops the burst of the cut field with the squash. The
+       fault-only-first trim and its vl are reported from the slot only.
+   * - Split of ``pv_lsu.sv``.
+     - It still carries more than 600 lines of logic. ``pv_commit.sv`` and
+       ``pv_tcm.sv`` are split (slot state and response queue, TCM store
+       side).
    * - Queued commit in the commit unit testbench.
      - The commit unit testbench enters every instruction into the window in
        the cycle it is dispatched, so the commit and trap paths of queued
@@ -98,13 +91,15 @@ Targets
        at a latency of 1. Its unit-stride loads report within 30 cycles.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
-     - Missed. ``ra_window_latency`` in ``make test-directed`` measures 642
-       cycles against 40 (see Failing tests).
+     - Met. ``ra_window_latency`` in ``make test-directed`` reports within
+       9 cycles.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
-     - Missed. ``ra_irq_window_latency`` in ``make test-directed`` measures
-       717 and 718 cycles (see Failing tests).
+     - Met. ``ra_irq_committed_window`` in ``make test-directed`` answers
+       within 10 to 14 cycles on its three lines. ``ra_irq_window_latency``
+       still misses on its line with a fixed read latency of 60 cycles (see
+       Failing tests).
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
@@ -265,31 +260,24 @@ Failing tests
        ``+trap_latency_max=40``.
      - The trap report comes 48 cycles after the TCM read error response
        (see Targets).
-   * - ``make test-directed``, ``known case ra_irq_window_latency``.
-     - The interrupt request is forced when the queued vadd behind the
-       running LMUL 8 FP64 vfdiv is accepted (``+irq_at_insn=queued_add``).
-       Neither the add nor the load and store behind it are stopped in the
-       dispatch queue. They take their slots once the divide completes, and
-       the interrupt is taken at the CSR read that ends the program, 718
-       cycles after the request (717 with ``+commit_delay_max=0``), against
-       ``+irq_latency_max=40``.
-   * - ``make test-directed``, the ``known case ra_store_irq`` and
-       ``ra_store_irq_1g`` lines with ``+irq_at_mmu_req=1``.
-     - The interrupt request is forced once the queued LMUL 8 store has sent
-       the MMU request of element 64, which the slow MMU holds open, so the
-       store must stop with a vstart from 1 to 127. The TLB miss that is open
-       when the store takes its slot covers every remaining element, so the
-       store completes. The instructions behind it sent all their requests
-       during run-ahead and complete too, and the interrupt is taken at the
-       CSR read that ends the program with vstart 0, 2,023 cycles after the
-       request in ``ra_store_irq`` and 2,024 in ``ra_store_irq_1g`` (840 with
-       an MMU latency of 300 to 400 cycles).
-   * - ``make test-directed``, the ``known case cq_seg_fault_queue`` and
-       ``cq_seg_store_page`` lines with ``+trap_latency_max=40``.
-     - A segment load or a store that faults in the dispatch queue behind a
-       window of committed FP instructions reports its trap only once it has
-       a slot, 582 and 654 cycles after the faulting response or the last
-       read beat. The lines of the same programs without the limit pass.
+   * - ``make test-directed``, the ``known case ra_irq_window_latency`` line
+       with a fixed read latency of 60 cycles.
+     - The interrupt request is forced when the queued vadd is accepted, but
+       at that point the two LMUL 8 loads that feed the divide still wait for
+       their data, so the window is not yet full of committed work. Both
+       loads have sent all their reads and are not stopped, and the
+       responses of everything behind them wait in program order. The
+       interrupt is taken at the last vfadd, which has not left the issue
+       queue, 96 cycles after the request against ``+irq_latency_max=40``.
+       The line with random latencies passes (17 cycles), and
+       ``ra_irq_committed_window`` measures the target with the loads
+       retired first.
+   * - ``make test-directed``, the ``known case cq_seg_store_page`` line with
+       ``+trap_latency_max=40``.
+     - The segment store faults in the dispatch queue behind a window of
+       committed FP instructions and reports its trap only once it has a
+       slot, 687 cycles after the faulting response (see Features not
+       built). The lines of the same program without the limit pass.
 
 Weaknesses
 ----------
@@ -332,9 +320,7 @@ Weaknesses
        bit flip of the harness, so neither runs on Spike. The other new
        commit-point and indexed segment programs are in the Spike lists.
      - Spike flow.
-   * - ``cq_store_aw_order`` passes on the current design, because a store
-       there commits only once it holds a slot and then packs its first beat
-       within four cycles of its AW. The check bounds the time from each AW
+   * - The check of ``cq_store_aw_order`` bounds the time from each AW
        handshake to the first offer of W data (4 cycles), not to the W
        handshake, so slave backpressure on W does not count.
      - Top-level directed test ``cq_store_aw_order``.
@@ -498,13 +484,11 @@ Weaknesses
        coarser than one word: every word written after a poisoned source or
        mask word is poisoned.
      - Permute unit design.
-   * - An interrupt waits for a window slot when the oldest uncommitted
-       instruction is in the dispatch queue behind a window full of committed
-       instructions. In ``ra_irq_full_buffer`` the request is held for about
-       580 cycles, until the FP64 divide ahead completes. The architecture
-       note states that committed instructions never delay an interrupt.
-       ``ra_irq_window_latency`` measures the delay (see Failing tests).
-     - Top-level directed test ``ra_irq_full_buffer``.
+   * - An interrupt waits for the reads that the oldest uncommitted load has
+       already sent, as the specification allows, so a load in flight at the
+       request sets the interrupt latency to the read latency. While the
+       request waits, nothing else is dispatched.
+     - Top-level directed test ``ra_irq_window_latency``.
    * - An interrupt alone cannot squash queued loads whose beats have all
        returned. The address pipeline is in program order, so every older
        uncommitted instruction has sent all its reads, and it completes or

@@ -49,6 +49,8 @@ model. The measured results below are PV-A figures unless they name PV-E.
 - Memory run-ahead: an eight-entry dispatch queue in front of the window,
   loads and stores that generate addresses, translate and send reads while
   they wait in it, and a 64-beat load data buffer that keeps RREADY high.
+  The commit point moves over the queue as well, so a queued instruction
+  commits, traps or is stopped for an interrupt behind committed work.
 - Register file of 4 lane slices by 2 banks with three read ports per bank,
   SECDED over data and a poison bit, correction on read with write-back,
   background scrubbing of every physical copy, a v0 mask copy and an error log.
@@ -151,7 +153,8 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 7 cycles | `make test-top` (trap_latency_fdiv) |
 | trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 20 cycles | `make test-directed` (trap_latency_page) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
-| interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 717 cycles, missed | `make test-directed` (ra_irq_window_latency) |
+| interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 14 cycles | `make test-directed` (ra_irq_committed_window) |
+| the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 96 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 90.2 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 25 cycles, missed | `make test-top` (chain_fp32) |
