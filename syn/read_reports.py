@@ -9,6 +9,7 @@ SLACK_LINE = re.compile(r"worst_slack (-?[\d.]+)$")
 TNS_LINE = re.compile(r"tns (-?[\d.]+)$")
 THROUGH_LINE = re.compile(r"through (?:none|([\d.]+) from (\S+) to (\S+))$")
 UNIT_NAME = re.compile(r"(top|u_\w+)$")
+PORT_LINE = re.compile(r"(input|output) (\w+) (?:slack (-?[\d.]+)|unconstrained)$")
 PATH_LINE = re.compile(r"path (\S+)->(\S+) slack (-?[\d.]+) endpoints (\d+) from (\S+) to (\S+)$")
 
 
@@ -53,7 +54,7 @@ def main():
     cells_path = reports / "pv_cells.rpt"
     slack_path = reports / "pv_slack.rpt"
     cells = read_sections(cells_path, ["CELLS"])
-    slack = read_sections(slack_path, ["SLACK", "PATHS"])
+    slack = read_sections(slack_path, ["SLACK", "PORTS", "PATHS"])
 
     units = []
     total = None
@@ -87,6 +88,9 @@ def main():
         sys.exit(f"FAIL synth: {slack_path} lacks the worst slack, the total negative slack "
                  "or the port-to-port path")
 
+    ports = [match for _, match in parse(slack_path, slack["PORTS"], [PORT_LINE])]
+    if design != "pv_vpu_a" and not ports:
+        sys.exit(f"FAIL synth: {slack_path} has no port budgets")
     paths = [match for _, match in parse(slack_path, slack["PATHS"], [PATH_LINE])]
 
     end_slack = {}
@@ -104,6 +108,14 @@ def main():
         print("no path from an input port to an output port")
     else:
         print(f"longest port-to-port path: {float(through[1]):.1f} ps, {through[2]} -> {through[3]}")
+    if ports:
+        # Slack of the worst path from an input bus or to an output bus, which
+        # is the time that logic of another unit may add on that side.
+        print()
+        print(f"{'port':<28} {'side':<7} {'slack ps':>9}")
+        for match in ports:
+            slack_text = "none" if match[3] is None else f"{float(match[3]):.1f}"
+            print(f"{match[2]:<28} {match[1]:<7} {slack_text:>9}")
     if paths:
         print()
         print(f"{'from':<12} {'to':<12} {'slack ps':>9} {'endpoints':>10}  worst path")

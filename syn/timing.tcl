@@ -79,6 +79,47 @@ foreach path_end $through_ends {
   }
 }
 
+# PORT BUDGETS
+# For a module timed alone, the worst slack from an input bus is the time
+# that logic in front of it in another unit may take, and the worst slack to
+# an output bus the time left for the logic behind it.
+set budgets {}
+if { $::env(DESIGN_NAME) != "pv_vpu_a" } {
+  set buses [dict create]
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    set name [get_full_name $port]
+    regsub {\[.*$} $name {} bus
+    if { $bus == "rst_i" } {
+      continue
+    }
+    dict lappend buses $bus $port
+  }
+  foreach bus [lsort [dict keys $buses]] {
+    set ports [dict get $buses $bus]
+    if { [get_property [lindex $ports 0] direction] == "input" } {
+      set bus_ends [find_timing_paths -path_delay max -scenes WC -from $ports \
+        -group_path_count 1 -endpoint_path_count 1]
+      set kind input
+    } else {
+      set bus_ends [find_timing_paths -path_delay max -scenes WC -to $ports \
+        -group_path_count 1 -endpoint_path_count 1]
+      set kind output
+    }
+    set bus_slack ""
+    foreach path_end $bus_ends {
+      set slack [sta::time_sta_ui [$path_end slack]]
+      if { $bus_slack == "" || $slack < $bus_slack } {
+        set bus_slack $slack
+      }
+    }
+    if { $bus_slack == "" } {
+      lappend budgets [format "%s %s unconstrained" $kind $bus]
+    } else {
+      lappend budgets [format "%s %s slack %.1f" $kind $bus $bus_slack]
+    }
+  }
+}
+
 set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0.0]
 
@@ -108,6 +149,10 @@ if { $through == "" } {
   puts $out "through none"
 } else {
   puts $out [format "through %.1f from %s to %s" {*}$through]
+}
+puts $out "== PORTS"
+foreach line $budgets {
+  puts $out $line
 }
 puts $out "== PATHS"
 foreach key [lsort [dict keys $worst]] {
