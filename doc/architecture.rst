@@ -1157,9 +1157,11 @@ Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
 each of its ports as registered on the other side. The port-to-port column
 is the longest path from an input to an output of the module, which is the
-module's share of a path that crosses it. ``pv_alu_flat`` and
-``pv_mul_flat`` are the ALU and the multiply and divide unit behind
-flat-port wrappers (``syn/wrap``). Every module below meets 2,500 ps alone.
+module's share of a path that crosses it. A path that crosses units is
+therefore only timed whole by ``make synth``. Modules whose name ends in
+``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
+the multiply and divide unit, the commit unit, the issue unit and the
+translation unit. Every module below meets 2,500 ps alone.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1170,6 +1172,7 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           62,307    1,293             287
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
+pv_commit_flat        68,442    991               930
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
@@ -1178,6 +1181,7 @@ pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
 pv_fpu_lane           59,620    717               none
 pv_fpu_result         4,598     1,918             572
+pv_issue_flat         8,760     1,414             341
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
 pv_mul_flat           207,240   525               293
@@ -1189,6 +1193,7 @@ pv_perm_net           59,438    494               2,004
 pv_perm_red           35,387    1,331             364
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
+pv_xlate_flat         17,301    1,540             none
 ====================  ========  ================  =====================
 
 The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
@@ -1219,6 +1224,39 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
+The rows of ``pv_commit_flat``, ``pv_issue_flat`` and ``pv_xlate_flat`` were
+measured on the RTL of commit 6c60154, with the wrappers added since, which
+change no RTL. The commit unit's worst path runs from the window tail
+pointer into the commit scan's event index, and its longest port-to-port
+path from the window tail pointer to ``enter_hold``. The undo log's free
+count leaves a register 98 ps after the clock, so the failing path of the
+latest full run from the FP divider into that count no longer exists.
+
+For a module timed alone, ``make synth-unit`` also prints the worst slack
+of every port bus. With the other side taken as registered, the slack of an
+input is the time that logic of another unit may take in front of it, clock
+to output included, and the slack of an output is the time left behind it.
+These are the budgets at the ports that bound the chained path's commit and
+write-back steps:
+
+==========================  ========  ===========  =======================
+port                        side      slack (ps)   module
+==========================  ========  ===========  =======================
+``st_prog_*``               input     1,137        ``pv_commit_flat``
+``ld_done_valid``           input     1,158        ``pv_commit_flat``
+``ld_done_slot``            input     1,190        ``pv_commit_flat``
+``oldest_uc_slot``          output    1,375        ``pv_commit_flat``
+``squash_valid``            output    2,129        ``pv_commit_flat``
+``squash_mask``             output    2,146        ``pv_commit_flat``
+==========================  ========  ===========  =======================
+
+The store progress closes a loop through the load-store unit. The commit
+scan sends out the oldest uncommitted slot 1,125 ps after the clock, the
+load-store unit selects that store's progress by its memory id, and the
+progress must reach the commit unit by 1,137 ps. The select has no time
+left, so this path is expected to fail by about 250 ps before wiring (see
+the known issues).
+
 The paths that cross modules are estimated from these figures, on the RTL
 after the latest full run:
 
@@ -1242,11 +1280,11 @@ after the latest full run:
   was run with the stage in place. The load-store unit needs
   about 1.1 ns for its request, so its path cannot close (see the known
   issues).
-- The commit scan sends out the oldest uncommitted slot 796 ps after the
-  window head moves. The load-store unit looks up that store's progress,
-  which reaches the commit pulses 886 ps later inside the scan, so the
-  lookup has about 0.7 ns. The load-done pulse takes 891 ps to the commit
-  pulses.
+- Timed in ``pv_commit_scan`` alone, the commit scan sent out the oldest
+  uncommitted slot 796 ps after the window head moved, and the progress
+  reached the commit pulses 886 ps later. In the whole commit unit of
+  commit 6c60154 the two legs take 1,125 ps and 1,363 ps (above), which
+  leaves the load-store unit's lookup no time.
 
 The FMA core was mapped before ABC had the 2,500 ps delay target, and the
 other rows of the arithmetic and permute units with it. The multiplier lane

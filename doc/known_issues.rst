@@ -553,6 +553,16 @@ Weaknesses
        unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
+   * - The store progress path through the load-store unit is expected to
+       fail 2,500 ps by about 250 ps before wiring. The commit scan sends
+       out the oldest uncommitted slot 1,125 ps after the clock, the
+       load-store unit selects that store's progress by memory id
+       (``mctl.st_prog_*``), and the progress must reach the commit scan's
+       event index by 1,137 ps. Both legs were timed in the whole commit
+       unit. The select between them, about 200 to 300 ps, is estimated, and
+       no full run has timed the path since commit moved over the dispatch
+       queue.
+     - ``make synth-unit UNIT=pv_commit_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -595,7 +605,9 @@ Weaknesses
        over its own part there. Modules with interface ports cannot be run
        alone, because the front end does not take interface ports at the
        top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
-       MUL, FPU and permute unit have one.
+       MUL, FPU, permute unit, sequencer, register file, commit, issue and
+       translation units have one. The load-store unit and the AXI memory
+       interface have none.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
