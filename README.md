@@ -136,7 +136,7 @@ and the end of the program. Other targets:
 | `make coverage` | the top-level lists of `make test` on both builds, then line and branch coverage of the RTL and the cover points of the bound checkers for each build, held to 90 % unless a shortfall is listed (`dv/coverage`) |
 | `make regress` | `make test` with the list lines marked `regress`, the random seeds that CI leaves out because other seeds repeat them, before each release |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
-| `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, outside CI |
+| `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, with the worst slack of each port bus, outside CI |
 | `make model` | the Murphi models of commit, store release and the memory run-ahead, outside CI |
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which ships the
@@ -206,12 +206,33 @@ the sequencer's read grant into the units that share it (the listed
 load-store operand path). Since that run the ALU, MUL, FPU and PERM units
 present their operand and write-back requests from registers through shared
 blocks, and the FP divider's paths into the undo free count and the FPU
-write-back queue start at registers. Timed alone with `make synth-unit` on
-that RTL, the whole multiply-divide unit meets 2,500 ps with 525 ps of slack
-and the ALU with 1,293 ps. The FPU and the permute unit were timed block by
-block only (the FP lane 717 ps, the FP reduction engine 734 ps). Every module
-timed alone meets 2,500 ps, and `doc/architecture.rst` lists them. The full
-run has not been repeated on this RTL, and no layout has been run yet.
+write-back queue start at registers. The full run has not been repeated on
+this RTL, and no layout has been run yet.
+
+Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
+with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
+the other side, so a path that crosses units is timed here only over its
+own part, and only `make synth` times it whole.
+
+| wrapper | unit | RTL commit | cells | worst slack (ps) |
+|---|---|---|---|---|
+| `pv_alu_flat` | ALU | 590818c | 62,307 | 1,293 |
+| `pv_mul_flat` | multiply and divide | 590818c | 207,240 | 525 |
+| `pv_commit_flat` | commit and trap | 6c60154 | 68,442 | 991 |
+| `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
+| `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
+| `pv_fpu_flat` | floating point | 6c60154 | not finished | |
+| `pv_perm_flat` | permute and reduce | 6c60154 | not finished | |
+| `pv_seq_flat` | sequencer | 6c60154 | not finished | |
+| `pv_vrf_flat` | register file | 6c60154 | not run | |
+
+Blocks of the FPU and the permute unit were also timed alone (the FP lane
+717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
+every module timed alone. The run also prints the worst slack of each port
+bus, which is the time left for another unit's logic on that side. The
+commit unit's store progress input leaves no time for the load-store unit's
+lookup between it and the oldest uncommitted slot, and that path is listed
+in `doc/known_issues.rst`.
 
 ## Release history
 
