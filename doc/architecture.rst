@@ -1160,8 +1160,8 @@ is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
-the multiply and divide unit, the commit unit, the issue unit and the
-translation unit. Every module below meets 2,500 ps alone.
+the multiply and divide unit, the permute unit, the commit unit, the issue
+unit and the translation unit. Every module below meets 2,500 ps alone.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1187,6 +1187,7 @@ pv_lsu_index          8,467     1,345             78
 pv_mul_flat           207,240   525               293
 pv_mul_lane           39,108    1,252             none
 pv_perm_fadd          9,161     1,149             none
+pv_perm_flat          174,145   362               289
 pv_perm_fred          52,606    734               471
 pv_perm_mask          14,887    824               1,676
 pv_perm_net           59,438    494               2,004
@@ -1224,9 +1225,13 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The rows of ``pv_commit_flat``, ``pv_issue_flat`` and ``pv_xlate_flat`` were
-measured on the RTL of commit 6c60154, with the wrappers added since, which
-change no RTL. The commit unit's worst path runs from the window tail
+The rows of ``pv_commit_flat``, ``pv_issue_flat``, ``pv_perm_flat`` and
+``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
+wrappers added since, which change no RTL. The whole permute unit's worst
+path runs from the step register through the network into the stage 1
+register, and its operand data inputs go straight into the operand register
+(16 ps of logic). Its request leaves registers by 318 ps and its grant input
+has 2,080 ps of slack. The commit unit's worst path runs from the window tail
 pointer into the commit scan's event index, and its longest port-to-port
 path from the window tail pointer to ``enter_hold``. The undo log's free
 count leaves a register 98 ps after the clock, so the failing path of the

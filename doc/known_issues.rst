@@ -486,10 +486,12 @@ Weaknesses
        slack (59,438 cells), its longest path running from the step controls
        through the compress packing into the held compress group, and 2,004
        ps from the step inputs to its result output. That output passes one
-       multiplexer before the unit's stage 1 register, a path that is only
-       timed whole by a full run, because ``pv_perm`` has interface ports.
-       The mask counts and scans meet with 824 ps (14,887 cells).
-     - ``make synth-unit UNIT=pv_perm_net`` and ``UNIT=pv_perm_mask``.
+       multiplexer before the unit's stage 1 register. The whole unit, timed
+       alone behind its flat-port wrapper, meets with 362 ps of slack on
+       that path (step register through the network into stage 1). The
+       mask counts and scans meet with 824 ps (14,887 cells).
+     - ``make synth-unit UNIT=pv_perm_net``, ``UNIT=pv_perm_mask`` and
+       ``UNIT=pv_perm_flat``.
    * - After an integer reduction the permute unit starts its next
        instruction only when the result is queued, about nine cycles in
        PV-A, to keep write-back in program order.

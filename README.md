@@ -222,7 +222,7 @@ own part, and only `make synth` times it whole.
 | `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
 | `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
 | `pv_fpu_flat` | floating point | 6c60154 | not finished | |
-| `pv_perm_flat` | permute and reduce | 6c60154 | not finished | |
+| `pv_perm_flat` | permute and reduce | 6c60154 | 174,145 | 362 |
 | `pv_seq_flat` | sequencer | 6c60154 | not finished | |
 | `pv_vrf_flat` | register file | 6c60154 | not run | |
 
