@@ -1115,7 +1115,11 @@ Multipliers are mapped to Booth-encoded trees. Every unit instance
 (``u_*``) and the large blocks listed in ``syn/keep_units.tcl`` (lanes, FMA
 cores, the sequencer's read and write stages, the commit scan and others)
 stay modules of their own, so ABC maps one of them at a time, with the
-2,500 ps clock period as its delay target. Cells are counted per unit
+2,500 ps clock period as its delay target. The front end's instance caching
+gives identical instances one module between them, so the four lanes of a
+unit, the FP32 FMA cores and the like are mapped once. OpenROAD links that
+netlist into every instance, so the timed netlist is still the whole of
+PV-A and every lane is timed and counted. Cells are counted per unit
 instance. Timing is read before placement, with ideal clocks and no wires,
 and paths from ``rst_i`` are left untimed until its tree is buffered.
 

@@ -169,9 +169,12 @@ ASAP7 and times it before placement at the slow corner, 2,500 ps on `clk_i`.
 The run needs `FLOW_HOME` to point at the flow and writes to
 `build/synth`. It fails on a missing report section or negative slack.
 Register-file arrays and the load data buffer go to the PDK's register-file
-macros, and multipliers to Booth-encoded trees. `make synth-unit
-UNIT=<module>` runs one module with flat ports through the same flow alone,
-with its ports taken as registered, and prints the same report.
+macros, and multipliers to Booth-encoded trees. Identical instances (the
+four lanes of a unit, for example) share one module from the front end, so
+ABC maps each of them once, and the netlist is expanded into every instance
+before timing. `make synth-unit UNIT=<module>` runs one module with flat
+ports through the same flow alone, with its ports taken as registered, and
+prints the same report.
 
 The latest full run took 4 h 6 min of wall time (3 h 8 min of CPU) at most
 4.6 GB on a shared machine, on the RTL before the permute unit's operand
