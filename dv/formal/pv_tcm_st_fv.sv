@@ -137,6 +137,13 @@ module pv_tcm_st_fv
     return squash_valid_i && (!in_window(mid) || squash_mask_i[mid[SLOT_W-1:0]]);
   endfunction
 
+  // The memory side takes the killed ids from the squash broadcast
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      ctl.squash_mids[m] = killed(MID_W'(m));
+    end
+  end
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
     return (in_window(mid) && committed_i[mid[SLOT_W-1:0]]) ||
         (rel_valid_i && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot_i &&
