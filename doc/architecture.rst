@@ -1160,8 +1160,8 @@ is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
-the multiply and divide unit, the permute unit, the commit unit, the issue
-unit and the translation unit. Every module below meets 2,500 ps alone.
+the multiply and divide unit, the permute unit, the sequencer, the commit
+unit, the issue unit and the translation unit. Every module below meets 2,500 ps alone.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1192,6 +1192,7 @@ pv_perm_fred          52,606    734               471
 pv_perm_mask          14,887    824               1,676
 pv_perm_net           59,438    494               2,004
 pv_perm_red           35,387    1,331             364
+pv_seq_flat           125,972   499               1,734
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 pv_xlate_flat         17,301    1,540             none
@@ -1225,13 +1226,16 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The rows of ``pv_commit_flat``, ``pv_issue_flat``, ``pv_perm_flat`` and
-``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
+The rows of ``pv_commit_flat``, ``pv_issue_flat``, ``pv_perm_flat``,
+``pv_seq_flat`` and ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
 wrappers added since, which change no RTL. The whole permute unit's worst
 path runs from the step register through the network into the stage 1
 register, and its operand data inputs go straight into the operand register
 (16 ps of logic). Its request leaves registers by 318 ps and its grant input
-has 2,080 ps of slack. The commit unit's worst path runs from the window tail
+has 2,080 ps of slack. The sequencer's worst path runs from the
+pending-write masks through the read check and the read grant into the
+pending-read masks, and its longest port-to-port path from the window head
+pointer through the write grant to the undo reservation (1,734 ps). The commit unit's worst path runs from the window tail
 pointer into the commit scan's event index, and its longest port-to-port
 path from the window tail pointer to ``enter_hold``. The undo log's free
 count leaves a register 98 ps after the clock, so the failing path of the
@@ -1253,14 +1257,33 @@ port                        side      slack (ps)   module
 ``oldest_uc_slot``          output    1,375        ``pv_commit_flat``
 ``squash_valid``            output    2,129        ``pv_commit_flat``
 ``squash_mask``             output    2,146        ``pv_commit_flat``
+``req_slot``                input     634          ``pv_seq_flat``
+``req_grp``                 input     749          ``pv_seq_flat``
+``req_valid``               input     997          ``pv_seq_flat``
+``req_grant``               output    698          ``pv_seq_flat``
+``wb_grp``                  input     818          ``pv_seq_flat``
+``wb_slot``                 input     946          ``pv_seq_flat``
+``wb_valid``                input     1,139        ``pv_seq_flat``
+``wb_grant``                output    923          ``pv_seq_flat``
+``oldest_uc_slot``          input     1,038        ``pv_seq_flat``
+``head_ptr``                input     581          ``pv_seq_flat``
 ==========================  ========  ===========  =======================
+
+An operand request must therefore reach the sequencer within 634 ps of the
+clock, and a write request within 818 ps. Logic that a unit places in front
+of its write request register, such as the load's write request taken from
+the R beat, is not on this path as long as the request itself leaves a
+register. The read grant leaves the sequencer at 1,802 ps and the write
+grant at 1,577 ps. The permute unit needs its grant by 2,080 ps.
 
 The store progress closes a loop through the load-store unit. The commit
 scan sends out the oldest uncommitted slot 1,125 ps after the clock, the
 load-store unit selects that store's progress by its memory id, and the
 progress must reach the commit unit by 1,137 ps. The select has no time
-left, so this path is expected to fail by about 250 ps before wiring (see
-the known issues).
+left, so this path is expected to fail by about 250 ps before wiring. The
+same slot enters the sequencer's write check, which needs it by 1,038 ps,
+so that path is expected to fail by about 90 ps before wiring. Both are in
+the known issues.
 
 The paths that cross modules are estimated from these figures, on the RTL
 after the latest full run:

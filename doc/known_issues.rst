@@ -565,6 +565,13 @@ Weaknesses
        no full run has timed the path since commit moved over the dispatch
        queue.
      - ``make synth-unit UNIT=pv_commit_flat``.
+   * - The oldest uncommitted slot from the commit unit is expected to miss
+       2,500 ps by about 90 ps before wiring in the sequencer's write check.
+       The commit unit sends it out 1,125 ps after the clock, and the
+       sequencer needs it by 1,038 ps, because it decides whether a write
+       takes an undo entry before the write grant. Both figures come from
+       units timed alone, and no fix has been tried yet.
+     - ``make synth-unit UNIT=pv_commit_flat`` and ``UNIT=pv_seq_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:

@@ -223,16 +223,17 @@ own part, and only `make synth` times it whole.
 | `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
 | `pv_fpu_flat` | floating point | 6c60154 | not finished | |
 | `pv_perm_flat` | permute and reduce | 6c60154 | 174,145 | 362 |
-| `pv_seq_flat` | sequencer | 6c60154 | not finished | |
+| `pv_seq_flat` | sequencer | 6c60154 | 125,972 | 499 |
 | `pv_vrf_flat` | register file | 6c60154 | not run | |
 
 Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
 every module timed alone. The run also prints the worst slack of each port
 bus, which is the time left for another unit's logic on that side. The
-commit unit's store progress input leaves no time for the load-store unit's
-lookup between it and the oldest uncommitted slot, and that path is listed
-in `doc/known_issues.rst`.
+commit unit sends out the oldest uncommitted slot 1,125 ps after the clock,
+too late for the load-store unit's store progress lookup behind it and for
+the sequencer's write check, so those two paths between units are expected
+to fail and are listed in `doc/known_issues.rst`.
 
 ## Release history
 
