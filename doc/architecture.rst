@@ -1245,8 +1245,8 @@ For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
 input is the time that logic of another unit may take in front of it, clock
 to output included, and the slack of an output is the time left behind it.
-These are the budgets at the ports that bound the chained path's commit and
-write-back steps:
+These are the budgets at the ports that carry the commit point, the squash,
+the operand requests and the write-back requests between units:
 
 ==========================  ========  ===========  =======================
 port                        side      slack (ps)   module

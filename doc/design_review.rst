@@ -116,7 +116,9 @@ listed in ``known_issues.rst``.
      - medium
      - Pending bits clear at the write grant. Check and grant share one
        stage and the array read takes the next.
-     - make synth timing of the sequencer and register file (not yet run)
+     - make synth-unit UNIT=pv_seq_flat (the sequencer alone meets with
+       499 ps of slack); make synth of the whole design on this RTL not yet
+       run
    * - 13
      - A load whose earlier elements still wait for read data cannot report a
        fault on a later page within 40 cycles of the faulting response,

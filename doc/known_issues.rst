@@ -657,19 +657,19 @@ Weaknesses
        written back, so the word takes the waiting entry's value, corrected
        or poisoned.
      - Register-file design.
-   * - The FP and permute units have not been timed whole since they took
-       the shared request stage and write-back queue. Both have flat-port
-       wrappers (``pv_fpu_flat``, ``pv_perm_flat``), but ``make synth-unit``
-       flattens the module it runs. The multiply and divide unit (207,240
-       cells) took 29 minutes on a shared machine and meets 2,500 ps with
-       525 ps of slack. The FPU, at about 340,000 cells in the full run, is
-       expected to take over 40 minutes, and its divide block and write
-       assembly were timed alone instead (architecture note, Synthesis). The
-       FP divider's path from its registered done flag into the write-back
-       queue is therefore estimated from those blocks, not timed. The
-       permute unit (about 215,000 cells) has not been run.
-     - ``make synth-unit UNIT=pv_fpu_flat`` and ``UNIT=pv_perm_flat`` not
-       run.
+   * - The FPU has not been timed whole since it took the shared request
+       stage and write-back queue. Its flat-port run on the RTL of commit
+       6c60154 was still in ABC mapping after 2 h 40 min of wall time (about
+       40 minutes of CPU) on a machine loaded to about four times its cores,
+       and had given no figures when these notes were written. The FP
+       divider's path from its registered done flag into the write-back
+       queue is therefore still estimated from the divide block and the
+       write assembly timed alone (architecture note, Synthesis). The
+       register file (``pv_vrf_flat``) was started behind the sequencer and
+       had not finished either. The permute unit was timed whole and meets
+       with 362 ps of slack (174,145 cells, 2 h 15 min of wall time).
+     - ``make synth-unit UNIT=pv_fpu_flat`` and ``UNIT=pv_vrf_flat`` not
+       finished.
    * - The permute unit keeps a walker of its own, with two nested group
        counters, beside the shared request stage and write-back queue.
        ``pv_common_walker`` counts one step per group and serves the ALU,
