@@ -395,24 +395,13 @@ Failing tests
        committed FP instructions and reports its trap only once it has a
        slot, 687 cycles after the faulting response (see Features not
        built). The lines of the same program without the limit pass.
-   * - ``make test-directed``, the ``known case cq_irq_queued_load`` lines
-       with ``+irq_at_mmu_req=1``.
-     - The queued LMUL 4 load behind a window of committed FP instructions
-       has its first page in the TLB and waits for the MMU to translate its
-       second page when the interrupt request is forced, so it must stop at
-       element 32. It is not stopped in the dispatch queue. It and the
-       instructions behind it complete, and the interrupt is taken at the
-       CSR read that ends the program with vstart 0, 633 cycles after the
-       request (629 with the second seed).
-   * - ``make test-directed`` and ``make test-top-e``, the ``known gen
-       memqueue`` lines of ``top_directed.list`` and
+   * - ``make test-top-e``, the ``known gen memqueue`` lines of
        ``top_e_directed.list``.
-     - The checker assertion ``a_no_stop`` fails in the ALU, the FPU or the
-       multiply unit of both builds. An interrupt stop names a slot that the
-       unit holds, although only loads, stores and instructions that have
-       not started may be stopped. Without interrupts the PV-E seed 1
-       program passes. The run ends at the assertion, so what the core
-       would have seen is not known.
+     - The checker assertion ``a_no_stop`` failed in the ALU, the FPU or the
+       multiply unit: an interrupt stop named a slot that the unit holds. The
+       stop of a queued instruction now names no window slot, and the PV-A
+       lines of the same generator pass, but the PV-E lines have not been
+       run again on this design.
 
 Weaknesses
 ----------
