@@ -66,29 +66,23 @@ module pv_lsu
   logic m_rsp;
   logic [MASK_W-1:0] m_rsp_bits;
   logic m_rsp_poison;
-  logic [1:0] ld_tag_mask;
-  logic [1:0][MCHUNK_W-1:0] ld_tag_idx;
-  logic [1:0] st_tag_mask;
-  logic [1:0] st_tag_sr;
-  logic [1:0][MCHUNK_W-1:0] st_tag_idx;
+  logic [MCHUNK_W-1:0] m_rsp_idx;
 
   // Index fetch
   logic nu_indexed;
   logic ix_start;
   logic ix_run;
   logic ix_busy;
-  logic ix_store;
   logic ix_req;
   logic [GRP_W-1:0] ix_grp;
   logic ix_grant;
   logic ix_rsp;
+  logic [DLEN-1:0] ix_rsp_data;
+  logic [LANES-1:0] ix_rsp_poison;
   logic ix_valid;
   logic [VA_W-1:0] ix_va;
   logic ix_poison;
   logic ix_pop;
-  logic [1:0] ld_tag_index;
-  logic [1:0] st_tag_index;
-  logic [MIDS-1:0] mid_indexed;
 
   // Translation queue
   logic emit_fire;
@@ -139,6 +133,8 @@ module pv_lsu
   logic [GRP_W-1:0] sr_grp;
   logic sr_grant;
   logic sr_rsp;
+  logic [DLEN-1:0] sr_rsp_data;
+  logic [LANES-1:0] sr_rsp_poison;
 
   // Segment accesses
   logic disp_fire;
@@ -246,7 +242,7 @@ module pv_lsu
       .mask_elem_o      (m_elem),
       .mask_grant_i     (m_grant),
       .mask_rsp_valid_i (m_rsp),
-      .mask_rsp_idx_i   (m_store ? st_tag_idx[1] : ld_tag_idx[1]),
+      .mask_rsp_idx_i   (m_rsp_idx),
       .mask_rsp_bits_i  (m_rsp_bits),
       .mask_rsp_poison_i(m_rsp_poison),
       .ix_run_o         (ix_run),
@@ -277,14 +273,6 @@ module pv_lsu
   assign nu_indexed = nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
   assign ix_start   = accept && nu_indexed;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ix_store <= 1'b0;
-    end else if (ix_start) begin
-      ix_store <= nu.store;
-    end
-  end
-
   pv_lsu_index u_index (
       .clk_i       (clk_i),
       .rst_i       (rst_i),
@@ -302,75 +290,47 @@ module pv_lsu
       .req_grp_o   (ix_grp),
       .grant_i     (ix_grant),
       .rsp_valid_i (ix_rsp),
-      .rsp_data_i  (ix_store ? op_st.rsp_data[1] : op_ld.rsp_data[0]),
-      .rsp_poison_i(ix_store ? op_st.rsp_poison[1] : op_ld.rsp_poison[0]),
+      .rsp_data_i  (ix_rsp_data),
+      .rsp_poison_i(ix_rsp_poison),
       .va_valid_o  (ix_valid),
       .va_o        (ix_va),
       .poison_o    (ix_poison),
       .pop_i       (ix_pop)
   );
 
-  // An indexed store may hold its index and its data in one group, so its
-  // data reads leave the pending-read bits to its completion.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      mid_indexed <= '0;
-    end else if (accept) begin
-      mid_indexed[nu.mid] <= nu_indexed;
-    end
-  end
-
-  // OPERAND PORTS
-  // Mask and index reads of one access never overlap, because the mask is
-  // read whole before the first index. Store data reads go first, since they
-  // belong to an older or the same store.
-  assign op_ld.req_valid = (m_req && !m_store) || (ix_req && !ix_store);
-  assign op_ld.req_slot = SLOT_W'(m_mid);
-  assign op_ld.req_en = {2'b00, ix_req};
-  assign op_ld.req_grp = {{GRP_W{1'b0}}, {GRP_W{1'b0}}, ix_grp};
-  assign op_ld.req_last = '0;
-  assign op_ld.req_mask_en = !ix_req;
-  assign op_ld.req_mask_elem = m_elem;
-
-  assign op_st.req_valid = sr_valid || (m_req && m_store) || (ix_req && ix_store);
-  assign op_st.req_slot = SLOT_W'(sr_valid ? sr_mid : m_mid);
-  assign op_st.req_en = sr_valid ? 3'b100 : {1'b0, ix_req, 1'b0};
-  assign op_st.req_grp = {sr_grp, ix_grp, {GRP_W{1'b0}}};
-  assign op_st.req_last = (sr_valid && !mid_indexed[sr_mid]) ? 3'b100 : 3'b000;
-  assign op_st.req_mask_en = !sr_valid && !ix_req;
-  assign op_st.req_mask_elem = m_elem;
-
-  assign sr_grant = op_st.req_grant && sr_valid;
-  assign m_grant = m_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
-  assign ix_grant = ix_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ld_tag_mask <= '0;
-      st_tag_mask <= '0;
-      st_tag_sr <= '0;
-      ld_tag_index <= '0;
-      st_tag_index <= '0;
-    end else begin
-      ld_tag_index <= {ld_tag_index[0], ix_grant && ix_req && !ix_store};
-      st_tag_index <= {st_tag_index[0], ix_grant && ix_req && ix_store};
-      ld_tag_mask <= {ld_tag_mask[0], op_ld.req_grant && m_req && !m_store};
-      st_tag_mask <= {st_tag_mask[0], op_st.req_grant && !sr_valid && m_req && m_store};
-      st_tag_sr <= {st_tag_sr[0], sr_grant};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ld_tag_idx <= {ld_tag_idx[0], MCHUNK_W'(m_elem >> $clog2(MASK_W))};
-    st_tag_idx <= {st_tag_idx[0], MCHUNK_W'(m_elem >> $clog2(MASK_W))};
-  end
-
-  assign m_rsp        = m_store ? (op_st.rsp_valid && st_tag_mask[1])
-                                : (op_ld.rsp_valid && ld_tag_mask[1]);
-  assign m_rsp_bits = m_store ? op_st.rsp_mask : op_ld.rsp_mask;
-  assign m_rsp_poison = m_store ? op_st.rsp_mask_poison : op_ld.rsp_mask_poison;
-  assign sr_rsp = op_st.rsp_valid && st_tag_sr[1];
-  assign ix_rsp = ix_store ? (op_st.rsp_valid && st_tag_index[1]) : (op_ld.rsp_valid && ld_tag_index[1]);
+  // OPERAND REQUESTS
+  pv_lsu_opreq u_opreq (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .accept_i        (accept),
+      .accept_mid_i    (nu.mid),
+      .accept_store_i  (nu.store),
+      .accept_indexed_i(nu_indexed),
+      .m_req_i         (m_req),
+      .m_store_i       (m_store),
+      .m_mid_i         (m_mid),
+      .m_elem_i        (m_elem),
+      .m_grant_o       (m_grant),
+      .m_rsp_o         (m_rsp),
+      .m_rsp_idx_o     (m_rsp_idx),
+      .m_rsp_bits_o    (m_rsp_bits),
+      .m_rsp_poison_o  (m_rsp_poison),
+      .ix_req_i        (ix_req),
+      .ix_grp_i        (ix_grp),
+      .ix_grant_o      (ix_grant),
+      .ix_rsp_o        (ix_rsp),
+      .ix_rsp_data_o   (ix_rsp_data),
+      .ix_rsp_poison_o (ix_rsp_poison),
+      .sr_valid_i      (sr_valid),
+      .sr_mid_i        (sr_mid),
+      .sr_grp_i        (sr_grp),
+      .sr_grant_o      (sr_grant),
+      .sr_rsp_o        (sr_rsp),
+      .sr_rsp_data_o   (sr_rsp_data),
+      .sr_rsp_poison_o (sr_rsp_poison),
+      .op_ld           (op_ld),
+      .op_st           (op_st)
+  );
 
   assign err.valid = sp_err_valid || mp_valid;
   assign err.rec = sp_err_valid ? sp_err_rec : mp_rec;
@@ -703,8 +663,8 @@ module pv_lsu
       .rd_grp_o       (sr_grp),
       .rd_grant_i     (sr_grant),
       .rsp_valid_i    (sr_rsp),
-      .rsp_data_i     (op_st.rsp_data[2]),
-      .rsp_poison_i   (op_st.rsp_poison[2]),
+      .rsp_data_i     (sr_rsp_data),
+      .rsp_poison_i   (sr_rsp_poison),
       .cpl_in         (cpl_st_fields),
       .cpl_out        (cpl_st)
   );
@@ -750,9 +710,7 @@ module pv_lsu
       .err_ready_i   (sp_err_ready)
   );
   logic unused_lsu;
-  assign unused_lsu = ^{s3_valid, mem.rdat_last, mem.rdat_mid, ctl.committed,
-                        ctl.squash_slot, op_st.rsp_data[0], op_st.rsp_poison[0], op_ld.rsp_data[2:1],
-                        op_ld.rsp_poison[2:1], nu,
+  assign unused_lsu = ^{s3_valid, mem.rdat_last, mem.rdat_mid, ctl.committed, ctl.squash_slot, nu,
                         unused_eq_mid, unused_eq_count};
 
 endmodule
