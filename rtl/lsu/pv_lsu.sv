@@ -129,10 +129,16 @@ module pv_lsu
 
   // Store data reads
   logic sr_valid;
+  logic sr_fill;
   logic [MID_W-1:0] sr_mid;
   logic [GRP_W-1:0] sr_grp;
-  logic sr_grant;
+  logic [LGRP_W-1:0] sr_lgrp;
+  logic sr_take;
   logic sr_rsp;
+  logic sr_rsp_fill;
+  logic sr_rsp_alive;
+  logic [MID_W-1:0] sr_rsp_mid;
+  logic [LGRP_W-1:0] sr_rsp_lgrp;
   logic [DLEN-1:0] sr_rsp_data;
   logic [LANES-1:0] sr_rsp_poison;
 
@@ -147,8 +153,12 @@ module pv_lsu
   logic pk_valid;
   logic [MID_W-1:0] pk_mid;
   logic [GRP_W-1:0] pk_grp;
+  logic [LGRP_W-1:0] pk_lgrp;
   logic pk_grant;
   logic pk_rsp_valid;
+  logic pk_rsp_alive;
+  logic [MID_W-1:0] pk_rsp_mid;
+  logic [LGRP_W-1:0] pk_rsp_lgrp;
   logic [DLEN-1:0] pk_rsp_data;
   logic [LANES-1:0] pk_rsp_poison;
   pv_wb_if wb_ld_fields ();
@@ -302,6 +312,8 @@ module pv_lsu
   pv_lsu_opreq u_opreq (
       .clk_i           (clk_i),
       .rst_i           (rst_i),
+      .squash_valid_i  (ctl.squash_valid),
+      .squash_mask_i   (mid_dead),
       .accept_i        (accept),
       .accept_mid_i    (nu.mid),
       .accept_store_i  (nu.store),
@@ -310,22 +322,28 @@ module pv_lsu
       .m_store_i       (m_store),
       .m_mid_i         (m_mid),
       .m_elem_i        (m_elem),
-      .m_grant_o       (m_grant),
+      .m_take_o        (m_grant),
       .m_rsp_o         (m_rsp),
       .m_rsp_idx_o     (m_rsp_idx),
       .m_rsp_bits_o    (m_rsp_bits),
       .m_rsp_poison_o  (m_rsp_poison),
       .ix_req_i        (ix_req),
       .ix_grp_i        (ix_grp),
-      .ix_grant_o      (ix_grant),
+      .ix_take_o       (ix_grant),
       .ix_rsp_o        (ix_rsp),
       .ix_rsp_data_o   (ix_rsp_data),
       .ix_rsp_poison_o (ix_rsp_poison),
       .sr_valid_i      (sr_valid),
+      .sr_fill_i       (sr_fill),
       .sr_mid_i        (sr_mid),
       .sr_grp_i        (sr_grp),
-      .sr_grant_o      (sr_grant),
+      .sr_lgrp_i       (sr_lgrp),
+      .sr_take_o       (sr_take),
       .sr_rsp_o        (sr_rsp),
+      .sr_rsp_fill_o   (sr_rsp_fill),
+      .sr_rsp_alive_o  (sr_rsp_alive),
+      .sr_rsp_mid_o    (sr_rsp_mid),
+      .sr_rsp_lgrp_o   (sr_rsp_lgrp),
       .sr_rsp_data_o   (sr_rsp_data),
       .sr_rsp_poison_o (sr_rsp_poison),
       .op_ld           (op_ld),
@@ -654,15 +672,25 @@ module pv_lsu
       .pk_valid_i     (pk_valid),
       .pk_mid_i       (pk_mid),
       .pk_grp_i       (pk_grp),
+      .pk_lgrp_i      (pk_lgrp),
       .pk_grant_o     (pk_grant),
       .pk_rsp_valid_o (pk_rsp_valid),
+      .pk_rsp_alive_o (pk_rsp_alive),
+      .pk_rsp_mid_o   (pk_rsp_mid),
+      .pk_rsp_lgrp_o  (pk_rsp_lgrp),
       .pk_rsp_data_o  (pk_rsp_data),
       .pk_rsp_poison_o(pk_rsp_poison),
       .rd_valid_o     (sr_valid),
+      .rd_fill_o      (sr_fill),
       .rd_mid_o       (sr_mid),
       .rd_grp_o       (sr_grp),
-      .rd_grant_i     (sr_grant),
+      .rd_lgrp_o      (sr_lgrp),
+      .rd_take_i      (sr_take),
       .rsp_valid_i    (sr_rsp),
+      .rsp_fill_i     (sr_rsp_fill),
+      .rsp_alive_i    (sr_rsp_alive),
+      .rsp_mid_i      (sr_rsp_mid),
+      .rsp_lgrp_i     (sr_rsp_lgrp),
       .rsp_data_i     (sr_rsp_data),
       .rsp_poison_i   (sr_rsp_poison),
       .cpl_in         (cpl_st_fields),
@@ -693,8 +721,12 @@ module pv_lsu
       .rd_valid_o    (pk_valid),
       .rd_mid_o      (pk_mid),
       .rd_grp_o      (pk_grp),
-      .rd_grant_i    (pk_grant),
+      .rd_lgrp_o     (pk_lgrp),
+      .rd_take_i     (pk_grant),
       .rsp_valid_i   (pk_rsp_valid),
+      .rsp_alive_i   (pk_rsp_alive),
+      .rsp_mid_i     (pk_rsp_mid),
+      .rsp_lgrp_i    (pk_rsp_lgrp),
       .rsp_data_i    (pk_rsp_data),
       .rsp_poison_i  (pk_rsp_poison),
       .sd_valid_o    (mem.sd_valid),

@@ -73,6 +73,21 @@ package pv_lsu_pkg;
     logic [LGRP_W-1:0] grp_hi;
   } lsu_grange_t;
 
+  // Operand reads of the load-store unit, tagged through the request register
+  typedef enum logic [1:0] {
+    RD_MASK,
+    RD_INDEX,
+    RD_FILL,   // field group of a segment store
+    RD_PASS    // store data group of any other store
+  } lsu_rd_kind_e;
+
+  typedef struct packed {
+    lsu_rd_kind_e        kind;
+    logic [MID_W-1:0]    mid;
+    logic [LGRP_W-1:0]   lgrp;   // store data group within its register group
+    logic [MCHUNK_W-1:0] chunk;  // mask chunk
+  } lsu_rd_step_t;
+
   // One piece of a beat: bytes [bo, bo+len) of the beat hold register bytes [ro, ro+len)
   typedef struct packed {
     logic [BEAT_W-1:0] bo;

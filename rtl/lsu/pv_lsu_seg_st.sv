@@ -21,22 +21,34 @@ module pv_lsu_seg_st
     input logic [      1:0] disp_flog_i,
 
     // READS OF THE PACKER
-    input  logic             pk_valid_i,
-    input  logic [MID_W-1:0] pk_mid_i,
-    input  logic [GRP_W-1:0] pk_grp_i,
-    output logic             pk_grant_o,
-    output logic             pk_rsp_valid_o,
-    output logic [ DLEN-1:0] pk_rsp_data_o,
-    output logic [LANES-1:0] pk_rsp_poison_o,
+    input  logic              pk_valid_i,
+    input  logic [ MID_W-1:0] pk_mid_i,
+    input  logic [ GRP_W-1:0] pk_grp_i,
+    input  logic [LGRP_W-1:0] pk_lgrp_i,
+    output logic              pk_grant_o,
+    output logic              pk_rsp_valid_o,
+    output logic              pk_rsp_alive_o,
+    output logic [ MID_W-1:0] pk_rsp_mid_o,
+    output logic [LGRP_W-1:0] pk_rsp_lgrp_o,
+    output logic [  DLEN-1:0] pk_rsp_data_o,
+    output logic [ LANES-1:0] pk_rsp_poison_o,
 
     // OPERAND READS
-    output logic             rd_valid_o,
-    output logic [MID_W-1:0] rd_mid_o,
-    output logic [GRP_W-1:0] rd_grp_o,
-    input  logic             rd_grant_i,
-    input  logic             rsp_valid_i,
-    input  logic [ DLEN-1:0] rsp_data_i,
-    input  logic [LANES-1:0] rsp_poison_i,
+    // A read is taken into the request register and comes back as one event,
+    // with data when it is alive.
+    output logic              rd_valid_o,
+    output logic              rd_fill_o,
+    output logic [ MID_W-1:0] rd_mid_o,
+    output logic [ GRP_W-1:0] rd_grp_o,
+    output logic [LGRP_W-1:0] rd_lgrp_o,
+    input  logic              rd_take_i,
+    input  logic              rsp_valid_i,
+    input  logic              rsp_fill_i,
+    input  logic              rsp_alive_i,
+    input  logic [ MID_W-1:0] rsp_mid_i,
+    input  logic [LGRP_W-1:0] rsp_lgrp_i,
+    input  logic [  DLEN-1:0] rsp_data_i,
+    input  logic [ LANES-1:0] rsp_poison_i,
 
     pv_cpl_if.sink cpl_in,
     pv_cpl_if.fu   cpl_out
@@ -60,66 +72,66 @@ module pv_lsu_seg_st
   // DECLARATIONS
   // ================================================================
 
-  logic       [              MIDS-1:0]            ctx_seg;
-  logic       [              MIDS-1:0][      2:0] ctx_nf;
-  logic       [              MIDS-1:0][      1:0] ctx_eew;
-  logic       [              MIDS-1:0][      4:0] ctx_vd;
-  logic       [              MIDS-1:0][      1:0] ctx_flog;
+  logic       [              MIDS-1:0]             ctx_seg;
+  logic       [              MIDS-1:0][       2:0] ctx_nf;
+  logic       [              MIDS-1:0][       1:0] ctx_eew;
+  logic       [              MIDS-1:0][       4:0] ctx_vd;
+  logic       [              MIDS-1:0][       1:0] ctx_flog;
 
   // Packer request
-  logic                                           pk_seg;
-  logic       [                   3:0]            pk_fields;
-  logic       [            LGRP_W-1:0]            pk_vgrp;
-  logic       [            SGRP_W-1:0]            pk_sgrp;
-  logic       [                   2:0]            pk_pos;
-  logic                                           buf_hit;
-  logic                                           serve;
+  logic                                            pk_seg;
+  logic       [                   3:0]             pk_fields;
+  logic       [            LGRP_W-1:0]             pk_vgrp;
+  logic       [            SGRP_W-1:0]             pk_sgrp;
+  logic       [                   2:0]             pk_pos;
+  logic                                            buf_hit;
+  logic                                            serve;
 
   // Field buffer
-  logic                                           buf_valid;
-  logic       [             MID_W-1:0]            buf_mid;
-  logic       [            SGRP_W-1:0]            buf_sgrp;
-  logic       [                   3:0]            buf_fields;
-  logic       [                   1:0]            buf_eew;
-  logic       [                   4:0]            buf_vd;
-  logic       [                   1:0]            buf_flog;
-  logic       [                   3:0]            buf_asked;  // field reads granted
-  logic       [                   3:0]            buf_filled;  // field reads returned
-  logic       [        FIELDS_MAX-1:0][ DLEN-1:0] buf_data;
-  logic       [        FIELDS_MAX-1:0][LANES-1:0] buf_poison;
-  logic                                           buf_kill;
-  logic                                           fill_start;
-  logic                                           fill_req;
-  logic       [                   4:0]            fill_reg;
-  logic       [                   1:0]            fill_live;  // read latency is RD_LAT cycles
-  logic                                           fill_rsp;
+  logic                                            buf_valid;
+  logic       [             MID_W-1:0]             buf_mid;
+  logic       [            SGRP_W-1:0]             buf_sgrp;
+  logic       [                   3:0]             buf_fields;
+  logic       [                   1:0]             buf_eew;
+  logic       [                   4:0]             buf_vd;
+  logic       [                   1:0]             buf_flog;
+  logic       [                   3:0]             buf_asked;  // field reads granted
+  logic       [                   3:0]             buf_filled;  // field reads returned
+  logic       [        FIELDS_MAX-1:0][  DLEN-1:0] buf_data;
+  logic       [        FIELDS_MAX-1:0][ LANES-1:0] buf_poison;
+  logic                                            buf_kill;
+  logic                                            fill_start;
+  logic                                            fill_req;
+  logic       [                   4:0]             fill_reg;
+  logic       [                   3:0]             fill_out;  // field reads taken, not yet back
+  logic                                            fill_rsp;
 
   // Serving
-  logic       [                   1:0]            srv_valid;
-  logic       [                   2:0]            srv_pos;
-  logic       [              DLEN-1:0]            srv_data;
-  logic       [             LANES-1:0]            srv_poison;
-  logic       [              DLEN-1:0]            gath_data;
-  logic       [            DLEN_B-1:0]            gath_poison;
-
-  // Pass-through reads
-  logic       [                   1:0]            pass_live;
+  logic       [                   1:0]             srv_valid;
+  logic       [                   1:0]             srv_alive;
+  logic       [                   1:0][ MID_W-1:0] srv_mid;
+  logic       [                   1:0][LGRP_W-1:0] srv_lgrp;
+  logic       [                   2:0]             srv_pos;
+  logic       [              DLEN-1:0]             srv_data;
+  logic       [             LANES-1:0]             srv_poison;
+  logic       [              DLEN-1:0]             gath_data;
+  logic       [            DLEN_B-1:0]             gath_poison;
 
   // Completion
-  end_state_e                                     end_state;
-  logic                                           cq_full;
-  logic                                           cq_empty;
-  logic                                           cq_dead;
-  logic                                           cq_pop;
-  cpl_t                                           cq_head;
-  logic       [             MID_W-1:0]            cq_mid;
-  logic       [$clog2(CQ_DEPTH+1)-1:0]            unused_cq_count;
-  logic       [             MID_W-1:0]            cpl_in_mid;
-  logic                                           cpl_in_hold;
-  logic       [            ELEM_W-1:0]            end_seg;
-  logic       [                   1:0]            end_settle;
-  logic                                           end_kill;
-  cpl_t                                           end_cpl;
+  end_state_e                                      end_state;
+  logic                                            cq_full;
+  logic                                            cq_empty;
+  logic                                            cq_dead;
+  logic                                            cq_pop;
+  cpl_t                                            cq_head;
+  logic       [             MID_W-1:0]             cq_mid;
+  logic       [$clog2(CQ_DEPTH+1)-1:0]             unused_cq_count;
+  logic       [             MID_W-1:0]             cpl_in_mid;
+  logic                                            cpl_in_hold;
+  logic       [            ELEM_W-1:0]             end_seg;
+  logic       [                   1:0]             end_settle;
+  logic                                            end_kill;
+  cpl_t                                            end_cpl;
 
   // ================================================================
   // CONTEXT
@@ -165,9 +177,9 @@ module pv_lsu_seg_st
   assign serve = pk_valid_i && pk_seg && buf_hit && !squash_valid_i;
   assign fill_start = pk_valid_i && pk_seg && !squash_valid_i
                    && !(buf_valid && buf_mid == pk_mid_i && buf_sgrp == pk_sgrp)
-                   && fill_live == '0 && srv_valid == '0 && !(fill_req && rd_grant_i);
+                   && fill_out == '0 && srv_valid == '0 && !(fill_req && rd_take_i);
 
-  assign pk_grant_o = serve || (pk_valid_i && !pk_seg && !fill_req && rd_grant_i);
+  assign pk_grant_o = serve || (pk_valid_i && !pk_seg && !fill_req && rd_take_i);
 
   // ================================================================
   // FIELD READS
@@ -178,6 +190,8 @@ module pv_lsu_seg_st
   assign fill_reg = buf_vd + (5'(buf_asked) << buf_flog);
 
   assign rd_valid_o = fill_req || (pk_valid_i && !pk_seg);
+  assign rd_fill_o = fill_req;
+  assign rd_lgrp_o = pk_lgrp_i;
   assign rd_mid_o = fill_req ? buf_mid : pk_mid_i;
   assign rd_grp_o = fill_req ? GRP_W'(GRP_W'(fill_reg) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(buf_sgrp)
                              : pk_grp_i;
@@ -202,7 +216,7 @@ module pv_lsu_seg_st
       buf_asked  <= '0;
       buf_filled <= '0;
     end else begin
-      if (fill_req && rd_grant_i) buf_asked <= buf_asked + 1'b1;
+      if (fill_req && rd_take_i) buf_asked <= buf_asked + 1'b1;
       if (fill_rsp) buf_filled <= buf_filled + 1'b1;
     end
     if (fill_rsp) begin
@@ -214,17 +228,13 @@ module pv_lsu_seg_st
   // Field data of a squashed store is dropped on arrival.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      fill_live <= '0;
-      pass_live <= '0;
+      fill_out <= '0;
     end else begin
-      fill_live[0] <= fill_req && rd_grant_i && !buf_kill;
-      fill_live[1] <= fill_live[0] && !buf_kill;
-      pass_live[0] <= !fill_req && pk_valid_i && !pk_seg && rd_grant_i;
-      pass_live[1] <= pass_live[0];
+      fill_out <= fill_out + 4'(fill_req && rd_take_i) - 4'(rsp_valid_i && rsp_fill_i);
     end
   end
 
-  assign fill_rsp = rsp_valid_i && fill_live[1] && !buf_kill;
+  assign fill_rsp = rsp_valid_i && rsp_fill_i && rsp_alive_i && !buf_kill;
 
   // ================================================================
   // SERVING
@@ -258,13 +268,20 @@ module pv_lsu_seg_st
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       srv_valid <= '0;
+      srv_alive <= '0;
     end else begin
       srv_valid[0] <= serve;
-      srv_valid[1] <= srv_valid[0] && !buf_kill;
+      srv_valid[1] <= srv_valid[0];
+      srv_alive[0] <= serve;
+      srv_alive[1] <= srv_alive[0] && !buf_kill;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    srv_mid[0]  <= pk_mid_i;
+    srv_mid[1]  <= srv_mid[0];
+    srv_lgrp[0] <= pk_lgrp_i;
+    srv_lgrp[1] <= srv_lgrp[0];
     if (serve) srv_pos <= pk_pos;
     if (srv_valid[0]) begin
       srv_data <= gath_data;
@@ -274,7 +291,12 @@ module pv_lsu_seg_st
     end
   end
 
-  assign pk_rsp_valid_o  = srv_valid[1] || (rsp_valid_i && pass_live[1]);
+  // A served group never meets a passed read, because a segment group is
+  // served only after its own field reads, which follow every earlier read.
+  assign pk_rsp_valid_o  = srv_valid[1] || (rsp_valid_i && !rsp_fill_i);
+  assign pk_rsp_alive_o  = srv_valid[1] ? srv_alive[1] : rsp_alive_i;
+  assign pk_rsp_mid_o    = srv_valid[1] ? srv_mid[1] : rsp_mid_i;
+  assign pk_rsp_lgrp_o   = srv_valid[1] ? srv_lgrp[1] : rsp_lgrp_i;
   assign pk_rsp_data_o   = srv_valid[1] ? srv_data : rsp_data_i;
   assign pk_rsp_poison_o = srv_valid[1] ? srv_poison : rsp_poison_i;
 

@@ -27,13 +27,19 @@ module pv_lsu_stpk
     input logic [MIDS-1:0]           final_i,
 
     // OPERAND READS
-    output logic             rd_valid_o,
-    output logic [MID_W-1:0] rd_mid_o,
-    output logic [GRP_W-1:0] rd_grp_o,
-    input  logic             rd_grant_i,
-    input  logic             rsp_valid_i,
-    input  logic [ DLEN-1:0] rsp_data_i,
-    input  logic [LANES-1:0] rsp_poison_i,
+    // A read is taken into a request register and comes back as one event,
+    // with data when it is alive.
+    output logic              rd_valid_o,
+    output logic [ MID_W-1:0] rd_mid_o,
+    output logic [ GRP_W-1:0] rd_grp_o,
+    output logic [LGRP_W-1:0] rd_lgrp_o,
+    input  logic              rd_take_i,
+    input  logic              rsp_valid_i,
+    input  logic              rsp_alive_i,
+    input  logic [ MID_W-1:0] rsp_mid_i,
+    input  logic [LGRP_W-1:0] rsp_lgrp_i,
+    input  logic [  DLEN-1:0] rsp_data_i,
+    input  logic [ LANES-1:0] rsp_poison_i,
 
     // STORE DATA
     output logic              sd_valid_o,
@@ -52,7 +58,7 @@ module pv_lsu_stpk
     input  logic     err_ready_i
 );
 
-  localparam int GQ_DEPTH = 4;
+  localparam int GQ_DEPTH = 6;  // a read is counted from its take to its data, four cycles
   localparam int LANE_B = LANE_W / 8;
   localparam int GQ_CNT_W = $clog2(GQ_DEPTH + 1);
 
@@ -89,29 +95,26 @@ module pv_lsu_stpk
   // STORE DATA READS
   // ================================================================
 
-  logic                              sr_active;
-  logic   [   MID_W-1:0]             sr_mid;
-  logic   [    LGRP_W:0]             sr_next;
-  logic   [    LGRP_W:0]             sr_from;
-  logic   [GQ_CNT_W-1:0]             sr_inflight;
-  logic   [  LGRP_W-1:0]             rd_lgrp;
-  logic   [         1:0][LGRP_W-1:0] rsp_lgrp;  // read latency is RD_LAT cycles
-  logic   [         1:0][ MID_W-1:0] rsp_mid;
-  logic   [         1:0]             rsp_live;  // granted and not squashed since
-  logic                              rsp_take;
+  logic                  sr_active;
+  logic   [   MID_W-1:0] sr_mid;
+  logic   [    LGRP_W:0] sr_next;
+  logic   [    LGRP_W:0] sr_from;
+  logic   [GQ_CNT_W-1:0] sr_inflight;
+  logic   [  LGRP_W-1:0] rd_lgrp;
+  logic                  rsp_take;
 
-  logic                              gq_push;
-  group_t                            gq_in;
-  group_t                            gq_head;
-  logic                              gq_full;
-  logic                              gq_empty;
-  logic                              gq_dead;
-  logic                              gq_pop;
-  logic   [   MID_W-1:0]             gq_mid;
-  logic   [GQ_CNT_W-1:0]             gq_count;
-  logic                              unused_gq;
+  logic                  gq_push;
+  group_t                gq_in;
+  group_t                gq_head;
+  logic                  gq_full;
+  logic                  gq_empty;
+  logic                  gq_dead;
+  logic                  gq_pop;
+  logic   [   MID_W-1:0] gq_mid;
+  logic   [GQ_CNT_W-1:0] gq_count;
+  logic                  unused_gq;
 
-  logic                              range_req;
+  logic                  range_req;
 
   assign range_req = range_valid_i && !range_dead_i && !range_i.is_end && live_i[range_i.mid];
   assign sr_from    = (sr_active && sr_next > {1'b0, range_i.grp_lo}) ? sr_next
@@ -120,12 +123,13 @@ module pv_lsu_stpk
   assign rd_valid_o = range_req && sr_from <= {1'b0, range_i.grp_hi}
                    && (sr_inflight + gq_count) < GQ_CNT_W'(GQ_DEPTH) && !squash_valid_i;
   assign rd_mid_o = range_i.mid;
+  assign rd_lgrp_o = rd_lgrp;
   assign rd_grp_o = GRP_W'(GRP_W'(range_i.vd) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(rd_lgrp);
 
   assign range_pop_o = range_valid_i
                     && (range_dead_i || range_i.is_end
                         || sr_from > {1'b0, range_i.grp_hi}
-                        || (rd_grant_i && sr_from == {1'b0, range_i.grp_hi}));
+                        || (rd_take_i && sr_from == {1'b0, range_i.grp_hi}));
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -135,38 +139,25 @@ module pv_lsu_stpk
       if ((range_valid_i && (range_dead_i || range_i.is_end))
           || (squash_valid_i && squash_mask_i[sr_mid])) begin
         sr_active <= 1'b0;
-      end else if (rd_grant_i) begin
+      end else if (rd_take_i) begin
         sr_active <= 1'b1;
       end
-      sr_inflight <= sr_inflight + GQ_CNT_W'(rd_grant_i) - GQ_CNT_W'(rsp_valid_i);
+      sr_inflight <= sr_inflight + GQ_CNT_W'(rd_take_i) - GQ_CNT_W'(rsp_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_take_i) begin
+      sr_next <= sr_from + 1'b1;
+      sr_mid  <= range_i.mid;
     end
   end
 
   // Data of a read whose slot was squashed while in flight is dropped on arrival.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rsp_live <= '0;
-    end else begin
-      rsp_live[0] <= rd_grant_i && !(squash_valid_i && squash_mask_i[range_i.mid]);
-      rsp_live[1] <= rsp_live[0] && !(squash_valid_i && squash_mask_i[rsp_mid[0]]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_grant_i) begin
-      sr_next <= sr_from + 1'b1;
-      sr_mid  <= range_i.mid;
-    end
-    rsp_lgrp[0] <= rd_lgrp;
-    rsp_lgrp[1] <= rsp_lgrp[0];
-    rsp_mid[0]  <= range_i.mid;
-    rsp_mid[1]  <= rsp_mid[0];
-  end
-
   assign unused_gq = gq_full;
-  assign rsp_take = rsp_valid_i && rsp_live[1] && !(squash_valid_i && squash_mask_i[rsp_mid[1]]);
+  assign rsp_take = rsp_valid_i && rsp_alive_i && !(squash_valid_i && squash_mask_i[rsp_mid_i]);
   assign gq_push  = rsp_take;
-  assign gq_in    = '{grp: rsp_lgrp[1], data: rsp_data_i, poison: rsp_poison_i};
+  assign gq_in    = '{grp: rsp_lgrp_i, data: rsp_data_i, poison: rsp_poison_i};
 
   pv_lsu_qfifo #(
       .WIDTH($bits(group_t)),
@@ -177,7 +168,7 @@ module pv_lsu_stpk
       .squash_valid_i(squash_valid_i),
       .squash_mask_i (squash_mask_i),
       .push_i        (gq_push),
-      .push_mid_i    (rsp_mid[1]),
+      .push_mid_i    (rsp_mid_i),
       .push_data_i   (gq_in),
       .full_o        (gq_full),
       .pop_i         (gq_pop),

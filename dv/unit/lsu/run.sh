@@ -12,6 +12,7 @@ SRC=(
   "$ROOT/rtl/lsu/pv_lsu_pkg.sv"
   "$ROOT"/rtl/if/*.sv
   "$ROOT/rtl/common/pv_common_fifo.sv"
+  "$ROOT/rtl/common/pv_common_opreq.sv"
   "$ROOT/rtl/common/pv_common_ram_1r1w.sv"
   "$ROOT/rtl/lsu/pv_lsu_qfifo.sv"
   "$ROOT/rtl/lsu/pv_lsu_piece.sv"
