@@ -122,6 +122,8 @@ module pv_axi_ldbuf
   logic                            ob_pop;
 
   // RAM
+  logic                            stream;  // the arriving beat goes straight to write-back
+  logic                            stream_take;
   logic                            bypass;
   logic                            ram_write;
   logic                            ram_read;
@@ -132,10 +134,14 @@ module pv_axi_ldbuf
 
   assign wr_beat = '{data: wr_data_i, err: wr_err_i, last: wr_last_i, mid: wr_mid_i};
 
-  // A beat that finds nothing ahead of it skips the RAM, so a load that holds
-  // its slot sees no added cycle.
-  assign bypass = wr_valid_i && rd_ptr == wr_ptr && !rr_valid && ob_count < 2'(OB_DEPTH);
-  assign ram_write = wr_valid_i && !bypass;
+  // A beat that finds nothing ahead of it is offered to load write-back in
+  // the cycle it arrives. If write-back does not take it, it waits in the
+  // output stage, and only a beat that finds that stage full goes to the RAM.
+  assign stream = wr_valid_i && rd_ptr == wr_ptr && !rr_valid && ob_count == '0;
+  assign stream_take = stream && rdat_ready_i;
+  assign bypass = wr_valid_i && rd_ptr == wr_ptr && !rr_valid && ob_count < 2'(OB_DEPTH) &&
+      !stream_take;
+  assign ram_write = wr_valid_i && !bypass && !stream_take;
   assign ram_read = rd_ptr != wr_ptr && !squash_valid_i &&
       (3'(ob_count) + 3'(rr_valid) - 3'(ob_pop)) < 3'(OB_DEPTH);
 
@@ -197,17 +203,18 @@ module pv_axi_ldbuf
     end
   end
 
-  assign rdat_valid_o = ob_count != '0 && !ob_dead[ob_rd];
-  assign rdat_data_o  = ob_beat[ob_rd].data;
-  assign rdat_err_o   = ob_beat[ob_rd].err;
-  assign rdat_last_o  = ob_beat[ob_rd].last;
-  assign rdat_mid_o   = ob_beat[ob_rd].mid;
+  assign rdat_valid_o = (ob_count != '0) ? !ob_dead[ob_rd] : stream;
+  assign rdat_data_o  = (ob_count != '0) ? ob_beat[ob_rd].data : wr_beat.data;
+  assign rdat_err_o   = (ob_count != '0) ? ob_beat[ob_rd].err : wr_beat.err;
+  assign rdat_last_o  = (ob_count != '0) ? ob_beat[ob_rd].last : wr_beat.last;
+  assign rdat_mid_o   = (ob_count != '0) ? ob_beat[ob_rd].mid : wr_beat.mid;
 
   // A load that has written some beats keeps the position of its next one,
   // because its first reservation can lie more than a lap of positions back.
   always_ff @(posedge clk_i) begin
     if (res_valid_i && !has_res[res_mid_i]) pos_start[res_mid_i] <= res_ptr;
     if (ob_pop && !ob_dead[ob_rd]) pos_start[ob_beat[ob_rd].mid] <= cons_ptr + 1'b1;
+    else if (stream_take) pos_start[wr_mid_i] <= cons_ptr + 1'b1;
   end
 
   // POINTERS
@@ -227,8 +234,8 @@ module pv_axi_ldbuf
       if (squash_valid_i) res_ptr <= fall_ptr;
       else if (res_valid_i) res_ptr <= res_ptr + PTR_W'(res_beats_i);
       wr_ptr <= clamp(wr_ptr + PTR_W'(wr_valid_i));
-      rd_ptr <= clamp(rd_ptr + PTR_W'(bypass || ram_read));
-      if (ob_pop && !ob_dead[ob_rd]) cons_ptr <= cons_ptr + 1'b1;
+      rd_ptr <= clamp(rd_ptr + PTR_W'(bypass || ram_read || stream_take));
+      if ((ob_pop && !ob_dead[ob_rd]) || stream_take) cons_ptr <= cons_ptr + 1'b1;
     end
   end
 

@@ -108,7 +108,10 @@ module pv_lsu
   logic ldq_dead;
   logic ldq_pop;
   lsu_desc_t ldq_head;
-  logic [MID_W-1:0] unused_ldq_mid;
+  logic ldq_pop_two;
+  logic ldq_second_valid;
+  logic ldq_second_dead;
+  lsu_desc_t ldq_second;
   logic [$clog2(LDQ_DEPTH+1)-1:0] unused_ldq_count;
   logic stq_push;
   logic stq_full;
@@ -526,8 +529,7 @@ module pv_lsu
   // WALKER QUEUES
   // ================================================================
 
-  pv_lsu_qfifo #(
-      .WIDTH($bits(lsu_desc_t)),
+  pv_lsu_ldq #(
       .DEPTH(LDQ_DEPTH)
   ) u_ldq (
       .clk_i         (clk_i),
@@ -535,14 +537,16 @@ module pv_lsu
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (mid_dead),
       .push_i        (ldq_push),
-      .push_mid_i    (s3_walk.mid),
       .push_data_i   (s3_walk),
       .full_o        (ldq_full),
       .pop_i         (ldq_pop),
+      .pop_two_i     (ldq_pop_two),
       .head_data_o   (ldq_head),
-      .head_mid_o    (unused_ldq_mid),
       .head_dead_o   (ldq_dead),
       .empty_o       (ldq_empty),
+      .second_valid_o(ldq_second_valid),
+      .second_data_o (ldq_second),
+      .second_dead_o (ldq_second_dead),
       .count_o       (unused_ldq_count)
   );
 
@@ -600,6 +604,10 @@ module pv_lsu
       .desc_dead_i   (ldq_dead),
       .desc_i        (ldq_head),
       .desc_pop_o    (ldq_pop),
+      .second_valid_i(ldq_second_valid),
+      .second_dead_i (ldq_second_dead),
+      .second_i      (ldq_second),
+      .pop_two_o     (ldq_pop_two),
       .ctx_base_i    (ctx_base),
       .ctx_stride_i  (ctx_stride),
       .rdat_valid_i  (mem.rdat_valid),

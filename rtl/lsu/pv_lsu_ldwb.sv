@@ -14,6 +14,10 @@ module pv_lsu_ldwb
     input  logic                           desc_dead_i,
     input  lsu_desc_t                      desc_i,
     output logic                           desc_pop_o,
+    input  logic                           second_valid_i,
+    input  logic                           second_dead_i,
+    input  lsu_desc_t                      second_i,
+    output logic                           pop_two_o,
     input  logic      [MIDS-1:0][VA_W-1:0] ctx_base_i,
     input  logic      [MIDS-1:0][VA_W-1:0] ctx_stride_i,
 
@@ -97,6 +101,8 @@ module pv_lsu_ldwb
   logic       [       1:0] cpl_ahead;  // write-backs of the completing load still queued
   logic                    end_flush;
   logic                    end_cpl;
+  logic                    end_early;  // end token taken with the last beat
+  lsu_desc_t               end_desc;
   logic       [  VL_W-1:0] end_limit;
   logic       [  RO_W+2:0] clip_limit;
   logic       [DLEN_B-1:0] clip_be;
@@ -165,7 +171,19 @@ module pv_lsu_ldwb
   // END OF INSTRUCTION
   // ================================================================
 
-  assign end_limit = (err_seen && VL_W'(err_elem) < desc_i.limit) ? VL_W'(err_elem) : desc_i.limit;
+  // An end token right behind the last request leaves in the cycle of the
+  // last beat when that beat closes its group cleanly, so that the next load's
+  // first beat does not wait a cycle and lose the stream past the buffer.
+  assign end_early = advance && piece.req_end && second_valid_i && !second_dead_i &&
+      second_i.is_end && second_i.mid == desc_i.mid && !skip && fills_group && !(|en_hi) &&
+      (!cpl_pend || cpl_ahead == '0);
+  assign end_desc = end_early ? second_i : desc_i;
+
+  logic unused_end_desc;
+  assign unused_end_desc = ^end_desc;
+
+  assign end_limit = (err_seen && VL_W'(err_elem) < end_desc.limit) ? VL_W'(err_elem) :
+      end_desc.limit;
   assign clip_limit = (RO_W + 3)'(end_limit) << desc_i.eew;
 
   always_comb begin
@@ -177,16 +195,17 @@ module pv_lsu_ldwb
   assign end_flush = is_end && acc_valid && !wb_full;
   // The end token leaves as soon as the last group is queued, so the next
   // load's beats are not held while that group waits for its grant.
-  assign end_cpl = is_end && !acc_valid && (!cpl_pend || cpl_ahead == '0);
+  assign end_cpl = (is_end && !acc_valid && (!cpl_pend || cpl_ahead == '0)) || end_early;
 
   assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
+  assign pop_two_o = end_early;
 
   // DATA RETURNED
   // The end token follows the last beat, so a clean load may commit here,
   // before its last groups are granted.
   always_ff @(posedge clk_i) begin
     if (rst_i) done_valid_o <= 1'b0;
-    else done_valid_o <= end_cpl && !err_seen && !desc_i.trap && !desc_i.stopped;
+    else done_valid_o <= end_cpl && !err_seen && !end_desc.trap && !end_desc.stopped;
   end
 
   always_ff @(posedge clk_i) begin
@@ -204,7 +223,7 @@ module pv_lsu_ldwb
       err_seen  <= 1'b0;
     end else begin
       if (advance) begin
-        ip_valid <= 1'b1;
+        ip_valid <= !end_early;
         if (beat_err && !err_seen) err_seen <= 1'b1;
         if (!skip) acc_valid <= fills_group ? |en_hi : 1'b1;
       end else if (jump && !wb_full && is_req && rdat_valid_i) begin
@@ -267,9 +286,11 @@ module pv_lsu_ldwb
     end
   end
 
+  // The queue head is the write request register. A third entry lets a beat
+  // stream go on past one refused grant.
   pv_lsu_qfifo #(
       .WIDTH($bits(wb_entry_t)),
-      .DEPTH(2)
+      .DEPTH(3)
   ) u_wbq (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
@@ -310,7 +331,7 @@ module pv_lsu_ldwb
       cpl_ahead <= '0;
     end else if (end_cpl) begin
       cpl_pend  <= 1'b1;
-      cpl_ahead <= wb_count - 2'(wb_pop);
+      cpl_ahead <= wb_count + 2'(wb_push && (wb_in.be != '0)) - 2'(wb_pop);
     end else if (cpl_pend) begin
       if (cpl_ahead == '0 || (squash_valid_i && squash_mask_i[cpl_mid])) begin
         cpl_pend <= 1'b0;
@@ -323,9 +344,10 @@ module pv_lsu_ldwb
 
   // A fault-only-first load that faults past element 0 completes with vl
   // trimmed to the faulting element instead of trapping.
-  assign end_fault = err_seen || desc_i.trap;
-  assign end_hw_error = desc_i.trap && desc_i.cause == CAUSE_HW_ERROR && end_limit == desc_i.limit;
-  assign end_trim = desc_i.ff && end_fault && end_limit != '0 && !end_hw_error;
+  assign end_fault = err_seen || end_desc.trap;
+  assign end_hw_error = end_desc.trap && end_desc.cause == CAUSE_HW_ERROR &&
+      end_limit == end_desc.limit;
+  assign end_trim = end_desc.ff && end_fault && end_limit != '0 && !end_hw_error;
 
   always_ff @(posedge clk_i) begin
     if (end_cpl) begin
@@ -334,9 +356,9 @@ module pv_lsu_ldwb
       cpl_mid         <= desc_i.mid;
       cpl.cpl.trap    <= end_fault && !end_trim;
       cpl.cpl.trim    <= end_trim;
-      cpl.cpl.stopped <= !err_seen && !desc_i.trap && desc_i.stopped;
-      cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : desc_i.cause;
-      cpl.cpl.tval    <= err_seen ? err_tval : desc_i.tval;
+      cpl.cpl.stopped <= !err_seen && !end_desc.trap && end_desc.stopped;
+      cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : end_desc.cause;
+      cpl.cpl.tval    <= err_seen ? err_tval : end_desc.tval;
       cpl.cpl.vstart  <= ELEM_W'(end_limit);
     end
   end

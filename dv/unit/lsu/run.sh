@@ -15,6 +15,7 @@ SRC=(
   "$ROOT/rtl/common/pv_common_opreq.sv"
   "$ROOT/rtl/common/pv_common_ram_1r1w.sv"
   "$ROOT/rtl/lsu/pv_lsu_qfifo.sv"
+  "$ROOT/rtl/lsu/pv_lsu_ldq.sv"
   "$ROOT/rtl/lsu/pv_lsu_piece.sv"
   "$ROOT/rtl/lsu/pv_lsu_ldwb.sv"
   "$ROOT/rtl/lsu/pv_lsu_stpk.sv"
