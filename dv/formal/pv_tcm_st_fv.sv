@@ -83,6 +83,7 @@ module pv_tcm_st_fv
   assign ctl.squash_valid = squash_valid_i;
   assign ctl.squash_slot = squash_slot_i;
   assign ctl.squash_mask = squash_mask_i;
+  assign ctl.squash_mids = mid_squash(squash_valid_i, squash_mask_i, head_ptr_i, tail_ptr_i);
   assign ctl.oldest_uc_valid = 1'b0;
   assign ctl.oldest_uc_slot = '0;
   assign ctl.stop_valid = 1'b0;
