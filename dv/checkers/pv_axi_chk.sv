@@ -30,7 +30,8 @@ module pv_axi_chk
     input logic                                     sd_fire,
     input logic                                     aw_load,
     input logic                                     aw_released,
-    input logic                                     aw_complete,
+    input logic                                     aw_committed,
+    input logic                                     aw_started,
     input logic                                     aw_dead,
     input logic [                  4:0]             aw_dist,
     input logic [                  4:0]             w_dist,
@@ -128,10 +129,10 @@ module pv_axi_chk
 
   // NOTHING ACCEPTED IN RESET
   // STORE RELEASE
-  // A burst is announced on AW only once all its data is present and released.
+  // A burst is announced on AW only once it is released and its first beat is in.
   aw_released_only :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      aw_load |-> aw_released && aw_complete && !aw_dead);
+      aw_load |-> (aw_released || aw_committed) && aw_started && !aw_dead);
   pointer_order :
   assert property (@(posedge clk_i) disable iff (rst_i)
       w_dist <= aw_dist && aw_dist <= aq_count && fill_dist <= aq_count);
@@ -174,16 +175,20 @@ module pv_axi_chk
     return squash_valid && (!in_window(mid) || squash_mask[mid[SLOT_W-1:0]]);
   endfunction
 
+  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+    return in_window(mid) && committed[mid[SLOT_W-1:0]];
+  endfunction
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return (in_window(mid) && committed[mid[SLOT_W-1:0]]) ||
-        (rel_valid && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot &&
-         rel_count > VL_W'(elem));
+    return covers_all(mid) || (rel_valid && age_of(mid) < MID_W'(SLOTS) &&
+                               mid[SLOT_W-1:0] == rel_slot && rel_count > VL_W'(elem));
   endfunction
 
   // STORE BURSTS SEEN AT THE PORTS
   // Each announced burst collects the elements of its data beats. It is
-  // released once all its data is in and its last element is released, and
-  // dropped when its id is squashed before that. W beats are matched to the
+  // released once its store has committed, or once all its data is in and
+  // its last element is released, and dropped when its id is squashed
+  // before that. W beats are matched to the
   // bursts in order, past the dropped ones.
   localparam int SB = AXI_MAX_BURSTS;
   localparam int SB_W = $clog2(SB);
@@ -246,7 +251,8 @@ module pv_axi_chk
     end else begin
       for (int i = 0; i < SB; i++) begin
         logic rel_now;
-        rel_now = sb_released[i] || (sb_complete[i] && covers(sb_mid[i], sb_elem[i]));
+        rel_now = sb_released[i] || (!sb_dead[i] && covers_all(sb_mid[i])) ||
+            (sb_complete[i] && covers(sb_mid[i], sb_elem[i]));
         if (rel_now) sb_released[i] <= 1'b1;
         if (killed(sb_mid[i]) && !rel_now) sb_dead[i] <= 1'b1;
       end
@@ -364,7 +370,8 @@ bind pv_axi pv_axi_chk u_pv_axi_chk (
     .sd_fire        (sd_fire),
     .aw_load        (aw_load),
     .aw_released    (aq_released[aq_aw]),
-    .aw_complete    (aq_complete[aq_aw]),
+    .aw_committed   (mid_committed[aq_mid[aq_aw]]),
+    .aw_started     (aq_filled[aq_aw] != '0),
     .aw_dead        (aq_dead[aq_aw]),
     .aw_dist        (aw_dist),
     .w_dist         (w_dist),

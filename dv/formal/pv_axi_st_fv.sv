@@ -167,10 +167,13 @@ module pv_axi_st_fv
     return squash_valid_i && (!in_window(mid) || squash_mask_i[mid[SLOT_W-1:0]]);
   endfunction
 
+  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+    return in_window(mid) && committed_i[mid[SLOT_W-1:0]];
+  endfunction
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return (in_window(mid) && committed_i[mid[SLOT_W-1:0]]) ||
-        (rel_valid_i && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot_i &&
-         rel_count_i > VL_W'(elem));
+    return covers_all(mid) || (rel_valid_i && age_of(mid) < MID_W'(SLOTS) &&
+                               mid[SLOT_W-1:0] == rel_slot_i && rel_count_i > VL_W'(elem));
   endfunction
 
   // The window is a ring of SLOTS, and a squash never removes a committed slot.
@@ -186,13 +189,16 @@ module pv_axi_st_fv
   // STORE BURST ORDER
   // Data beats follow the announced bursts in order, and no beat is offered
   // for a burst whose id has been squashed. The elements of a burst ascend,
-  // so its last beat names its highest element.
+  // so its last beat names its highest element. A burst whose store has been
+  // seen committed holds only committed elements from then on, and a squash
+  // no longer drops it.
   localparam int BURSTS = AXI_MAX_BURSTS;
   localparam int IDX_W = $clog2(BURSTS);
 
   logic [BURSTS-1:0][MID_W-1:0] burst_mid;
   logic [BURSTS-1:0][      2:0] burst_beats;
   logic [BURSTS-1:0]            burst_dead;
+  logic [BURSTS-1:0]            burst_committed;
   logic [   IDX_W:0]            burst_tail;
   logic [   IDX_W:0]            burst_fill;
   logic [       2:0]            burst_filled;
@@ -211,19 +217,24 @@ module pv_axi_st_fv
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      burst_tail   <= '0;
-      burst_fill   <= '0;
+      burst_tail <= '0;
+      burst_fill <= '0;
       burst_filled <= '0;
-      burst_dead   <= '0;
+      burst_dead <= '0;
+      burst_committed <= '0;
     end else begin
       for (int i = 0; i < BURSTS; i++) begin
-        if (killed(burst_mid[i])) burst_dead[i] <= 1'b1;
+        if (covers_all(burst_mid[i]) && !burst_dead[i]) burst_committed[i] <= 1'b1;
+        if (killed(burst_mid[i]) && !burst_committed[i] && !covers_all(burst_mid[i])) begin
+          burst_dead[i] <= 1'b1;
+        end
       end
       if (sa_fire) begin
-        burst_mid[burst_tail[IDX_W-1:0]]   <= sa_mid_i;
-        burst_beats[burst_tail[IDX_W-1:0]] <= sa_beats_i;
-        burst_dead[burst_tail[IDX_W-1:0]]  <= killed(sa_mid_i);
-        burst_tail                         <= burst_tail + 1'b1;
+        burst_mid[burst_tail[IDX_W-1:0]]       <= sa_mid_i;
+        burst_beats[burst_tail[IDX_W-1:0]]     <= sa_beats_i;
+        burst_dead[burst_tail[IDX_W-1:0]]      <= killed(sa_mid_i);
+        burst_committed[burst_tail[IDX_W-1:0]] <= 1'b0;
+        burst_tail                             <= burst_tail + 1'b1;
       end
       if (fill_open && burst_dead[fill_idx]) begin
         burst_fill   <= burst_fill + 1'b1;
@@ -273,6 +284,7 @@ module pv_axi_st_fv
   logic [ MID_W-1:0] tag_mid;
   logic [ELEM_W-1:0] tag_elem;
   logic              tag_last;
+  logic [ IDX_W-1:0] tag_burst;
   logic              tag_released;  // its element has been released
   logic              tag_rel_late;  // released after the beat was taken
   logic              tag_dead;  // squashed before its release
@@ -299,14 +311,21 @@ module pv_axi_st_fv
         tag_mid      <= sd_mid_i;
         tag_elem     <= sd_elem_last_i;
         tag_last     <= sd_last_i;
-        tag_released <= covers(sd_mid_i, sd_elem_last_i);
+        tag_burst    <= fill_idx;
+        tag_released <= covers(sd_mid_i, sd_elem_last_i) || burst_committed[fill_idx];
       end
       if (tag_taken) begin
-        if (covers(tag_mid, tag_elem)) begin
+        if (covers(tag_mid, tag_elem) || burst_committed[tag_burst]) begin
           tag_released <= 1'b1;
           tag_rel_late <= 1'b1;
         end
-        if (killed(tag_mid) && !tag_rel_late && !covers(tag_mid, tag_elem)) tag_dead <= 1'b1;
+        if (killed(
+                tag_mid
+            ) && !tag_rel_late && !covers(
+                tag_mid, tag_elem
+            ) && !burst_committed[tag_burst]) begin
+          tag_dead <= 1'b1;
+        end
       end
       if (tag_w) tag_sent <= 1'b1;
     end

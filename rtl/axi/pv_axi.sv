@@ -148,6 +148,7 @@ module pv_axi
   logic fill_skip;
   logic aw_step;
   logic aw_load;
+  logic aw_rel;
   logic head_pop;
   logic b_fire;
   logic [BURST_W-1:0] b_idx;  // entry the next B belongs to
@@ -171,6 +172,9 @@ module pv_axi
   logic [MEM_DB-1:0] w_strb;
   logic w_last;
   logic [2:0] w_sent;  // beats of the current burst moved to the W register
+  logic w_open;  // the burst at the W pointer has sent or is sending its AW
+  logic w_have;
+  logic w_bypass;
   logic w_load;
   logic w_discard;
   logic w_done;
@@ -354,13 +358,15 @@ module pv_axi
   assign aw_dist   = aq_aw_ptr - aq_head_ptr;
   assign w_dist    = aq_w_ptr - aq_head_ptr;
 
-  // Release is latched per burst because the id can be reused once the store completes.
+  // Release is latched per burst because the id can be reused once the store
+  // completes. A burst of a committed store is released before it is full,
+  // but a partly committed store names its last element only with its last beat.
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
       aq_rel_now[i] = aq_released[i]
-                   || (aq_complete[i] && !aq_dead[i]
+                   || (!aq_dead[i]
                        && (mid_committed[aq_mid[i]]
-                           || (mctl.rel_valid && rel_mid == aq_mid[i]
+                           || (aq_complete[i] && mctl.rel_valid && rel_mid == aq_mid[i]
                                && mctl.rel_count > VL_W'(aq_elem_last[i]))));
     end
   end
@@ -454,8 +460,10 @@ module pv_axi
 
   // AW waits for the first beat of its burst as well as its release, because
   // W beats follow AW order and a store that has not read its data would
-  // otherwise hold every later write.
-  assign aw_load = aw_dist < aq_count && !aq_dead[aq_aw] && aq_released[aq_aw]
+  // otherwise hold every later write. The commit of the whole store is used
+  // in the cycle it is seen, ahead of the latched release.
+  assign aw_rel = aq_released[aq_aw] || mid_committed[aq_mid[aq_aw]];
+  assign aw_load = aw_dist < aq_count && !aq_dead[aq_aw] && aw_rel
                 && aq_filled[aq_aw] != '0 && (!aw_valid || m_axi_awready_i);
   assign aw_step = aw_load || (aw_dist < aq_count && aq_dead[aq_aw]);
 
@@ -487,12 +495,17 @@ module pv_axi
   // W CHANNEL
   // ================================================================
 
+  // A beat leaves in the cycle after it enters the buffer. When the buffer
+  // is empty the arriving beat of the burst at the W pointer goes straight
+  // to the W register, in the same cycle as its AW if need be.
   // A dead burst gives back whatever data it had collected, one beat per cycle.
+  assign w_open = (w_dist < aw_dist) || (aw_load && aw_dist == w_dist);
+  assign w_bypass = db_count == '0 && sd_keep && fill_dist == w_dist;
+  assign w_have = db_count != '0 || w_bypass;
   assign w_discard = w_dist < aw_dist && aq_dead[aq_w] && w_sent != aq_filled[aq_w];
-  assign w_load = w_dist < aw_dist && !aq_dead[aq_w] && (!w_valid || m_axi_wready_i);
+  assign w_load = w_open && !aq_dead[aq_w] && w_have && (!w_valid || m_axi_wready_i);
   assign db_pop = w_load || w_discard;
-  assign w_done    = w_dist < aw_dist
-                  && (aq_dead[aq_w] ? (w_sent == aq_filled[aq_w])
+  assign w_done    = (aq_dead[aq_w] ? (w_dist < aw_dist && w_sent == aq_filled[aq_w])
                                     : (w_load && w_sent == aq_beats[aq_w] - 3'd1));
 
   always_ff @(posedge clk_i) begin
@@ -515,8 +528,8 @@ module pv_axi
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_data <= db_data[db_rd];
-      w_strb <= db_strb[db_rd];
+      w_data <= w_bypass ? mem.sd_data : db_data[db_rd];
+      w_strb <= w_bypass ? mem.sd_strb : db_strb[db_rd];
       w_last <= (w_sent == aq_beats[aq_w] - 3'd1);
     end
   end

@@ -56,6 +56,10 @@ module pv_lsu
   logic [MID_W-1:0] seen_head;
   logic [MIDS-1:0] mid_freed;
   logic [MIDS-1:0] st_known_next;
+  logic [MIDS-1:0] st_told;  // reported fully translated while younger than the commit point
+  logic [MIDS-1:0] st_ahead;
+  logic st_ahead_valid;
+  logic [MID_W-1:0] st_ahead_mid;
 
   // Mask reads
   logic m_req;
@@ -474,10 +478,47 @@ module pv_lsu
     end
   end
 
-  assign mctl.st_prog_valid = ctl.oldest_uc_valid && st_known[uc_mid];
-  assign mctl.st_prog_slot  = ctl.oldest_uc_slot;
-  assign mctl.st_prog_count = st_front[uc_mid];
-  assign mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
+  // A younger store in the window that is translated without fault is
+  // reported once while the commit point is elsewhere, so that it can commit
+  // in the same cycle as the instructions ahead of it.
+  always_comb begin
+    st_ahead = mid_live & st_known & st_final & st_clean & ~st_told;
+    if (ctl.oldest_uc_valid) st_ahead[uc_mid] = 1'b0;
+    st_ahead_valid = 1'b0;
+    st_ahead_mid   = '0;
+    for (int m = MIDS - 1; m >= 0; m--) begin
+      if (st_ahead[m]) begin
+        st_ahead_valid = 1'b1;
+        st_ahead_mid   = MID_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_told <= '0;
+    end else begin
+      st_told <= st_told & st_known_next;
+      if (accept) st_told[nu.mid] <= 1'b0;
+      if (!(ctl.oldest_uc_valid && st_known[uc_mid]) && st_ahead_valid) begin
+        st_told[st_ahead_mid] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (ctl.oldest_uc_valid && st_known[uc_mid]) begin
+      mctl.st_prog_valid = 1'b1;
+      mctl.st_prog_slot  = ctl.oldest_uc_slot;
+      mctl.st_prog_count = st_front[uc_mid];
+      mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
+    end else begin
+      mctl.st_prog_valid = st_ahead_valid;
+      mctl.st_prog_slot  = SLOT_W'(st_ahead_mid);
+      mctl.st_prog_count = st_front[st_ahead_mid];
+      mctl.st_prog_done  = 1'b1;
+    end
+  end
 
   // QUEUED LOAD STATUS
   // The end token of a load records how its requests ended, so that commit

@@ -239,14 +239,8 @@ module pv_lsu_stpk
   logic       [  MEM_DW-1:0] beat_data;
   logic       [  MEM_DB-1:0] beat_strb;
 
-  logic                      sdq_push;
-  beat_t                     sdq_in;
-  beat_t                     sdq_head;
-  logic                      sdq_full;
-  logic                      sdq_empty;
-  logic                      sdq_dead;
-  logic                      sdq_pop;
-  logic       [         1:0] unused_sdq_count;
+  logic                      beat_ready;
+  beat_t                     beat_out;
 
   logic                      end_cpl;
   logic                      cpl_pend;
@@ -317,7 +311,10 @@ module pv_lsu_stpk
   assign released = final_i[desc_i.mid] || VL_W'(piece_last) < limit;
   assign clip_limit = (RO_W + 3)'(limit) << desc_i.eew;
 
-  assign advance = is_req && win_ready && released && !(piece.beat_end && sdq_full);
+  // A finished beat goes to the store buffer in the cycle it is packed, so
+  // the buffer is the only queue between packing and W.
+  assign beat_ready = is_req && win_ready && released;
+  assign advance = beat_ready && (!piece.beat_end || sd_ready_i);
   assign restart = ip_kill || (desc_valid_i && desc_dead_i);
   assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_mid];
   assign win_kill = squash_valid_i && (lo_valid || hi_valid) && squash_mask_i[win_mid];
@@ -350,23 +347,21 @@ module pv_lsu_stpk
 
   // BEAT ASSEMBLY
   always_comb begin
-    sdq_in.data = beat_data;
-    sdq_in.strb = beat_strb;
-    if (beat_first || !beat_open) sdq_in.strb = '0;
+    beat_out.data = beat_data;
+    beat_out.strb = beat_strb;
+    if (beat_first || !beat_open) beat_out.strb = '0;
     for (int j = 0; j < MEM_DB; j++) begin
       if (place_strb[j]) begin
-        sdq_in.data[8*j+:8] = place_data[8*j+:8];
-        sdq_in.strb[j]      = 1'b1;
+        beat_out.data[8*j+:8] = place_data[8*j+:8];
+        beat_out.strb[j]      = 1'b1;
       end
     end
-    sdq_in.elem_last = piece_last;
+    beat_out.elem_last = piece_last;
     if (final_i[desc_i.mid] && VL_W'(piece_last) >= limit) begin
-      sdq_in.elem_last = (limit == '0) ? '0 : ELEM_W'(limit - 1'b1);
+      beat_out.elem_last = (limit == '0) ? '0 : ELEM_W'(limit - 1'b1);
     end
-    sdq_in.last = piece.req_end;
+    beat_out.last = piece.req_end;
   end
-
-  assign sdq_push = advance && piece.beat_end;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || restart) begin
@@ -378,8 +373,8 @@ module pv_lsu_stpk
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      beat_data <= sdq_in.data;
-      beat_strb <= sdq_in.strb;
+      beat_data <= beat_out.data;
+      beat_strb <= beat_out.strb;
     end
   end
 
@@ -420,32 +415,12 @@ module pv_lsu_stpk
     end
   end
 
-  pv_lsu_qfifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(2)
-  ) u_sdq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .squash_valid_i(squash_valid_i),
-      .squash_mask_i (squash_mask_i),
-      .push_i        (sdq_push),
-      .push_mid_i    (desc_i.mid),
-      .push_data_i   (sdq_in),
-      .full_o        (sdq_full),
-      .pop_i         (sdq_pop),
-      .head_data_o   (sdq_head),
-      .head_mid_o    (sd_mid_o),
-      .head_dead_o   (sdq_dead),
-      .empty_o       (sdq_empty),
-      .count_o       (unused_sdq_count)
-  );
-
-  assign sd_valid_o     = !sdq_empty && !sdq_dead;
-  assign sd_data_o      = sdq_head.data;
-  assign sd_strb_o      = sdq_head.strb;
-  assign sd_elem_last_o = sdq_head.elem_last;
-  assign sd_last_o      = sdq_head.last;
-  assign sdq_pop        = !sdq_empty && (sdq_dead || sd_ready_i);
+  assign sd_valid_o     = beat_ready && piece.beat_end;
+  assign sd_data_o      = beat_out.data;
+  assign sd_strb_o      = beat_out.strb;
+  assign sd_elem_last_o = beat_out.elem_last;
+  assign sd_last_o      = beat_out.last;
+  assign sd_mid_o       = desc_i.mid;
 
   // ================================================================
   // POISON LOG
@@ -477,7 +452,7 @@ module pv_lsu_stpk
   // COMPLETION
   // ================================================================
 
-  assign end_cpl    = is_end && sdq_empty;
+  assign end_cpl    = is_end;
   assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
 
   always_ff @(posedge clk_i) begin
