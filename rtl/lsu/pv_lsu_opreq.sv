@@ -52,37 +52,43 @@ module pv_lsu_opreq
     pv_opreq_if.fu op_st
 );
 
-  localparam int PORTS = 2;
+  // One request register for each source group: mask and index reads on the
+  // load port (LD) and on the store port (SC), and store data reads (SD).
+  localparam int REGS = 3;
   localparam int LD = 0;
-  localparam int ST = 1;
+  localparam int SC = 1;
+  localparam int SD = 2;
 
-  logic                                            ix_store;
-  logic         [ MIDS-1:0]                        mid_indexed;
+  logic                                           ix_store;
+  logic         [MIDS-1:0]                        mid_indexed;
 
   // Prepared requests
-  logic         [PORTS-1:0]                        next_valid;
-  logic         [PORTS-1:0][SLOT_W-1:0]            next_slot;
-  logic         [PORTS-1:0][       2:0]            next_en;
-  logic         [PORTS-1:0][       2:0][GRP_W-1:0] next_grp;
-  logic         [PORTS-1:0][       2:0]            next_last;
-  logic         [PORTS-1:0]                        next_mask_en;
-  lsu_rd_step_t [PORTS-1:0]                        next_step;
-  lsu_rd_kind_e                                    st_kind;
+  logic         [REGS-1:0]                        next_valid;
+  logic         [REGS-1:0][SLOT_W-1:0]            next_slot;
+  logic         [REGS-1:0][       2:0]            next_en;
+  logic         [REGS-1:0][       2:0][GRP_W-1:0] next_grp;
+  logic         [REGS-1:0][       2:0]            next_last;
+  logic         [REGS-1:0]                        next_mask_en;
+  lsu_rd_step_t [REGS-1:0]                        next_step;
+  lsu_rd_kind_e                                   agen_kind;
 
   // Held requests
-  logic         [PORTS-1:0]                        take;
-  logic         [PORTS-1:0]                        fire;
-  logic         [PORTS-1:0]                        held;
-  logic         [PORTS-1:0]                        drop;
-  lsu_rd_step_t [PORTS-1:0]                        held_step;
+  logic         [REGS-1:0]                        take;
+  logic         [REGS-1:0]                        fire;
+  logic         [REGS-1:0]                        held;
+  logic         [REGS-1:0]                        drop;
+  lsu_rd_step_t [REGS-1:0]                        held_step;
 
   // Reads in flight
-  logic         [PORTS-1:0][RD_LAT-1:0]            wait_valid;
-  logic         [PORTS-1:0][RD_LAT-1:0]            wait_alive;
-  lsu_rd_step_t [PORTS-1:0][RD_LAT-1:0]            wait_step;
-  logic         [PORTS-1:0]                        rsp;
-  logic         [PORTS-1:0]                        rsp_alive;
-  lsu_rd_step_t [PORTS-1:0]                        rsp_step;
+  logic         [REGS-1:0][RD_LAT-1:0]            wait_valid;
+  logic         [REGS-1:0][RD_LAT-1:0]            wait_alive;
+  lsu_rd_step_t [REGS-1:0][RD_LAT-1:0]            wait_step;
+  logic         [REGS-1:0]                        rsp;
+  logic         [REGS-1:0]                        rsp_alive;
+  lsu_rd_step_t [REGS-1:0]                        rsp_step;
+
+  pv_opreq_if req_sc ();
+  pv_opreq_if req_sd ();
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -107,43 +113,45 @@ module pv_lsu_opreq
   // ================================================================
 
   // Mask and index reads of one access never overlap, because the mask is
-  // read whole before the first index. Store data reads go first, since they
-  // belong to an older or the same store.
+  // read whole before the first index.
   always_comb begin
-    if (sr_valid_i) st_kind = sr_fill_i ? RD_FILL : RD_PASS;
-    else if (ix_req_i && ix_store) st_kind = RD_INDEX;
-    else st_kind = RD_MASK;
+    agen_kind = ix_req_i ? RD_INDEX : RD_MASK;
 
     next_valid[LD] = (m_req_i && !m_store_i) || (ix_req_i && !ix_store);
-    next_slot[LD] = SLOT_W'(m_mid_i);
+    next_valid[SC] = (m_req_i && m_store_i) || (ix_req_i && ix_store);
+    for (int r = LD; r <= SC; r++) begin
+      next_slot[r] = SLOT_W'(m_mid_i);
+      next_last[r] = '0;
+      next_mask_en[r] = !ix_req_i;
+      next_step[r] = '{
+          kind: agen_kind,
+          mid: m_mid_i,
+          lgrp: '0,
+          chunk: MCHUNK_W'(m_elem_i >> $clog2(MASK_W))
+      };
+    end
     next_en[LD] = {2'b00, ix_req_i};
     next_grp[LD] = {{GRP_W{1'b0}}, {GRP_W{1'b0}}, ix_grp_i};
-    next_last[LD] = '0;
-    next_mask_en[LD] = !ix_req_i;
-    next_step[LD] = '{
-        kind: (ix_req_i && !ix_store) ? RD_INDEX : RD_MASK,
-        mid: m_mid_i,
-        lgrp: '0,
-        chunk: MCHUNK_W'(m_elem_i >> $clog2(MASK_W))
-    };
+    next_en[SC] = {1'b0, ix_req_i, 1'b0};
+    next_grp[SC] = {{GRP_W{1'b0}}, ix_grp_i, {GRP_W{1'b0}}};
 
-    next_valid[ST] = sr_valid_i || (m_req_i && m_store_i) || (ix_req_i && ix_store);
-    next_slot[ST] = SLOT_W'(sr_valid_i ? sr_mid_i : m_mid_i);
-    next_en[ST] = sr_valid_i ? 3'b100 : {1'b0, ix_req_i, 1'b0};
-    next_grp[ST] = {sr_grp_i, ix_grp_i, {GRP_W{1'b0}}};
-    next_last[ST] = (sr_valid_i && !mid_indexed[sr_mid_i]) ? 3'b100 : 3'b000;
-    next_mask_en[ST] = !sr_valid_i && !ix_req_i;
-    next_step[ST] = '{
-        kind: st_kind,
-        mid: sr_valid_i ? sr_mid_i : m_mid_i,
+    next_valid[SD] = sr_valid_i;
+    next_slot[SD] = SLOT_W'(sr_mid_i);
+    next_en[SD] = 3'b100;
+    next_grp[SD] = {sr_grp_i, {GRP_W{1'b0}}, {GRP_W{1'b0}}};
+    next_last[SD] = mid_indexed[sr_mid_i] ? 3'b000 : 3'b100;
+    next_mask_en[SD] = 1'b0;
+    next_step[SD] = '{
+        kind: sr_fill_i ? RD_FILL : RD_PASS,
+        mid: sr_mid_i,
         lgrp: sr_lgrp_i,
-        chunk: MCHUNK_W'(m_elem_i >> $clog2(MASK_W))
+        chunk: '0
     };
   end
 
-  assign sr_take_o = take[ST] && sr_valid_i;
-  assign m_take_o  = m_store_i ? (take[ST] && !sr_valid_i) : take[LD];
-  assign ix_take_o = ix_store ? (take[ST] && !sr_valid_i) : take[LD];
+  assign sr_take_o = take[SD];
+  assign m_take_o  = m_req_i && (m_store_i ? take[SC] : take[LD]);
+  assign ix_take_o = ix_req_i && (ix_store ? take[SC] : take[LD]);
 
   // ================================================================
   // REQUEST REGISTERS
@@ -176,34 +184,71 @@ module pv_lsu_opreq
 
   pv_common_opreq #(
       .step_t(lsu_rd_step_t)
-  ) u_st (
+  ) u_sc (
       .clk_i           (clk_i),
       .rst_i           (rst_i),
       .squash_valid_i  (squash_valid_i),
-      .squash_mask_i   ({SLOTS{squash_mask_i[held_step[ST].mid]}}),
-      .next_valid_i    (next_valid[ST]),
+      .squash_mask_i   ({SLOTS{squash_mask_i[held_step[SC].mid]}}),
+      .next_valid_i    (next_valid[SC]),
       .next_read_i     (1'b1),
-      .next_slot_i     (next_slot[ST]),
-      .next_en_i       (next_en[ST]),
-      .next_grp_i      (next_grp[ST]),
-      .next_last_i     (next_last[ST]),
-      .next_mask_en_i  (next_mask_en[ST]),
+      .next_slot_i     (next_slot[SC]),
+      .next_en_i       (next_en[SC]),
+      .next_grp_i      (next_grp[SC]),
+      .next_last_i     (next_last[SC]),
+      .next_mask_en_i  (next_mask_en[SC]),
       .next_mask_elem_i(m_elem_i),
-      .next_step_i     (next_step[ST]),
-      .take_o          (take[ST]),
-      .fire_o          (fire[ST]),
-      .held_o          (held[ST]),
-      .step_o          (held_step[ST]),
-      .op              (op_st)
+      .next_step_i     (next_step[SC]),
+      .take_o          (take[SC]),
+      .fire_o          (fire[SC]),
+      .held_o          (held[SC]),
+      .step_o          (held_step[SC]),
+      .op              (req_sc)
   );
+
+  pv_common_opreq #(
+      .step_t(lsu_rd_step_t)
+  ) u_sd (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .squash_valid_i  (squash_valid_i),
+      .squash_mask_i   ({SLOTS{squash_mask_i[held_step[SD].mid]}}),
+      .next_valid_i    (next_valid[SD]),
+      .next_read_i     (1'b1),
+      .next_slot_i     (next_slot[SD]),
+      .next_en_i       (next_en[SD]),
+      .next_grp_i      (next_grp[SD]),
+      .next_last_i     (next_last[SD]),
+      .next_mask_en_i  (next_mask_en[SD]),
+      .next_mask_elem_i('0),
+      .next_step_i     (next_step[SD]),
+      .take_o          (take[SD]),
+      .fire_o          (fire[SD]),
+      .held_o          (held[SD]),
+      .step_o          (held_step[SD]),
+      .op              (req_sd)
+  );
+
+  // STORE PORT
+  // Store data reads belong to an older or the same store, so their register
+  // is presented first. A younger mask or index read that waits in its own
+  // register can then never hold back the data of an older store.
+  assign op_st.req_valid     = req_sd.req_valid || req_sc.req_valid;
+  assign op_st.req_slot      = req_sd.req_valid ? req_sd.req_slot : req_sc.req_slot;
+  assign op_st.req_en        = req_sd.req_valid ? req_sd.req_en : req_sc.req_en;
+  assign op_st.req_grp       = req_sd.req_valid ? req_sd.req_grp : req_sc.req_grp;
+  assign op_st.req_last      = req_sd.req_valid ? req_sd.req_last : req_sc.req_last;
+  assign op_st.req_mask_en   = req_sd.req_valid ? req_sd.req_mask_en : req_sc.req_mask_en;
+  assign op_st.req_mask_elem = req_sc.req_mask_elem;
+  assign req_sd.req_grant    = op_st.req_grant && req_sd.req_valid;
+  assign req_sc.req_grant    = op_st.req_grant && !req_sd.req_valid;
 
   // ================================================================
   // READS IN FLIGHT
   // ================================================================
 
   always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      drop[p] = held[p] && !fire[p] && squash_valid_i && squash_mask_i[held_step[p].mid];
+    for (int r = 0; r < REGS; r++) begin
+      drop[r] = held[r] && !fire[r] && squash_valid_i && squash_mask_i[held_step[r].mid];
     end
   end
 
@@ -212,30 +257,30 @@ module pv_lsu_opreq
       wait_valid <= '0;
       wait_alive <= '0;
     end else begin
-      for (int p = 0; p < PORTS; p++) begin
-        wait_valid[p][0] <= fire[p] || drop[p];
-        wait_alive[p][0] <= fire[p];
+      for (int r = 0; r < REGS; r++) begin
+        wait_valid[r][0] <= fire[r] || drop[r];
+        wait_alive[r][0] <= fire[r];
         for (int i = 1; i < RD_LAT; i++) begin
-          wait_valid[p][i] <= wait_valid[p][i-1];
-          wait_alive[p][i] <= wait_alive[p][i-1] &&
-              !(squash_valid_i && squash_mask_i[wait_step[p][i-1].mid]);
+          wait_valid[r][i] <= wait_valid[r][i-1];
+          wait_alive[r][i] <= wait_alive[r][i-1] &&
+              !(squash_valid_i && squash_mask_i[wait_step[r][i-1].mid]);
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p < PORTS; p++) begin
-      wait_step[p][0] <= held_step[p];
-      for (int i = 1; i < RD_LAT; i++) wait_step[p][i] <= wait_step[p][i-1];
+    for (int r = 0; r < REGS; r++) begin
+      wait_step[r][0] <= held_step[r];
+      for (int i = 1; i < RD_LAT; i++) wait_step[r][i] <= wait_step[r][i-1];
     end
   end
 
   always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      rsp[p] = wait_valid[p][RD_LAT-1];
-      rsp_step[p] = wait_step[p][RD_LAT-1];
-      rsp_alive[p] = wait_alive[p][RD_LAT-1] && !(squash_valid_i && squash_mask_i[rsp_step[p].mid]);
+    for (int r = 0; r < REGS; r++) begin
+      rsp[r] = wait_valid[r][RD_LAT-1];
+      rsp_step[r] = wait_step[r][RD_LAT-1];
+      rsp_alive[r] = wait_alive[r][RD_LAT-1] && !(squash_valid_i && squash_mask_i[rsp_step[r].mid]);
     end
   end
 
@@ -246,28 +291,41 @@ module pv_lsu_opreq
   // Every taken read comes back as one event to its source, with data only
   // when it was granted and its id is still alive.
   assign m_rsp_o = (rsp[LD] && rsp_step[LD].kind == RD_MASK) ||
-      (rsp[ST] && rsp_step[ST].kind == RD_MASK);
-  assign m_rsp_idx_o = (rsp[ST] && rsp_step[ST].kind == RD_MASK) ? rsp_step[ST].chunk :
+      (rsp[SC] && rsp_step[SC].kind == RD_MASK);
+  assign m_rsp_idx_o = (rsp[SC] && rsp_step[SC].kind == RD_MASK) ? rsp_step[SC].chunk :
       rsp_step[LD].chunk;
-  assign m_rsp_bits_o = (rsp[ST] && rsp_step[ST].kind == RD_MASK) ? op_st.rsp_mask : op_ld.rsp_mask;
-  assign m_rsp_poison_o = (rsp[ST] && rsp_step[ST].kind == RD_MASK) ? op_st.rsp_mask_poison :
+  assign m_rsp_bits_o = (rsp[SC] && rsp_step[SC].kind == RD_MASK) ? op_st.rsp_mask : op_ld.rsp_mask;
+  assign m_rsp_poison_o = (rsp[SC] && rsp_step[SC].kind == RD_MASK) ? op_st.rsp_mask_poison :
       op_ld.rsp_mask_poison;
 
   assign ix_rsp_o = (rsp[LD] && rsp_step[LD].kind == RD_INDEX) ||
-      (rsp[ST] && rsp_step[ST].kind == RD_INDEX);
+      (rsp[SC] && rsp_step[SC].kind == RD_INDEX);
   assign ix_rsp_data_o = ix_store ? op_st.rsp_data[1] : op_ld.rsp_data[0];
   assign ix_rsp_poison_o = ix_store ? op_st.rsp_poison[1] : op_ld.rsp_poison[0];
 
-  assign sr_rsp_o = rsp[ST] && (rsp_step[ST].kind == RD_FILL || rsp_step[ST].kind == RD_PASS);
-  assign sr_rsp_fill_o = rsp_step[ST].kind == RD_FILL;
-  assign sr_rsp_alive_o = rsp_alive[ST];
-  assign sr_rsp_mid_o = rsp_step[ST].mid;
-  assign sr_rsp_lgrp_o = rsp_step[ST].lgrp;
+  assign sr_rsp_o = rsp[SD];
+  assign sr_rsp_fill_o = rsp_step[SD].kind == RD_FILL;
+  assign sr_rsp_alive_o = rsp_alive[SD];
+  assign sr_rsp_mid_o = rsp_step[SD].mid;
+  assign sr_rsp_lgrp_o = rsp_step[SD].lgrp;
   assign sr_rsp_data_o = op_st.rsp_data[2];
   assign sr_rsp_poison_o = op_st.rsp_poison[2];
 
+  // The local request interfaces carry no data back.
+  assign req_sc.rsp_valid = 1'b0;
+  assign req_sc.rsp_data = '0;
+  assign req_sc.rsp_poison = '0;
+  assign req_sc.rsp_mask = '0;
+  assign req_sc.rsp_mask_poison = 1'b0;
+  assign req_sd.rsp_valid = 1'b0;
+  assign req_sd.rsp_data = '0;
+  assign req_sd.rsp_poison = '0;
+  assign req_sd.rsp_mask = '0;
+  assign req_sd.rsp_mask_poison = 1'b0;
+
   logic unused_rsp;
   assign unused_rsp = ^{op_st.rsp_valid, op_ld.rsp_valid, op_st.rsp_data[0], op_st.rsp_poison[0],
-                        op_ld.rsp_data[2:1], op_ld.rsp_poison[2:1], rsp_alive[LD]};
+                        op_ld.rsp_data[2:1], op_ld.rsp_poison[2:1], rsp_alive[LD], rsp_alive[SC],
+                        req_sd.req_mask_elem, rsp_step[SD].chunk};
 
 endmodule
