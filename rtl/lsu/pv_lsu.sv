@@ -58,8 +58,11 @@ module pv_lsu
   logic [MIDS-1:0] st_known_next;
   logic [MIDS-1:0] st_told;  // reported fully translated while younger than the commit point
   logic [MIDS-1:0] st_ahead;
-  logic st_ahead_valid;
+  logic st_pick_valid;
+  logic [MID_W-1:0] st_pick_mid;
+  logic st_ahead_q;
   logic [MID_W-1:0] st_ahead_mid;
+  logic st_ahead_valid;
 
   // Mask reads
   logic m_req;
@@ -479,20 +482,37 @@ module pv_lsu
   end
 
   // A younger store in the window that is translated without fault is
-  // reported once while the commit point is elsewhere, so that it can commit
-  // in the same cycle as the instructions ahead of it.
+  // reported while the commit point is elsewhere, so that it can commit in
+  // the same cycle as the instructions ahead of it. It is picked a cycle
+  // ahead from registers, so the report adds only a select behind the
+  // lookup of the commit point's store.
   always_comb begin
     st_ahead = mid_live & st_known & st_final & st_clean & ~st_told;
     if (ctl.oldest_uc_valid) st_ahead[uc_mid] = 1'b0;
-    st_ahead_valid = 1'b0;
-    st_ahead_mid   = '0;
+    st_pick_valid = 1'b0;
+    st_pick_mid   = '0;
     for (int m = MIDS - 1; m >= 0; m--) begin
       if (st_ahead[m]) begin
-        st_ahead_valid = 1'b1;
-        st_ahead_mid   = MID_W'(m);
+        st_pick_valid = 1'b1;
+        st_pick_mid   = MID_W'(m);
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_ahead_q <= 1'b0;
+    end else begin
+      st_ahead_q <= st_pick_valid && !ctl.squash_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    st_ahead_mid <= st_pick_mid;
+  end
+
+  assign st_ahead_valid = st_ahead_q && mid_live[st_ahead_mid] && st_known[st_ahead_mid] &&
+      st_final[st_ahead_mid] && st_clean[st_ahead_mid] && !ctl.squash_valid;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
