@@ -88,6 +88,7 @@ rtl/lsu/pv_lsu_seg_st.sv
 rtl/lsu/pv_lsu_index.sv
 rtl/lsu/pv_lsu_opreq.sv
 rtl/lsu/pv_lsu_ldq.sv
+rtl/lsu/pv_lsu_status.sv
 rtl/lsu/pv_lsu_walk.sv
 rtl/lsu/pv_lsu_agen.sv
 rtl/lsu/pv_lsu_issue.sv

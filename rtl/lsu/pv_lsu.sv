@@ -51,18 +51,6 @@ module pv_lsu
   logic [MIDS-1:0][VA_W-1:0] ctx_stride;
   logic [MIDS-1:0][VL_W-1:0] st_front;
   logic [MIDS-1:0] st_final;
-  logic [MIDS-1:0] st_clean;  // every element translated without fault
-  logic [MIDS-1:0] st_known;
-  logic [MID_W-1:0] seen_head;
-  logic [MIDS-1:0] mid_freed;
-  logic [MIDS-1:0] st_known_next;
-  logic [MIDS-1:0] st_told;  // reported fully translated while younger than the commit point
-  logic [MIDS-1:0] st_ahead;
-  logic st_pick_valid;
-  logic [MID_W-1:0] st_pick_mid;
-  logic st_ahead_q;
-  logic [MID_W-1:0] st_ahead_mid;
-  logic st_ahead_valid;
 
   // Mask reads
   logic m_req;
@@ -431,160 +419,39 @@ module pv_lsu
       .drain_done_o   (sdrain.lsu_done)
   );
 
-  // STORE PROGRESS
-  // An id can be dispatched again before this unit accepts the new store, so
-  // its progress is withdrawn as the head passes it.
-  always_comb begin
-    st_known_next = st_known & ~mid_freed & ~mid_dead;
-    if (accept) st_known_next[nu.mid] = nu.store;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      st_final <= '0;
-      st_clean <= '0;
-      st_known <= '0;
-    end else begin
-      st_known <= st_known_next;
-      if (accept) begin
-        st_final[nu.mid] <= 1'b0;
-        st_clean[nu.mid] <= 1'b0;
-      end
-      if (stq_push && s3_walk.is_end) begin
-        st_final[s3_walk.mid] <= 1'b1;
-        st_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
-      end
-    end
-  end
-
-  // A push and an accept in one cycle name different ids, so both are kept
-  always_ff @(posedge clk_i) begin
-    if (stq_push) begin
-      st_front[s3_walk.mid] <= s3_walk.is_end ? s3_walk.limit : s3_walk.front;
-    end
-    if (accept) begin
-      st_front[nu.mid] <= VL_W'(nu.vstart);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      seen_head <= '0;
-    end else begin
-      seen_head <= ctl.head_ptr;
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < MIDS; m++) begin
-      mid_freed[m] = MID_W'(MID_W'(m) - seen_head) < MID_W'(ctl.head_ptr - seen_head);
-    end
-  end
-
-  // A younger store in the window that is translated without fault is
-  // reported while the commit point is elsewhere, so that it can commit in
-  // the same cycle as the instructions ahead of it. It is picked a cycle
-  // ahead from registers, so the report adds only a select behind the
-  // lookup of the commit point's store.
-  always_comb begin
-    st_ahead = mid_live & st_known & st_final & st_clean & ~st_told;
-    if (ctl.oldest_uc_valid) st_ahead[uc_mid] = 1'b0;
-    st_pick_valid = 1'b0;
-    st_pick_mid   = '0;
-    for (int m = MIDS - 1; m >= 0; m--) begin
-      if (st_ahead[m]) begin
-        st_pick_valid = 1'b1;
-        st_pick_mid   = MID_W'(m);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      st_ahead_q <= 1'b0;
-    end else begin
-      st_ahead_q <= st_pick_valid && !ctl.squash_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    st_ahead_mid <= st_pick_mid;
-  end
-
-  assign st_ahead_valid = st_ahead_q && mid_live[st_ahead_mid] && st_known[st_ahead_mid] &&
-      st_final[st_ahead_mid] && st_clean[st_ahead_mid] && !ctl.squash_valid;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      st_told <= '0;
-    end else begin
-      st_told <= st_told & st_known_next;
-      if (accept) st_told[nu.mid] <= 1'b0;
-      if (!(ctl.oldest_uc_valid && st_known[uc_mid]) && st_ahead_valid) begin
-        st_told[st_ahead_mid] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (ctl.oldest_uc_valid && st_known[uc_mid]) begin
-      mctl.st_prog_valid = 1'b1;
-      mctl.st_prog_slot  = ctl.oldest_uc_slot;
-      mctl.st_prog_count = st_front[uc_mid];
-      mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
-    end else begin
-      mctl.st_prog_valid = st_ahead_valid;
-      mctl.st_prog_slot  = SLOT_W'(st_ahead_mid);
-      mctl.st_prog_count = st_front[st_ahead_mid];
-      mctl.st_prog_done  = 1'b1;
-    end
-  end
-
-  // QUEUED LOAD STATUS
-  // The end token of a load records how its requests ended, so that commit
-  // can retire or trap it while it waits in the dispatch queue. The record of
-  // an id is withdrawn when the id is dispatched again or squashed.
-  logic [MIDS-1:0] ld_end;
-  logic [MIDS-1:0] ld_clean;
-  logic [MIDS-1:0] ld_fault;
-  logic [MIDS-1:0] ld_stopped;
-  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
-  logic [MIDS-1:0][5:0] ld_cause;
-  logic [MIDS-1:0][VA_W-1:0] ld_tval;
-  logic [MIDS-1:0][VL_W-1:0] ld_limit;
-  logic ld_end_push;
-
-  assign ld_end_push = ldq_push && s3_walk.is_end;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ld_end <= '0;
-    end else begin
-      ld_end <= ld_end & ~mid_dead;
-      if (mdisp.valid && mdisp.ready) ld_end[mdisp.mid] <= 1'b0;
-      if (ld_end_push) ld_end[s3_walk.mid] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) ld_plain[nu.mid] <= nu.nf == '0 && !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
-    if (ld_end_push) begin
-      ld_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
-      ld_fault[s3_walk.mid] <= s3_walk.trap && !s3_walk.stopped;
-      ld_stopped[s3_walk.mid] <= s3_walk.stopped && !s3_walk.trap;
-      ld_cause[s3_walk.mid] <= s3_walk.cause;
-      ld_tval[s3_walk.mid] <= s3_walk.tval;
-      ld_limit[s3_walk.mid] <= s3_walk.limit;
-    end
-  end
-
-  assign mctl.q_ld_end    = ld_end[mctl.q_mid];
-  assign mctl.q_ld_clean  = ld_clean[mctl.q_mid];
-  assign mctl.q_ld_fault  = ld_fault[mctl.q_mid] && ld_plain[mctl.q_mid];
-  assign mctl.q_ld_stop   = ld_stopped[mctl.q_mid] && ld_plain[mctl.q_mid];
-  assign mctl.q_ld_cause  = ld_cause[mctl.q_mid];
-  assign mctl.q_ld_tval   = ld_tval[mctl.q_mid];
-  assign mctl.q_ld_vstart = ELEM_W'(ld_limit[mctl.q_mid]);
+  // STORE PROGRESS AND QUEUED LOADS
+  pv_lsu_status u_status (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .squash_valid_i (ctl.squash_valid),
+      .dead_i         (mid_dead),
+      .live_i         (mid_live),
+      .head_ptr_i     (ctl.head_ptr),
+      .uc_valid_i     (ctl.oldest_uc_valid),
+      .uc_slot_i      (ctl.oldest_uc_slot),
+      .uc_mid_i       (uc_mid),
+      .disp_valid_i   (mdisp.valid && mdisp.ready),
+      .disp_mid_i     (mdisp.mid),
+      .accept_i       (accept),
+      .entry_i        (nu),
+      .st_push_i      (stq_push),
+      .ld_push_i      (ldq_push),
+      .walk_i         (s3_walk),
+      .st_front_o     (st_front),
+      .st_final_o     (st_final),
+      .st_prog_valid_o(mctl.st_prog_valid),
+      .st_prog_slot_o (mctl.st_prog_slot),
+      .st_prog_count_o(mctl.st_prog_count),
+      .st_prog_done_o (mctl.st_prog_done),
+      .q_mid_i        (mctl.q_mid),
+      .q_ld_end_o     (mctl.q_ld_end),
+      .q_ld_clean_o   (mctl.q_ld_clean),
+      .q_ld_fault_o   (mctl.q_ld_fault),
+      .q_ld_stop_o    (mctl.q_ld_stop),
+      .q_ld_cause_o   (mctl.q_ld_cause),
+      .q_ld_tval_o    (mctl.q_ld_tval),
+      .q_ld_vstart_o  (mctl.q_ld_vstart)
+  );
 
   // ================================================================
   // WALKER QUEUES

@@ -24,6 +24,7 @@ SRC=(
   "$ROOT/rtl/lsu/pv_lsu_seg_st.sv"
   "$ROOT/rtl/lsu/pv_lsu_index.sv"
   "$ROOT/rtl/lsu/pv_lsu_opreq.sv"
+  "$ROOT/rtl/lsu/pv_lsu_status.sv"
   "$ROOT/rtl/lsu/pv_lsu_walk.sv"
   "$ROOT/rtl/lsu/pv_lsu_agen.sv"
   "$ROOT/rtl/lsu/pv_lsu_issue.sv"

@@ -1,0 +1,216 @@
+// Store progress and queued load status of the load-store unit, read by commit.
+module pv_lsu_status
+  import pv_pkg::*;
+  import pv_lsu_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_i,
+    input logic              squash_valid_i,
+    input logic [  MIDS-1:0] dead_i,          // squashed this cycle
+    input logic [  MIDS-1:0] live_i,          // holds a window slot
+    input logic [ MID_W-1:0] head_ptr_i,
+    input logic              uc_valid_i,      // oldest uncommitted instruction
+    input logic [SLOT_W-1:0] uc_slot_i,
+    input logic [ MID_W-1:0] uc_mid_i,
+
+    // ENTRIES AND DESCRIPTORS
+    input logic                   disp_valid_i,
+    input logic       [MID_W-1:0] disp_mid_i,
+    input logic                   accept_i,
+    input lsu_entry_t             entry_i,
+    input logic                   st_push_i,
+    input logic                   ld_push_i,
+    input lsu_desc_t              walk_i,
+
+    // STORE PROGRESS
+    output logic [  MIDS-1:0][VL_W-1:0] st_front_o,
+    output logic [  MIDS-1:0]           st_final_o,
+    output logic                        st_prog_valid_o,
+    output logic [SLOT_W-1:0]           st_prog_slot_o,
+    output logic [  VL_W-1:0]           st_prog_count_o,
+    output logic                        st_prog_done_o,
+
+    // QUEUED LOAD
+    input  logic [ MID_W-1:0] q_mid_i,
+    output logic              q_ld_end_o,
+    output logic              q_ld_clean_o,
+    output logic              q_ld_fault_o,
+    output logic              q_ld_stop_o,
+    output logic [       5:0] q_ld_cause_o,
+    output logic [  VA_W-1:0] q_ld_tval_o,
+    output logic [ELEM_W-1:0] q_ld_vstart_o
+);
+
+  logic [MIDS-1:0] st_clean;  // every element translated without fault
+  logic [MIDS-1:0] st_known;
+  logic [MID_W-1:0] seen_head;
+  logic [MIDS-1:0] mid_freed;
+  logic [MIDS-1:0] st_known_next;
+  logic [MIDS-1:0] st_told;  // reported fully translated while younger than the commit point
+  logic [MIDS-1:0] st_ahead;
+  logic st_pick_valid;
+  logic [MID_W-1:0] st_pick_mid;
+  logic st_ahead_q;
+  logic [MID_W-1:0] st_ahead_mid;
+  logic st_ahead_valid;
+
+  // STORE PROGRESS
+  // An id can be dispatched again before this unit accepts the new store, so
+  // its progress is withdrawn as the head passes it.
+  always_comb begin
+    st_known_next = st_known & ~mid_freed & ~dead_i;
+    if (accept_i) st_known_next[entry_i.mid] = entry_i.store;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_final_o <= '0;
+      st_clean   <= '0;
+      st_known   <= '0;
+    end else begin
+      st_known <= st_known_next;
+      if (accept_i) begin
+        st_final_o[entry_i.mid] <= 1'b0;
+        st_clean[entry_i.mid]   <= 1'b0;
+      end
+      if (st_push_i && walk_i.is_end) begin
+        st_final_o[walk_i.mid] <= 1'b1;
+        st_clean[walk_i.mid]   <= !walk_i.trap && !walk_i.stopped;
+      end
+    end
+  end
+
+  // A push and an accept in one cycle name different ids, so both are kept
+  always_ff @(posedge clk_i) begin
+    if (st_push_i) begin
+      st_front_o[walk_i.mid] <= walk_i.is_end ? walk_i.limit : walk_i.front;
+    end
+    if (accept_i) begin
+      st_front_o[entry_i.mid] <= VL_W'(entry_i.vstart);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      seen_head <= '0;
+    end else begin
+      seen_head <= head_ptr_i;
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mid_freed[m] = MID_W'(MID_W'(m) - seen_head) < MID_W'(head_ptr_i - seen_head);
+    end
+  end
+
+  // A younger store in the window that is translated without fault is
+  // reported while the commit point is elsewhere, so that it can commit in
+  // the same cycle as the instructions ahead of it. It is picked a cycle
+  // ahead from registers, so the report adds only a select behind the
+  // lookup of the commit point's store.
+  always_comb begin
+    st_ahead = live_i & st_known & st_final_o & st_clean & ~st_told;
+    if (uc_valid_i) st_ahead[uc_mid_i] = 1'b0;
+    st_pick_valid = 1'b0;
+    st_pick_mid   = '0;
+    for (int m = MIDS - 1; m >= 0; m--) begin
+      if (st_ahead[m]) begin
+        st_pick_valid = 1'b1;
+        st_pick_mid   = MID_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_ahead_q <= 1'b0;
+    end else begin
+      st_ahead_q <= st_pick_valid && !squash_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    st_ahead_mid <= st_pick_mid;
+  end
+
+  assign st_ahead_valid = st_ahead_q && live_i[st_ahead_mid] && st_known[st_ahead_mid] &&
+      st_final_o[st_ahead_mid] && st_clean[st_ahead_mid] && !squash_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_told <= '0;
+    end else begin
+      st_told <= st_told & st_known_next;
+      if (accept_i) st_told[entry_i.mid] <= 1'b0;
+      if (!(uc_valid_i && st_known[uc_mid_i]) && st_ahead_valid) begin
+        st_told[st_ahead_mid] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (uc_valid_i && st_known[uc_mid_i]) begin
+      st_prog_valid_o = 1'b1;
+      st_prog_slot_o  = uc_slot_i;
+      st_prog_count_o = st_front_o[uc_mid_i];
+      st_prog_done_o  = st_final_o[uc_mid_i] && st_clean[uc_mid_i];
+    end else begin
+      st_prog_valid_o = st_ahead_valid;
+      st_prog_slot_o  = SLOT_W'(st_ahead_mid);
+      st_prog_count_o = st_front_o[st_ahead_mid];
+      st_prog_done_o  = 1'b1;
+    end
+  end
+
+  // QUEUED LOAD STATUS
+  // The end token of a load records how its requests ended, so that commit
+  // can retire or trap it while it waits in the dispatch queue. The record of
+  // an id is withdrawn when the id is dispatched again or squashed.
+  logic [MIDS-1:0] ld_end;
+  logic [MIDS-1:0] ld_clean;
+  logic [MIDS-1:0] ld_fault;
+  logic [MIDS-1:0] ld_stopped;
+  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
+  logic [MIDS-1:0][5:0] ld_cause;
+  logic [MIDS-1:0][VA_W-1:0] ld_tval;
+  logic [MIDS-1:0][VL_W-1:0] ld_limit;
+  logic ld_end_push;
+
+  assign ld_end_push = ld_push_i && walk_i.is_end;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ld_end <= '0;
+    end else begin
+      ld_end <= ld_end & ~dead_i;
+      if (disp_valid_i) ld_end[disp_mid_i] <= 1'b0;
+      if (ld_end_push) ld_end[walk_i.mid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_i)
+      ld_plain[entry_i.mid] <= entry_i.nf == '0 && !(entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF);
+    if (ld_end_push) begin
+      ld_clean[walk_i.mid] <= !walk_i.trap && !walk_i.stopped;
+      ld_fault[walk_i.mid] <= walk_i.trap && !walk_i.stopped;
+      ld_stopped[walk_i.mid] <= walk_i.stopped && !walk_i.trap;
+      ld_cause[walk_i.mid] <= walk_i.cause;
+      ld_tval[walk_i.mid] <= walk_i.tval;
+      ld_limit[walk_i.mid] <= walk_i.limit;
+    end
+  end
+
+  assign q_ld_end_o    = ld_end[q_mid_i];
+  assign q_ld_clean_o  = ld_clean[q_mid_i];
+  assign q_ld_fault_o  = ld_fault[q_mid_i] && ld_plain[q_mid_i];
+  assign q_ld_stop_o   = ld_stopped[q_mid_i] && ld_plain[q_mid_i];
+  assign q_ld_cause_o  = ld_cause[q_mid_i];
+  assign q_ld_tval_o   = ld_tval[q_mid_i];
+  assign q_ld_vstart_o = ELEM_W'(ld_limit[q_mid_i]);
+
+  logic unused_fields;
+  assign unused_fields = ^{entry_i, walk_i};
+
+endmodule
