@@ -1,4 +1,4 @@
-// Mask, index and store data reads of the load-store unit, held in one request register per port.
+// Mask, index and store data reads of the load-store unit, presented from request registers.
 module pv_lsu_opreq
   import pv_pkg::*;
   import pv_lsu_pkg::*;
