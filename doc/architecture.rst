@@ -258,6 +258,34 @@ completion carries a scalar result (PERM). The stage adds one cycle in front
 of an instruction's first request, and steps still issue one per cycle. A
 result requests the write port in the cycle after it enters an empty queue.
 
+The load-store unit holds its reads in three ``pv_common_opreq`` stages
+(``pv_lsu_opreq``): mask and index reads of loads on the load port, mask and
+index reads of stores on the store port, and store data reads, field groups
+of segment stores included, on the store port too. The store port presents
+the store data register whenever it holds a read and the other register
+otherwise, so the port is driven by registers and a register select. A
+younger mask or index read waiting for its grant therefore never holds back
+the data read of an older store, which would deadlock when that store's
+completion is what frees the younger read's source (a mask in v0 that an
+instruction between the two is about to overwrite). A source moves on to its
+next read when its read is taken into a stage, not when it is granted.
+
+- Every read taken comes back to its source as one event, RD_LAT cycles after
+  it leaves the stage, whether it was granted or dropped there by a squash of
+  its memory id. The event carries the read's kind, memory id and group, and
+  has data only when the read was granted and its id is still alive. The
+  sources count their reads in flight from take to event, so the counts stay
+  exact across squashes.
+- The store packer's group queue holds six groups, because a store data read
+  is counted for four cycles (take, grant, array read, decode) at one read
+  per cycle.
+- The load's write request is the head of a three-entry queue in load
+  write-back. A beat that finds the load data buffer empty is aligned and
+  written into that queue in the cycle it arrives on R, so the request is
+  presented from a register one cycle after the beat, as the chained budget
+  needs. The third entry lets a stream of beats go on past one refused write
+  grant.
+
 Commit and responses
 --------------------
 
@@ -365,8 +393,10 @@ side run ahead of the window instead of growing it.
   wrapper. A read burst is sent only with buffer space reserved for all its
   beats, so RREADY is always high. A load moves beats out of the buffer
   (reassembly, write-back, chaining, undo log) only while it holds a slot.
-  A beat that finds the buffer empty skips the RAM, so a load that already
-  holds its slot sees no added cycle.
+  A beat that finds the buffer empty is offered to load write-back in the
+  cycle it arrives. A beat that write-back does not take waits in the
+  buffer's two-beat output stage, and only a beat that finds that stage full
+  goes through the RAM.
 - Store data is read, and loads and stores complete, only while they hold a
   slot. Store elements commit as before once the store is the oldest
   uncommitted instruction.
@@ -774,8 +804,11 @@ by memory id:
 =================  ============================================================
 module             job
 =================  ============================================================
-``pv_lsu``         entry queue, mask and store-data operand ports, translation
-                   and walker queues, store progress for commit
+``pv_lsu``         entry queue, translation and walker queues
+``pv_lsu_status``  store progress and queued load status for commit
+``pv_lsu_opreq``   request registers of the load and store operand ports, read
+                   events back to the sources
+``pv_lsu_ldq``     load descriptor queue that also shows its second entry
 ``pv_lsu_agen``    instruction select, mask read, start address, contiguous
                    requests, end tokens, emission to translation
 ``pv_lsu_walk``    element-wise requests of strided, masked, indexed and
@@ -897,6 +930,26 @@ when the data is read from the register file and freed at the W handshake.
 This keeps a long write latency from limiting reads, and keeps the data
 buffer from stalling the address pipeline. A load whose bytes overlap a store
 burst waiting for its B response waits for that response.
+
+The store packer hands each finished beat to the store buffer in the cycle it
+is packed, so the buffer is the only queue between packing and W. A burst is
+released when its store commits, or, while the store is the oldest
+uncommitted instruction, when its last element commits with all its data in,
+because only the last beat names that element. AW goes out once the burst is
+released and its first beat is in the buffer, so a store that has not read
+its data never takes the W channel. A beat that arrives while the buffer is
+empty goes straight into the W register, in the cycle of the burst's AW if
+need be, and every beat leaves in the cycle after it is packed unless W is
+busy with earlier beats.
+
+Load write-back takes an end token in the cycle of the load's last beat when
+the token is next in the descriptor queue and that beat closes its group
+without an error. The token then costs no cycle of its own, the next load's
+first beat is taken on arrival, and the load reports its data returned one
+cycle after its last beat. The load-store unit also reports a younger store
+in the window whose elements are all translated without fault, picked a
+cycle ahead, so that it can commit in the same cycle as the instructions
+ahead of it.
 
 Segment accesses
 ~~~~~~~~~~~~~~~~
@@ -1037,54 +1090,51 @@ last W beat                                      R15+18
 
 The target is 20 cycles from the last read beat to the last write beat.
 
-The chain as built ends 25 cycles after the last read beat (``chain_fp32`` in
+The chain as built ends 19 cycles after the last read beat (``chain_fp32`` in
 ``make test-top``). Counted from that beat (R15), the last group and the
 store go through these steps:
 
 ===============================================  =========  =========
 step                                             plan       measured
 ===============================================  =========  =========
-load writes its last group (write grant)         R15+1      R15+4
-vfmacc granted its last operand groups           R15+2      R15+5
-load and vfmacc commit                           R15+2      R15+5
-vse commits                                      R15+2      R15+6
-first AW, first W                                R15+3      R15+9, +10
-vfmacc writes its last group                     R15+9      R15+13
-vse reads its last group                         R15+10     R15+14
-last beat enters the store buffer                R15+12     R15+18
-last AW                                          R15+13     R15+21
-last W beat                                      R15+18     R15+25
+load writes its last group (write grant)         R15+1      R15+1
+vfmacc granted its last operand groups           R15+2      R15+2
+load, vfmacc and vse commit                      R15+2      R15+1
+first AW, first W                                R15+3      R15+3, +4
+vfmacc writes its last group                     R15+9      R15+10
+vse reads its last group                         R15+10     R15+11
+last beat enters the store buffer                R15+12     R15+14
+last AW                                          R15+13     R15+13
+last W beat                                      R15+18     R15+19
 ===============================================  =========  =========
 
-The chaining itself keeps the plan: each consumer is granted one cycle after
-its producer's write grant, and the vfmacc writes back seven cycles after its
-operand grant. The data path of the plan ends at R15+17 (last group in the
-store buffer at R15+12, its burst's AW and four W beats behind it), and the
-eight cycles beyond it are lost elsewhere:
+The last W beat is set by the W channel, which carries the store's 16 beats
+back to back from the first one. The cycle beyond the plan comes from the
+testbench's AXI slave, which takes a burst's first W beat only in the cycle
+after its AW, although the unit offers both in the same cycle. The data path
+has slack behind it: the vfmacc results stay one cycle behind the plan
+because one vfmacc write meets a load write on the same bank and the older
+load wins, and a store data group is packed in the cycle after its data
+returns, because it passes the packer's group queue.
 
-- Load write-back, 3 cycles. Load write-back spends one idle cycle on the end
-  token of the previous load. The load data buffer's output stage then fills,
-  the next beat goes through the buffer RAM, and because the beats arrive
-  back to back the RAM never drains again, so every later beat of the stream
-  pays the RAM write and read. The write-back queue of load write-back adds
-  one more cycle between alignment and the write request.
-- Write port, 1 cycle. One vfmacc write meets a load write on the same bank,
-  the older load wins, and the vfmacc results stay one cycle behind from then
-  on.
-- Store commit, 1 cycle off the critical path. Store progress is reported
-  only for the oldest uncommitted store, so the vse commits in the cycle
-  after the load. Its first W beat still leaves early enough, because the
-  last burst waits for its data.
-- Store path, 4 cycles. A store data group passes the store unit's group
-  queue and beat queue, one cycle each. A burst is released and its AW sent
-  only once its last beat is in the data buffer, through the registered
-  release, and its W beats follow the AW.
+These rules give the measured figure:
 
-The vfmacc writes its first eight groups into the undo log's eight entries
-before the load commits. A load commits as soon as its end token passes load
-write-back without a fault or error, before its last writes are granted, so
-the last entry is taken in the cycle the load commits and no vfmacc write
-waits for the log.
+- A load beat that finds the load data buffer empty is aligned and written
+  into the write request queue in the cycle it arrives. The load's end token
+  leaves with its last beat, so the next load's stream never waits a cycle
+  and never falls back on the buffer RAM.
+- The load reports its data returned one cycle after its last beat. The vse
+  was translated long before and has been reported as such, so all three
+  commit in that cycle.
+- AW goes out once the store has committed and the burst's first beat is
+  packed. Each W beat leaves in the cycle after it is packed, or behind the
+  beats ahead of it, and the store buffer is the only queue between the
+  packer and W.
+
+The vfmacc writes its first seven groups into the undo log before the load
+commits. A load commits as soon as its end token passes load write-back
+without a fault or error, before its last writes are granted, so one of the
+log's eight entries stays free and no vfmacc write waits for the log.
 
 FP32 AXPY over 64 KiB with 40 to 60 cycles of read latency must keep the read
 channel carrying data in at least 85 percent of cycles, an iteration period of
@@ -1093,9 +1143,10 @@ reads from the dispatch queue, limited by the 64-beat buffer and the 16 read
 bursts, so reads in flight cover 60 cycles of latency. The store address
 queue (16 bursts, held until B) covers about four stores, which bounds the
 run-ahead to about two iterations at 60 cycles of write latency. The loop
-(``axpy_fp32`` in ``make test-top``) measures 90.3 percent and its integer
-stand-in (``axpy_int``) 90.2 percent. Both measured 88.7 percent while a load
-committed only after its last write grant.
+(``axpy_fp32`` in ``make test-top``) and its integer stand-in (``axpy_int``)
+both measure 94.7 percent. They measured 90.3 and 90.2 percent before load
+beats went straight into write-back and store beats straight to W, and 88.7
+percent while a load committed only after its last write grant.
 
 From a faulting translation response to the trap response takes at most 40
 cycles: fault recorded at +2, trap selected at +3, squash and up to eight

@@ -279,6 +279,12 @@ The unit is an AXI4 master with 256-bit data and 56-bit addresses.
 - A store's address is translated, and its bursts enter the write tracker,
   before the store commits. No AW or W leaves for an element before that
   element commits.
+- A write burst's AW is sent once the first beat of its data has been read
+  from the register file and either the whole store has committed or the
+  burst's last element has committed with all the burst's data read. The
+  first W beat can be valid in the same cycle as its AW. Every later W beat
+  is sent in the cycle after its data is packed, or when the channel frees,
+  so WVALID can drop between the beats of one burst.
 - A read whose bytes overlap a write burst still waiting for its B response
   is issued only after that response.
 - SLVERR or DECERR on a read beat is a precise load access fault (cause 5) at

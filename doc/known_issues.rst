@@ -50,7 +50,7 @@ Features not built
        queued store is stopped only once it holds its slot, which can take
        as long as the oldest committed instruction in the window runs. The
        reason is the one given for stores that commit in the queue.
-   * - Split of ``pv_commit.sv``, ``pv_lsu.sv`` and ``pv_tcm.sv``.
+   * - Split of ``pv_commit.sv`` and ``pv_tcm.sv``.
      - Each still carries more than 600 lines of logic. The commit unit grew
        by the queued commit and trap state.
    * - Queued commit in the commit unit testbench.
@@ -71,20 +71,11 @@ Targets
    * - target
      - status
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
-     - Missed by 5 cycles. ``chain_fp32`` in ``make test-top`` puts the last
-       write beat of the vse32 25 cycles after the last read beat, at a fixed
-       read and write latency of 60 cycles with no backpressure. The earlier
-       figure of 133 cycles timed the register dump of the exit code, which
-       is now left out. The chaining keeps its plan. The cycles are lost in
-       load write-back (3, the load data buffer stays on its RAM path once a
-       back-to-back stream has entered it), at a write port shared with the
-       load (1) and in the store path (4, two queues and a burst that is
-       released only when complete), against the data path of the plan,
-       which ends at R15+17. The architecture note's budget section lists
-       the steps. Offering a packed store beat past the empty beat queue
-       gave 24 cycles, but the bit-flip soak (``gen mem 4`` of
-       ``top_soak.list``) then wrote wrong store data, and the change was
-       taken back with its cause not found.
+     - Met. ``chain_fp32`` in ``make test-top`` puts the last write beat of
+       the vse32 19 cycles after the last read beat, at a fixed read and
+       write latency of 60 cycles with no backpressure. The plan's 18 cycles
+       assume that the first W beat is taken with its AW, and the
+       testbench's AXI slave takes it one cycle later.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
      - Met. ``trap_latency_page`` in ``make test-directed`` reports within 20
@@ -726,6 +717,14 @@ Weaknesses
    * - A cycle saving of the chained FP path puts logic in front of a
        grant that has not been through synthesis: the load-returned pulse of
        load write-back feeds the commit scan in the cycle it arrives.
+     - Reasoning by the designer; no synthesis run.
+   * - The chained store path adds logic that no synthesis run has timed: an
+       R beat goes through the load data buffer's select and the load
+       alignment into the write request queue in its arrival cycle, a packed
+       store beat goes through the store buffer's select into the W
+       register, and the report of a fully translated younger store adds a
+       select behind the store-progress lookup of the commit point, which a
+       unit timing estimate already puts about 250 ps short on its own.
      - Reasoning by the designer; no synthesis run.
    * - The commit unit testbench holds the load-returned pulse low, so loads
        there still commit only at completion. Commit ahead of the last write

@@ -103,7 +103,9 @@ released. One store data beat, chosen freely, carries bit 0 of its data set,
 and no other beat does. When that beat leaves, its element
 (``sd_elem_last``) must be released: its slot is marked committed in
 ``pv_ctl_if`` while it is in the window, or ``pv_memctl_if`` names its slot
-with ``rel_count`` above the element.
+with ``rel_count`` above the element. A committed store stays committed, so
+a beat whose burst has seen its store committed at any time since the burst
+was announced counts as released, and a squash no longer drops that burst.
 
 Assumptions, from ``pv_mem_if``, ``pv_ctl_if``, ``pv_memctl_if``, AXI4 and the
 TCM port:

@@ -147,15 +147,15 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| trap report after a faulting translation response, first element | at most 40 cycles | 16 cycles | `make test-top` (trap_latency) |
+| trap report after a faulting translation response, first element | at most 40 cycles | 15 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 7 cycles | `make test-top` (trap_latency_fdiv) |
 | trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 20 cycles | `make test-directed` (trap_latency_page) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 717 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
-| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 90.2 % | `make test-top` (axpy_int) |
-| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 25 cycles, missed | `make test-top` (chain_fp32) |
-| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 90.3 % | `make test-top` (axpy_fp32) |
+| read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
+| chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
+| FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
 | line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.34 % and 98.36 %, PV-E 97.26 % and 96.20 %; cover points 112 of 126 and 101 of 118 hit, the rest listed | `make coverage` |
 | vfredusum at LMUL 8 and VLMAX, first source read to result write (PV-A) | at most 64 cycles at FP32 and FP64 | 56 (FP32), 51 (FP64) | `make test-perm` |
