@@ -60,9 +60,7 @@ module pv_commit_end
 
   // A store mark counts the write bursts allocated before it. Bursts leave in
   // allocation order, so its writes are out once that count reaches zero and
-  // the port register no longer holds a beat that was waiting. A late store
-  // mark starts its count when its slot is released, because its last beats
-  // can still wait for W then.
+  // the port register no longer holds a beat that was waiting.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       mark_valid <= '0;
@@ -74,12 +72,7 @@ module pv_commit_end
         if (mark_valid[i]) begin
           if (wr_burst_out_i && mark_unsent[i] != '0) mark_unsent[i] <= mark_unsent[i] - 1'b1;
           if (mark_late[i]) begin
-            if (late_done_i && late_pick[i] && !mark_store[i]) begin
-              mark_done[i] <= 1'b1;
-            end else if (late_done_i && late_pick[i]) begin
-              mark_late[i]   <= 1'b0;
-              mark_unsent[i] <= wr_unsent_i - WR_CNT_W'(wr_burst_out_i);
-            end
+            if (late_done_i && late_pick[i]) mark_done[i] <= 1'b1;
           end else if (!mark_store[i] || (mark_unsent[i] == '0 && !wr_beat_held_i)) begin
             mark_done[i] <= 1'b1;
           end
