@@ -239,6 +239,16 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_soak.list``, the line ``gen mem 1 +flip_interval=2000
+       +flip_double=4 +irq=0.001`` (``make test-soak``).
+     - Fails on this design and on the RTL it started from, with different
+       symptoms. On that RTL, v12 holds a wrong value after a trap (cycle
+       12754). Here the end event of an interrupted or trapped vse8.v
+       (tag 29) comes at cycle 9174, before the last write beat of its
+       bytes below the page boundary at 0x80200000 has left. The end mark of
+       a store counts the write bursts allocated when its response is sent,
+       and a burst allocated later is not waited for. The cause is not
+       confirmed. ``gen mem 4`` of the same list passes.
    * - ``make formal``, ``known proof ldbuf``.
      - The load data buffer gives back more space than it holds when load
        write-back takes a beat of a load in the cycle of the squash that kills
