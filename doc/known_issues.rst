@@ -249,6 +249,14 @@ Failing tests
        a store counts the write bursts allocated when its response is sent,
        and a burst allocated later is not waited for. The cause is not
        confirmed. ``gen mem 4`` of the same list passes.
+   * - ``top_mem_fof.list``, the line ``gen memfof 9`` with bit flips
+       (``make test-top-mem_fof``).
+     - Fails on this design: a double-bit flip of bit 29 in word 0 of the v0
+       mask copy (copy 4) at cycle 8000 is logged as kind 0 instead of an
+       uncorrectable error. The mask reads of the load-store unit now leave
+       from request registers, which moves the cycle in which the copy is
+       read. The cause is not investigated, and the line was not run on the
+       RTL this design started from.
    * - ``make formal``, ``known proof ldbuf``.
      - The load data buffer gives back more space than it holds when load
        write-back takes a beat of a load in the cycle of the squash that kills
