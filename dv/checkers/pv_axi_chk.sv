@@ -30,7 +30,8 @@ module pv_axi_chk
     input logic                                     sd_fire,
     input logic                                     aw_load,
     input logic                                     aw_released,
-    input logic                                     aw_complete,
+    input logic                                     aw_committed,
+    input logic                                     aw_started,
     input logic                                     aw_dead,
     input logic [                  4:0]             aw_dist,
     input logic [                  4:0]             w_dist,
@@ -128,10 +129,10 @@ module pv_axi_chk
 
   // NOTHING ACCEPTED IN RESET
   // STORE RELEASE
-  // A burst is announced on AW only once all its data is present and released.
+  // A burst is announced on AW only once it is released and its first beat is in.
   aw_released_only :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      aw_load |-> aw_released && aw_complete && !aw_dead);
+      aw_load |-> (aw_released || aw_committed) && aw_started && !aw_dead);
   pointer_order :
   assert property (@(posedge clk_i) disable iff (rst_i)
       w_dist <= aw_dist && aw_dist <= aq_count && fill_dist <= aq_count);
@@ -262,7 +263,8 @@ bind pv_axi pv_axi_chk u_pv_axi_chk (
     .sd_fire        (sd_fire),
     .aw_load        (aw_load),
     .aw_released    (aq_released[aq_aw]),
-    .aw_complete    (aq_complete[aq_aw]),
+    .aw_committed   (mid_committed[aq_mid[aq_aw]]),
+    .aw_started     (aq_filled[aq_aw] != '0),
     .aw_dead        (aq_dead[aq_aw]),
     .aw_dist        (aw_dist),
     .w_dist         (w_dist),

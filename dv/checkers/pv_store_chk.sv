@@ -48,17 +48,21 @@ module pv_store_chk
     for (int m = 0; m < MIDS; m++) killed_o[m] = killed(MID_W'(m));
   end
 
+  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+    return in_window(mid) && committed[mid[SLOT_W-1:0]];
+  endfunction
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return (in_window(mid) && committed[mid[SLOT_W-1:0]]) ||
-        (rel_valid && age_of(mid) < MID_W'(SLOTS) && mid[SLOT_W-1:0] == rel_slot &&
-         rel_count > VL_W'(elem));
+    return covers_all(mid) || (rel_valid && age_of(mid) < MID_W'(SLOTS) &&
+                               mid[SLOT_W-1:0] == rel_slot && rel_count > VL_W'(elem));
   endfunction
 
   // STORE BURSTS SEEN AT THE PORTS
   // Each announced burst collects the elements of its data beats. It is
-  // released once all its data is in and its last element is released, and
-  // dropped when its id is squashed before that. Beats that leave are matched
-  // to the bursts in order, past the dropped ones.
+  // released once its store has committed, or once all its data is in and
+  // its last element is released, and dropped when its id is squashed before
+  // that. Beats that leave are matched to the bursts in order, past the
+  // dropped ones.
   localparam int SB = AXI_MAX_BURSTS;
   localparam int SB_W = $clog2(SB);
 
@@ -118,7 +122,8 @@ module pv_store_chk
     end else begin
       for (int i = 0; i < SB; i++) begin
         logic rel_now;
-        rel_now = sb_released[i] || (sb_complete[i] && covers(sb_mid[i], sb_elem[i]));
+        rel_now = sb_released[i] || (!sb_dead[i] && covers_all(sb_mid[i])) ||
+            (sb_complete[i] && covers(sb_mid[i], sb_elem[i]));
         if (rel_now) sb_released[i] <= 1'b1;
         if (killed(sb_mid[i]) && !rel_now) sb_dead[i] <= 1'b1;
       end

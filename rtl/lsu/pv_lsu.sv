@@ -51,11 +51,6 @@ module pv_lsu
   logic [MIDS-1:0][VA_W-1:0] ctx_stride;
   logic [MIDS-1:0][VL_W-1:0] st_front;
   logic [MIDS-1:0] st_final;
-  logic [MIDS-1:0] st_clean;  // every element translated without fault
-  logic [MIDS-1:0] st_known;
-  logic [MID_W-1:0] seen_head;
-  logic [MIDS-1:0] mid_freed;
-  logic [MIDS-1:0] st_known_next;
 
   // Mask reads
   logic m_req;
@@ -66,29 +61,23 @@ module pv_lsu
   logic m_rsp;
   logic [MASK_W-1:0] m_rsp_bits;
   logic m_rsp_poison;
-  logic [1:0] ld_tag_mask;
-  logic [1:0][MCHUNK_W-1:0] ld_tag_idx;
-  logic [1:0] st_tag_mask;
-  logic [1:0] st_tag_sr;
-  logic [1:0][MCHUNK_W-1:0] st_tag_idx;
+  logic [MCHUNK_W-1:0] m_rsp_idx;
 
   // Index fetch
   logic nu_indexed;
   logic ix_start;
   logic ix_run;
   logic ix_busy;
-  logic ix_store;
   logic ix_req;
   logic [GRP_W-1:0] ix_grp;
   logic ix_grant;
   logic ix_rsp;
+  logic [DLEN-1:0] ix_rsp_data;
+  logic [LANES-1:0] ix_rsp_poison;
   logic ix_valid;
   logic [VA_W-1:0] ix_va;
   logic ix_poison;
   logic ix_pop;
-  logic [1:0] ld_tag_index;
-  logic [1:0] st_tag_index;
-  logic [MIDS-1:0] mid_indexed;
 
   // Translation queue
   logic emit_fire;
@@ -114,7 +103,10 @@ module pv_lsu
   logic ldq_dead;
   logic ldq_pop;
   lsu_desc_t ldq_head;
-  logic [MID_W-1:0] unused_ldq_mid;
+  logic ldq_pop_two;
+  logic ldq_second_valid;
+  logic ldq_second_dead;
+  lsu_desc_t ldq_second;
   logic [$clog2(LDQ_DEPTH+1)-1:0] unused_ldq_count;
   logic stq_push;
   logic stq_full;
@@ -135,10 +127,18 @@ module pv_lsu
 
   // Store data reads
   logic sr_valid;
+  logic sr_fill;
   logic [MID_W-1:0] sr_mid;
   logic [GRP_W-1:0] sr_grp;
-  logic sr_grant;
+  logic [LGRP_W-1:0] sr_lgrp;
+  logic sr_take;
   logic sr_rsp;
+  logic sr_rsp_fill;
+  logic sr_rsp_alive;
+  logic [MID_W-1:0] sr_rsp_mid;
+  logic [LGRP_W-1:0] sr_rsp_lgrp;
+  logic [DLEN-1:0] sr_rsp_data;
+  logic [LANES-1:0] sr_rsp_poison;
 
   // Segment accesses
   logic disp_fire;
@@ -151,8 +151,12 @@ module pv_lsu
   logic pk_valid;
   logic [MID_W-1:0] pk_mid;
   logic [GRP_W-1:0] pk_grp;
+  logic [LGRP_W-1:0] pk_lgrp;
   logic pk_grant;
   logic pk_rsp_valid;
+  logic pk_rsp_alive;
+  logic [MID_W-1:0] pk_rsp_mid;
+  logic [LGRP_W-1:0] pk_rsp_lgrp;
   logic [DLEN-1:0] pk_rsp_data;
   logic [LANES-1:0] pk_rsp_poison;
   pv_wb_if wb_ld_fields ();
@@ -161,9 +165,6 @@ module pv_lsu
 
   // Queued access status
   logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
-  logic [MIDS-1:0] ld_queue_cut;  // may trap or stop from the dispatch queue
-  logic [MIDS-1:0] ld_seg;
-  logic [MIDS-1:0][3:0] ld_fields;
 
   // Logs
   logic sp_err_valid;
@@ -252,7 +253,7 @@ module pv_lsu
       .mask_elem_o      (m_elem),
       .mask_grant_i     (m_grant),
       .mask_rsp_valid_i (m_rsp),
-      .mask_rsp_idx_i   (m_store ? st_tag_idx[1] : ld_tag_idx[1]),
+      .mask_rsp_idx_i   (m_rsp_idx),
       .mask_rsp_bits_i  (m_rsp_bits),
       .mask_rsp_poison_i(m_rsp_poison),
       .ix_run_o         (ix_run),
@@ -283,14 +284,6 @@ module pv_lsu
   assign nu_indexed = nu.mop == MOP_INDEX_UO || nu.mop == MOP_INDEX_O;
   assign ix_start   = accept && nu_indexed;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ix_store <= 1'b0;
-    end else if (ix_start) begin
-      ix_store <= nu.store;
-    end
-  end
-
   pv_lsu_index u_index (
       .clk_i       (clk_i),
       .rst_i       (rst_i),
@@ -308,75 +301,55 @@ module pv_lsu
       .req_grp_o   (ix_grp),
       .grant_i     (ix_grant),
       .rsp_valid_i (ix_rsp),
-      .rsp_data_i  (ix_store ? op_st.rsp_data[1] : op_ld.rsp_data[0]),
-      .rsp_poison_i(ix_store ? op_st.rsp_poison[1] : op_ld.rsp_poison[0]),
+      .rsp_data_i  (ix_rsp_data),
+      .rsp_poison_i(ix_rsp_poison),
       .va_valid_o  (ix_valid),
       .va_o        (ix_va),
       .poison_o    (ix_poison),
       .pop_i       (ix_pop)
   );
 
-  // An indexed store may hold its index and its data in one group, so its
-  // data reads leave the pending-read bits to its completion.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      mid_indexed <= '0;
-    end else if (accept) begin
-      mid_indexed[nu.mid] <= nu_indexed;
-    end
-  end
-
-  // OPERAND PORTS
-  // Mask and index reads of one access never overlap, because the mask is
-  // read whole before the first index. Store data reads go first, since they
-  // belong to an older or the same store.
-  assign op_ld.req_valid = (m_req && !m_store) || (ix_req && !ix_store);
-  assign op_ld.req_slot = SLOT_W'(m_mid);
-  assign op_ld.req_en = {2'b00, ix_req};
-  assign op_ld.req_grp = {{GRP_W{1'b0}}, {GRP_W{1'b0}}, ix_grp};
-  assign op_ld.req_last = '0;
-  assign op_ld.req_mask_en = !ix_req;
-  assign op_ld.req_mask_elem = m_elem;
-
-  assign op_st.req_valid = sr_valid || (m_req && m_store) || (ix_req && ix_store);
-  assign op_st.req_slot = SLOT_W'(sr_valid ? sr_mid : m_mid);
-  assign op_st.req_en = sr_valid ? 3'b100 : {1'b0, ix_req, 1'b0};
-  assign op_st.req_grp = {sr_grp, ix_grp, {GRP_W{1'b0}}};
-  assign op_st.req_last = (sr_valid && !mid_indexed[sr_mid]) ? 3'b100 : 3'b000;
-  assign op_st.req_mask_en = !sr_valid && !ix_req;
-  assign op_st.req_mask_elem = m_elem;
-
-  assign sr_grant = op_st.req_grant && sr_valid;
-  assign m_grant = m_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
-  assign ix_grant = ix_store ? (op_st.req_grant && !sr_valid) : op_ld.req_grant;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ld_tag_mask <= '0;
-      st_tag_mask <= '0;
-      st_tag_sr <= '0;
-      ld_tag_index <= '0;
-      st_tag_index <= '0;
-    end else begin
-      ld_tag_index <= {ld_tag_index[0], ix_grant && ix_req && !ix_store};
-      st_tag_index <= {st_tag_index[0], ix_grant && ix_req && ix_store};
-      ld_tag_mask <= {ld_tag_mask[0], op_ld.req_grant && m_req && !m_store};
-      st_tag_mask <= {st_tag_mask[0], op_st.req_grant && !sr_valid && m_req && m_store};
-      st_tag_sr <= {st_tag_sr[0], sr_grant};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ld_tag_idx <= {ld_tag_idx[0], MCHUNK_W'(m_elem >> $clog2(MASK_W))};
-    st_tag_idx <= {st_tag_idx[0], MCHUNK_W'(m_elem >> $clog2(MASK_W))};
-  end
-
-  assign m_rsp        = m_store ? (op_st.rsp_valid && st_tag_mask[1])
-                                : (op_ld.rsp_valid && ld_tag_mask[1]);
-  assign m_rsp_bits = m_store ? op_st.rsp_mask : op_ld.rsp_mask;
-  assign m_rsp_poison = m_store ? op_st.rsp_mask_poison : op_ld.rsp_mask_poison;
-  assign sr_rsp = op_st.rsp_valid && st_tag_sr[1];
-  assign ix_rsp = ix_store ? (op_st.rsp_valid && st_tag_index[1]) : (op_ld.rsp_valid && ld_tag_index[1]);
+  // OPERAND REQUESTS
+  pv_lsu_opreq u_opreq (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .squash_valid_i  (ctl.squash_valid),
+      .squash_mask_i   (mid_dead),
+      .accept_i        (accept),
+      .accept_mid_i    (nu.mid),
+      .accept_store_i  (nu.store),
+      .accept_indexed_i(nu_indexed),
+      .m_req_i         (m_req),
+      .m_store_i       (m_store),
+      .m_mid_i         (m_mid),
+      .m_elem_i        (m_elem),
+      .m_take_o        (m_grant),
+      .m_rsp_o         (m_rsp),
+      .m_rsp_idx_o     (m_rsp_idx),
+      .m_rsp_bits_o    (m_rsp_bits),
+      .m_rsp_poison_o  (m_rsp_poison),
+      .ix_req_i        (ix_req),
+      .ix_grp_i        (ix_grp),
+      .ix_take_o       (ix_grant),
+      .ix_rsp_o        (ix_rsp),
+      .ix_rsp_data_o   (ix_rsp_data),
+      .ix_rsp_poison_o (ix_rsp_poison),
+      .sr_valid_i      (sr_valid),
+      .sr_fill_i       (sr_fill),
+      .sr_mid_i        (sr_mid),
+      .sr_grp_i        (sr_grp),
+      .sr_lgrp_i       (sr_lgrp),
+      .sr_take_o       (sr_take),
+      .sr_rsp_o        (sr_rsp),
+      .sr_rsp_fill_o   (sr_rsp_fill),
+      .sr_rsp_alive_o  (sr_rsp_alive),
+      .sr_rsp_mid_o    (sr_rsp_mid),
+      .sr_rsp_lgrp_o   (sr_rsp_lgrp),
+      .sr_rsp_data_o   (sr_rsp_data),
+      .sr_rsp_poison_o (sr_rsp_poison),
+      .op_ld           (op_ld),
+      .op_st           (op_st)
+  );
 
   assign err.valid = sp_err_valid || mp_valid;
   assign err.rec = sp_err_valid ? sp_err_rec : mp_rec;
@@ -452,132 +425,47 @@ module pv_lsu
       .drain_done_o   (sdrain.lsu_done)
   );
 
-  // STORE PROGRESS
-  // An id can be dispatched again before this unit accepts the new store, so
-  // its progress is withdrawn as the head passes it.
-  always_comb begin
-    st_known_next = st_known & ~mid_freed & ~mid_dead;
-    if (accept) st_known_next[nu.mid] = nu.store;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      st_final <= '0;
-      st_clean <= '0;
-      st_known <= '0;
-    end else begin
-      st_known <= st_known_next;
-      if (accept) begin
-        st_final[nu.mid] <= 1'b0;
-        st_clean[nu.mid] <= 1'b0;
-      end
-      if (stq_push && s3_walk.is_end) begin
-        st_final[s3_walk.mid] <= 1'b1;
-        st_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
-      end
-    end
-  end
-
-  // A push and an accept in one cycle name different ids, so both are kept
-  always_ff @(posedge clk_i) begin
-    if (stq_push) begin
-      st_front[s3_walk.mid] <= s3_walk.is_end ? s3_walk.limit : s3_walk.front;
-    end
-    if (accept) begin
-      st_front[nu.mid] <= VL_W'(nu.vstart);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      seen_head <= '0;
-    end else begin
-      seen_head <= ctl.head_ptr;
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < MIDS; m++) begin
-      mid_freed[m] = MID_W'(MID_W'(m) - seen_head) < MID_W'(ctl.head_ptr - seen_head);
-    end
-  end
-
-  assign mctl.st_prog_valid = ctl.oldest_uc_valid && st_known[uc_mid];
-  assign mctl.st_prog_slot  = ctl.oldest_uc_slot;
-  assign mctl.st_prog_count = st_front[uc_mid];
-  assign mctl.st_prog_done  = st_final[uc_mid] && st_clean[uc_mid];
-
-  // QUEUED ACCESS STATUS
-  // The end token of a load or store records how its requests ended, so that
-  // commit can retire, trap or stop it while it waits in the dispatch queue.
-  // The record of an id is withdrawn when the id is dispatched again or
-  // squashed.
-  logic [MIDS-1:0] ld_started;
-  logic [MIDS-1:0] ld_end;
-  logic [MIDS-1:0] ld_clean;
-  logic [MIDS-1:0] ld_fault;
-  logic [MIDS-1:0] ld_stopped;
-  logic [MIDS-1:0][5:0] ld_cause;
-  logic [MIDS-1:0][VA_W-1:0] ld_tval;
-  logic [MIDS-1:0][VL_W-1:0] ld_limit;
-  logic ld_end_push;
-  logic nu_seg;
-
-  assign ld_end_push = (ldq_push || stq_push) && s3_walk.is_end;
-  assign nu_seg = nu.nf != '0 &&
-      !(nu.mop == MOP_UNIT && (nu.umop == LUMOP_WHOLE || nu.umop == LUMOP_MASK));
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ld_end     <= '0;
-      ld_started <= '0;
-    end else begin
-      ld_end     <= ld_end & ~mid_dead;
-      ld_started <= ld_started & ~mid_dead;
-      if (mdisp.valid && mdisp.ready) begin
-        ld_end[mdisp.mid]     <= 1'b0;
-        ld_started[mdisp.mid] <= 1'b0;
-      end
-      if (accept) ld_started[nu.mid] <= 1'b1;
-      if (ld_end_push) ld_end[s3_walk.mid] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      ld_plain[nu.mid] <= nu.nf == '0 && !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
-      ld_seg[nu.mid] <= nu_seg;
-      // Fault-only-first loads and segment stores are cut only from their slot
-      ld_queue_cut[nu.mid] <= nu.store ? !nu_seg : !(nu.mop == MOP_UNIT && nu.umop == LUMOP_FF);
-      ld_fields[nu.mid] <= {1'b0, nu.nf} + 4'd1;
-    end
-    if (ld_end_push) begin
-      ld_clean[s3_walk.mid] <= !s3_walk.trap && !s3_walk.stopped;
-      ld_fault[s3_walk.mid] <= s3_walk.trap && !s3_walk.stopped;
-      ld_stopped[s3_walk.mid] <= s3_walk.stopped && !s3_walk.trap;
-      ld_cause[s3_walk.mid] <= s3_walk.cause;
-      ld_tval[s3_walk.mid] <= s3_walk.tval;
-      // A segment access reports the segment of its limit
-      ld_limit[s3_walk.mid] <= ld_seg[s3_walk.mid] ?
-          VL_W'(seg_index(s3_walk.limit, ld_fields[s3_walk.mid])) : s3_walk.limit;
-    end
-  end
-
-  assign mctl.q_started = ld_started[mctl.q_mid];
-  assign mctl.q_end     = ld_end[mctl.q_mid];
-  assign mctl.q_clean   = ld_clean[mctl.q_mid];
-  assign mctl.q_fault   = ld_fault[mctl.q_mid] && ld_queue_cut[mctl.q_mid];
-  assign mctl.q_stop    = ld_stopped[mctl.q_mid] && ld_queue_cut[mctl.q_mid];
-  assign mctl.q_cause   = ld_cause[mctl.q_mid];
-  assign mctl.q_tval    = ld_tval[mctl.q_mid];
-  assign mctl.q_vstart  = ELEM_W'(ld_limit[mctl.q_mid]);
+  // STORE PROGRESS AND QUEUED ACCESSES
+  pv_lsu_status u_status (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .squash_valid_i (ctl.squash_valid),
+      .dead_i         (mid_dead),
+      .live_i         (mid_live),
+      .head_ptr_i     (ctl.head_ptr),
+      .uc_valid_i     (ctl.oldest_uc_valid),
+      .uc_slot_i      (ctl.oldest_uc_slot),
+      .uc_mid_i       (uc_mid),
+      .disp_valid_i   (mdisp.valid && mdisp.ready),
+      .disp_mid_i     (mdisp.mid),
+      .accept_i       (accept),
+      .entry_i        (nu),
+      .st_push_i      (stq_push),
+      .ld_push_i      (ldq_push),
+      .walk_i         (s3_walk),
+      .st_front_o     (st_front),
+      .st_final_o     (st_final),
+      .st_prog_valid_o(mctl.st_prog_valid),
+      .st_prog_slot_o (mctl.st_prog_slot),
+      .st_prog_count_o(mctl.st_prog_count),
+      .st_prog_done_o (mctl.st_prog_done),
+      .plain_o        (ld_plain),
+      .q_mid_i        (mctl.q_mid),
+      .q_started_o    (mctl.q_started),
+      .q_end_o        (mctl.q_end),
+      .q_clean_o      (mctl.q_clean),
+      .q_fault_o      (mctl.q_fault),
+      .q_stop_o       (mctl.q_stop),
+      .q_cause_o      (mctl.q_cause),
+      .q_tval_o       (mctl.q_tval),
+      .q_vstart_o     (mctl.q_vstart)
+  );
 
   // ================================================================
   // WALKER QUEUES
   // ================================================================
 
-  pv_lsu_qfifo #(
-      .WIDTH($bits(lsu_desc_t)),
+  pv_lsu_ldq #(
       .DEPTH(LDQ_DEPTH)
   ) u_ldq (
       .clk_i         (clk_i),
@@ -585,14 +473,16 @@ module pv_lsu
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (mid_dead),
       .push_i        (ldq_push),
-      .push_mid_i    (s3_walk.mid),
       .push_data_i   (s3_walk),
       .full_o        (ldq_full),
       .pop_i         (ldq_pop),
+      .pop_two_i     (ldq_pop_two),
       .head_data_o   (ldq_head),
-      .head_mid_o    (unused_ldq_mid),
       .head_dead_o   (ldq_dead),
       .empty_o       (ldq_empty),
+      .second_valid_o(ldq_second_valid),
+      .second_data_o (ldq_second),
+      .second_dead_o (ldq_second_dead),
       .count_o       (unused_ldq_count)
   );
 
@@ -650,6 +540,10 @@ module pv_lsu
       .desc_dead_i   (ldq_dead),
       .desc_i        (ldq_head),
       .desc_pop_o    (ldq_pop),
+      .second_valid_i(ldq_second_valid),
+      .second_dead_i (ldq_second_dead),
+      .second_i      (ldq_second),
+      .pop_two_o     (ldq_pop_two),
       .ctx_base_i    (ctx_base),
       .ctx_stride_i  (ctx_stride),
       .rdat_valid_i  (mem.rdat_valid),
@@ -722,17 +616,27 @@ module pv_lsu
       .pk_valid_i     (pk_valid),
       .pk_mid_i       (pk_mid),
       .pk_grp_i       (pk_grp),
+      .pk_lgrp_i      (pk_lgrp),
       .pk_grant_o     (pk_grant),
       .pk_rsp_valid_o (pk_rsp_valid),
+      .pk_rsp_alive_o (pk_rsp_alive),
+      .pk_rsp_mid_o   (pk_rsp_mid),
+      .pk_rsp_lgrp_o  (pk_rsp_lgrp),
       .pk_rsp_data_o  (pk_rsp_data),
       .pk_rsp_poison_o(pk_rsp_poison),
       .rd_valid_o     (sr_valid),
+      .rd_fill_o      (sr_fill),
       .rd_mid_o       (sr_mid),
       .rd_grp_o       (sr_grp),
-      .rd_grant_i     (sr_grant),
+      .rd_lgrp_o      (sr_lgrp),
+      .rd_take_i      (sr_take),
       .rsp_valid_i    (sr_rsp),
-      .rsp_data_i     (op_st.rsp_data[2]),
-      .rsp_poison_i   (op_st.rsp_poison[2]),
+      .rsp_fill_i     (sr_rsp_fill),
+      .rsp_alive_i    (sr_rsp_alive),
+      .rsp_mid_i      (sr_rsp_mid),
+      .rsp_lgrp_i     (sr_rsp_lgrp),
+      .rsp_data_i     (sr_rsp_data),
+      .rsp_poison_i   (sr_rsp_poison),
       .cpl_in         (cpl_st_fields),
       .cpl_out        (cpl_st)
   );
@@ -761,8 +665,12 @@ module pv_lsu
       .rd_valid_o    (pk_valid),
       .rd_mid_o      (pk_mid),
       .rd_grp_o      (pk_grp),
-      .rd_grant_i    (pk_grant),
+      .rd_lgrp_o     (pk_lgrp),
+      .rd_take_i     (pk_grant),
       .rsp_valid_i   (pk_rsp_valid),
+      .rsp_alive_i   (pk_rsp_alive),
+      .rsp_mid_i     (pk_rsp_mid),
+      .rsp_lgrp_i    (pk_rsp_lgrp),
       .rsp_data_i    (pk_rsp_data),
       .rsp_poison_i  (pk_rsp_poison),
       .sd_valid_o    (mem.sd_valid),
@@ -778,9 +686,7 @@ module pv_lsu
       .err_ready_i   (sp_err_ready)
   );
   logic unused_lsu;
-  assign unused_lsu = ^{s3_valid, mem.rdat_last, mem.rdat_mid, ctl.committed,
-                        ctl.squash_slot, op_st.rsp_data[0], op_st.rsp_poison[0], op_ld.rsp_data[2:1],
-                        op_ld.rsp_poison[2:1], nu,
+  assign unused_lsu = ^{s3_valid, mem.rdat_last, mem.rdat_mid, ctl.committed, ctl.squash_slot, nu,
                         unused_eq_mid, unused_eq_count};
 
 endmodule

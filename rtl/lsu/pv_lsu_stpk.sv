@@ -27,13 +27,19 @@ module pv_lsu_stpk
     input logic [MIDS-1:0]           final_i,
 
     // OPERAND READS
-    output logic             rd_valid_o,
-    output logic [MID_W-1:0] rd_mid_o,
-    output logic [GRP_W-1:0] rd_grp_o,
-    input  logic             rd_grant_i,
-    input  logic             rsp_valid_i,
-    input  logic [ DLEN-1:0] rsp_data_i,
-    input  logic [LANES-1:0] rsp_poison_i,
+    // A read is taken into a request register and comes back as one event,
+    // with data when it is alive.
+    output logic              rd_valid_o,
+    output logic [ MID_W-1:0] rd_mid_o,
+    output logic [ GRP_W-1:0] rd_grp_o,
+    output logic [LGRP_W-1:0] rd_lgrp_o,
+    input  logic              rd_take_i,
+    input  logic              rsp_valid_i,
+    input  logic              rsp_alive_i,
+    input  logic [ MID_W-1:0] rsp_mid_i,
+    input  logic [LGRP_W-1:0] rsp_lgrp_i,
+    input  logic [  DLEN-1:0] rsp_data_i,
+    input  logic [ LANES-1:0] rsp_poison_i,
 
     // STORE DATA
     output logic              sd_valid_o,
@@ -52,7 +58,7 @@ module pv_lsu_stpk
     input  logic     err_ready_i
 );
 
-  localparam int GQ_DEPTH = 4;
+  localparam int GQ_DEPTH = 6;  // a read is counted from its take to its data, four cycles
   localparam int LANE_B = LANE_W / 8;
   localparam int GQ_CNT_W = $clog2(GQ_DEPTH + 1);
 
@@ -89,29 +95,26 @@ module pv_lsu_stpk
   // STORE DATA READS
   // ================================================================
 
-  logic                              sr_active;
-  logic   [   MID_W-1:0]             sr_mid;
-  logic   [    LGRP_W:0]             sr_next;
-  logic   [    LGRP_W:0]             sr_from;
-  logic   [GQ_CNT_W-1:0]             sr_inflight;
-  logic   [  LGRP_W-1:0]             rd_lgrp;
-  logic   [         1:0][LGRP_W-1:0] rsp_lgrp;  // read latency is RD_LAT cycles
-  logic   [         1:0][ MID_W-1:0] rsp_mid;
-  logic   [         1:0]             rsp_live;  // granted and not squashed since
-  logic                              rsp_take;
+  logic                  sr_active;
+  logic   [   MID_W-1:0] sr_mid;
+  logic   [    LGRP_W:0] sr_next;
+  logic   [    LGRP_W:0] sr_from;
+  logic   [GQ_CNT_W-1:0] sr_inflight;
+  logic   [  LGRP_W-1:0] rd_lgrp;
+  logic                  rsp_take;
 
-  logic                              gq_push;
-  group_t                            gq_in;
-  group_t                            gq_head;
-  logic                              gq_full;
-  logic                              gq_empty;
-  logic                              gq_dead;
-  logic                              gq_pop;
-  logic   [   MID_W-1:0]             gq_mid;
-  logic   [GQ_CNT_W-1:0]             gq_count;
-  logic                              unused_gq;
+  logic                  gq_push;
+  group_t                gq_in;
+  group_t                gq_head;
+  logic                  gq_full;
+  logic                  gq_empty;
+  logic                  gq_dead;
+  logic                  gq_pop;
+  logic   [   MID_W-1:0] gq_mid;
+  logic   [GQ_CNT_W-1:0] gq_count;
+  logic                  unused_gq;
 
-  logic                              range_req;
+  logic                  range_req;
 
   assign range_req = range_valid_i && !range_dead_i && !range_i.is_end && live_i[range_i.mid];
   assign sr_from    = (sr_active && sr_next > {1'b0, range_i.grp_lo}) ? sr_next
@@ -120,12 +123,13 @@ module pv_lsu_stpk
   assign rd_valid_o = range_req && sr_from <= {1'b0, range_i.grp_hi}
                    && (sr_inflight + gq_count) < GQ_CNT_W'(GQ_DEPTH) && !squash_valid_i;
   assign rd_mid_o = range_i.mid;
+  assign rd_lgrp_o = rd_lgrp;
   assign rd_grp_o = GRP_W'(GRP_W'(range_i.vd) * GRP_W'(GROUPS_PER_REG)) + GRP_W'(rd_lgrp);
 
   assign range_pop_o = range_valid_i
                     && (range_dead_i || range_i.is_end
                         || sr_from > {1'b0, range_i.grp_hi}
-                        || (rd_grant_i && sr_from == {1'b0, range_i.grp_hi}));
+                        || (rd_take_i && sr_from == {1'b0, range_i.grp_hi}));
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -135,38 +139,25 @@ module pv_lsu_stpk
       if ((range_valid_i && (range_dead_i || range_i.is_end))
           || (squash_valid_i && squash_mask_i[sr_mid])) begin
         sr_active <= 1'b0;
-      end else if (rd_grant_i) begin
+      end else if (rd_take_i) begin
         sr_active <= 1'b1;
       end
-      sr_inflight <= sr_inflight + GQ_CNT_W'(rd_grant_i) - GQ_CNT_W'(rsp_valid_i);
+      sr_inflight <= sr_inflight + GQ_CNT_W'(rd_take_i) - GQ_CNT_W'(rsp_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_take_i) begin
+      sr_next <= sr_from + 1'b1;
+      sr_mid  <= range_i.mid;
     end
   end
 
   // Data of a read whose slot was squashed while in flight is dropped on arrival.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      rsp_live <= '0;
-    end else begin
-      rsp_live[0] <= rd_grant_i && !(squash_valid_i && squash_mask_i[range_i.mid]);
-      rsp_live[1] <= rsp_live[0] && !(squash_valid_i && squash_mask_i[rsp_mid[0]]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_grant_i) begin
-      sr_next <= sr_from + 1'b1;
-      sr_mid  <= range_i.mid;
-    end
-    rsp_lgrp[0] <= rd_lgrp;
-    rsp_lgrp[1] <= rsp_lgrp[0];
-    rsp_mid[0]  <= range_i.mid;
-    rsp_mid[1]  <= rsp_mid[0];
-  end
-
   assign unused_gq = gq_full;
-  assign rsp_take = rsp_valid_i && rsp_live[1] && !(squash_valid_i && squash_mask_i[rsp_mid[1]]);
+  assign rsp_take = rsp_valid_i && rsp_alive_i && !(squash_valid_i && squash_mask_i[rsp_mid_i]);
   assign gq_push  = rsp_take;
-  assign gq_in    = '{grp: rsp_lgrp[1], data: rsp_data_i, poison: rsp_poison_i};
+  assign gq_in    = '{grp: rsp_lgrp_i, data: rsp_data_i, poison: rsp_poison_i};
 
   pv_lsu_qfifo #(
       .WIDTH($bits(group_t)),
@@ -177,7 +168,7 @@ module pv_lsu_stpk
       .squash_valid_i(squash_valid_i),
       .squash_mask_i (squash_mask_i),
       .push_i        (gq_push),
-      .push_mid_i    (rsp_mid[1]),
+      .push_mid_i    (rsp_mid_i),
       .push_data_i   (gq_in),
       .full_o        (gq_full),
       .pop_i         (gq_pop),
@@ -248,14 +239,8 @@ module pv_lsu_stpk
   logic       [  MEM_DW-1:0] beat_data;
   logic       [  MEM_DB-1:0] beat_strb;
 
-  logic                      sdq_push;
-  beat_t                     sdq_in;
-  beat_t                     sdq_head;
-  logic                      sdq_full;
-  logic                      sdq_empty;
-  logic                      sdq_dead;
-  logic                      sdq_pop;
-  logic       [         1:0] unused_sdq_count;
+  logic                      beat_ready;
+  beat_t                     beat_out;
 
   logic                      end_cpl;
   logic                      cpl_pend;
@@ -326,7 +311,10 @@ module pv_lsu_stpk
   assign released = final_i[desc_i.mid] || VL_W'(piece_last) < limit;
   assign clip_limit = (RO_W + 3)'(limit) << desc_i.eew;
 
-  assign advance = is_req && win_ready && released && !(piece.beat_end && sdq_full);
+  // A finished beat goes to the store buffer in the cycle it is packed, so
+  // the buffer is the only queue between packing and W.
+  assign beat_ready = is_req && win_ready && released;
+  assign advance = beat_ready && (!piece.beat_end || sd_ready_i);
   assign restart = ip_kill || (desc_valid_i && desc_dead_i);
   assign ip_kill = squash_valid_i && ip_valid && squash_mask_i[ip_mid];
   assign win_kill = squash_valid_i && (lo_valid || hi_valid) && squash_mask_i[win_mid];
@@ -359,23 +347,21 @@ module pv_lsu_stpk
 
   // BEAT ASSEMBLY
   always_comb begin
-    sdq_in.data = beat_data;
-    sdq_in.strb = beat_strb;
-    if (beat_first || !beat_open) sdq_in.strb = '0;
+    beat_out.data = beat_data;
+    beat_out.strb = beat_strb;
+    if (beat_first || !beat_open) beat_out.strb = '0;
     for (int j = 0; j < MEM_DB; j++) begin
       if (place_strb[j]) begin
-        sdq_in.data[8*j+:8] = place_data[8*j+:8];
-        sdq_in.strb[j]      = 1'b1;
+        beat_out.data[8*j+:8] = place_data[8*j+:8];
+        beat_out.strb[j]      = 1'b1;
       end
     end
-    sdq_in.elem_last = piece_last;
+    beat_out.elem_last = piece_last;
     if (final_i[desc_i.mid] && VL_W'(piece_last) >= limit) begin
-      sdq_in.elem_last = (limit == '0) ? '0 : ELEM_W'(limit - 1'b1);
+      beat_out.elem_last = (limit == '0) ? '0 : ELEM_W'(limit - 1'b1);
     end
-    sdq_in.last = piece.req_end;
+    beat_out.last = piece.req_end;
   end
-
-  assign sdq_push = advance && piece.beat_end;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || restart) begin
@@ -387,8 +373,8 @@ module pv_lsu_stpk
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      beat_data <= sdq_in.data;
-      beat_strb <= sdq_in.strb;
+      beat_data <= beat_out.data;
+      beat_strb <= beat_out.strb;
     end
   end
 
@@ -429,32 +415,12 @@ module pv_lsu_stpk
     end
   end
 
-  pv_lsu_qfifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(2)
-  ) u_sdq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .squash_valid_i(squash_valid_i),
-      .squash_mask_i (squash_mask_i),
-      .push_i        (sdq_push),
-      .push_mid_i    (desc_i.mid),
-      .push_data_i   (sdq_in),
-      .full_o        (sdq_full),
-      .pop_i         (sdq_pop),
-      .head_data_o   (sdq_head),
-      .head_mid_o    (sd_mid_o),
-      .head_dead_o   (sdq_dead),
-      .empty_o       (sdq_empty),
-      .count_o       (unused_sdq_count)
-  );
-
-  assign sd_valid_o     = !sdq_empty && !sdq_dead;
-  assign sd_data_o      = sdq_head.data;
-  assign sd_strb_o      = sdq_head.strb;
-  assign sd_elem_last_o = sdq_head.elem_last;
-  assign sd_last_o      = sdq_head.last;
-  assign sdq_pop        = !sdq_empty && (sdq_dead || sd_ready_i);
+  assign sd_valid_o     = beat_ready && piece.beat_end;
+  assign sd_data_o      = beat_out.data;
+  assign sd_strb_o      = beat_out.strb;
+  assign sd_elem_last_o = beat_out.elem_last;
+  assign sd_last_o      = beat_out.last;
+  assign sd_mid_o       = desc_i.mid;
 
   // ================================================================
   // POISON LOG
@@ -486,7 +452,7 @@ module pv_lsu_stpk
   // COMPLETION
   // ================================================================
 
-  assign end_cpl    = is_end && sdq_empty;
+  assign end_cpl    = is_end;
   assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
 
   always_ff @(posedge clk_i) begin
