@@ -63,7 +63,13 @@ starts them. The results and times are those of one ``make formal`` run with
 ``JOBS=2`` on a machine whose load average stood at about 32 on 8 cores. The
 whole run took 683 s of wall time and 400 CPU-seconds. The store checks of
 ``pv_axi_chk`` and ``pv_tcm_chk`` sit in ``pv_store_chk``, which both
-checkers instantiate.
+checkers instantiate. On the AXI port a burst of a store that has committed
+counts as released, because AW leaves once the store commits and its first
+beat is in. The TCM checks keep the rule that a burst is released only with
+all its data in and its last element released. ``pv_store_chk`` and
+``pv_store_fv`` take the AXI rule through their ``COMMIT_RELEASE``
+parameter. In ldbuf_order the tagged read beat may leave in the cycle it
+arrives, when it finds the load data buffer empty.
 
 Five of the proofs were also run against one planted fault each, applied to
 a copy of the RTL, on the harnesses before the memory side was shared, and

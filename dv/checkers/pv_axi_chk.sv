@@ -163,7 +163,9 @@ module pv_axi_chk
   // STORE PATH
   logic [MIDS-1:0] mid_killed;
 
-  pv_store_chk u_store (
+  pv_store_chk #(
+      .COMMIT_RELEASE(1'b1)
+  ) u_store (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .head_ptr      (head_ptr),

@@ -1,7 +1,9 @@
 // Assertions on the store side of a memory interface: burst order, release before write and no lost beat.
 module pv_store_chk
   import pv_pkg::*;
-(
+#(
+    parameter bit COMMIT_RELEASE = 1'b0  // a burst of a committed store counts as released
+) (
     input logic              clk_i,
     input logic              rst_i,
     input logic [ MID_W-1:0] head_ptr,
@@ -48,21 +50,25 @@ module pv_store_chk
     for (int m = 0; m < MIDS; m++) killed_o[m] = killed(MID_W'(m));
   end
 
-  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+  function automatic logic committed_id(input logic [MID_W-1:0] mid);
     return in_window(mid) && committed[mid[SLOT_W-1:0]];
   endfunction
 
+  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+    return COMMIT_RELEASE && committed_id(mid);
+  endfunction
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return covers_all(mid) || (rel_valid && age_of(mid) < MID_W'(SLOTS) &&
-                               mid[SLOT_W-1:0] == rel_slot && rel_count > VL_W'(elem));
+    return committed_id(mid) || (rel_valid && age_of(mid) < MID_W'(SLOTS) &&
+                                 mid[SLOT_W-1:0] == rel_slot && rel_count > VL_W'(elem));
   endfunction
 
   // STORE BURSTS SEEN AT THE PORTS
   // Each announced burst collects the elements of its data beats. It is
-  // released once its store has committed, or once all its data is in and
-  // its last element is released, and dropped when its id is squashed before
-  // that. Beats that leave are matched to the bursts in order, past the
-  // dropped ones.
+  // released once all its data is in and its last element is released, or
+  // with COMMIT_RELEASE once its store has committed. It is dropped when its
+  // id is squashed before that. Beats that leave are matched to the bursts in
+  // order, past the dropped ones.
   localparam int SB = AXI_MAX_BURSTS;
   localparam int SB_W = $clog2(SB);
 

@@ -328,11 +328,14 @@ module pv_axi_ld_fv
 
   // LOAD DATA BUFFER ORDER
   // The tagged beat leaves at most once, for its own load, never after its
-  // load has been squashed, and the read side is not idle while it waits.
+  // load has been squashed, and the read side is not idle while it waits. A
+  // beat that finds the buffer empty can leave in the cycle it arrives.
   always_comb begin
     if (!rst_i) begin
       if (tag_out)
-        a_ldbuf_once : assert (tag_taken && !tag_delivered && !tag_dead && mem.rdat_mid == tag_mid);
+        a_ldbuf_once :
+        assert ((tag_taken || tag_now) && !tag_delivered && !tag_dead &&
+                               mem.rdat_mid == (tag_taken ? tag_mid : read_mid[head_idx]));
       if (tag_taken && !tag_delivered && !tag_dead) a_ldbuf_kept : assert (!mctl.rd_idle);
     end
   end

@@ -162,7 +162,9 @@ module pv_axi_st_fv
       .killed_o       (killed)
   );
 
-  pv_store_fv u_store (
+  pv_store_fv #(
+      .COMMIT_RELEASE(1'b1)
+  ) u_store (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .sa_valid_i    (sa_valid_i),

@@ -1,7 +1,9 @@
 // Formal store side shared by the AXI and TCM harnesses: burst order, one tagged beat and its release.
 module pv_store_fv
   import pv_pkg::*;
-(
+#(
+    parameter bit COMMIT_RELEASE = 1'b0  // a burst of a committed store counts as released
+) (
     input logic clk_i,
     input logic rst_i,
 
@@ -42,21 +44,25 @@ module pv_store_fv
     return age_of(mid) < MID_W'(tail_ptr_i - head_ptr_i);
   endfunction
 
-  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+  function automatic logic committed_id(input logic [MID_W-1:0] mid);
     return in_window(mid) && committed_i[mid[SLOT_W-1:0]];
   endfunction
 
+  function automatic logic covers_all(input logic [MID_W-1:0] mid);
+    return COMMIT_RELEASE && committed_id(mid);
+  endfunction
+
   function automatic logic covers(input logic [MID_W-1:0] mid, input logic [ELEM_W-1:0] elem);
-    return covers_all(mid) || (rel_valid_i && age_of(mid) < MID_W'(SLOTS) &&
-                               mid[SLOT_W-1:0] == rel_slot_i && rel_count_i > VL_W'(elem));
+    return committed_id(mid) || (rel_valid_i && age_of(mid) < MID_W'(SLOTS) &&
+                                 mid[SLOT_W-1:0] == rel_slot_i && rel_count_i > VL_W'(elem));
   endfunction
 
   // STORE BURST ORDER
   // Data beats follow the announced bursts in order, and no beat is offered
   // for a burst whose id has been squashed. The elements of a burst ascend,
-  // so its last beat names its highest element. A burst whose store has been
-  // seen committed holds only committed elements from then on, and a squash
-  // no longer drops it.
+  // so its last beat names its highest element. With COMMIT_RELEASE, a burst
+  // whose store has been seen committed holds only committed elements from
+  // then on, and a squash no longer drops it.
   localparam int BURSTS = AXI_MAX_BURSTS;
   localparam int IDX_W = $clog2(BURSTS);
 
