@@ -1123,39 +1123,40 @@ PV-A and every lane is timed and counted. Cells are counted per unit
 instance. Timing is read before placement, with ideal clocks and no wires,
 and paths from ``rst_i`` are left untimed until its tree is buffered.
 
-The latest full run of ``make synth`` was made on the RTL before the permute unit's operand
-register, the ALU's registered request groups and the indexed, segment and
-masked full-burst accesses. The slack column is the worst slack of paths that
-end in the unit.
+The latest full run of ``make synth`` was made on the RTL of commit 6c60154
+and took 2 h 56 min on a loaded shared machine. The slack column is the
+worst slack of paths that end in the unit.
 
 ================  ==========  ============  ===============
 unit              cells       area (um2)    worst slack (ps)
 ================  ==========  ============  ===============
-u_alu             61,261      7,135         -733
-u_axi             50,898      8,055         met
-u_commit          66,976      8,102         -250
-u_errlog          4,990       676           met
-u_fpu             341,564     41,045        -756
-u_issue           8,560       1,084         met
-u_lsu             143,284     19,064        -843
-u_mul             214,925     25,863        -697
-u_perm            215,599     24,462        -893
-u_seq             125,066     14,279        -755
-u_vrf             78,738      16,666        met
-u_xlate           17,109      2,490         met
-total             1,328,970                 -893
+u_alu             63,096      7,430         -1,326
+u_axi             51,696      8,147         -188
+u_commit          76,599      9,250         -882
+u_errlog          5,229       697           met
+u_fpu             343,852     41,315        -1,310
+u_issue           8,599       1,094         met
+u_lsu             305,351     39,507        -1,458
+u_mul             220,700     26,533        -1,321
+u_perm            188,912     23,239        -1,238
+u_seq             122,209     13,984        -1,209
+u_vrf             75,939      16,429        met
+u_xlate           17,698      2,550         met
+total             1,479,880                 -1,458
 ================  ==========  ============  ===============
 
-The worst slack is -893 ps, with a total negative slack of -1,500 ns, and the
-netlist holds 69 macros. The worst path runs from the register file's read
-stage into stage 1 of the permute unit, which the operand register added
-since then cuts. Most other failing paths start at the load-store unit's
-read-group queue and run through the sequencer's read grant into the units
-that share it (-843 ps into the load-store unit itself). The rest start at
-the FP divider's pending bits and end in the undo log's free count (-250 ps,
-two endpoints) or the FPU's write-back queue (-29 ps). The first
-run, before the register file went to macros and before the multiply, FP and
-permute units were built, had 921,609 cells and a worst slack of -761 ps.
+The worst slack is -1,458 ps, with a total negative slack of -3,770 ns, and
+the netlist holds 69 macros. Every failing path but one starts at the
+sequencer's dispatch-queue tail pointer and runs through the commit unit's
+oldest uncommitted slot, the load-store unit's request logic and the
+sequencer's read grant into the unit that takes the grant. The worst ends
+in the load-store unit's read-group queue count. The others end in the
+walkers of the ALU, MUL and FPU, the permute unit, the pending-read bits,
+the undo log's free count (-882 ps) and the load data buffer's read pointer
+(-188 ps). The remaining path runs from the commit unit's window head
+pointer through the load-store unit and the sequencer into the commit flags
+(-90 ps). The run before it, on older RTL with every instance mapped
+separately, gave -893 ps and 1,328,970 cells.
 
 Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes

@@ -176,45 +176,45 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with its ports taken as registered, and
 prints the same report.
 
-The latest full run took 4 h 6 min of wall time (3 h 8 min of CPU) at most
-4.6 GB on a shared machine, on the RTL before the permute unit's operand
-register, the ALU's registered request groups and the indexed, segment and
-masked full-burst accesses. It gave these cell counts and slow-corner slacks
-(worst slack of paths ending in each unit):
+The latest full run was made on the RTL of commit 6c60154. It took 2 h 56
+min of wall time (2 h 19 min of CPU in synthesis) at most 4.5 GB, on a
+shared machine whose load stayed well above its core count. The last run
+that mapped every instance separately took 4 h 6 min on smaller, older RTL.
+It gave these cell counts and slow-corner slacks (worst slack of paths
+ending in each unit):
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 61,261 | 7,135 | -733 |
-| `u_axi` | 50,898 | 8,055 | met |
-| `u_commit` | 66,976 | 8,102 | -250 |
-| `u_errlog` | 4,990 | 676 | met |
-| `u_fpu` | 341,564 | 41,045 | -756 |
-| `u_issue` | 8,560 | 1,084 | met |
-| `u_lsu` | 143,284 | 19,064 | -843 |
-| `u_mul` | 214,925 | 25,863 | -697 |
-| `u_perm` | 215,599 | 24,462 | -893 |
-| `u_seq` | 125,066 | 14,279 | -755 |
-| `u_vrf` | 78,738 | 16,666 | met |
-| `u_xlate` | 17,109 | 2,490 | met |
-| total | 1,328,970 and 69 macros | | -893 |
+| `u_alu` | 63,096 | 7,430 | -1,326 |
+| `u_axi` | 51,696 | 8,147 | -188 |
+| `u_commit` | 76,599 | 9,250 | -882 |
+| `u_errlog` | 5,229 | 697 | met |
+| `u_fpu` | 343,852 | 41,315 | -1,310 |
+| `u_issue` | 8,599 | 1,094 | met |
+| `u_lsu` | 305,351 | 39,507 | -1,458 |
+| `u_mul` | 220,700 | 26,533 | -1,321 |
+| `u_perm` | 188,912 | 23,239 | -1,238 |
+| `u_seq` | 122,209 | 13,984 | -1,209 |
+| `u_vrf` | 75,939 | 16,429 | met |
+| `u_xlate` | 17,698 | 2,550 | met |
+| total | 1,479,880 and 69 macros | | -1,458 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -893 ps, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -1,458 ps, missed | `make synth` |
 
-The worst path runs from the register file's read stage into the permute
-unit's stage 1, which the operand register added since then cuts. Every other
-failing path starts at the load-store unit's request queue and runs through
-the sequencer's read grant into the units that share it (the listed
-load-store operand path). Since that run the ALU, MUL, FPU and PERM units
-present their operand and write-back requests from registers through shared
-blocks, and the FP divider's paths into the undo free count and the FPU
-write-back queue start at registers. Timed alone with `make synth-unit` on
-that RTL, the whole multiply-divide unit meets 2,500 ps with 525 ps of slack
-and the ALU with 1,293 ps. The FPU and the permute unit were timed block by
-block only (the FP lane 717 ps, the FP reduction engine 734 ps). Every module
-timed alone meets 2,500 ps, and `doc/architecture.rst` lists them. The full
-run has not been repeated on this RTL, and no layout has been run yet.
+Every failing path but one starts at the sequencer's dispatch-queue tail
+pointer. It runs through the commit unit's oldest uncommitted slot, the
+load-store unit's request logic and the sequencer's read grant, and ends in
+the unit that takes the grant: the load-store unit's read-group queue
+(-1,458 ps), the walkers of the ALU, MUL and FPU (-1,326 ps, -1,321 ps,
+-1,310 ps), the permute unit (-1,238 ps), the pending-read bits (-1,209 ps),
+the undo log's free count (-882 ps) and the load data buffer's read pointer
+(-188 ps). The other path runs from the commit unit's window head pointer
+through the load-store unit and the sequencer into the commit flags
+(-90 ps). The total negative slack is -3,770 ns. The per-module figures of
+`make synth-unit` are in the architecture note (Synthesis). No layout has
+been run yet.
 
 ## Release history
 
