@@ -1224,8 +1224,8 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The paths that cross modules are estimated from these figures, on the RTL
-after the latest full run:
+The paths that cross modules were estimated from these figures, on the RTL
+after the run before the latest one:
 
 - ALU stage 1 takes about 2.0 ns before wiring. The register-file macro's
   clock to output is 218 ps and the SECDED decoder takes 558 ps to its data.
@@ -1307,7 +1307,7 @@ Four changes for timing add a cycle:
   empty straight from the entry multiplexers before, so its writes come one
   cycle later. The other units keep their write latency.
 - The FP divider's group leaves one cycle after its last lane is done, from
-  a registered done flag. The latest full run had two failing paths from the
+  a registered done flag. The run before the latest one had two failing paths from the
   lanes' pending bits: into the undo log's free count through the FPU's
   write-back bypass and the sequencer's write grant (-250 ps, two
   endpoints), and into the FPU's write-back queue (-29 ps). The first is gone

@@ -568,22 +568,15 @@ Weaknesses
      - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
        ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
        ``pv_issue_legal``, and the macro's liberty file.
-   * - The latest full ``make synth`` misses 2,500 ps by 893 ps. It ran on
-       the RTL before the permute unit's operand register, the ALU's
-       registered request groups and the indexed, segment and masked
-       full-burst accesses, so those are not in its figures. Its worst path
-       runs from the register file's read stage into stage 1 of the permute
-       unit (847 endpoints), which the operand register added since then
-       cuts. Its other failing paths are the load-store operand path above,
-       two endpoints from the FP divider's pending bits to the undo log's
-       free count (-250 ps) and the FP divider into the FPU's write-back
-       queue (-29 ps over 2,253 endpoints). The RTL of both FP divider paths
-       has changed since (architecture note, Synthesis), and they have not
-       been timed again. Two earlier runs left no reports:
-       one was killed at 18.9 GB in technology mapping (a modulo by a signal
-       in the multiplier, since removed), the other after about two hours of
-       ABC on the flattened FPU. The run that finished keeps the large blocks
-       listed in ``syn/keep_units.tcl`` whole and took 4 h 6 min.
+   * - The latest full ``make synth``, on the RTL of commit 6c60154, misses
+       2,500 ps by 1,458 ps. Every failing path but one starts at the
+       sequencer's dispatch-queue tail pointer and runs through the commit
+       unit's oldest uncommitted slot and the load-store unit's request into
+       the sequencer's read grant (reached at about 1.96 ns), and on into the
+       units that take the grant. The other runs from the commit unit's head
+       pointer through the load-store unit and the sequencer into the commit
+       flags (-90 ps). The figures per unit are in the architecture note
+       (Synthesis). The run before it, on older RTL, missed by 893 ps.
      - ``make synth``.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
