@@ -131,11 +131,6 @@ Targets
        cores and about 114 on two for the current tree, which has not been
        run whole. The work itself, and not its order, keeps two cores over
        the aim (see CI time).
-   * - ``make model`` within its 300 s limit per model.
-     - Not measured on the commit-in-queue version of the pipeline model. Its
-       only run took 804 s on a machine with a load average of about 40 on
-       eight cores, against 132 s for the earlier version, which has a
-       similar state count, on a quieter machine.
 
 CI time
 -------
