@@ -390,13 +390,6 @@ Failing tests
        committed FP instructions and reports its trap only once it has a
        slot, 687 cycles after the faulting response (see Features not
        built). The lines of the same program without the limit pass.
-   * - ``make test-top-e``, the ``known gen memqueue`` lines of
-       ``top_e_directed.list``.
-     - The checker assertion ``a_no_stop`` failed in the ALU, the FPU or the
-       multiply unit: an interrupt stop named a slot that the unit holds. The
-       stop of a queued instruction now names no window slot, and the PV-A
-       lines of the same generator pass, but the PV-E lines have not been
-       run again on this design.
 
 Weaknesses
 ----------
