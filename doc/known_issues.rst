@@ -90,16 +90,16 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the ``.ci/run`` described under CI time gave 98.34 % of lines and
-       98.36 % of branches over 224 PV-A runs, and 97.26 % and 96.20 % over
-       126 PV-E runs. PV-A hit 112 of 126 cover points and PV-E 101 of 118.
+       the ``.ci/run`` described under CI time gave 98.36 % of lines and
+       98.40 % of branches over 247 PV-A runs, and 97.10 % and 95.84 % over
+       132 PV-E runs. PV-A hit 114 of 126 cover points and PV-E 105 of 118.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
-       with the load buffer full, six register-file error kinds on single
-       copies and the events taken in the dispatch queue; in PV-E the same
-       queue points, the error kinds that its soak did not meet and the
-       restore-blocks-write point. ``make coverage`` prints a note for each
-       listed point that a run hits, so the list can shrink.
+       with the load buffer full and six register-file error kinds on single
+       copies; in PV-E a full response queue, the error kinds that its soak
+       did not meet and the restore-blocks-write point. ``make coverage``
+       prints a note for each listed point that a run hits, so the list can
+       shrink.
    * - Trap report of the two cases that the specification leaves outside
        the 40-cycle limit.
      - Measured in ``make test-directed``. ``cq_scalar_ahead`` (an
@@ -114,15 +114,14 @@ Targets
      - Missed on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
        took 34 min 3 s with ``make -j8`` and 116 min 44 s with ``make -j2``,
        and passed both times, before the scheduling changes under CI time.
-       From the job times of those runs we expect about 30 minutes on eight
-       cores and about 114 on two for the current tree, which has not been
-       run whole. The work itself, and not its order, keeps two cores over
-       the aim (see CI time).
-   * - ``make model`` within its 300 s limit per model.
-     - Not measured on the commit-in-queue version of the pipeline model. Its
-       only run took 804 s on a machine with a load average of about 40 on
-       eight cores, against 132 s for the earlier version, which has a
-       similar state count, on a quieter machine.
+       With those changes and the commit from the dispatch queue it took
+       35 min 28 s with ``make -j8`` and passed, while up to three other
+       cores of the eight were busy with a build and tests outside it. The
+       best eight-core figure is therefore 34 min 3 s. The two-core run has
+       not been repeated on the current tree, and from the job times we
+       expect about 114 minutes there. The work itself, and not its order,
+       keeps two cores over the aim (see CI time).
+
 
 CI time
 -------
@@ -382,13 +381,6 @@ Failing tests
        committed FP instructions and reports its trap only once it has a
        slot, 687 cycles after the faulting response (see Features not
        built). The lines of the same program without the limit pass.
-   * - ``make test-top-e``, the ``known gen memqueue`` lines of
-       ``top_e_directed.list``.
-     - The checker assertion ``a_no_stop`` failed in the ALU, the FPU or the
-       multiply unit: an interrupt stop named a slot that the unit holds. The
-       stop of a queued instruction now names no window slot, and the PV-A
-       lines of the same generator pass, but the PV-E lines have not been
-       run again on this design.
 
 Weaknesses
 ----------
@@ -709,22 +701,15 @@ Weaknesses
      - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
        ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
        ``pv_issue_legal``, and the macro's liberty file.
-   * - The latest full ``make synth`` misses 2,500 ps by 893 ps. It ran on
-       the RTL before the permute unit's operand register, the ALU's
-       registered request groups and the indexed, segment and masked
-       full-burst accesses, so those are not in its figures. Its worst path
-       runs from the register file's read stage into stage 1 of the permute
-       unit (847 endpoints), which the operand register added since then
-       cuts. Its other failing paths are the load-store operand path above,
-       two endpoints from the FP divider's pending bits to the undo log's
-       free count (-250 ps) and the FP divider into the FPU's write-back
-       queue (-29 ps over 2,253 endpoints). The RTL of both FP divider paths
-       has changed since (architecture note, Synthesis), and they have not
-       been timed again. Two earlier runs left no reports:
-       one was killed at 18.9 GB in technology mapping (a modulo by a signal
-       in the multiplier, since removed), the other after about two hours of
-       ABC on the flattened FPU. The run that finished keeps the large blocks
-       listed in ``syn/keep_units.tcl`` whole and took 4 h 6 min.
+   * - The latest full ``make synth``, on the RTL of commit 6c60154, misses
+       2,500 ps by 1,458 ps. Every failing path but one starts at the
+       sequencer's dispatch-queue tail pointer and runs through the commit
+       unit's oldest uncommitted slot and the load-store unit's request into
+       the sequencer's read grant (reached at about 1.96 ns), and on into the
+       units that take the grant. The other runs from the commit unit's head
+       pointer through the load-store unit and the sequencer into the commit
+       flags (-90 ps). The figures per unit are in the architecture note
+       (Synthesis). The run before it, on older RTL, missed by 893 ps.
      - ``make synth``.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
