@@ -90,9 +90,9 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the ``.ci/run`` described under CI time gave 98.36 % of lines and
-       98.40 % of branches over 247 PV-A runs, and 97.10 % and 95.84 % over
-       132 PV-E runs. PV-A hit 114 of 126 cover points and PV-E 105 of 118.
+       the ``.ci/run`` described under CI time gave 98.42 % of lines and
+       98.43 % of branches over 248 PV-A runs, and 97.28 % and 96.24 % over
+       132 PV-E runs. PV-A hit 118 of 126 cover points and PV-E 103 of 118.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
        with the load buffer full and six register-file error kinds on single
@@ -114,14 +114,12 @@ Targets
      - Missed on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
        took 34 min 3 s with ``make -j8`` and 116 min 44 s with ``make -j2``,
        and passed both times, before the scheduling changes under CI time.
-       With those changes and the commit from the dispatch queue it took
-       35 min 28 s with ``make -j8`` and passed, while up to three other
-       cores of the eight were busy with a build and tests outside it. The
-       best eight-core figure is therefore 34 min 3 s. The two-core run has
-       not been repeated on the current tree, and from the job times we
-       expect about 114 minutes there. The work itself, and not its order,
-       keeps two cores over the aim (see CI time).
-
+       With those changes, the commit from the dispatch queue and the
+       load-store request registers it passed in 30 min 44 s with ``make
+       -j8``, 44 s over the aim. The two-core run has not been repeated on
+       the current tree, and from the job times we expect about 114 minutes
+       there. The work itself, and not its order, keeps two cores over the
+       aim (see CI time).
 
 CI time
 -------
