@@ -72,7 +72,25 @@ module pv_commit_chk
     input logic ld_done_valid,
     input logic [SLOT_W-1:0] ld_done_slot,
     input logic st_prog_done,
-    input logic [SLOTS-1:0] squash_mask
+    input logic [SLOTS-1:0] squash_mask,
+
+    // COMMIT POINT
+    input logic [ SLOTS-1:0] slot_valid,
+    input logic [ SLOTS-1:0] slot_dead,
+    input logic              uc_valid,
+    input logic [SLOT_W-1:0] uc_slot,
+
+    // SQUASHED IDS
+    input logic [ MIDS-1:0] squash_mids,
+    input logic             trap_queued,
+    input logic             trap_keep,
+    input logic [MID_W-1:0] trap_mid,
+    input logic [MID_W-1:0] alloc_mid,
+
+    // EVENT AT A QUEUED INSTRUCTION
+    input logic event_now,
+    input logic event_queued,
+    input logic event_in_queue
 );
 
   // RESPONSE HANDSHAKE
@@ -160,6 +178,62 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       rel_valid && !committed[rel_slot] |-> rel_count <= prog_now)
   else $error("store release %0d past translated count %0d", rel_count, prog_now);
+
+  // REGISTERED COMMIT POINT
+  // The registered oldest uncommitted slot equals the oldest slot that is
+  // allocated, uncommitted and not dead in the current slot state.
+  logic              uc_found;
+  logic [SLOT_W-1:0] uc_oldest;
+
+  always_comb begin
+    uc_found  = 1'b0;
+    uc_oldest = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_ptr[SLOT_W-1:0] + SLOT_W'(k);
+      if (slot_valid[s] && !committed[s] && !slot_dead[s]) begin
+        uc_found  = 1'b1;
+        uc_oldest = s;
+      end
+    end
+  end
+
+  a_uc_slot :
+  assert property (@(posedge clk_i) disable iff (rst_i) {uc_valid, uc_slot} == {uc_found, uc_oldest})
+  else $error("commit point %0d/%0d, slot state gives %0d/%0d", uc_valid, uc_slot, uc_found,
+              uc_oldest);
+
+  // REGISTERED SQUASHED IDS
+  // The ids taken at the event are those of the squash cycle: behind the
+  // trapping id up to the next id to dispatch, and for a window trap the
+  // slots of the squash mask too.
+  logic [MIDS-1:0] mids_now;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      logic [MID_W-1:0] age;
+      logic [MID_W-1:0] trap_age;
+      logic             queued;
+      logic             entered;
+      age      = MID_W'(m) - tail_ptr;
+      trap_age = trap_mid - tail_ptr;
+      queued   = age < MID_W'(alloc_mid - tail_ptr);
+      entered  = MID_W'(MID_W'(m) - head_ptr) < MID_W'(tail_ptr - head_ptr);
+      if (trap_queued) mids_now[m] = queued && (age > trap_age || (age == trap_age && !trap_keep));
+      else mids_now[m] = queued || (entered && squash_mask[m%SLOTS]);
+    end
+  end
+
+  a_squash_mids :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      squash_valid |-> squash_mids == mids_now)
+  else $error("squashed ids %h, squash cycle gives %h", squash_mids, mids_now);
+
+  // The hold of window entry sees the queued event without the slot state
+  a_event_in_queue :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      event_in_queue == (event_now && event_queued))
+  else $error("queued event %0d, event %0d queued %0d", event_in_queue, event_now, event_queued);
 
   // PROGRAM ORDER AND ONE RESPONSE PER TAG
   // Retirement responses follow dispatch order. A trap or interrupt removes
@@ -320,6 +394,18 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .ld_done_slot(mctl.ld_done_slot),
     .st_prog_done(mctl.st_prog_done),
     .squash_mask(ctl.squash_mask),
+    .slot_valid(slot_valid),
+    .slot_dead(slot_dead),
+    .uc_valid(uc_valid),
+    .uc_slot(uc_slot),
+    .squash_mids(ctl.squash_mids),
+    .trap_queued(trap_queued),
+    .trap_keep(trap_keep),
+    .trap_mid(trap_mid),
+    .alloc_mid(disp.alloc_mid),
+    .event_now(event_now),
+    .event_queued(event_queued),
+    .event_in_queue(event_in_queue),
     .clk_i(clk_i),
     .rst_i(rst_i),
     .rsp_valid_o(rsp_valid_o),

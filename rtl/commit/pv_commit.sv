@@ -174,6 +174,7 @@ module pv_commit
   logic                                 uc_valid;
   logic        [  SLOT_W-1:0]           uc_slot;
   logic                                 event_now;
+  logic                                 event_in_queue;
   ret_status_e                          event_status;
   logic        [         5:0]           event_cause;
   logic        [    XLEN-1:0]           event_tval;
@@ -228,10 +229,7 @@ module pv_commit
       .q_vstart_i         (mctl.q_vstart),
       .head_ptr_i         (head_ptr),
       .tail_ptr_i         (ctl.tail_ptr),
-      .slot_valid_i       (slot_valid),
-      .slot_committed_i   (slot_committed),
       .slot_completed_i   (slot_completed),
-      .slot_dead_i        (slot_dead),
       .slot_prog_done_i   (slot_prog_done),
       .slot_ld_done_i     (slot_ld_done),
       .slot_load_i        (slot_load),
@@ -255,9 +253,8 @@ module pv_commit
       .entry_age_o        (entry_age),
       .commit_now_o       (commit_now),
       .uc_live_o          (uc_live),
-      .uc_valid_o         (uc_valid),
-      .uc_slot_o          (uc_slot),
       .event_now_o        (event_now),
+      .event_in_queue_o   (event_in_queue),
       .event_status_o     (event_status),
       .event_cause_o      (event_cause),
       .event_tval_o       (event_tval),
@@ -283,27 +280,40 @@ module pv_commit
   // cycle can still own read beats, buffer space or store bursts, and the
   // load buffer would fall back to its first beat.
   logic [MIDS-1:0] squash_mids;
+  logic [MIDS-1:0] squash_mids_next;
   logic [MID_W-1:0] trap_mid;
-  logic [MID_W-1:0] queue_end;  // next id to dispatch
-  logic [MID_W-1:0] trap_age;  // trapping id from the window tail
+  logic [MID_W-1:0] event_mid;
+  logic [MID_W-1:0] event_age;  // id at the commit point from the window tail
+  logic event_keep;
   logic trap_queued;
   logic trap_keep;
 
-  assign queue_end = disp.alloc_mid;
-  assign trap_age  = trap_mid - ctl.tail_ptr;
+  assign event_mid  = rq_mid[event_index];
+  assign event_age  = event_mid - ctl.tail_ptr;
+  assign event_keep = event_queued && !event_drop;
 
+  // The ids are worked out at the commit point while the trap sequence is
+  // idle and frozen when the event is taken, so the squash sends them from a
+  // register. An id dispatched in the event cycle is younger than the trap
+  // and is always removed. An instruction that enters its slot in that cycle
+  // is counted here as queued, and is removed either way.
   always_comb begin
     for (int m = 0; m < MIDS; m++) begin
       logic [MID_W-1:0] age;
       logic             queued;
       age    = MID_W'(m) - ctl.tail_ptr;
-      queued = age < MID_W'(queue_end - ctl.tail_ptr);
-      if (trap_queued) begin
-        squash_mids[m] = queued && (age > trap_age || (age == trap_age && !trap_keep));
+      queued = age < MID_W'(disp.alloc_mid - ctl.tail_ptr);
+      if (event_queued) begin
+        squash_mids_next[m] = queued && (age > event_age || (age == event_age && !event_keep));
       end else begin
-        squash_mids[m] = queued || (mid_entered[m] && squash_mask[m%SLOTS]);
+        squash_mids_next[m] = queued || (mid_entered[m] && squash_mask[m%SLOTS]);
       end
     end
+    if (disp_fire && !disp.uop.no_slot) squash_mids_next[disp.alloc_mid] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state == ST_RUN) squash_mids <= squash_mids_next;
   end
 
   // RESPONSES
@@ -435,6 +445,8 @@ module pv_commit
       .flags_push_value_o(flags_push_value),
       .vxsat_set_o       (vxsat_set),
       .head_ptr_o        (head_ptr),
+      .uc_valid_o        (uc_valid),
+      .uc_slot_o         (uc_slot),
       .slot_valid_o      (slot_valid),
       .slot_committed_o  (slot_committed),
       .slot_completed_o  (slot_completed),
@@ -572,8 +584,8 @@ module pv_commit
             trap_slot    <= event_slot;
             trap_index   <= event_index;
             trap_queued  <= event_queued;
-            trap_keep    <= event_queued && !event_drop;
-            trap_mid     <= rq_mid[event_index];
+            trap_keep    <= event_keep;
+            trap_mid     <= event_mid;
           end
         end
         ST_SQUASH: begin
@@ -664,7 +676,7 @@ module pv_commit
   assign ctl.squash_queued = trap_queued;
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
   assign ctl.squash_mids = squash_now ? squash_mids : '0;
-  assign ctl.enter_hold = (state != ST_RUN) || (event_now && event_queued);
+  assign ctl.enter_hold = (state != ST_RUN) || event_in_queue;
   // A load or store at the commit point that still waits in the dispatch
   // queue behind a window of committed instructions is stopped in its
   // run-ahead.

@@ -38,10 +38,7 @@ module pv_commit_scan
     // WINDOW
     input logic [  SLOT_W:0]             head_ptr_i,
     input logic [ MID_W-1:0]             tail_ptr_i,
-    input logic [ SLOTS-1:0]             slot_valid_i,
-    input logic [ SLOTS-1:0]             slot_committed_i,
     input logic [ SLOTS-1:0]             slot_completed_i,
-    input logic [ SLOTS-1:0]             slot_dead_i,
     input logic [ SLOTS-1:0]             slot_prog_done_i,
     input logic [ SLOTS-1:0]             slot_ld_done_i,
     input logic [ SLOTS-1:0]             slot_load_i,
@@ -69,9 +66,8 @@ module pv_commit_scan
     // COMMIT AND EVENT
     output logic        [RQ_DEPTH-1:0] commit_now_o,         // by age
     output logic                       uc_live_o,
-    output logic                       uc_valid_o,           // oldest uncommitted slot
-    output logic        [  SLOT_W-1:0] uc_slot_o,
     output logic                       event_now_o,
+    output logic                       event_in_queue_o,     // event_now_o at a queued instruction
     output ret_status_e                event_status_o,
     output logic        [         5:0] event_cause_o,
     output logic        [    XLEN-1:0] event_tval_o,
@@ -211,18 +207,20 @@ module pv_commit_scan
   assign uc_live_o   = entry_live_o[uc_index];
   assign event_now_o = run_i && uc_live_o && entry_trap[uc_index];
 
-  // OLDEST UNCOMMITTED SLOT
+  // The same event at a queued instruction, worked out without the window
+  // slot state and the memory progress, which the hold of window entry must
+  // not wait for.
   always_comb begin
-    uc_valid_o = 1'b0;
-    uc_slot_o  = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      logic [SLOT_W-1:0] s;
-      s = head_ptr_i[SLOT_W-1:0] + SLOT_W'(k);
-      if (slot_valid_i[s] && !slot_committed_i[s] && !slot_dead_i[s]) begin
-        uc_valid_o = 1'b1;
-        uc_slot_o  = s;
-      end
+    logic trap;
+    if (rq_illegal_i[uc_index]) begin
+      trap = 1'b1;
+    end else if (rq_load_i[uc_index] || rq_store_i[uc_index]) begin
+      trap = q_trap_i || q_stop_i || (irq_i && !q_started_i);
+    end else begin
+      trap = rq_scalar_ret_i[uc_index] && irq_i;
     end
+    event_in_queue_o = run_i && uc_live_o && rq_slotted_i[uc_index] &&
+        !mid_entered[rq_mid_i[uc_index]] && trap;
   end
 
   // EVENT DETAILS

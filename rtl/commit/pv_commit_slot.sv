@@ -60,6 +60,8 @@ module pv_commit_slot
 
     // WINDOW SLOTS
     output logic [SLOT_W:0]                   head_ptr_o,
+    output logic                              uc_valid_o,         // oldest uncommitted slot
+    output logic [SLOT_W-1:0]                 uc_slot_o,
     output logic [ SLOTS-1:0]                 slot_valid_o,
     output logic [ SLOTS-1:0]                 slot_committed_o,
     output logic [ SLOTS-1:0]                 slot_completed_o,
@@ -98,6 +100,7 @@ module pv_commit_slot
   logic [MIDS-1:0] mid_commit_now;
   logic [MIDS-1:0] mid_retire_now;
   logic [SLOT_W:0] release_count;
+  logic [SLOTS-1:0] commit_slot;  // commits in this cycle, by slot
 
   // SLOT RELEASE
   // The head slot leaves once it has committed, completed and answered, or
@@ -174,10 +177,7 @@ module pv_commit_slot
       if (ld_done_valid_i && slot_valid_o[ld_done_slot_i]) slot_ld_done_o[ld_done_slot_i] <= 1'b1;
       if (st_prog_valid_i) slot_prog_count_o[st_prog_slot_i] <= st_prog_count_i;
 
-      for (int k = 0; k < RQ_DEPTH; k++) begin
-        if (commit_now_i[k] && rq_windowed_i[order_index_i[k]])
-          slot_committed_o[rq_mid_i[order_index_i[k]][SLOT_W-1:0]] <= 1'b1;
-      end
+      slot_committed_o <= slot_committed_o | commit_slot;
 
       if (retire_i && rq_windowed_i[head_index_i]) slot_responded_o[head_slot_i] <= 1'b1;
       if (trap_sent_i && trap_slotted_i && !trap_queued_i) slot_dead_o[trap_slot_i] <= 1'b1;
@@ -235,6 +235,53 @@ module pv_commit_slot
       slot_fp_o[enter.uop.slot]         <= enter.uop.is_fp && !enter.uop.illegal;
       slot_illegal_o[enter.uop.slot]    <= enter.uop.illegal;
       slot_vxsat[enter.uop.slot]        <= 1'b0;
+    end
+  end
+
+  // OLDEST UNCOMMITTED SLOT
+  // The commit point is sent out from registers, loaded with the oldest slot
+  // left uncommitted by this cycle's commits, squash and trap response.
+  // Uncommitted slots keep their order from the current head, because a
+  // released slot has committed or is dead. A slot entering now is younger
+  // than every other, so it is taken only when no older one is left.
+  logic [ SLOTS-1:0] uc_left;
+  logic              uc_valid_next;
+  logic [SLOT_W-1:0] uc_slot_next;
+  logic              enter_uc;
+
+  always_comb begin
+    commit_slot = '0;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      if (commit_now_i[k] && rq_windowed_i[order_index_i[k]])
+        commit_slot[rq_mid_i[order_index_i[k]][SLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    uc_left = slot_valid_o & ~slot_committed_o & ~slot_dead_o & ~commit_slot;
+    if (squash_now_i) uc_left = uc_left & ~(squash_mask_i & ~(SLOTS'(1) << trap_slot_i));
+    if (trap_sent_i && trap_slotted_i && !trap_queued_i) uc_left[trap_slot_i] = 1'b0;
+    enter_uc = enter.valid && !(mid_q_committed_o[enter.mid] || mid_commit_now[enter.mid] ||
+        mid_q_trimmed_o[enter.mid]);
+    uc_valid_next = enter_uc;
+    uc_slot_next = enter_uc ? enter.uop.slot : '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_ptr_o[SLOT_W-1:0] + SLOT_W'(k);
+      if (uc_left[s]) begin
+        uc_valid_next = 1'b1;
+        uc_slot_next  = s;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      uc_valid_o <= 1'b0;
+      uc_slot_o  <= '0;
+    end else begin
+      uc_valid_o <= uc_valid_next;
+      uc_slot_o  <= uc_slot_next;
     end
   end
 
