@@ -326,6 +326,28 @@ order. FP instructions respond at commit and send their flags later, in
 order, and ``flags_pending_o`` covers committed FP instructions in the
 dispatch queue as well as in the window.
 
+The commit point leaves the commit unit from registers. The oldest
+uncommitted slot and its valid bit are loaded every cycle with the slot that
+the cycle's commits, squash and trap response leave as the oldest
+uncommitted one. The other slots keep their order from the current head,
+because a slot released in that cycle has committed or trapped, and a slot
+entering the window in that cycle is taken only when no older slot is left.
+The registers therefore always equal what the slot state gives, and no
+commit, trap or store release waits a cycle for them. The load-store unit
+looks up the store progress by the registered slot, and the sequencer
+decides from it whether a write needs an undo entry.
+
+The memory ids that a squash removes are worked out at the commit point in
+every cycle while no trap is being taken, and frozen when the event is
+taken, so the squash sends them from a register as well. An id dispatched in
+the event cycle is younger than the trap and is added. An instruction that
+enters its slot in the event cycle is counted there as queued, and is
+removed either way. Window entry is held in the cycle of an event at a
+queued instruction, and that hold is worked out from the queued branch of
+the commit conditions alone, without the slot state and the store progress.
+The commit unit's bound checker compares the two registers and the hold with
+the values worked out from the state of the cycle that uses them.
+
 Traps, interrupts and the undo log
 ----------------------------------
 
@@ -1250,7 +1272,9 @@ the undo log's free count (-882 ps) and the load data buffer's read pointer
 (-188 ps). The remaining path runs from the commit unit's window head
 pointer through the load-store unit and the sequencer into the commit flags
 (-90 ps). The run before it, on older RTL with every instance mapped
-separately, gave -893 ps and 1,328,970 cells.
+separately, gave -893 ps and 1,328,970 cells. Since commit 7809280 the
+commit unit sends the oldest uncommitted slot and the squashed memory ids
+from registers, and no full run has timed that RTL yet.
 
 Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes
@@ -1271,7 +1295,7 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           62,307    1,293             287
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        68,442    991               930
+pv_commit_flat        70,599    925               861
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
@@ -1283,6 +1307,7 @@ pv_fpu_result         4,598     1,918             572
 pv_issue_flat         8,760     1,414             341
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
+pv_lsu_status         11,548    1,304             463
 pv_mul_flat           207,240   525               293
 pv_mul_lane           39,108    1,252             none
 pv_perm_fadd          9,161     1,149             none
@@ -1325,18 +1350,28 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The rows of ``pv_commit_flat``, ``pv_issue_flat``, ``pv_perm_flat``,
-``pv_seq_flat`` and ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
-wrappers added since, which change no RTL. The whole permute unit's worst
+The row of ``pv_commit_flat`` was measured on the RTL of commit 7809280,
+with the oldest uncommitted slot registered, and the row of
+``pv_lsu_status`` on that of commit c07ddf6, which is the same for that
+module. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
+``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
+wrappers added since, which change no RTL. The row of ``pv_commit_scan``
+comes from earlier RTL, in which the scan still formed the oldest
+uncommitted slot. The whole permute unit's worst
 path runs from the step register through the network into the stage 1
 register, and its operand data inputs go straight into the operand register
 (16 ps of logic). Its request leaves registers by 318 ps and its grant input
 has 2,080 ps of slack. The sequencer's worst path runs from the
 pending-write masks through the read check and the read grant into the
 pending-read masks, and its longest port-to-port path from the window head
-pointer through the write grant to the undo reservation (1,734 ps). The commit unit's worst path runs from the window tail
-pointer into the commit scan's event index, and its longest port-to-port
-path from the window tail pointer to ``enter_hold``. The undo log's free
+pointer through the write grant to the undo reservation (1,734 ps). The
+commit unit's worst path runs from the window head pointer through the
+commit scan into the registered oldest uncommitted slot (925 ps of slack),
+with the path into the scan's event index 3 ps behind it. Its longest
+port-to-port path runs from the window tail pointer to ``stop_valid``
+(861 ps). On commit c07ddf6 the worst slack was 959 ps and the longest
+port-to-port path ran from the window tail pointer to ``enter_hold``
+(933 ps). The undo log's free
 count leaves a register 98 ps after the clock, so the failing path of the
 latest full run from the FP divider into that count no longer exists.
 
@@ -1344,29 +1379,24 @@ For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
 input is the time that logic of another unit may take in front of it, clock
 to output included, and the slack of an output is the time left behind it.
-These are the budgets at the ports that carry the commit point, the squash,
-the operand requests and the write-back requests between units:
+These are the sequencer's budgets at the ports that carry the commit point,
+the operand requests and the write-back requests between units (RTL of
+commit 6c60154):
 
-==========================  ========  ===========  =======================
-port                        side      slack (ps)   module
-==========================  ========  ===========  =======================
-``st_prog_*``               input     1,137        ``pv_commit_flat``
-``ld_done_valid``           input     1,158        ``pv_commit_flat``
-``ld_done_slot``            input     1,190        ``pv_commit_flat``
-``oldest_uc_slot``          output    1,375        ``pv_commit_flat``
-``squash_valid``            output    2,129        ``pv_commit_flat``
-``squash_mask``             output    2,146        ``pv_commit_flat``
-``req_slot``                input     634          ``pv_seq_flat``
-``req_grp``                 input     749          ``pv_seq_flat``
-``req_valid``               input     997          ``pv_seq_flat``
-``req_grant``               output    698          ``pv_seq_flat``
-``wb_grp``                  input     818          ``pv_seq_flat``
-``wb_slot``                 input     946          ``pv_seq_flat``
-``wb_valid``                input     1,139        ``pv_seq_flat``
-``wb_grant``                output    923          ``pv_seq_flat``
-``oldest_uc_slot``          input     1,038        ``pv_seq_flat``
-``head_ptr``                input     581          ``pv_seq_flat``
-==========================  ========  ===========  =======================
+==========================  ========  ===========
+port                        side      slack (ps)
+==========================  ========  ===========
+``req_slot``                input     634
+``req_grp``                 input     749
+``req_valid``               input     997
+``req_grant``               output    698
+``wb_grp``                  input     818
+``wb_slot``                 input     946
+``wb_valid``                input     1,139
+``wb_grant``                output    923
+``oldest_uc_slot``          input     1,038
+``head_ptr``                input     581
+==========================  ========  ===========
 
 An operand request must therefore reach the sequencer within 634 ps of the
 clock, and a write request within 818 ps. Logic that a unit places in front
@@ -1375,14 +1405,50 @@ the R beat, is not on this path as long as the request itself leaves a
 register. The read grant leaves the sequencer at 1,802 ps and the write
 grant at 1,577 ps. The permute unit needs its grant by 2,080 ps.
 
-The store progress closes a loop through the load-store unit. The commit
-scan sends out the oldest uncommitted slot 1,125 ps after the clock, the
-load-store unit selects that store's progress by its memory id, and the
-progress must reach the commit unit by 1,137 ps. The select has no time
-left, so this path is expected to fail by about 250 ps before wiring. The
-same slot enters the sequencer's write check, which needs it by 1,038 ps,
-so that path is expected to fail by about 90 ps before wiring. Both are in
-the known issues.
+The commit unit's budgets at the same kind of ports, before and after the
+commit point, the squashed ids and the entry hold were taken from registers
+(``make synth-unit UNIT=pv_commit_flat`` on the RTL of commits c07ddf6 and
+7809280):
+
+=======================  ========  ===============  ===============
+port                     side      c07ddf6 (ps)     7809280 (ps)
+=======================  ========  ===============  ===============
+``oldest_uc_slot``       output    1,402            2,395
+``oldest_uc_valid``      output    1,718            2,396
+``st_prog_valid``        input     1,125            1,078
+``st_prog_slot``         input     1,108            1,092
+``st_prog_done``         input     1,166            1,127
+``ld_done_valid``        input     1,186            1,068
+``ld_done_slot``         input     1,138            1,039
+``squash_mids``          output    1,932            2,059
+``squash_valid``         output    2,125            2,093
+``squash_mask``          output    2,117            2,162
+``enter_hold``           output    1,292            1,465
+``stop_valid``           output    1,314            1,344
+``rel_count``            output    1,308            1,926
+``tail_ptr``             input     1,080            1,033
+=======================  ========  ===============  ===============
+
+The oldest uncommitted slot now leaves a register 105 ps after the clock,
+where the commit scan used to send it out at about 1,100 ps. The inputs
+that decide a commit lost up to 120 ps, because the next commit point is
+formed behind the commit pulses. Load write-back sends its report that a
+load's data has returned (``ld_done_*``) from a register, so 1,039 ps are
+ample. The
+squashed ids no longer depend on the sequencer's dispatch-queue tail, which
+the sequencer forms with an adder from its window tail and its queue count.
+
+The store progress used to close a loop through the load-store unit, which
+looks up the progress of the oldest uncommitted store by its memory id.
+With the slot sent out at about 1,100 ps and the progress needed back by
+1,137 ps, the path was expected to fail by about 250 ps before wiring. The
+loop is now cut at the registered slot. The load-store unit forms the id
+from the slot and the head pointer with a small adder, and
+``pv_lsu_status`` takes 463 ps from that id to ``st_prog_count`` and 424 ps
+to ``st_prog_valid``. The progress therefore arrives at about 700 ps
+against a budget of 1,078 ps, and the path is expected to meet with about
+350 ps before wiring. The sequencer's write check, which needs the slot by
+1,038 ps, now has about 930 ps to spare.
 
 The paths that cross modules were estimated from these figures, on the RTL
 after the run before the latest one:
@@ -1407,11 +1473,6 @@ after the run before the latest one:
   was run with the stage in place. The load-store unit needs
   about 1.1 ns for its request, so its path cannot close (see the known
   issues).
-- Timed in ``pv_commit_scan`` alone, the commit scan sent out the oldest
-  uncommitted slot 796 ps after the window head moved, and the progress
-  reached the commit pulses 886 ps later. In the whole commit unit of
-  commit 6c60154 the two legs take 1,125 ps and 1,363 ps (above), which
-  leaves the load-store unit's lookup no time.
 
 The FMA core was mapped before ABC had the 2,500 ps delay target, and the
 other rows of the arithmetic and permute units with it. The multiplier lane
@@ -1449,6 +1510,11 @@ These changes were made for timing, and none of them changes a latency:
   of its own, loaded on every push and pop, so the stack read no longer
   sits in front of the adder. Its worst path now runs from the engine's
   state through the operand selection into stage 1 of the adder.
+- The commit unit sends the oldest uncommitted slot and the memory ids of a
+  squash from registers, and forms the hold of window entry from the
+  queued branch of the commit conditions alone (see Commit and responses).
+  The registers are loaded with the values of the next cycle, so commit,
+  traps and the store release keep their timing.
 
 Four changes for timing add a cycle:
 

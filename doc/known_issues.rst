@@ -659,31 +659,22 @@ Weaknesses
    * - The commit unit's path from the window head pointer to the undo log's
        free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
        forms its free count from registered occupancy only, so that path is
-       gone, and the commit scan with the oldest uncommitted slot meets with
-       1,100 ps of slack alone. One path crosses the load-store unit twice:
-       the scan sends out the oldest uncommitted slot 796 ps after the window
-       head moves, the load-store unit looks up that store's progress, and
-       the progress reaches the commit pulses 886 ps later. The whole commit
-       unit has not been through a full run since.
+       gone, and the commit scan met with 1,100 ps of slack alone. The whole
+       commit unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
-   * - The store progress path through the load-store unit is expected to
-       fail 2,500 ps by about 250 ps before wiring. The commit scan sends
-       out the oldest uncommitted slot 1,125 ps after the clock, the
-       load-store unit selects that store's progress by memory id
-       (``mctl.st_prog_*``), and the progress must reach the commit scan's
-       event index by 1,137 ps. Both legs were timed in the whole commit
-       unit. The select between them, about 200 to 300 ps, is estimated, and
-       no full run has timed the path since commit moved over the dispatch
-       queue.
-     - ``make synth-unit UNIT=pv_commit_flat``.
-   * - The oldest uncommitted slot from the commit unit is expected to miss
-       2,500 ps by about 90 ps before wiring in the sequencer's write check.
-       The commit unit sends it out 1,125 ps after the clock, and the
-       sequencer needs it by 1,038 ps, because it decides whether a write
-       takes an undo entry before the write grant. Both figures come from
-       units timed alone, and no fix has been tried yet.
-     - ``make synth-unit UNIT=pv_commit_flat`` and ``UNIT=pv_seq_flat``.
+   * - The store progress path through the load-store unit and the path of
+       the oldest uncommitted slot into the sequencer's write check have not
+       been timed whole. Both were expected to fail before wiring, by about
+       250 ps and 90 ps, while the commit scan sent the slot out about
+       1,100 ps after the clock. Since commit 7809280 the slot leaves a
+       register at 105 ps. The load-store unit's progress lookup takes
+       463 ps from the store's memory id in ``pv_lsu_status`` alone, so the
+       progress is expected back at about 700 ps against a budget of
+       1,078 ps, and the write check needs the slot by 1,038 ps. Both paths
+       are expected to meet, which only a full run can confirm.
+     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_status`` and
+       ``UNIT=pv_seq_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -708,6 +699,10 @@ Weaknesses
        pointer through the load-store unit and the sequencer into the commit
        flags (-90 ps). The figures per unit are in the architecture note
        (Synthesis). The run before it, on older RTL, missed by 893 ps.
+       Since commit 7809280 the commit unit sends the oldest uncommitted
+       slot and the squashed memory ids from registers, so the squash that
+       gates the load-store unit's requests no longer waits for the
+       sequencer's dispatch-queue tail. No full run has timed that RTL.
      - ``make synth``.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and

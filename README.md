@@ -223,7 +223,9 @@ the undo log's free count (-882 ps) and the load data buffer's read pointer
 through the load-store unit and the sequencer into the commit flags
 (-90 ps). The total negative slack is -3,770 ns. The per-module figures of
 `make synth-unit` are in the architecture note (Synthesis). No layout has
-been run yet.
+been run yet. Since commit 7809280 the commit unit sends the oldest
+uncommitted slot and the squashed memory ids from registers, and no full
+run has timed that RTL.
 
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
@@ -234,7 +236,7 @@ own part, and only `make synth` times it whole.
 |---|---|---|---|---|
 | `pv_alu_flat` | ALU | 590818c | 62,307 | 1,293 |
 | `pv_mul_flat` | multiply and divide | 590818c | 207,240 | 525 |
-| `pv_commit_flat` | commit and trap | 6c60154 | 68,442 | 991 |
+| `pv_commit_flat` | commit and trap | 7809280 | 70,599 | 925 |
 | `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
 | `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
 | `pv_fpu_flat` | floating point | 6c60154 | not finished | |
@@ -246,10 +248,11 @@ Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
 every module timed alone. The run also prints the worst slack of each port
 bus, which is the time left for another unit's logic on that side. The
-commit unit sends out the oldest uncommitted slot 1,125 ps after the clock,
-too late for the load-store unit's store progress lookup behind it and for
-the sequencer's write check, so those two paths between units are expected
-to fail and are listed in `doc/known_issues.rst`.
+commit unit now sends the oldest uncommitted slot from a register, 105 ps
+after the clock instead of about 1,100 ps, so the load-store unit's store
+progress lookup behind it and the sequencer's write check are expected to
+meet. Neither path has been timed whole, and both are listed in
+`doc/known_issues.rst`.
 
 ## Release history
 
