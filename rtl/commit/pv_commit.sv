@@ -281,6 +281,7 @@ module pv_commit
   // load buffer would fall back to its first beat.
   logic [MIDS-1:0] squash_mids;
   logic [MIDS-1:0] squash_mids_next;
+  logic [MIDS-1:0] mid_queued;  // dispatched, no slot yet
   logic [MID_W-1:0] trap_mid;
   logic [MID_W-1:0] event_mid;
   logic [MID_W-1:0] event_age;  // id at the commit point from the window tail
@@ -300,13 +301,13 @@ module pv_commit
   always_comb begin
     for (int m = 0; m < MIDS; m++) begin
       logic [MID_W-1:0] age;
-      logic             queued;
-      age    = MID_W'(m) - ctl.tail_ptr;
-      queued = age < MID_W'(disp.alloc_mid - ctl.tail_ptr);
+      age = MID_W'(m) - ctl.tail_ptr;
+      mid_queued[m] = age < MID_W'(disp.alloc_mid - ctl.tail_ptr);
       if (event_queued) begin
-        squash_mids_next[m] = queued && (age > event_age || (age == event_age && !event_keep));
+        squash_mids_next[m] = mid_queued[m] &&
+            (age > event_age || (age == event_age && !event_keep));
       end else begin
-        squash_mids_next[m] = queued || (mid_entered[m] && squash_mask[m%SLOTS]);
+        squash_mids_next[m] = mid_queued[m] || (mid_entered[m] && squash_mask[m%SLOTS]);
       end
     end
     if (disp_fire && !disp.uop.no_slot) squash_mids_next[disp.alloc_mid] = 1'b1;
@@ -752,6 +753,13 @@ module pv_commit
       .rq_committed_i (rq_committed),
       .rq_tag_i       (rq_tag),
       .rq_age_i       (entry_age),
+      .rq_slotted_i   (rq_slotted),
+      .rq_mid_i       (rq_mid),
+      .mid_queued_i   (mid_queued),
+      .enter_valid_i  (enter.valid),
+      .enter_mid_i    (enter.mid),
+      .enter_slot_i   (enter.uop.slot),
+      .squash_mids_i  (ctl.squash_mids),
       .trap_busy_i    (state != ST_RUN),
       .queued_i       (ictl.queued_committed),
       .wr_idle_i      (mctl.wr_idle)

@@ -26,6 +26,15 @@ module pv_commit_fence
     input logic [RQ_DEPTH-1:0]            rq_committed_i,
     input logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag_i,
     input logic [RQ_DEPTH-1:0][ RQ_W-1:0] rq_age_i,
+    input logic [RQ_DEPTH-1:0]            rq_slotted_i,
+    input logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid_i,
+
+    // DISPATCH QUEUE
+    input logic [  MIDS-1:0] mid_queued_i,  // dispatched, no slot yet
+    input logic              enter_valid_i,
+    input logic [ MID_W-1:0] enter_mid_i,
+    input logic [SLOT_W-1:0] enter_slot_i,
+    input logic [  MIDS-1:0] squash_mids_i,
 
     // TRAP FLOW AND MEMORY SIDE
     input logic trap_busy_i,
@@ -39,6 +48,7 @@ module pv_commit_fence
   logic                armed;
   logic [   SLOTS-1:0] slot_wait;
   logic [RQ_DEPTH-1:0] rq_wait;
+  logic [    MIDS-1:0] mid_wait;  // queued, waited for once it holds a slot
 
   // LOCATE THE NAMED INSTRUCTION
   // A tag can sit in a slot whose response has gone and, reused, in a younger
@@ -72,6 +82,7 @@ module pv_commit_fence
   // in the window is older than the fence.
   logic [SLOTS-1:0]    slot_older;
   logic [RQ_DEPTH-1:0] rq_older;
+  logic [MIDS-1:0]     mid_older;
 
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -91,13 +102,42 @@ module pv_commit_fence
     end
   end
 
+  // A queued instruction can commit and respond before it takes its slot,
+  // and it completes only in the window. It is older than the named one when
+  // it has responded already or its queue entry is not younger.
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      logic in_rq;
+      logic rq_before;
+      in_rq     = 1'b0;
+      rq_before = 1'b0;
+      for (int e = 0; e < RQ_DEPTH; e++) begin
+        if (rq_live_i[e] && rq_slotted_i[e] && rq_mid_i[e] == MID_W'(m)) begin
+          in_rq     = 1'b1;
+          rq_before = rq_age_i[e] <= tag_rq_age;
+        end
+      end
+      if (found_rq) mid_older[m] = mid_queued_i[m] && (!in_rq || rq_before);
+      else if (found_slot) mid_older[m] = 1'b0;
+      else mid_older[m] = mid_queued_i[m];
+    end
+  end
+
+  // A waited id that enters the window hands its wait to its slot. A
+  // squashed id never enters and is dropped.
+  logic [SLOTS-1:0] enter_slot;
+  logic [ MIDS-1:0] enter_mid;
+
+  assign enter_slot = enter_valid_i ? SLOTS'(1) << enter_slot_i : '0;
+  assign enter_mid  = enter_valid_i ? MIDS'(1) << enter_mid_i : '0;
+
   // WAIT MASKS
   // Bits only ever clear while armed, so a slot or queue entry that is freed
   // and reused by a younger instruction is not waited for.
   logic ready_to_ack;
 
-  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && !trap_busy_i &&
-      !queued_i && wr_idle_i;
+  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && (mid_wait == '0) &&
+      !trap_busy_i && !queued_i && wr_idle_i;
   assign fence_ack_o = ready_to_ack;
 
   always_ff @(posedge clk_i) begin
@@ -105,16 +145,20 @@ module pv_commit_fence
       armed     <= 1'b0;
       slot_wait <= '0;
       rq_wait   <= '0;
+      mid_wait  <= '0;
     end else if (!armed) begin
       if (fence_req_i) begin
         armed     <= 1'b1;
-        slot_wait <= slot_older & ~slot_settled_i;
+        slot_wait <= (slot_older & ~slot_settled_i) | ((|(enter_mid & mid_older)) ? enter_slot : '0);
         rq_wait   <= rq_older & ~rq_committed_i;
+        mid_wait  <= mid_older & ~enter_mid & ~squash_mids_i;
       end
     end else begin
       if (ready_to_ack) armed <= 1'b0;
-      slot_wait <= slot_wait & slot_valid_i & ~slot_settled_i;
+      slot_wait <= (slot_wait & slot_valid_i & ~slot_settled_i) |
+          ((|(enter_mid & mid_wait)) ? enter_slot : '0);
       rq_wait   <= rq_wait & rq_live_i & ~rq_committed_i;
+      mid_wait  <= mid_wait & ~enter_mid & ~squash_mids_i;
     end
   end
 

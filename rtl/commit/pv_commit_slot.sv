@@ -105,12 +105,15 @@ module pv_commit_slot
   // SLOT RELEASE
   // The head slot leaves once it has committed, completed and answered, or
   // once it has trapped and answered. At most one FP slot leaves per cycle
-  // because each pushes one flags update.
+  // because each pushes one flags update, and at most one slot of an access
+  // trimmed in the dispatch queue, because each ends one mark of the end events.
   always_comb begin
     logic prefix;
     logic fp_taken;
+    logic late_taken;
     prefix             = 1'b1;
     fp_taken           = 1'b0;
+    late_taken         = 1'b0;
     release_now_o      = '0;
     release_count      = '0;
     flags_push_o       = 1'b0;
@@ -126,10 +129,11 @@ module pv_commit_slot
           (slot_committed_o[s] && slot_completed_o[s] && slot_responded_o[s]);
       needs_flags = slot_fp_o[s] && !slot_dead_o[s];
       prefix      = prefix && slot_valid_o[s] && done &&
-          !(needs_flags && (fp_taken || flags_full_i));
+          !(needs_flags && (fp_taken || flags_full_i)) && !(slot_late_o[s] && late_taken);
       if (prefix) begin
         release_now_o[s] = 1'b1;
         release_count    = release_count + 1'b1;
+        if (slot_late_o[s]) late_taken = 1'b1;
         if (needs_flags) begin
           fp_taken           = 1'b1;
           flags_push_o       = 1'b1;
