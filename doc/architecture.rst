@@ -320,7 +320,12 @@ In the dispatch queue:
 - scalar-returning instructions wait for their slot.
 
 A queued instruction that has committed keeps that state under its memory id,
-and takes its slot later already committed and answered. Several
+and takes its slot later already committed and answered. Slots leave the
+window from the head once they have committed, completed and answered, or
+trapped and answered. At most one FP slot leaves per cycle, because each
+pushes one flags update, and at most one slot of an access trimmed in the
+dispatch queue, because the release of each ends one trapped or
+interrupted access. Several
 instructions commit in one cycle. Retirement responses leave in program
 order. FP instructions respond at commit and send their flags later, in
 order, and ``flags_pending_o`` covers committed FP instructions in the
@@ -476,7 +481,11 @@ side run ahead of the window instead of growing it.
   behind it.
 - The fence and the shootdown drain cover the dispatch queue like the window,
   because queued instructions are in the response queue and their reads and
-  writes are in the trackers.
+  writes are in the trackers. A queued instruction can commit and respond
+  before it has a slot, and it completes only in the window, so the fence
+  also waits for every older queued instruction by its memory id. The wait
+  passes to the instruction's slot when it enters the window, and a squash
+  that removes the id drops it.
 
 Multiply and divide
 -------------------
