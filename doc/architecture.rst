@@ -1304,7 +1304,7 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           62,307    1,293             287
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        70,599    925               861
+pv_commit_flat        71,091    840               904
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
@@ -1359,7 +1359,7 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The row of ``pv_commit_flat`` was measured on the RTL of commit 7809280,
+The row of ``pv_commit_flat`` was measured on the RTL of commit 840b900,
 with the oldest uncommitted slot registered, and the row of
 ``pv_lsu_status`` on that of commit c07ddf6, which is the same for that
 module. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
@@ -1374,13 +1374,14 @@ has 2,080 ps of slack. The sequencer's worst path runs from the
 pending-write masks through the read check and the read grant into the
 pending-read masks, and its longest port-to-port path from the window head
 pointer through the write grant to the undo reservation (1,734 ps). The
-commit unit's worst path runs from the window head pointer through the
-commit scan into the registered oldest uncommitted slot (925 ps of slack),
-with the path into the scan's event index 3 ps behind it. Its longest
-port-to-port path runs from the window tail pointer to ``stop_valid``
-(861 ps). On commit c07ddf6 the worst slack was 959 ps and the longest
-port-to-port path ran from the window tail pointer to ``enter_hold``
-(933 ps). The undo log's free
+commit unit's worst path runs from the commit scan's event index through
+the commit conditions back into that index (840 ps of slack), and the
+paths into the registered oldest uncommitted slot follow 30 ps behind. Its
+longest port-to-port path runs from the window tail pointer to
+``stop_valid`` (904 ps). On commit c07ddf6 the worst slack was 959 ps and
+the longest port-to-port path ran from the window tail pointer to
+``enter_hold`` (933 ps). On commit 7809280, which registered the commit
+point without the later change of the fence, the worst slack was 925 ps. The undo log's free
 count leaves a register 98 ps after the clock, so the failing path of the
 latest full run from the FP divider into that count no longer exists.
 
@@ -1417,33 +1418,33 @@ grant at 1,577 ps. The permute unit needs its grant by 2,080 ps.
 The commit unit's budgets at the same kind of ports, before and after the
 commit point, the squashed ids and the entry hold were taken from registers
 (``make synth-unit UNIT=pv_commit_flat`` on the RTL of commits c07ddf6 and
-7809280):
+840b900):
 
 =======================  ========  ===============  ===============
-port                     side      c07ddf6 (ps)     7809280 (ps)
+port                     side      c07ddf6 (ps)     840b900 (ps)
 =======================  ========  ===============  ===============
-``oldest_uc_slot``       output    1,402            2,395
-``oldest_uc_valid``      output    1,718            2,396
-``st_prog_valid``        input     1,125            1,078
-``st_prog_slot``         input     1,108            1,092
-``st_prog_done``         input     1,166            1,127
-``ld_done_valid``        input     1,186            1,068
-``ld_done_slot``         input     1,138            1,039
-``squash_mids``          output    1,932            2,059
-``squash_valid``         output    2,125            2,093
-``squash_mask``          output    2,117            2,162
-``enter_hold``           output    1,292            1,465
-``stop_valid``           output    1,314            1,344
-``rel_count``            output    1,308            1,926
-``tail_ptr``             input     1,080            1,033
+``oldest_uc_slot``       output    1,402            2,397
+``oldest_uc_valid``      output    1,718            2,395
+``st_prog_valid``        input     1,125            995
+``st_prog_slot``         input     1,108            991
+``st_prog_done``         input     1,166            1,042
+``ld_done_valid``        input     1,186            1,082
+``ld_done_slot``         input     1,138            989
+``squash_mids``          output    1,932            2,159
+``squash_valid``         output    2,125            2,173
+``squash_mask``          output    2,117            2,137
+``enter_hold``           output    1,292            1,574
+``stop_valid``           output    1,314            1,508
+``rel_count``            output    1,308            1,913
+``tail_ptr``             input     1,080            945
 =======================  ========  ===============  ===============
 
-The oldest uncommitted slot now leaves a register 105 ps after the clock,
-where the commit scan used to send it out at about 1,100 ps. The inputs
-that decide a commit lost up to 120 ps, because the next commit point is
-formed behind the commit pulses. Load write-back sends its report that a
-load's data has returned (``ld_done_*``) from a register, so 1,039 ps are
-ample. The
+The oldest uncommitted slot now leaves a register about 105 ps after the
+clock, where the commit scan used to send it out at about 1,100 ps. The
+inputs that decide a commit lost up to 150 ps, because the next commit
+point is formed behind the commit pulses. Load write-back sends its report
+that a load's data has returned (``ld_done_*``) from a register, so 989 ps
+are ample. The
 squashed ids no longer depend on the sequencer's dispatch-queue tail, which
 the sequencer forms with an adder from its window tail and its queue count.
 
@@ -1455,8 +1456,8 @@ loop is now cut at the registered slot. The load-store unit forms the id
 from the slot and the head pointer with a small adder, and
 ``pv_lsu_status`` takes 463 ps from that id to ``st_prog_count`` and 424 ps
 to ``st_prog_valid``. The progress therefore arrives at about 700 ps
-against a budget of 1,078 ps, and the path is expected to meet with about
-350 ps before wiring. The sequencer's write check, which needs the slot by
+against a budget of 991 ps, and the path is expected to meet with about
+250 ps before wiring. The sequencer's write check, which needs the slot by
 1,038 ps, now has about 930 ps to spare.
 
 The paths that cross modules were estimated from these figures, on the RTL

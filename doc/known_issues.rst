@@ -671,7 +671,7 @@ Weaknesses
        register at 105 ps. The load-store unit's progress lookup takes
        463 ps from the store's memory id in ``pv_lsu_status`` alone, so the
        progress is expected back at about 700 ps against a budget of
-       1,078 ps, and the write check needs the slot by 1,038 ps. Both paths
+       991 ps, and the write check needs the slot by 1,038 ps. Both paths
        are expected to meet, which only a full run can confirm.
      - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_status`` and
        ``UNIT=pv_seq_flat``.
