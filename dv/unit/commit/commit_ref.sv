@@ -26,7 +26,10 @@ module commit_ref
     input logic             wr_idle,
     input logic             rd_idle,
 
+    input ra_t ra[MIDS],  // run-ahead status per memory id, from the memory model
+
     pv_dispatch_if  disp,
+    pv_enter_if     enter,
     pv_ctl_if       ctl,
     pv_issue_ctl_if ictl,
     pv_cpl_if       cpl_alu,
@@ -46,6 +49,9 @@ module commit_ref
     logic [TAG_W-1:0] tag;
     logic             slotted;
     int               slot;
+    int               mid;
+    logic             entered;       // has taken its window slot
+    logic             q_kept;        // trapped in the dispatch queue with elements to write
     logic [31:0]      insn;
     logic             vset;
     logic             csr;
@@ -86,6 +92,7 @@ module commit_ref
 
   inst_t db[int];
   int order_q[$];  // unretired, live, program order
+  int q_list[$];  // slotted and still in the dispatch queue, program order
   int slot_owner[SLOTS];
   int slot_prev_owner[SLOTS];
   int slot_owner_cycle[SLOTS];  // cycle the current owner was dispatched
@@ -119,6 +126,7 @@ module commit_ref
   int flags_count;
   int restore_count;
   int fence_count;
+  int queued_counts[5];  // retired from the dispatch queue: done, fault, stop, unstarted, illegal
   int last_retire_seq;
   int last_trap_seq;
 
@@ -135,6 +143,7 @@ module commit_ref
     flags_count   = 0;
     restore_count = 0;
     fence_count   = 0;
+    queued_counts = '{default: 0};
   end
 
   function automatic void fail(string msg);
@@ -149,13 +158,27 @@ module commit_ref
     return found;
   endfunction
 
+  // Every request issued without fault and, for a load, every read back clean
+  function automatic logic ahead_clean(int seq);
+    ra_t m;
+    m = ra[db[seq].mid];
+    if (db[seq].store) return m.ended && m.clean;
+    return m.ended && m.clean && m.data_back && !m.bus_error;
+  endfunction
+
   // An instruction that may commit once everything older has
   function automatic logic clean(int seq);
     inst_t r;
     r = db[seq];
     if (r.irq || r.illegal) return 1'b0;
-    if (r.store) return r.prog_done || (r.cpl_seen && !r.cpl.trap && !r.cpl.stopped);
-    if (r.load || r.sret) return r.cpl_seen && !r.cpl.trap && !r.cpl.stopped;
+    if (r.slotted && !r.entered) begin
+      if (r.load || r.store) return ahead_clean(seq);
+      return !r.sret;
+    end
+    if (r.store)
+      return r.prog_done || (r.cpl_seen && !r.cpl.trap && !r.cpl.stopped) || ahead_clean(seq);
+    if (r.load) return (r.cpl_seen && !r.cpl.trap && !r.cpl.stopped) || ahead_clean(seq);
+    if (r.sret) return r.cpl_seen && !r.cpl.trap && !r.cpl.stopped;
     return 1'b1;
   endfunction
 
@@ -205,6 +228,7 @@ module commit_ref
     logic        [63:0] want_scalar;
     int                 want_vl;
     logic               event_stop;
+    logic               queued;
     if (order_q.size() == 0) begin
       fail($sformatf("retirement of tag %0d with nothing outstanding", rsp_tag));
       return;
@@ -222,6 +246,7 @@ module commit_ref
     want_vl     = int'(ref_vl);
     want_vstart = 0;
     event_stop  = 1'b0;
+    queued      = r.slotted && !r.entered;
     if (r.irq) begin
       want_status = RET_INTERRUPTED;
       want_vstart = r.uop_vstart;
@@ -230,7 +255,31 @@ module commit_ref
       want_cause  = CAUSE_ILLEGAL;
       want_tval   = 64'(r.insn);
       want_vstart = int'(ref_vstart);
-    end else if ((r.load || r.sret || r.store) && !r.cpl_seen && !(r.store && r.prog_done)) begin
+    end else if (queued && r.sret) begin
+      // cannot commit before it reads its sources, so only an interrupt ends it there
+      want_status = RET_INTERRUPTED;
+      want_vstart = r.uop_vstart;
+    end else if (queued && (r.load || r.store)) begin
+      ra_t m;
+      m = ra[r.mid];
+      if (!m.started) begin
+        want_status = RET_INTERRUPTED;
+        want_vstart = r.uop_vstart;
+      end else if (m.ended && (m.stop || m.fault)) begin
+        want_status = m.stop ? RET_INTERRUPTED : RET_TRAP;
+        want_cause  = m.stop ? '0 : m.cause;
+        want_tval   = m.stop ? '0 : m.tval;
+        want_vstart = int'(m.vstart);
+        if (r.load && (!m.data_back || m.bus_error))
+          fail($sformatf(
+               "tag %0d ended in the queue before its earlier reads were back clean", r.tag));
+      end else if (!ahead_clean(seq)) begin
+        fail($sformatf("tag %0d retired from the queue before it could commit", r.tag));
+      end
+    end else if ((r.load || r.sret || r.store) && !r.cpl_seen && !(r.store && r.prog_done) &&
+                 !((r.load || r.store) && ahead_clean(
+            seq
+        ))) begin
       fail($sformatf("tag %0d retired before it could commit", r.tag));
     end else if (r.sret && r.cpl.trap) begin
       want_status = RET_TRAP;
@@ -254,6 +303,13 @@ module commit_ref
     end
     if (rsp_status != want_status)
       fail($sformatf("tag %0d status %0d, expected %0d", r.tag, rsp_status, want_status));
+    if (queued) begin
+      if (r.illegal) queued_counts[4]++;
+      else if (want_status == RET_DONE) queued_counts[0]++;
+      else if (want_status == RET_TRAP) queued_counts[1]++;
+      else if (want_vstart == r.uop_vstart && (r.sret || !ra[r.mid].started)) queued_counts[3]++;
+      else queued_counts[2]++;
+    end
     if (want_status != RET_DONE || rsp_status != RET_DONE) begin
       if (rsp_cause != want_cause)
         fail($sformatf("tag %0d cause %0d, expected %0d", r.tag, rsp_cause, want_cause));
@@ -285,7 +341,7 @@ module commit_ref
       if (r.load && r.cpl.trim) check_restore(seq);
     end else begin
       ref_vstart = ELEM_W'(want_vstart);
-      if (r.store && db[seq].rel_max != want_vstart)
+      if (r.store && r.entered && db[seq].rel_max != want_vstart)
         fail($sformatf(
              "store tag %0d stopped at %0d released %0d elements",
              r.tag,
@@ -332,7 +388,7 @@ module commit_ref
         if (!db[s].retired && !clean(s))
           fail($sformatf("fence acknowledged before seq %0d committed", s));
         else if (db[s].slotted && !db[s].illegal && !db[s].cpl_seen &&
-                 (db[s].retired_done || !db[s].retired))
+                 (db[s].retired_done || !db[s].retired || db[s].q_kept))
           fail($sformatf("fence acknowledged before seq %0d completed", s));
       end
     end
@@ -346,6 +402,7 @@ module commit_ref
     if (rst) begin
       db.delete();
       order_q.delete();
+      q_list.delete();
       flags_q.delete();
       caps.delete();
       restores.delete();
@@ -377,26 +434,56 @@ module commit_ref
       // squash
       if (ctl.squash_valid) begin
         int x;
-        x = slot_owner[ctl.squash_slot];
+        logic [MIDS-1:0] want_mids;
+        x = -1;
+        if (ctl.squash_queued) begin
+          foreach (q_list[i])
+          if (db[q_list[i]].mid % SLOTS == int'(ctl.squash_slot) && !db[q_list[i]].retired)
+            x = q_list[i];
+        end else begin
+          x = slot_owner[ctl.squash_slot];
+        end
         if (verbose)
-          $display("[%0t] squash slot %0d mask %b", $time, ctl.squash_slot, ctl.squash_mask);
+          $display(
+              "[%0t] squash slot %0d queued %0d mask %b mids %b",
+              $time,
+              ctl.squash_slot,
+              ctl.squash_queued,
+              ctl.squash_mask,
+              ctl.squash_mids
+          );
         if (x < 0 || db[x].dead || db[x].retired) begin
           fail($sformatf("squash of slot %0d without a live instruction", ctl.squash_slot));
         end else begin
+          logic dropped;
           want_mask = '0;
-          want_mask[db[x].slot] = 1'b1;
+          want_mids = '0;
+          if (!ctl.squash_queued) want_mask[db[x].slot] = 1'b1;
           if (clean(x)) fail($sformatf("squash at seq %0d which has no trap or stop", x));
+          if (ctl.squash_queued == db[x].entered)
+            fail($sformatf(
+                 "squash at seq %0d names the wrong place (queued %0d)", x, ctl.squash_queued));
           foreach (order_q[i]) begin
             if (order_q[i] < x && !clean(order_q[i]))
               fail($sformatf("squash at seq %0d while older seq %0d is pending", x, order_q[i]));
             if (order_q[i] > x && db[order_q[i]].slotted) begin
-              want_mask[db[order_q[i]].slot] = 1'b1;
+              if (db[order_q[i]].entered) want_mask[db[order_q[i]].slot] = 1'b1;
+              want_mids[db[order_q[i]].mid] = 1'b1;
               squashed.push_back(order_q[i]);
             end
           end
+
+          // Only a started access keeps its queue entry to write its elements later
+          dropped = !db[x].entered && !((db[x].load || db[x].store) && ra[db[x].mid].started);
+          if (dropped) want_mids[db[x].mid] = 1'b1;
+          if (db[x].entered) want_mids[db[x].mid] = ctl.squash_mids[db[x].mid];
+          db[x].q_kept = !db[x].entered && !dropped;
           if (ctl.squash_mask != want_mask)
             fail($sformatf("squash mask %b, expected %b", ctl.squash_mask, want_mask));
+          if (ctl.squash_mids != want_mids)
+            fail($sformatf("squash of memory ids %b, expected %b", ctl.squash_mids, want_mids));
           kill_younger(x);
+          q_list = q_list.find(q) with (q < x || (q == x && !dropped));
         end
       end
 
@@ -578,6 +665,9 @@ module commit_ref
         r.tag          = disp.uop.tag;
         r.slotted      = !disp.uop.no_slot;
         r.slot         = int'(disp.uop.slot);
+        r.mid          = int'(disp.alloc_mid);
+        r.entered      = 1'b0;
+        r.q_kept       = 1'b0;
         r.insn         = disp.uop.insn;
         r.irq          = disp.uop.no_slot && disp.uop.irq_stop;
         r.vset         = disp.uop.no_slot && !r.irq && disp.uop.insn[6:0] == OPC_OP_V;
@@ -620,12 +710,28 @@ module commit_ref
         if (find_live_tag(r.tag) >= 0) fail($sformatf("tag %0d dispatched twice", r.tag));
         db[r.seq] = r;
         order_q.push_back(r.seq);
-        if (r.slotted) begin
-          slot_prev_owner[r.slot]  = slot_owner[r.slot];
-          slot_owner[r.slot]       = r.seq;
-          slot_owner_cycle[r.slot] = ref_cycle;
-        end
+        if (r.slotted) q_list.push_back(r.seq);
         if (r.fp) fp_open++;
+      end
+
+      // window entry, possibly of the instruction dispatched in this cycle
+      if (enter.valid) begin
+        int hit[$];
+        hit = q_list.find_index(q) with (db[q].mid == int'(enter.mid));
+        if (hit.size() != 1 || hit[0] != 0) begin
+          fail($sformatf("memory id %0d takes a slot out of queue order", enter.mid));
+        end else begin
+          int seq;
+          seq = q_list.pop_front();
+          db[seq].entered = 1'b1;
+          if (verbose) $display("[%0t] enter seq %0d slot %0d", $time, seq, db[seq].slot);
+          if (int'(enter.uop.slot) != db[seq].slot || enter.uop.tag != db[seq].tag)
+            fail($sformatf(
+                 "seq %0d enters slot %0d with tag %0d", seq, enter.uop.slot, enter.uop.tag));
+          slot_prev_owner[db[seq].slot]  = slot_owner[db[seq].slot];
+          slot_owner[db[seq].slot]       = seq;
+          slot_owner_cycle[db[seq].slot] = ref_cycle;
+        end
       end
     end
   end

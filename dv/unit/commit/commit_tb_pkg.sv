@@ -26,11 +26,14 @@ package commit_tb_pkg;
   // What the testbench intends an instruction to do
   typedef struct {
     kind_e       kind;
-    int          latency;    // dispatch to completion, before ordering
+    int          latency;     // dispatch to completion, before ordering
     fate_e       fate;
-    int          k;          // trap element or trimmed vl
+    int          k;           // trap element or trimmed vl
     int          vl;
-    int          rate;       // store translation: one element every rate cycles
+    int          rate;        // store translation: one element every rate cycles
+    int          issue_len;   // load run-ahead: cycles to issue every read, 0 for the latency
+    int          queue_wait;  // cycles in the dispatch queue before a slot may be taken
+    logic        bus_error;   // load fault from the R channel, reported from the slot
     int          nwrites;
     int          grps[3];
     logic [5:0]  cause;
@@ -44,23 +47,44 @@ package commit_tb_pkg;
 
   function automatic item_t default_item(kind_e kind);
     item_t it;
-    it.kind      = kind;
-    it.latency   = 4;
-    it.fate      = F_OK;
-    it.k         = 0;
-    it.vl        = 16;
-    it.rate      = 1;
-    it.nwrites   = 0;
-    it.grps      = '{0, 0, 0};
-    it.cause     = CAUSE_LD_PAGE;
-    it.scalar    = 64'h0;
-    it.fflags    = 5'h0;
-    it.vxsat     = 1'b0;
-    it.csr_addr  = CSR_VXSAT;
-    it.csr_wen   = 1'b0;
-    it.csr_wdata = 64'h0;
+    it.kind       = kind;
+    it.latency    = 4;
+    it.fate       = F_OK;
+    it.k          = 0;
+    it.vl         = 16;
+    it.rate       = 1;
+    it.issue_len  = 0;
+    it.queue_wait = 0;
+    it.bus_error  = 1'b0;
+    it.nwrites    = 0;
+    it.grps       = '{0, 0, 0};
+    it.cause      = CAUSE_LD_PAGE;
+    it.scalar     = 64'h0;
+    it.fflags     = 5'h0;
+    it.vxsat      = 1'b0;
+    it.csr_addr   = CSR_VXSAT;
+    it.csr_wen    = 1'b0;
+    it.csr_wdata  = 64'h0;
     return it;
   endfunction
+
+  // Run-ahead state of a memory id, as the memory path reports it
+  typedef struct packed {
+    logic              mem;        // load or store
+    logic              started;    // taken by the address pipeline
+    logic              ended;      // every request issued, up to a fault or stop
+    logic              clean;
+    logic              fault;
+    logic              stop;
+    logic              stop_req;
+    logic              bus_error;
+    logic              data_back;  // every issued read has returned
+    logic              killed;
+    logic              entered;    // has taken its window slot
+    logic [5:0]        cause;
+    logic [63:0]       tval;
+    logic [ELEM_W-1:0] vstart;
+  } ra_t;
 
   function automatic fu_e kind_fu(kind_e kind);
     case (kind)

@@ -46,6 +46,7 @@ module tb_commit;
   logic             fence_ack;
   logic             trim_end_valid;
   logic [TAG_W-1:0] trim_end_tag;
+  ra_t              ra             [MIDS];  // run-ahead status as the memory path reports it
 
   // DESIGN UNDER TEST
   pv_commit dut (
@@ -107,7 +108,9 @@ module tb_commit;
       .fence_ack    (fence_ack),
       .wr_idle      (mctl.wr_idle),
       .rd_idle      (mctl.rd_idle),
+      .ra           (ra),
       .disp         (disp),
+      .enter        (enter),
       .ctl          (ctl),
       .ictl         (ictl),
       .cpl_alu      (cpl_alu),
@@ -157,6 +160,9 @@ module tb_commit;
   int tag_seq[32];  // dispatch sequence number per tag
   logic tag_mem[32];  // load or store that executes
   int end_expect[$];  // trapped or stopped accesses owing an end event
+  logic end_late[$];  // trapped in the dispatch queue, writes after its response
+  int end_seq[$];
+  logic seq_completed[int];  // by dispatch sequence number
   int seq_count;
   vtype_t dv_vtype;
   logic [VL_W-1:0] dv_vl;
@@ -182,10 +188,34 @@ module tb_commit;
   int writes_done[SLOTS];
   int unit_q[NUM_FU][$];
   int st_cur;
-  int st_count;
-  int st_timer;
   logic st_prog_done;
   int st_done_cycle;
+  int slot_mid_of[SLOTS];
+  logic [TAG_W-1:0] slot_tags[SLOTS];
+
+  // DISPATCH QUEUE
+  // Entries hold consecutive memory ids from the window tail on.
+  int dq_count;
+  item_t mid_item[MIDS];
+  uop_t mid_uop[MIDS];
+  int mid_seq[MIDS];
+  int mid_wait[MIDS];  // cycles left before the entry may take its slot
+  int mid_disp_cycle[MIDS];
+  int tag_mid[32];
+  logic use_queue;  // without it an instruction is dispatched only into a free slot
+  int q_wait_max;  // longest random wait in the dispatch queue
+  logic enter_head;
+  logic enter_same;  // the instruction being dispatched takes its slot at once
+
+  // MEMORY RUN-AHEAD
+  ra_t ra_work[MIDS];  // updated at the clock edge
+  int ra_count[MIDS];  // elements issued or translated
+  int ra_timer[MIDS];
+  int ra_begin[MIDS];
+  int ra_start_cycle[MIDS];  // earliest cycle the address pipeline takes it
+  int ra_data_cycle[MIDS];  // issued reads all back
+  int ag_q[$];  // address pipeline, program order
+  int ag_delay;
 
   // VRF MODEL
   logic [63:0] vrf[NUM_GRPS];
@@ -237,6 +267,11 @@ module tb_commit;
   logic [SLOTS-1:0]                       committed_prev;
   int                                     early_cycle      [32];
   int                                     retire_cycle     [32];
+  int                                     enter_cycle      [32];
+  int                                     last_trap_tag;
+  int                                     last_trap_status;
+  int                                     last_trap_cause;
+  int                                     last_trap_vstart;
   int                                     cpl_cycle_of_tag [32];
   int                                     fence_ack_cycle;
   int                                     max_release;
@@ -245,12 +280,14 @@ module tb_commit;
 
   // DISPATCH PRESENTATION
   logic                                   slots_free;
+  logic [MID_W-1:0]                       alloc_mid;
 
   always_comb begin
     uop_t u;
     logic as_irq;
     logic blocked;
     slots_free   = (tail_out - ctl.head_ptr) < (SLOT_W + 1)'(SLOTS);
+    alloc_mid    = tail_out + MID_W'(dq_count);
     as_irq       = ictl.irq_stop_next && cand_valid && !(cand.kind == K_CSR && csr_phase != 0);
     u            = '0;
     u.tag        = cand_tag;
@@ -283,17 +320,21 @@ module tb_commit;
       u.is_fp      = 1'b0;
       u.result     = '0;
     end
-    if (!u.no_slot) u.slot = tail_out[SLOT_W-1:0];
+    if (!u.no_slot) u.slot = alloc_mid[SLOT_W-1:0];
     blocked = ictl.hold || fof_block || (fence_req && !allow_younger) ||
               (cand.kind == K_CSR && !as_irq && csr_phase != 2);
     disp.uop = u;
     disp.valid = cand_valid && !blocked;
-    disp.ready = u.no_slot || slots_free;
-    disp.alloc_slot = tail_out[SLOT_W-1:0];
-    disp.alloc_mid = tail_out;
-    // No dispatch queue here: a slotted instruction takes its slot as it is dispatched
-    enter.valid = disp.valid && disp.ready && !u.no_slot;
-    enter.uop = u;
+    if (use_queue) disp.ready = !ctl.squash_valid && (u.no_slot || dq_count < DQ_DEPTH);
+    else disp.ready = u.no_slot || slots_free;
+    disp.alloc_slot = alloc_mid[SLOT_W-1:0];
+    disp.alloc_mid = alloc_mid;
+
+    // WINDOW ENTRY
+    enter_head = dq_count != 0 && mid_wait[tail_out] == 0;
+    enter_same = dq_count == 0 && disp.valid && disp.ready && !u.no_slot && cand.queue_wait == 0;
+    enter.valid = (enter_head || enter_same) && slots_free && !ctl.squash_valid && !ctl.enter_hold;
+    enter.uop = enter_head ? mid_uop[tail_out] : u;
     enter.mid = tail_out;
     // A candidate held back by the fence is younger than it, so the core has not committed it
     ictl.queued_committed = cand_valid && !(fence_req && !allow_younger);
@@ -324,16 +365,19 @@ module tb_commit;
     for (int i = 0; i < 3; i++) it.grps[i] = rnd(0, NUM_GRPS - 1);
     case (it.kind)
       K_LOAD: begin
-        it.latency = rnd(2, long_latency);
+        it.latency   = rnd(2, long_latency);
+        it.issue_len = rnd(1, it.latency);
         if (rnd(0, 9) == 0) begin
-          it.fate  = F_TRAP;
-          it.k     = rnd(0, it.vl - 1);
-          it.cause = (rnd(0, 1) == 1) ? CAUSE_LD_PAGE : CAUSE_LD_ACCESS;
+          it.fate      = F_TRAP;
+          it.k         = rnd(0, it.vl - 1);
+          it.cause     = (rnd(0, 1) == 1) ? CAUSE_LD_PAGE : CAUSE_LD_ACCESS;
+          it.bus_error = it.cause == CAUSE_LD_ACCESS && rnd(0, 1) == 1;
         end
       end
       K_FOF: begin
-        it.latency = rnd(2, 20);
-        it.vl      = rnd(2, 64);
+        it.latency   = rnd(2, 20);
+        it.issue_len = rnd(1, it.latency);
+        it.vl        = rnd(2, 64);
         case (rnd(
             0, 2
         ))
@@ -378,6 +422,7 @@ module tb_commit;
       default: ;
     endcase
     if (it.kind == K_VSET) it.k = rnd(0, 3);
+    if (q_wait_max > 0 && rnd(0, 1) == 1) it.queue_wait = rnd(1, q_wait_max);
     return it;
   endfunction
 
@@ -396,7 +441,7 @@ module tb_commit;
   function automatic void next_candidate();
     cand_valid = 1'b0;
     if (stop_generating) return;
-    if (tb_order.size() >= IQ_DEPTH + SLOTS - 1) return;
+    if (tb_order.size() >= IQ_DEPTH + DQ_DEPTH + SLOTS - 2) return;
     if (script.size() != 0) begin
       cand = script.pop_front();
     end else if (random_gen && rnd(0, 99) < p_dispatch) begin
@@ -420,6 +465,7 @@ module tb_commit;
         if (live[s] && (plan[s].kind == K_LOAD || plan[s].kind == K_FOF) && !done[s])
           rd_busy_until = cycle + rnd(0, 20);
         if (SLOT_W'(s) != ctl.squash_slot) younger++;
+        if (live[s]) ra_work[slot_mid_of[s]].killed = 1'b1;
         live[s] = 1'b0;
         if (st_cur == s) begin
           st_cur = -1;
@@ -433,6 +479,104 @@ module tb_commit;
     end
     for (int b = 0; b < BANKS; b++) if (mask[req_slot[b]]) req_valid[b] <= 1'b0;
     tail = tail - (SLOT_W + 1)'(younger);
+  endfunction
+
+  // Dispatch queue entries from keep on are squashed
+  function automatic void drop_queued(int keep);
+    for (int i = keep; i < dq_count; i++) begin
+      int m;
+      m = int'(MID_W'(tail + (SLOT_W + 1)'(i)));
+      ra_work[m].killed = 1'b1;
+      if (ra_work[m].mem && ra_work[m].started && !ra_work[m].data_back)
+        rd_busy_until = cycle + rnd(0, 20);
+    end
+    if (keep < dq_count) dq_count = keep;
+  endfunction
+
+  // Queue head or the instruction being dispatched takes its window slot
+  function automatic void take_slot(int m);
+    int    s;
+    item_t it;
+    s                                 = m % SLOTS;
+    it                                = mid_item[m];
+    plan[s]                           = it;
+    live[s]                           = 1'b1;
+    done[s]                           = (it.kind == K_ILLEGAL);
+    stop_seen[s]                      = 1'b0;
+    writes_done[s]                    = 0;
+    slot_seq[s]                       = mid_seq[m];
+    slot_mid_of[s]                    = m;
+    slot_tags[s]                      = mid_uop[m].tag;
+    enter_cycle[int'(mid_uop[m].tag)] = cycle;
+    start_cycle[s]                    = ra_work[m].mem ? mid_disp_cycle[m] : cycle;
+    ra_work[m].entered                = 1'b1;
+    if (it.kind != K_ILLEGAL) unit_q[kind_fu(it.kind)].push_back(s);
+    tail = tail + 1'b1;
+  endfunction
+
+  // ADDRESS PIPELINE
+  // One access at a time in program order, from dispatch on. An access that
+  // still waits in the dispatch queue is not taken while the interrupt
+  // request is high, so commit sees it as not started until its squash.
+  function automatic void end_access(int m);
+    item_t it;
+    it = mid_item[m];
+    ra_work[m].ended = 1'b1;
+    if (ra_work[m].stop_req) begin
+      ra_work[m].stop   = 1'b1;
+      ra_work[m].vstart = ELEM_W'(ra_count[m]);
+    end else if (it.kind == K_FOF) begin
+      ra_work[m].clean = it.fate == F_OK;
+    end else if (it.fate == F_TRAP && !it.bus_error) begin
+      ra_work[m].fault  = 1'b1;
+      ra_work[m].cause  = it.cause;
+      ra_work[m].tval   = ((it.kind == K_STORE) ? 64'h2000 : 64'h1000) + 64'(it.k);
+      ra_work[m].vstart = ELEM_W'(it.k);
+    end else begin
+      ra_work[m].clean = 1'b1;
+    end
+    // reads still out come back one read latency after the last was issued
+    if (it.kind != K_STORE) begin
+      int len;
+      len = (it.issue_len > 0) ? it.issue_len : it.latency;
+      ra_data_cycle[m] = cycle + ((it.latency > len) ? it.latency - len : 1);
+    end
+  endfunction
+
+  function automatic void run_address_pipeline();
+    int    m;
+    int    limit;
+    item_t it;
+    while (ag_q.size() != 0 && (ra_work[ag_q[0]].ended || ra_work[ag_q[0]].killed))
+    void'(ag_q.pop_front());
+    if (ag_q.size() == 0) return;
+    m  = ag_q[0];
+    it = mid_item[m];
+    if (!ra_work[m].started) begin
+      if (cycle < ra_start_cycle[m] || (irq_req && !ra_work[m].entered)) return;
+      ra_work[m].started = 1'b1;
+      ra_begin[m] = cycle;
+      return;
+    end
+    if (it.kind == K_FOF) limit = (it.fate == F_OK) ? it.vl : it.k;
+    else if (it.fate == F_TRAP && !it.bus_error) limit = it.k;
+    else limit = it.vl;
+    if (ra_work[m].stop_req) begin
+      end_access(m);
+      return;
+    end
+    if (it.kind == K_STORE) begin
+      ra_timer[m]++;
+      if (ra_count[m] < limit && ra_timer[m] >= it.rate) begin
+        ra_timer[m] = 0;
+        ra_count[m]++;
+      end
+    end else begin
+      ra_count[m] = ((cycle - ra_begin[m] + 1) * it.vl) /
+          ((it.issue_len > 0) ? it.issue_len : it.latency);
+      if (ra_count[m] > limit) ra_count[m] = limit;
+    end
+    if (ra_count[m] >= limit) end_access(m);
   endfunction
 
   // Write group of the next write of a slot, or -1
@@ -475,9 +619,9 @@ module tb_commit;
         end
       end
       K_LOAD, K_FOF: begin
-        if (stop_seen[s]) begin
+        if (ra_work[slot_mid_of[s]].stop) begin
           c.stopped = 1'b1;
-          c.vstart  = ELEM_W'(rnd(0, plan[s].vl - 1));
+          c.vstart  = ra_work[slot_mid_of[s]].vstart;
         end else if (plan[s].fate == F_TRAP) begin
           c.trap   = 1'b1;
           c.cause  = plan[s].cause;
@@ -514,8 +658,6 @@ module tb_commit;
       cand_tag       = '0;
       cand_insn      = '0;
       st_cur         = -1;
-      st_count       = 0;
-      st_timer       = 0;
       st_prog_done   = 1'b0;
       wr_busy_until  = 0;
       rd_busy_until  = 0;
@@ -566,20 +708,19 @@ module tb_commit;
       mctl.ld_done_slot  <= '0;
       mctl.wr_idle       <= 1'b1;
       mctl.rd_idle       <= 1'b1;
-      mctl.q_started     <= 1'b0;
-      mctl.q_end         <= 1'b0;
-      mctl.q_clean       <= 1'b0;
-      mctl.q_fault       <= 1'b0;
-      mctl.q_stop        <= 1'b0;
-      mctl.q_cause       <= '0;
-      mctl.q_tval        <= '0;
-      mctl.q_vstart      <= '0;
-      mctl.rd_open       <= '0;
-      mctl.rd_fail       <= '0;
       mctl.wr_unsent     <= '0;
       mctl.wr_burst_out  <= 1'b0;
       mctl.wr_beat_held  <= 1'b0;
       end_expect.delete();
+      end_late.delete();
+      end_seq.delete();
+      seq_completed.delete();
+      dq_count = 0;
+      ag_q.delete();
+      for (int m = 0; m < MIDS; m++) begin
+        ra_work[m]  = '0;
+        mid_wait[m] = 0;
+      end
       csr.valid <= 1'b0;
       csr.addr  <= '0;
       csr.wen   <= 1'b0;
@@ -647,7 +788,25 @@ module tb_commit;
       end
 
       // SQUASH
-      if (ctl.squash_valid) squash_slots(ctl.squash_mask);
+      if (ctl.squash_valid) begin
+        if (ctl.squash_queued) begin
+          drop_queued(int'(ctl.squash_dq_keep));
+        end else begin
+          drop_queued(0);
+          squash_slots(ctl.squash_mask);
+        end
+      end
+
+      // WINDOW ENTRY FROM THE QUEUE HEAD
+      if (enter.valid && enter_head) begin
+        take_slot(int'(tail));
+        dq_count--;
+      end
+      for (int i = 0; i < dq_count; i++) begin
+        int m;
+        m = int'(MID_W'(tail + (SLOT_W + 1)'(i)));
+        if (mid_wait[m] > 0) mid_wait[m]--;
+      end
 
       // COMMIT COUNT PER CYCLE
       begin
@@ -684,19 +843,26 @@ module tb_commit;
           end
         end
         if (!disp.uop.no_slot) begin
-          int s;
-          s              = int'(disp.uop.slot);
-          plan[s]        = cand;
-          live[s]        = 1'b1;
-          done[s]        = (cand.kind == K_ILLEGAL);
-          stop_seen[s]   = 1'b0;
-          writes_done[s] = 0;
-          slot_seq[s]    = tag_seq[t];
-          start_cycle[s] = cycle;
-          if (cand.kind != K_ILLEGAL) unit_q[kind_fu(cand.kind)].push_back(s);
-          if (live[s] && plan[s].kind == K_STORE && plan[s].nwrites != 0)
-            tb_fail("store with writes");
-          tail = tail + 1'b1;
+          int m;
+          m                    = int'(MID_W'(tail + (SLOT_W + 1)'(dq_count)));
+          mid_item[m]          = cand;
+          mid_uop[m]           = disp.uop;
+          mid_seq[m]           = tag_seq[t];
+          mid_wait[m]          = cand.queue_wait;
+          mid_disp_cycle[m]    = cycle;
+          tag_mid[t]           = m;
+          ra_work[m]           = '0;
+          ra_work[m].mem       = cand.kind inside {K_LOAD, K_FOF, K_STORE};
+          ra_work[m].data_back = cand.kind == K_STORE;
+          ra_work[m].bus_error = cand.bus_error;
+          ra_count[m]          = 0;
+          ra_timer[m]          = 0;
+          ra_data_cycle[m]     = 0;
+          ra_start_cycle[m]    = cycle + (random_gen ? rnd(0, ag_delay) : ag_delay);
+          if (ra_work[m].mem) ag_q.push_back(m);
+          if (cand.kind == K_STORE && cand.nwrites != 0) tb_fail("store with writes");
+          if (enter.valid && enter_same) take_slot(m);
+          else dq_count++;
         end
         next_candidate();
       end else if (!cand_valid) begin
@@ -746,13 +912,26 @@ module tb_commit;
             end
           end
           if (rsp_status != RET_DONE) begin
-            trap_rsp_cycle = cycle;
+            trap_rsp_cycle   = cycle;
+            last_trap_tag    = int'(rsp_tag);
+            last_trap_status = int'(rsp_status);
+            last_trap_cause  = int'(rsp_cause);
+            last_trap_vstart = int'(rsp_vstart);
             if (rsp_status == RET_INTERRUPTED) begin
               irq_vstart_seen = int'(rsp_vstart);
               irq_req <= 1'b0;
             end
             check_vrf(tag_seq[rsp_tag]);
-            if (tag_mem[rsp_tag]) end_expect.push_back(int'(rsp_tag));
+            // An access stopped in the queue before it started writes nothing and owes no event
+            if (tag_mem[rsp_tag]) begin
+              int m;
+              m = tag_mid[rsp_tag];
+              if (ra_work[m].entered || ra_work[m].started) begin
+                end_expect.push_back(int'(rsp_tag));
+                end_late.push_back(!ra_work[m].entered);
+                end_seq.push_back(mid_seq[m]);
+              end
+            end
           end
         end
       end
@@ -764,7 +943,12 @@ module tb_commit;
         end else begin
           if (end_expect[0] != int'(trim_end_tag))
             tb_fail($sformatf("end event for tag %0d, expected %0d", trim_end_tag, end_expect[0]));
+          if (end_late[0] && !seq_completed.exists(end_seq[0]))
+            tb_fail($sformatf("end event for tag %0d before its writes", trim_end_tag));
           void'(end_expect.pop_front());
+          void'(end_late.pop_front());
+          seq_completed.delete(end_seq[0]);
+          void'(end_seq.pop_front());
         end
       end
       rsp_ready <= (rnd(0, 99) < p_ready);
@@ -775,7 +959,12 @@ module tb_commit;
         wr_busy_until = cycle + rnd(2, 25);
       end
 
-      // UNIT COMPLETIONS
+      // RUN-AHEAD AND UNIT COMPLETIONS
+      run_address_pipeline();
+      for (int m = 0; m < MIDS; m++) begin
+        if (ra_work[m].mem && ra_work[m].ended && cycle >= ra_data_cycle[m])
+          ra_work[m].data_back = 1'b1;
+      end
       drive_units();
 
       // WRITE REQUESTS FOR THE NEXT CYCLE
@@ -810,6 +999,9 @@ module tb_commit;
         for (int s = 0; s < SLOTS; s++)
         if (live[s] && !done[s] && (plan[s].kind == K_LOAD || plan[s].kind == K_FOF))
           loads_busy = 1'b1;
+        for (int m = 0; m < MIDS; m++)
+        if (ra_work[m].mem && ra_work[m].started && !ra_work[m].data_back && !ra_work[m].killed)
+          loads_busy = 1'b1;
         mctl.rd_idle <= !loads_busy && cycle >= rd_busy_until;
         mctl.wr_idle <= cycle >= wr_busy_until;
       end
@@ -832,14 +1024,34 @@ module tb_commit;
             plan[s].latency,
             start_cycle[s]
         );
-        $display("  req %b slot %0d %0d grp %0d %0d free %0d head %0d tail %0d state %0d rq %0d",
-                 req_valid, req_slot[0], req_slot[1], req_grp[0], req_grp[1], undo.free_count,
-                 ctl.head_ptr, tail, dut.state, dut.rq_count);
+        $display(
+            "  req %b slot %0d %0d grp %0d %0d free %0d head %0d tail %0d state %0d rq %0d dq %0d",
+            req_valid, req_slot[0], req_slot[1], req_grp[0], req_grp[1], undo.free_count,
+            ctl.head_ptr, tail, dut.state, dut.rq_count, dq_count);
         last_rsp_cycle = cycle;
       end
     end
     // The dispatch side sees the tail of the last edge, as the sequencer's register would
     tail_out <= tail;
+    ra       <= ra_work;
+  end
+
+  // QUEUED ACCESS STATUS
+  always_comb begin
+    ra_t q;
+    q              = ra[mctl.q_mid];
+    mctl.q_started = q.started && !q.killed;
+    mctl.q_end     = q.ended && !q.killed;
+    mctl.q_clean   = q.clean;
+    mctl.q_fault   = q.fault;
+    mctl.q_stop    = q.stop;
+    mctl.q_cause   = q.cause;
+    mctl.q_tval    = VA_W'(q.tval);
+    mctl.q_vstart  = q.vstart;
+    for (int m = 0; m < MIDS; m++) begin
+      mctl.rd_open[m] = ra[m].mem && ra[m].started && !ra[m].data_back && !ra[m].killed;
+      mctl.rd_fail[m] = ra[m].bus_error && ra[m].data_back && !ra[m].killed;
+    end
   end
 
   // UNIT MODELS
@@ -852,69 +1064,73 @@ module tb_commit;
     fire = '0;
     for (int u = 0; u < NUM_FU; u++) data[u] = '0;
 
-    // stop requests
-    if (ctl.stop_valid && live[ctl.stop_slot] && !done[ctl.stop_slot]) begin
-      if (!(plan[ctl.stop_slot].kind inside {K_LOAD, K_FOF, K_STORE}))
-        tb_fail($sformatf("stop request for slot %0d, which is not a load or store", ctl.stop_slot
-                ));
-      stop_seen[ctl.stop_slot] = 1'b1;
+    // stop requests, named by memory id
+    // An access whose requests have all been issued runs to completion.
+    if (ctl.stop_valid) begin
+      int m;
+      m = int'(ctl.stop_mid);
+      if (ra_work[m].entered) begin
+        int s;
+        s = m % SLOTS;
+        if (live[s] && !done[s] && slot_mid_of[s] == m) begin
+          if (!(plan[s].kind inside {K_LOAD, K_FOF, K_STORE}))
+            tb_fail($sformatf("stop request for slot %0d, which is not a load or store", s));
+          else if (!ra_work[m].ended) ra_work[m].stop_req = 1'b1;
+        end
+      end else if (ra_work[m].mem && ra_work[m].started && !ra_work[m].ended &&
+                   !ra_work[m].killed && mid_item[m].kind != K_FOF) begin
+        ra_work[m].stop_req = 1'b1;
+      end
     end
+    for (int s = 0; s < SLOTS; s++)
+      if (live[s] && ra_work[slot_mid_of[s]].stop) stop_seen[s] = 1'b1;
 
     for (int u = 0; u < NUM_FU; u++) begin
       if (u != int'(FU_ST) && unit_q[u].size() != 0) begin
-        int s;
+        int   s;
+        logic ready;
         s = unit_q[u][0];
-        if (live[s] && !writes_pending(
-                s
-            ) && ((cycle - start_cycle[s] >= plan[s].latency) || stop_seen[s])) begin
+        if (u == int'(FU_LD))
+          ready = ra_work[slot_mid_of[s]].ended && ra_work[slot_mid_of[s]].data_back;
+        else ready = cycle - start_cycle[s] >= plan[s].latency;
+        if (live[s] && stop_seen[s]) writes_done[s] = plan[s].nwrites;
+        if (live[s] && !writes_pending(s) && ready) begin
           fire[u] = 1'b1;
           data[u] = make_cpl(s);
           done[s] = 1'b1;
+          if (ra_work[slot_mid_of[s]].mem) seq_completed[slot_seq[s]] = 1'b1;
           cpl_cycle_of_tag[int'(tag_of_slot(s))] = cycle;
           void'(unit_q[u].pop_front());
         end
-        if (live[s] && stop_seen[s]) writes_done[s] = plan[s].nwrites;
       end
     end
 
-    // store translation
+    // store translation, reported for the oldest store in the window
     if (st_cur < 0 && unit_q[FU_ST].size() != 0) begin
       st_cur       = unit_q[FU_ST][0];
-      st_count     = 0;
-      st_timer     = 0;
       st_prog_done = 1'b0;
     end
     if (st_cur >= 0) begin
-      int s;
-      int limit;
-      s     = st_cur;
-      limit = (plan[s].fate == F_TRAP) ? plan[s].k : plan[s].vl;
-      if (stop_seen[s] && !st_prog_done) begin
+      int  s;
+      int  m;
+      ra_t r;
+      s = st_cur;
+      m = slot_mid_of[s];
+      r = ra_work[m];
+      if (r.ended && (r.stop || r.fault)) begin
         c           = '0;
         c.slot      = SLOT_W'(s);
-        c.stopped   = 1'b1;
-        c.vstart    = ELEM_W'(st_count);
+        c.trap      = r.fault;
+        c.stopped   = r.stop;
+        c.cause     = r.fault ? r.cause : '0;
+        c.tval      = r.fault ? r.tval : '0;
+        c.vstart    = r.vstart;
         fire[FU_ST] = 1'b1;
         data[FU_ST] = c;
-      end else if (st_count < limit) begin
-        st_timer++;
-        if (st_timer >= plan[s].rate) begin
-          st_timer = 0;
-          st_count++;
-        end
-      end else if (plan[s].fate == F_TRAP) begin
-        c           = '0;
-        c.slot      = SLOT_W'(s);
-        c.trap      = 1'b1;
-        c.cause     = plan[s].cause;
-        c.tval      = 64'h2000 + 64'(plan[s].k);
-        c.vstart    = ELEM_W'(plan[s].k);
-        fire[FU_ST] = 1'b1;
-        data[FU_ST] = c;
-      end else if (!st_prog_done) begin
+      end else if (r.ended && !st_prog_done) begin
         st_prog_done  = 1'b1;
         st_done_cycle = cycle;
-      end else if (cycle - st_done_cycle >= plan[s].latency) begin
+      end else if (st_prog_done && cycle - st_done_cycle >= plan[s].latency) begin
         c           = '0;
         c.slot      = SLOT_W'(s);
         fire[FU_ST] = 1'b1;
@@ -922,10 +1138,11 @@ module tb_commit;
       end
       mctl.st_prog_valid <= 1'b1;
       mctl.st_prog_slot  <= SLOT_W'(s);
-      mctl.st_prog_count <= VL_W'(st_count);
+      mctl.st_prog_count <= VL_W'(ra_count[m]);
       mctl.st_prog_done  <= st_prog_done;
       if (fire[FU_ST]) begin
         done[s] = 1'b1;
+        seq_completed[slot_seq[s]] = 1'b1;
         cpl_cycle_of_tag[int'(tag_of_slot(s))] = cycle;
         void'(unit_q[FU_ST].pop_front());
         st_cur = -1;
@@ -949,12 +1166,6 @@ module tb_commit;
     cpl_st.valid   <= fire[FU_ST];
     cpl_st.cpl     <= data[FU_ST];
   endtask
-
-  logic [TAG_W-1:0] slot_tags[SLOTS];
-
-  always @(posedge clk) begin
-    if (disp.valid && disp.ready && !disp.uop.no_slot) slot_tags[disp.uop.slot] <= disp.uop.tag;
-  end
 
   function automatic logic [TAG_W-1:0] tag_of_slot(int s);
     return slot_tags[s];
@@ -1205,7 +1416,7 @@ module tb_commit;
     int count_before;
     count_before = seq_count;
     push(it);
-    while (seq_count == count_before) @(posedge clk);
+    while (seq_count == count_before || script.size() != 0 || cand_valid) @(posedge clk);
     tag = last_tag;
   endtask
 
@@ -1350,6 +1561,237 @@ module tb_commit;
       tb_fail($sformatf("expected three fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // Eight long arithmetic instructions commit at once and hold the window
+  task automatic fill_window(int latency);
+    for (int i = 0; i < SLOTS; i++) push(writer(K_ALU, latency, i % NUM_GRPS, -1));
+  endtask
+
+  // Retirement of a tag while it still waits in the dispatch queue
+  function automatic logic retired_queued(int tag);
+    return retire_cycle[tag] != 0 && (enter_cycle[tag] == 0 || retire_cycle[tag] < enter_cycle[tag]);
+  endfunction
+
+  function automatic void expect_trap(int tag, ret_status_e status, int cause, int vstart);
+    if (last_trap_tag != tag || last_trap_status != int'(status) || last_trap_cause != cause ||
+        last_trap_vstart != vstart)
+      tb_fail($sformatf(
+              "last trap tag %0d status %0d cause %0d vstart %0d, expected %0d %0d %0d %0d",
+              last_trap_tag,
+              last_trap_status,
+              last_trap_cause,
+              last_trap_vstart,
+              tag,
+              status,
+              cause,
+              vstart
+              ));
+  endfunction
+
+  task automatic test_queue_commit();
+    item_t it;
+    int    tags [$];
+    int    tag;
+    use_queue = 1'b1;
+    fill_window(300);
+    wait_cycles(12);
+    it = writer(K_FP, 2, 9, -1);
+    it.fflags = 5'h5;
+    issue_one(it, tag);
+    tags.push_back(tag);
+    it = writer(K_LOAD, 40, 10, -1);
+    it.issue_len = 10;
+    issue_one(it, tag);
+    tags.push_back(tag);
+    it = default_item(K_STORE);
+    it.vl = 12;
+    issue_one(it, tag);
+    tags.push_back(tag);
+    issue_one(writer(K_MUL, 3, 11, -1), tag);
+    tags.push_back(tag);
+    issue_one(default_item(K_SRET), tag);
+    wait_idle(3000);
+    foreach (tags[i])
+      if (!retired_queued(tags[i]))
+        tb_fail($sformatf("tag %0d did not commit in the dispatch queue", tags[i]));
+    if (retire_cycle[tag] <= enter_cycle[tag] || enter_cycle[tag] == 0)
+      tb_fail("scalar-returning instruction retired without its slot");
+    if (u_ref.trap_count != 0) tb_fail("unexpected trap");
+  endtask
+
+  task automatic test_queue_trap();
+    item_t it;
+    int    tag;
+    int    young;
+    use_queue = 1'b1;
+
+    // load fault found ahead of the window
+    fill_window(250);
+    wait_cycles(12);
+    it       = writer(K_LOAD, 30, 10, 11);
+    it.fate  = F_TRAP;
+    it.k     = 5;
+    it.cause = CAUSE_LD_PAGE;
+    issue_one(it, tag);
+    issue_one(writer(K_ALU, 2, 10, -1), young);
+    push(default_item(K_STORE));
+    wait_idle(3000);
+    if (!retired_queued(tag)) tb_fail("load fault not taken in the dispatch queue");
+    expect_trap(tag, RET_TRAP, CAUSE_LD_PAGE, 5);
+    if (retire_cycle[young] != 0) tb_fail("instruction behind the trap retired");
+
+    // store fault found ahead of the window
+    fill_window(250);
+    wait_cycles(12);
+    it       = default_item(K_STORE);
+    it.vl    = 20;
+    it.fate  = F_TRAP;
+    it.k     = 3;
+    it.cause = CAUSE_ST_PAGE;
+    issue_one(it, tag);
+    push(writer(K_LOAD, 20, 12, -1));
+    wait_idle(3000);
+    if (!retired_queued(tag)) tb_fail("store fault not taken in the dispatch queue");
+    expect_trap(tag, RET_TRAP, CAUSE_ST_PAGE, 3);
+
+    // illegal instruction
+    fill_window(250);
+    wait_cycles(12);
+    issue_one(default_item(K_ILLEGAL), tag);
+    push(writer(K_ALU, 2, 13, -1));
+    wait_idle(3000);
+    if (!retired_queued(tag)) tb_fail("illegal instruction not trapped in the dispatch queue");
+    expect_trap(tag, RET_TRAP, CAUSE_ILLEGAL, 0);
+
+    // an R-channel error is reported from the slot
+    fill_window(150);
+    wait_cycles(12);
+    it           = writer(K_LOAD, 30, 14, -1);
+    it.fate      = F_TRAP;
+    it.k         = 7;
+    it.cause     = CAUSE_LD_ACCESS;
+    it.bus_error = 1'b1;
+    issue_one(it, tag);
+    wait_idle(3000);
+    if (retired_queued(tag)) tb_fail("bus error trapped in the dispatch queue");
+    expect_trap(tag, RET_TRAP, CAUSE_LD_ACCESS, 7);
+    if (u_ref.trap_count != 4) tb_fail($sformatf("expected four traps, saw %0d", u_ref.trap_count));
+  endtask
+
+  task automatic test_queue_irq();
+    item_t it;
+    int    tag;
+    int    young;
+    use_queue = 1'b1;
+
+    // a queued load stopped in its run-ahead
+    fill_window(300);
+    wait_cycles(12);
+    it           = writer(K_LOAD, 200, 10, -1);
+    it.vl        = 64;
+    it.issue_len = 160;
+    issue_one(it, tag);
+    issue_one(writer(K_ALU, 2, 11, -1), young);
+    wait_cycles(40);
+    irq_req <= 1'b1;
+    wait_idle(3000);
+    if (!retired_queued(tag)) tb_fail("load not stopped in the dispatch queue");
+    if (last_trap_tag != tag || last_trap_status != int'(RET_INTERRUPTED) ||
+        last_trap_vstart == 0 || last_trap_vstart >= 64)
+      tb_fail($sformatf("load stopped at %0d", last_trap_vstart));
+    if (retire_cycle[young] != 0) tb_fail("instruction behind the stop retired");
+
+    // a queued store stopped in its translation, behind committed queued work
+    fill_window(300);
+    wait_cycles(12);
+    push(writer(K_ALU, 2, 12, -1));
+    it      = default_item(K_STORE);
+    it.vl   = 64;
+    it.rate = 3;
+    issue_one(it, tag);
+    wait_cycles(30);
+    irq_req <= 1'b1;
+    wait_idle(3000);
+    if (!retired_queued(tag)) tb_fail("store not stopped in the dispatch queue");
+    if (last_trap_tag != tag || last_trap_vstart == 0 || last_trap_vstart >= 64)
+      tb_fail($sformatf("store stopped at %0d", last_trap_vstart));
+
+    // a queued load not yet taken by the address pipeline
+    ag_delay = 30;
+    fill_window(300);
+    wait_cycles(12);
+    issue_one(writer(K_LOAD, 40, 13, -1), tag);
+    irq_req <= 1'b1;
+    wait_idle(3000);
+    expect_trap(tag, RET_INTERRUPTED, 0, 0);
+    ag_delay = 0;
+
+    // a queued scalar-returning instruction
+    fill_window(300);
+    wait_cycles(12);
+    issue_one(default_item(K_SRET), tag);
+    wait_cycles(5);
+    irq_req <= 1'b1;
+    wait_idle(3000);
+    expect_trap(tag, RET_INTERRUPTED, 0, 0);
+    if (u_ref.irq_count != 4)
+      tb_fail($sformatf("expected four interrupts, saw %0d", u_ref.irq_count));
+  endtask
+
+  // Two accesses trimmed in the dispatch queue leave the window in one cycle
+  task automatic test_queue_two_trims();
+    item_t it;
+    int    tag;
+    use_queue = 1'b1;
+    fill_window(200);
+    wait_cycles(12);
+    it       = default_item(K_STORE);
+    it.vl    = 16;
+    it.fate  = F_TRAP;
+    it.k     = 3;
+    it.cause = CAUSE_ST_PAGE;
+    issue_one(it, tag);
+    wait_idle(1000);
+    expect_trap(tag, RET_TRAP, CAUSE_ST_PAGE, 3);
+    it           = writer(K_LOAD, 20, 3, -1);
+    it.issue_len = 5;
+    it.fate      = F_TRAP;
+    it.k         = 2;
+    issue_one(it, tag);
+    wait_idle(1000);
+    expect_trap(tag, RET_TRAP, CAUSE_LD_PAGE, 2);
+    wait_cycles(300);
+  endtask
+
+  // A fence naming a store that committed in the dispatch queue and whose
+  // response the core still holds back
+  task automatic test_queue_fence();
+    item_t it;
+    int    tag;
+    int    start;
+    use_queue     = 1'b1;
+    allow_younger = 1'b1;
+    fill_window(300);
+    wait_idle(200);
+    p_ready    = 0;
+    it         = default_item(K_STORE);
+    it.vl      = 8;
+    it.latency = 100;
+    issue_one(it, tag);
+    wait_cycles(30);
+    fence_has_tag <= 1'b1;
+    fence_tag     <= TAG_W'(tag);
+    fence_req     <= 1'b1;
+    wait_cycles(5);
+    p_ready = 100;
+    start   = cycle;
+    while (fence_req && cycle - start < 3000) @(posedge clk);
+    if (fence_req) tb_fail("fence not acknowledged");
+    if (!retired_queued(tag)) tb_fail("store did not commit in the dispatch queue");
+    if (cpl_cycle_of_tag[tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[tag])
+      tb_fail($sformatf("fence ack in cycle %0d before the store completed", fence_ack_cycle));
+    wait_idle(3000);
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -1383,6 +1825,14 @@ module tb_commit;
       tb_fail("no trap with restore exercised");
     if (p_irq > 0 && u_ref.irq_count == 0) tb_fail("no interrupt exercised");
     if (p_fence > 0 && u_ref.fence_count == 0) tb_fail("no fence exercised");
+    if (use_queue) begin
+      $display(
+          "from the dispatch queue: %0d done, %0d faults, %0d stops, %0d unstarted, %0d illegal",
+          u_ref.queued_counts[0], u_ref.queued_counts[1], u_ref.queued_counts[2],
+          u_ref.queued_counts[3], u_ref.queued_counts[4]);
+      foreach (u_ref.queued_counts[i])
+      if (u_ref.queued_counts[i] == 0) tb_fail("a queued commit or trap path was not exercised");
+    end
   endtask
 
   // TRAP LATENCY PROBE
@@ -1405,6 +1855,9 @@ module tb_commit;
     p_fence         = 0;
     p_csr           = 3;
     long_latency    = 60;
+    use_queue       = 1'b0;
+    q_wait_max      = 0;
+    ag_delay        = 0;
     test_errors     = 0;
     max_new_commits = 0;
     max_release     = 0;
@@ -1412,10 +1865,12 @@ module tb_commit;
     csr_checks      = 0;
     trap_cpl_cycle  = 0;
     trap_rsp_cycle  = 0;
+    last_trap_tag   = -1;
     fence_ack_cycle = 0;
     foreach (early_cycle[i]) begin
       early_cycle[i]      = 0;
       retire_cycle[i]     = 0;
+      enter_cycle[i]      = 0;
       cpl_cycle_of_tag[i] = 0;
     end
     if (test_name == "random") begin
@@ -1424,6 +1879,15 @@ module tb_commit;
       p_irq        = rnd(1, 4);
       p_fence      = rnd(1, 4);
       long_latency = rnd(20, 200);
+    end else if (test_name == "random_queue") begin
+      p_dispatch   = rnd(50, 95);
+      p_ready      = rnd(40, 100);
+      p_irq        = rnd(4, 8);
+      p_fence      = rnd(1, 4);
+      long_latency = rnd(20, 200);
+      use_queue    = 1'b1;
+      q_wait_max   = rnd(4, 60);
+      ag_delay     = rnd(0, 4);
     end else if (test_name == "random_stress") begin
       p_dispatch   = 95;
       p_ready      = 30;
@@ -1436,19 +1900,24 @@ module tb_commit;
     rst <= 1'b0;
     @(posedge clk);
     case (test_name)
-      "trap_restore":            test_trap_restore();
-      "irq_load":                test_irq_load();
-      "irq_store":               test_irq_store();
-      "early_vset":              test_early_vset();
-      "fence_young":             test_fence_young();
-      "multi_commit":            test_multi_commit();
-      "irq_idle":                test_irq_idle();
-      "fof_sret_illegal":        test_fof_sret_illegal();
-      "reset_mid":               test_reset_mid();
-      "csr_vxsat":               test_csr_vxsat();
-      "fence_settle":            test_fence_settle();
-      "random", "random_stress": test_random();
-      default:                   tb_fail({"unknown test ", test_name});
+      "trap_restore":                            test_trap_restore();
+      "irq_load":                                test_irq_load();
+      "irq_store":                               test_irq_store();
+      "early_vset":                              test_early_vset();
+      "fence_young":                             test_fence_young();
+      "multi_commit":                            test_multi_commit();
+      "irq_idle":                                test_irq_idle();
+      "fof_sret_illegal":                        test_fof_sret_illegal();
+      "reset_mid":                               test_reset_mid();
+      "csr_vxsat":                               test_csr_vxsat();
+      "fence_settle":                            test_fence_settle();
+      "queue_commit":                            test_queue_commit();
+      "queue_trap":                              test_queue_trap();
+      "queue_irq":                               test_queue_irq();
+      "queue_two_trims":                         test_queue_two_trims();
+      "queue_fence":                             test_queue_fence();
+      "random", "random_stress", "random_queue": test_random();
+      default:                                   tb_fail({"unknown test ", test_name});
     endcase
     wait_cycles(20);
     if (flags_pending) tb_fail("flags pending after drain");
