@@ -16,7 +16,10 @@ commit from the dispatch queue: a window with fewer slots than its program,
 memory instructions that translate, read, commit, trap and stop in the
 dispatch queue, a load data buffer reserved before each read, store-address
 entries that hold later reads of the same word, and the restart of the
-program after a trap.
+program after a trap. One of its two runs makes the last load
+fault-only-first and the store a segment store, and lets the interrupt
+request rise again while an instruction cut by the first trap still writes
+its committed elements.
 
 ``make model`` calls ``dv/murphi/run.sh``. The script generates each checker
 with rumur, compiles it with ``cc -O2 -mcx16``, runs it on one thread with a
@@ -28,17 +31,16 @@ checker that stops running. It is not part of CI.
 Results
 -------
 
-The figures below come from one run of ``taskset -c 2 make model``, on a
-machine whose eight cores were shared with other jobs (load average about
-30). CPU time is the checker alone, and the wall time shows how much of its
-core it got. Generating and compiling both models took about a minute more
-in that run.
+The figures below come from one run of ``make model``, on a machine whose
+eight cores were shared with other jobs (load average about 20). CPU time is
+the checker alone, and the wall time shows how much of its core it got. The
+whole target took 10 min 44 s of wall time with generation and compilation.
 
 ===============  ==========  =======  ===========  ========  =========
 model            state size  states   rules fired  CPU time  wall time
 ===============  ==========  =======  ===========  ========  =========
-pv_messages      228 bits    848,694  3,175,823    47 s      64 s
-pv_pipeline      923 bits    224,693  1,000,143    215 s     232 s
+pv_messages      228 bits    848,694  3,175,823    40 s      97 s
+pv_pipeline      929 bits    226,055  1,003,511    168 s     499 s
 ===============  ==========  =======  ===========  ========  =========
 
 Both models pass every invariant, assertion and cover point, the liveness
@@ -98,6 +100,10 @@ in 4 and 5), with alternating banks:
 - 3: ``vse32 vb``, chained on instruction 2
 - 4: ``vle32 vc`` of the two words that the store writes
 
+In the run with the window of two, instruction 4 is ``vle32ff.v vc`` and
+instruction 3 is a segment store of one segment whose two fields are its two
+elements, so that its vstart is 0 wherever it is cut.
+
 When the first trap or interrupt response has been taken, the core sends the
 program again from the trapping instruction, which starts at its vstart, as
 the handler's return would. The restart can trap once more, and the run ends
@@ -140,7 +146,15 @@ commit point:
   (in the window);
 - a store commits each translated element in order, commits as a whole with
   its last element, and traps at a fault or stops for an interrupt at the
-  first element not yet translated.
+  first element not yet translated;
+- the fault-only-first load, at a fault or bus error of element 1, commits
+  element 0 without a trap, releases the rest as a trap would and leaves vl
+  at 1 for the final comparison;
+- the segment store stops only at the segment boundary, so a stop asked
+  after its field 0 was translated lets the address pipeline translate
+  field 1, and the store then commits or traps there. A trap at field 1
+  reports vstart 0 with field 0 committed, and the restart writes both
+  fields again after the cut store has sent field 0.
 
 A load or store that traps or stops is committed and trimmed to the elements
 before its cut point. Its reads, buffer beats and store-address entries past
@@ -157,9 +171,11 @@ and the ALU are held for a cycle. A held write-back stands for a unit that
 runs long or for another unit on the write ports. A choice is not offered
 when it cannot change the next state (a beat with no read outstanding, a
 fault or miss with nothing to translate, a second rise of the interrupt
-request, a hold with nothing to write). The interrupt request rises only
-before the first trap, so the restart sees faults and bus errors but no
-interrupt. The undo log holds one entry with the window of two, so that the
+request, a hold with nothing to write). The interrupt request rises before
+the first trap, and in the run with the window of two it can rise again in
+the restart while a load or store cut by the first trap has not completed.
+In the run with the window of four the restart sees faults and bus errors
+but no interrupt. The undo log holds one entry with the window of two, so that the
 independent add stalls on it, and three with the window of four, so that the
 chained add and then the store can go ahead of the first load. The ALU
 write-back queue holds two results.
@@ -215,7 +231,7 @@ Properties
      - stuttering check and liveness
    * - fault-only-first traps only at element 0
      - invariant and response check
-     - not modelled
+     - end-of-run comparison with the trimmed vl
    * - scalar-returning instruction never stopped
      - invariant and response check
      - not modelled
@@ -243,6 +259,10 @@ Properties
    * - window within its slots
      - not modelled
      - invariant
+   * - a store beat never overtakes an older store's beat to its word, a
+       restarted segment field included
+     - not modelled
+     - assertion at the W beat
 
 Design rules
 ------------
@@ -323,6 +343,17 @@ the reference model must follow.
     the B response, committed or not. This includes the committed elements of
     a store trimmed in the dispatch queue, which send their data only once the
     store has its slot.
+22. A stop asked inside a segment does not end address generation there.
+    The fields of that segment are still translated, and the access stops at
+    the next segment boundary or traps at a faulting field. A model that
+    ended address generation at once deadlocked, because the store could
+    neither commit its segment nor stop inside it.
+23. A segment access cut at a field reports the segment as vstart, so the
+    restart writes the fields before the cut again. Their W beats must leave
+    after those of the cut store, which keep program order.
+24. A fault-only-first trim in the dispatch queue commits the elements below
+    the trim point once they are in the load data buffer and releases the
+    rest as a trap does, without a squash.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -352,7 +383,16 @@ the oldest uncommitted instruction in the same cycle, and the undo log freed
 the add's entry before the squash, so the add's write to ``vb`` survived the
 trap. Rule 20 removed it, and the last case below drives the RTL through the
 same cycle. That test passes on the current design in ``make
-test-directed``. The final version of the model finds no violation.
+test-directed``.
+
+The version with the fault-only-first load, the segment store and the
+interrupt in the restart deadlocked in its first form. The segment store was
+asked to stop after its field 0 had been translated and committed, and the
+address pipeline stopped taking it, so field 1 was never translated. The
+store could not stop inside its segment and could not commit it. Rule 22
+removed it, and ``cq_seg_store_irq`` asks a queued segment store in the RTL
+to stop while a field in the middle of a segment waits for its translation.
+The final version of the model finds no violation.
 
 .. list-table::
    :header-rows: 1
@@ -425,13 +465,25 @@ test-directed``. The final version of the model finds no violation.
        the trap response v8 holds its old value in every element and v4
        holds the loaded elements 0 to 7.
      - 20
+   * - ``cq_seg_store_irq``
+     - The same window, then a queued ``vsseg4e32.v`` at vl 16 whose segment
+       5 has fields 0 and 1 on a mapped page and fields 2 and 3 on a page
+       that misses in the TLB, with an MMU latency of 1,000 cycles. The
+       interrupt request is forced at that miss.
+     - No hang. The store stops at a segment boundary, or it retires as
+       done once every request has been issued and the interrupt is taken at
+       a later instruction. Every retired instruction, and memory at the
+       end, match the model. Both lines pass in ``make test-directed``, and
+       in both the store runs to completion and the next load is stopped
+       before it starts.
+     - 22
 
 Planted faults
 --------------
 
 To show that every property can fail, we applied one fault at a time to a
 copy of a model outside the repository and ran the checker on it. Every fault
-below was caught but one, which is marked. The pipeline faults were applied
+below was caught but two, which are marked. The pipeline faults were applied
 to the current model while it still ran windows of two and three slots with
 an undo log of two entries, except the store beat sent before commit, which
 was applied to the final model. The faults marked "earlier version" were
@@ -439,7 +491,8 @@ applied to the pipeline model before the commit from the dispatch queue and
 the restart were added, and were not repeated on the current one. A queued
 load that wrote its beats into the register file before it held a slot was
 not caught by that version, because nothing read ``vc`` and the undo log
-restored those writes on a squash.
+restored those writes on a squash. The two faults marked "final" were applied
+to the final model with the fault-only-first load and the segment store.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +543,14 @@ restored those writes on a squash.
        and registers are compared only when the run ends
    * - store beat sent for a translated element before commit (pipeline)
      - no store beat carries an uncommitted element
+   * - fault-only-first trim without the release of the elements past the
+       trim point (pipeline, final)
+     - deadlock
+   * - W beats of a later store sent past a committed element whose data is
+       not yet read (pipeline, final)
+     - not caught, because stores also read their data in program order, so
+       the restarted segment store never has data for a field before the cut
+       store has read it
    * - store beat sent for a translated element before commit (pipeline,
        earlier version)
      - no store beat carries an uncommitted element
@@ -525,23 +586,32 @@ What the models leave out
   the dispatch queue there, so commit from the dispatch queue is checked by
   the pipeline model alone. The pipeline model also covers the stalls that a
   full undo log and a full write-back queue cause.
-- Elements never straddle a page, loads and stores use one beat per element,
-  and segment accesses are not modelled, so neither the cut point inside a
-  segment nor a burst cut to the committed bytes is checked.
+- Elements never straddle a page and loads and stores use one beat per
+  element, so a burst cut to the committed bytes is not checked. Segment
+  accesses appear only as the store of one segment with two fields, so
+  segment loads, a cut in a later segment and a segment that straddles a
+  page are left out.
 - The message model keeps one TLB entry per page and no ASID, and a
   shootdown always flushes every entry.
 - The pipeline model was cut to fit the time limit with the restart added:
   two elements per instruction instead of four, windows of two and four
   slots instead of four and five, and undo logs of one and three entries
-  instead of four and seven. The interrupt request rises only before the first trap, so
-  the restart meets faults and bus errors but no interrupt. In an earlier
-  form of the model with the window of two alone, interrupts in the restart
-  took the state count from 78,173 to 206,582.
+  instead of four and seven. In an earlier form of the model with the window
+  of two alone, interrupts anywhere in the restart took the state count from
+  78,173 to 206,582. The request therefore rises in the restart only in the
+  run with the window of two, and only while a load or store cut by the
+  first trap has not completed.
+- The fault-only-first load and the segment store replace the plain last
+  load and store in the run with the window of two instead of adding a third
+  run, which would take the model past its limit. The plain forms run with
+  the window of four only.
 - The pipeline model has one fixed program. It has no MUL, FPU or PERM unit,
-  no scalar-returning instruction, no fault-only-first load, no v0 mask and
-  no read-port conflicts, and the ALU takes one cycle. Long-running units
-  appear only as held write-back grants. A fault-only-first trim, which
-  releases work past its cut point like a trap, is not checked.
+  no scalar-returning instruction, no v0 mask and no read-port conflicts, and
+  the ALU takes one cycle. Long-running units appear only as held write-back
+  grants. The fault-only-first load is the last instruction, so no younger
+  instruction uses its trimmed vl, and with two elements no read past its
+  trim point can be in flight when the trim is taken. The release of such
+  reads is checked through the trap, which uses the same release.
 - The dispatch queue holds whatever the window does not, the load buffer has
   two beats with one beat per element, and every translated store element
   gets a store-address entry with no limit on their number. The B response

@@ -93,6 +93,9 @@ type
 var
   window: SlotCount;                      -- window slots of this run
   undo_limit: UndoCount;                  -- undo log entries of this run
+  forms: boolean;                         -- last load fault-only-first, store one segment of two fields
+  fof_vl: ElemCount;                      -- vl left by a fault-only-first trim
+  seg_cut: ElemCount;                     -- fields of segment 0 a segment store cut has committed
   insn: InsnTable;
   pass: Pass;
   reg: array [Group] of Value;
@@ -147,6 +150,23 @@ end;
 function is_store(i: Insn): boolean;
 begin
   return pos(i) = STORE;
+end;
+
+function is_fof(i: Insn): boolean;
+begin
+  return forms & pos(i) = LAST_LOAD;
+end;
+
+-- The elements of the segment store are the two fields of segment 0.
+function is_seg(i: Insn): boolean;
+begin
+  return forms & pos(i) = STORE;
+end;
+
+-- vstart reported for a cut at element k, a segment index for the segment store
+function cut_vstart(i: Insn; k: ElemCount): ElemCount;
+begin
+  return (is_seg(i) & k < NUM_ELEMS ? 0 : k);
 end;
 
 function is_alu(i: Insn): boolean;
@@ -271,12 +291,22 @@ begin
     if applied(ADD, g - NUM_ELEMS) then return V_SUM; end;
     return (applied(BUMP, g - NUM_ELEMS) ? V_ONE : V_INIT);
   end;
-  return (applied(LAST_LOAD, g - 2 * NUM_ELEMS) ? V_SUM : V_INIT);
+  return (applied(LAST_LOAD, g - 2 * NUM_ELEMS) & g - 2 * NUM_ELEMS < fof_vl ? V_SUM : V_INIT);
 end;
 
+-- A restart from segment 0 leaves the fields that an earlier cut committed.
 function golden_mem(e: Elem): Value;
 begin
-  return (applied(STORE, e) ? V_SUM : V_INIT);
+  return (applied(STORE, e) | e < seg_cut ? V_SUM : V_INIT);
+end;
+
+-- A load or store of the first pass that trapped or stopped still writes its
+-- committed elements.
+function trimmed_writing(): boolean;
+begin
+  return exists o: Insn do
+    o < NUM_POS & insn[o].live & (insn[o].trapped | insn[o].stopped) & !insn[o].cpl
+  end;
 end;
 
 procedure clear_pending(s: Insn);
@@ -335,10 +365,13 @@ begin
   alu_done[i] := 0;
 end;
 
-procedure reset_run(slots: SlotCount; depth: UndoCount);
+procedure reset_run(slots: SlotCount; depth: UndoCount; with_forms: boolean);
 begin
   window := slots;
   undo_limit := depth;
+  forms := with_forms;
+  fof_vl := NUM_ELEMS;
+  seg_cut := 0;
   for s: Insn do
     issue(s, (s < NUM_POS ? 0 : NUM_ELEMS));
     insn[s].live := s < NUM_POS;
@@ -428,11 +461,13 @@ end;
 
 -- The address pipeline takes memory instructions in program order, one
 -- element per cycle. A fault does not stop it, because the requests of
--- later elements may already be out.
+-- later elements may already be out. A stop ends it at the next segment
+-- boundary, so the segment store translates the rest of segment 0.
 function xlate_insn(): InsnOrNone;
 begin
   for t: Insn do
-    if insn[t].live & !insn[t].stop_req & !insn[t].trapped & !insn[t].stopped
+    if insn[t].live & !insn[t].trapped & !insn[t].stopped
+       & (!insn[t].stop_req | (is_seg(t) & store_elem[t][0] != S_IDLE))
        & exists e: Elem do load_elem[t][e] = L_IDLE | store_elem[t][e] = S_IDLE end then
       return t;
     end;
@@ -498,7 +533,8 @@ end;
 -- ports. Choices that cannot change the next state are left out.
 ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise: boolean; hold: boolean do
   rule "cycle"
-    (bus_error -> beat & stale = 0) & !(fault & miss) & (raise -> !irq & ctl = CTL_RUN & pass = 0)
+    (bus_error -> beat & stale = 0) & !(fault & miss)
+    & (raise -> !irq & ctl = CTL_RUN & (pass = 0 | (forms & trimmed_writing())))
     & (beat -> reads_outstanding()) & ((fault | miss) -> can_translate())
     & (raise -> oldest_uncommitted() != NUM_INSNS) & (hold -> write_wanted()) & !quiet()
   ==>
@@ -746,7 +782,11 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
           done := true;
           if !isundefined(store_data[t][d]) then
             assert all_older_committed(t) "store beat carries an uncommitted element";
-            assert !written[d] "element written twice";
+            assert !written[d] | (is_seg(t) & t >= NUM_POS) "element written twice";
+            assert !exists o: Insn do o < t & (store_elem[o][d] = S_XLATED | store_elem[o][d] = S_COMMIT) end
+              "store beat overtook an older store to its word";
+            cover "restart rewrites a field that the cut segment store sent"
+              is_seg(t) & t >= NUM_POS & written[d];
             mem[d] := store_data[t][d];
             written[d] := true;
             store_elem[t][d] := S_SENT;
@@ -826,6 +866,16 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
             earlier_written := forall d: Elem do d < k -> (load_elem[t][d] = L_DONE | load_elem[t][d] = L_NONE) end;
             if k = NUM_ELEMS then
               insn[t].committed := true;
+            elsif (load_elem[t][k] = L_FAULT | load_elem[t][k] = L_BUSERR) & (earlier_written | !insn[t].entered)
+                  & is_fof(t) & k > 0 then
+              -- The trim commits the elements below k and releases the rest like a trap.
+              cover "fault-only-first load trimmed in the dispatch queue"
+                queued(t);
+              cover "fault-only-first load trimmed by a bus error"
+                load_elem[t][k] = L_BUSERR;
+              insn[t].committed := true;
+              fof_vl := k;
+              release(t, k);
             elsif (load_elem[t][k] = L_FAULT | load_elem[t][k] = L_BUSERR) & (earlier_written | !insn[t].entered) then
               cover "read past the cut point released"
                 exists d: Elem do d > k & load_elem[t][d] = L_WAIT end;
@@ -864,7 +914,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
               cover "store-address entry past the cut point dropped"
                 exists d: Elem do d > k & store_elem[t][d] = S_XLATED end;
               insn[t].trapped := true;
-            elsif insn[t].stop_req then
+            elsif insn[t].stop_req & (!is_seg(t) | k = 0) then
               insn[t].stopped := true;
             end;
             if insn[t].trapped | insn[t].stopped then
@@ -873,6 +923,9 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
               release(t, k);
               squash := true;
               squash_insn := t;
+              if is_seg(t) & k > seg_cut then seg_cut := k; end;
+              cover "segment store cut after field 0 in the dispatch queue"
+                is_seg(t) & k = 1 & queued(t);
             end;
           end;
 
@@ -893,6 +946,8 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
               (insn[t].trapped | insn[t].stopped) & pass = 1
               & exists o: Insn do o < NUM_POS & queued(o) & (before[o].trapped | before[o].stopped) end;
           end;
+          cover "interrupt while a trimmed instruction writes its committed elements"
+            insn[t].stopped & pass = 1 & trimmed_writing();
         end;
       end;
     end;
@@ -990,7 +1045,7 @@ ruleset beat: boolean; bus_error: boolean; fault: boolean; miss: boolean; raise:
       ctl := CTL_RUN;
       for p: Pos do
         if p >= pos(trap_insn) then
-          issue(NUM_POS + p, (p = pos(trap_insn) ? insn[trap_insn].vstart : 0));
+          issue(NUM_POS + p, (p = pos(trap_insn) ? cut_vstart(trap_insn, insn[trap_insn].vstart) : 0));
         end;
       end;
     end;
@@ -1011,7 +1066,7 @@ begin
     assert mem[e] = golden_mem(e) "memory differs from elements 0 to vstart-1";
   end;
   assert buffer_free = BUFFER & stale = 0 "load buffer space lost at the end of the run";
-  reset_run(window, undo_limit);
+  reset_run(window, undo_limit, forms);
 end;
 
 -- A window of two keeps the chained add, the store and the last load in the
@@ -1021,7 +1076,7 @@ end;
 ruleset half: 1..2 do
   startstate
   begin
-    reset_run(half * WINDOW / 2, (half = 1 ? 1 : UNDO_DEPTH));
+    reset_run(half * WINDOW / 2, (half = 1 ? 1 : UNDO_DEPTH), half = 1);
   end;
 end;
 

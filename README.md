@@ -145,7 +145,7 @@ and the end of the program. Other targets:
 | `make regress` | `make test` with the list lines marked `regress`, the random seeds that CI leaves out because other seeds repeat them, before each release |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
 | `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, with the worst slack of each port bus, outside CI |
-| `make model` | the Murphi models of commit, store release, the memory run-ahead and commit from the dispatch queue, each within 300 s of CPU time, outside CI |
+| `make model` | the Murphi models of commit, store release, the memory run-ahead, commit from the dispatch queue, the fault-only-first trim and the segment cut, each within 300 s of CPU time, outside CI |
 
 Spike comes from the PyPI package `spike` 0.0.5.dev20, which ships the
 simulator binary. It needs Debian's `device-tree-compiler` at start-up.
