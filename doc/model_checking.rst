@@ -16,7 +16,7 @@ commit from the dispatch queue: a window with fewer slots than its program,
 memory instructions that translate, read, commit, trap and stop in the
 dispatch queue, a load data buffer reserved before each read, store-address
 entries that hold later reads of the same word, and the restart of the
-program after a trap. One of its two runs makes the last load
+program after a trap. One of its three runs makes the last load
 fault-only-first and the store a segment store, and lets the interrupt
 request rise again while an instruction cut by the first trap still writes
 its committed elements.
@@ -34,13 +34,13 @@ Results
 The figures below come from one run of ``make model``, on a machine whose
 eight cores were shared with other jobs (load average about 20). CPU time is
 the checker alone, and the wall time shows how much of its core it got. The
-whole target took 10 min 44 s of wall time with generation and compilation.
+whole target took 4 min 38 s of wall time with generation and compilation.
 
 ===============  ==========  =======  ===========  ========  =========
 model            state size  states   rules fired  CPU time  wall time
 ===============  ==========  =======  ===========  ========  =========
-pv_messages      228 bits    848,694  3,175,823    40 s      97 s
-pv_pipeline      929 bits    226,055  1,003,511    168 s     499 s
+pv_messages      228 bits    848,694  3,175,823    38 s      40 s
+pv_pipeline      929 bits    269,113  1,195,273    206 s     218 s
 ===============  ==========  =======  ===========  ========  =========
 
 Both models pass every invariant, assertion and cover point, the liveness
@@ -100,7 +100,8 @@ in 4 and 5), with alternating banks:
 - 3: ``vse32 vb``, chained on instruction 2
 - 4: ``vle32 vc`` of the two words that the store writes
 
-In the run with the window of two, instruction 4 is ``vle32ff.v vc`` and
+The window of two runs twice, once with this program and once with other
+forms of instructions 3 and 4. There instruction 4 is ``vle32ff.v vc`` and
 instruction 3 is a segment store of one segment whose two fields are its two
 elements, so that its vstart is 0 wherever it is cut.
 
@@ -172,10 +173,10 @@ runs long or for another unit on the write ports. A choice is not offered
 when it cannot change the next state (a beat with no read outstanding, a
 fault or miss with nothing to translate, a second rise of the interrupt
 request, a hold with nothing to write). The interrupt request rises before
-the first trap, and in the run with the window of two it can rise again in
-the restart while a load or store cut by the first trap has not completed.
-In the run with the window of four the restart sees faults and bus errors
-but no interrupt. The undo log holds one entry with the window of two, so that the
+the first trap, and in the run with the fault-only-first load and the
+segment store it can rise again in the restart while a load or store cut by
+the first trap has not completed. In the other runs the restart sees faults
+and bus errors but no interrupt. The undo log holds one entry with the window of two, so that the
 independent add stalls on it, and three with the window of four, so that the
 chained add and then the store can go ahead of the first load. The ALU
 write-back queue holds two results.
@@ -599,12 +600,12 @@ What the models leave out
   instead of four and seven. In an earlier form of the model with the window
   of two alone, interrupts anywhere in the restart took the state count from
   78,173 to 206,582. The request therefore rises in the restart only in the
-  run with the window of two, and only while a load or store cut by the
-  first trap has not completed.
-- The fault-only-first load and the segment store replace the plain last
-  load and store in the run with the window of two instead of adding a third
-  run, which would take the model past its limit. The plain forms run with
-  the window of four only.
+  run with the fault-only-first load and the segment store, and only while
+  a load or store cut by the first trap has not completed.
+- The fault-only-first load and the segment store run with the window of
+  two only. The run with the window of four holds about 182,000 of the
+  269,113 states, so a run of them with the window of four as well would
+  take the model past its limit.
 - The pipeline model has one fixed program. It has no MUL, FPU or PERM unit,
   no scalar-returning instruction, no v0 mask and no read-port conflicts, and
   the ALU takes one cycle. Long-running units appear only as held write-back

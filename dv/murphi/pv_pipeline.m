@@ -1071,12 +1071,14 @@ end;
 
 -- A window of two keeps the chained add, the store and the last load in the
 -- dispatch queue, and an undo log of one entry stalls the independent add.
--- A window of four lets the store hold its slot and read its data before the
--- first load commits, which needs room for three logged groups.
-ruleset half: 1..2 do
+-- It runs with the plain program and with the fault-only-first load and the
+-- segment store. A window of four lets the store hold its slot and read its
+-- data before the first load commits, which needs room for three logged
+-- groups.
+ruleset run: 0..2 do
   startstate
   begin
-    reset_run(half * WINDOW / 2, (half = 1 ? 1 : UNDO_DEPTH), half = 1);
+    reset_run((run = 2 ? WINDOW : WINDOW / 2), (run = 2 ? UNDO_DEPTH : 1), run = 0);
   end;
 end;
 
