@@ -867,9 +867,10 @@ Weaknesses
        select behind the store-progress lookup of the commit point, which a
        unit timing estimate already puts about 250 ps short on its own.
      - Reasoning by the designer; no synthesis run.
-   * - The commit unit testbench holds the load-returned pulse low, so loads
-       there still commit only at completion. Commit ahead of the last write
-       grant is checked by the top-level lists only.
+   * - The commit unit testbench sends the load-returned pulse only in its
+       ``queue_`` and ``random_queue`` tests. Elsewhere its loads commit only
+       at completion, and commit ahead of the last write grant is left to
+       those tests and the top-level lists.
      - Commit unit testbench.
    * - The chained store figure of the harness counts only write beats into
        the 128 KiB data region, because the exit code dumps the registers

@@ -191,6 +191,7 @@ module tb_commit;
   logic st_prog_done;
   int st_done_cycle;
   int slot_mid_of[SLOTS];
+  logic ld_done_sent[SLOTS];
   logic [TAG_W-1:0] slot_tags[SLOTS];
 
   // DISPATCH QUEUE
@@ -506,6 +507,7 @@ module tb_commit;
     writes_done[s]                    = 0;
     slot_seq[s]                       = mid_seq[m];
     slot_mid_of[s]                    = m;
+    ld_done_sent[s]                   = 1'b0;
     slot_tags[s]                      = mid_uop[m].tag;
     enter_cycle[int'(mid_uop[m].tag)] = cycle;
     start_cycle[s]                    = ra_work[m].mem ? mid_disp_cycle[m] : cycle;
@@ -1084,6 +1086,24 @@ module tb_commit;
     end
     for (int s = 0; s < SLOTS; s++)
       if (live[s] && ra_work[slot_mid_of[s]].stop) stop_seen[s] = 1'b1;
+
+    // load returned, sent ahead of its last writes in the queue tests
+    mctl.ld_done_valid <= 1'b0;
+    if (use_queue) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ra_t r;
+        r = ra_work[slot_mid_of[s]];
+        if (live[s] && !done[s] && plan[s].kind inside {K_LOAD, K_FOF} && !ld_done_sent[s] &&
+            r.ended && r.clean && r.data_back && !r.bus_error && rnd(
+                0, 2
+            ) == 0) begin
+          ld_done_sent[s] = 1'b1;
+          mctl.ld_done_valid <= 1'b1;
+          mctl.ld_done_slot  <= SLOT_W'(s);
+          break;
+        end
+      end
+    end
 
     for (int u = 0; u < NUM_FU; u++) begin
       if (u != int'(FU_ST) && unit_q[u].size() != 0) begin
