@@ -375,22 +375,6 @@ Failing tests
        committed FP instructions and reports its trap only once it has a
        slot, 687 cycles after the faulting response (see Features not
        built). The lines of the same program without the limit pass.
-   * - ``make test-commit``, ``queue_fence`` and the ``random_queue`` seeds 1
-       to 4.
-     - A fence that names an instruction, or comes behind one, that has
-       committed and responded while it still waits in the dispatch queue
-       is acknowledged without waiting for that instruction to complete.
-       The fence waits only for window slots and for uncommitted response
-       queue entries. In ``queue_fence`` a store commits in the queue behind
-       a window of committed 300-cycle instructions, and the ack comes
-       before the store has taken its slot and read its data.
-   * - ``make test-commit``, ``queue_two_trims``.
-     - Two accesses that trapped or stopped in the dispatch queue and are
-       released from the window in the same cycle produce one end event
-       instead of two, because the slot release reports a single late
-       completion. The missing event holds its mark, and four such marks
-       stop every later trap response (seen as a hang in ``random_queue``
-       runs).
 
 Weaknesses
 ----------

@@ -43,12 +43,6 @@ for s in 1 2 3 4; do runs+=("+test=random_queue +seed=$s +cycles=50000"); done
 
 # Failing runs listed in the known issues: reported, not counted against the run
 known=(
-  "+test=queue_two_trims +seed=1"
-  "+test=queue_fence +seed=1"
-  "+test=random_queue +seed=1 +cycles=50000"
-  "+test=random_queue +seed=2 +cycles=50000"
-  "+test=random_queue +seed=3 +cycles=50000"
-  "+test=random_queue +seed=4 +cycles=50000"
 )
 
 is_known() {
