@@ -354,9 +354,17 @@ dispatch queue behind a window of committed instructions:
   takes its slot later already committed and answered, writes those elements
   (load) or reads and sends their data (store) and leaves the window at
   completion without a second response.
-- A fault-only-first load and a segment store still report their fault,
-  trim or stop from their slot. A segment store cut inside a segment needs
-  the squash of the window trap to drop the burst of its cut field.
+- A fault-only-first load whose run-ahead found a translation fault past
+  element 0 (past segment 0) commits there instead, once its reads have all
+  returned without error, and retires as done with vl trimmed to the
+  faulting element or segment. Commit keeps the trimmed vl in a single
+  record until the retirement response, which restores it to dispatch like a
+  trim taken from the window. Dispatch holds behind the load until then, so
+  no second record is needed. A read error of a fault-only-first load is
+  still taken from its slot.
+- A segment store cut inside a segment keeps the burst of its cut field. The
+  packer clears the strobes of the faulting field and of every later one,
+  and the committed mask releases the burst once the store holds its slot.
 
 Nothing needs to be cut at the trap point, because the issue stage drops
 every request of an instruction behind its first fault or stop, up to the
@@ -440,9 +448,8 @@ side run ahead of the window instead of growing it.
   slot. Store elements commit as before once the store is the oldest
   uncommitted instruction.
 - A fault found ahead of the window stays with the instruction's end token.
-  Commit takes it from the dispatch queue for loads other than
-  fault-only-first ones and for stores other than segment stores, and from
-  the window for those two (see Traps, interrupts and the undo log).
+  Commit takes it, or the trim of a fault-only-first load, from the dispatch
+  queue (see Traps, interrupts and the undo log).
 - AW for a store burst goes out once its elements have committed and its
   first beat is packed, so a store that has not read its data never holds
   the W channel.
@@ -877,7 +884,9 @@ element is not element 0. Elements from k on are not written. Requests
 behind a translation fault are not sent, and beats that were already
 requested for later elements are dropped. A fault at element 0 traps as for
 any load. Dispatch holds behind the load until commit has restored the final
-vl.
+vl. The queue status of the load-store unit reports a translation fault past
+element 0 of a fault-only-first load as a trim (``q_trim``), which commit
+takes in the dispatch queue.
 
 vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
 length of ceil(vl / 8) bytes. They are never masked, so they read no mask
@@ -1036,7 +1045,10 @@ trap or stop it releases up to the vstart of the completion. That count is a
 segment index, smaller than the element count of the memory order. The
 completion of a segment store that traps or stops is therefore held until the
 store has been the oldest uncommitted instruction for three cycles, by which
-time every beat below the fault has been released by the live count.
+time every beat below the fault has been released by the live count. A
+segment store that trapped or stopped in the dispatch queue enters its slot
+committed, so its whole store is released and its completion goes out
+without the wait.
 
 An interrupt stops a segment access at a segment boundary. The element path
 stops only at field 0. The contiguous path stops where a request ends on a

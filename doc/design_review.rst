@@ -307,9 +307,8 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - The cut point is the fault in the access's own order, segment-major
        with the fields before the faulting field, wherever the trap is
        taken.
-     - top-level ``cq_seg_fault_queue`` (trap in the queue, also with
-       ``+trap_latency_max=40``) and ``cq_seg_store_page`` (trap from the
-       slot; the queued form is listed in the known issues)
+     - top-level ``cq_seg_fault_queue`` and ``cq_seg_store_page`` (traps
+       in the queue, both also with ``+trap_latency_max=40``)
    * - CQ3
      - A committed vse32 at the dispatch-queue head, behind about 600 cycles
        of committed FP work, sent its AWs at commit and read its data only

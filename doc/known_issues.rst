@@ -33,15 +33,13 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Segment stores and fault-only-first loads that trap or stop in the
+   * - Fault-only-first loads trimmed or trapped by a read error in the
        dispatch queue.
-     - Both commit in the queue when they have no fault, but a fault or stop
-       that run-ahead finds in them is reported once they hold their slot,
-       and so is a trap of any younger instruction. A segment store trimmed
-       in the queue at a field that straddles a page hung in
-       ``cq_seg_store_page``: its stores were kept whole, while the window
-       trap drops the burst of the cut field with the squash. The
-       fault-only-first trim and its vl are reported from the slot only.
+     - A translation fault of a fault-only-first load is taken in the queue,
+       but a read error is taken only once the load holds its slot, as in
+       ``cq_fof_trim_release``. The memory side keeps one read-error flag
+       per memory id and not the element of the failed beat, which the trim
+       needs.
    * - Queued commit in the commit unit testbench.
      - The commit unit testbench enters every instruction into the window in
        the cycle it is dispatched, so the commit and trap paths of queued
@@ -373,12 +371,6 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
-   * - ``make test-directed``, the ``known case cq_seg_store_page`` line with
-       ``+trap_latency_max=40``.
-     - The segment store faults in the dispatch queue behind a window of
-       committed FP instructions and reports its trap only once it has a
-       slot, 687 cycles after the faulting response (see Features not
-       built). The lines of the same program without the limit pass.
 
 Weaknesses
 ----------
@@ -1020,7 +1012,7 @@ Neither script is part of a make target.
    * - The pipeline model has no fault-only-first load and no segment access,
        so the release at a fault-only-first trim and the cut point inside a
        segment are checked only by the top-level tests
-       ``cq_fof_trim_release``, ``cq_seg_fault_queue`` and
+       ``cq_fof_trim_release``, ``cq_fof_queue``, ``cq_seg_fault_queue`` and
        ``cq_seg_store_page``.
      - Review of the pipeline model.
    * - The pipeline model compares registers and memory only when a run

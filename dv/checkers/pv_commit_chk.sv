@@ -72,7 +72,11 @@ module pv_commit_chk
     input logic ld_done_valid,
     input logic [SLOT_W-1:0] ld_done_slot,
     input logic st_prog_done,
-    input logic [SLOTS-1:0] squash_mask
+    input logic [SLOTS-1:0] squash_mask,
+
+    // FAULT-ONLY-FIRST TRIM IN THE DISPATCH QUEUE
+    input logic qtrim_now,
+    input logic qtrim_valid
 );
 
   // RESPONSE HANDSHAKE
@@ -294,6 +298,12 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) pg_cycles < 6'(PROGRESS_BOUND))
   else $error("oldest uncommitted slot ready but neither committed nor trapped");
 
+  // Dispatch holds behind a fault-only-first load, so its trim record is
+  // free whenever another load is trimmed in the queue.
+  a_qtrim_single :
+  assert property (@(posedge clk_i) disable iff (rst_i) qtrim_now |-> !qtrim_valid)
+  else $error("second fault-only-first trim in the dispatch queue before the first retired");
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
@@ -320,6 +330,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .ld_done_slot(mctl.ld_done_slot),
     .st_prog_done(mctl.st_prog_done),
     .squash_mask(ctl.squash_mask),
+    .qtrim_now(qtrim_now),
+    .qtrim_valid(qtrim_valid),
     .clk_i(clk_i),
     .rst_i(rst_i),
     .rsp_valid_o(rsp_valid_o),

@@ -220,7 +220,7 @@ module pv_commit
       .rq_insn_i          (rq_insn),
       .irq_i              (irq_req_i),
       .q_started_i        (mctl.q_started),
-      .q_done_i           (q_ready && mctl.q_clean),
+      .q_done_i           (q_ready && (mctl.q_clean || mctl.q_trim)),
       .q_trap_i           (q_ready && mctl.q_fault),
       .q_stop_i           (q_ready && mctl.q_stop),
       .q_cause_i          (mctl.q_cause),
@@ -306,6 +306,40 @@ module pv_commit
     end
   end
 
+  // FAULT-ONLY-FIRST TRIM IN THE DISPATCH QUEUE
+  // A fault-only-first load trimmed in the queue commits there and retires
+  // with the trimmed vl from this record. Dispatch holds behind the load until
+  // that retirement, so one record is enough.
+  logic                          qtrim_valid;
+  logic [    RQ_W-1:0]           qtrim_index;
+  logic [    VL_W-1:0]           qtrim_vl;
+  logic                          qtrim_now;
+  logic                          qtrim_head;
+  logic [RQ_DEPTH-1:0]           rsp_vset;
+  logic [RQ_DEPTH-1:0][VL_W-1:0] rsp_vl;
+
+  assign qtrim_now = (state == ST_RUN) && uc_live && rq_load[event_index] &&
+      rq_slotted[event_index] && !rq_windowed[event_index] && !rq_illegal[event_index] &&
+      q_ready && mctl.q_trim;
+  assign qtrim_head = qtrim_valid && rq_head == qtrim_index;
+
+  always_ff @(posedge clk_i) begin
+    if (qtrim_now) begin
+      qtrim_index <= event_index;
+      qtrim_vl    <= VL_W'(mctl.q_vstart);
+    end
+  end
+
+  // The response takes the trimmed vl like the new vl of a vsetvl
+  always_comb begin
+    rsp_vset = rq_vset;
+    rsp_vl   = rq_vl;
+    if (qtrim_valid) begin
+      rsp_vset[qtrim_index] = 1'b1;
+      rsp_vl[qtrim_index]   = qtrim_vl;
+    end
+  end
+
   // RESPONSES
   logic              retire_load;
   logic              trap_load;
@@ -359,12 +393,12 @@ module pv_commit
       .rq_early_i(rq_early),
       .rq_committed_i(rq_committed),
       .rq_slotted_i(rq_windowed),
-      .rq_vset_i(rq_vset),
+      .rq_vset_i(rsp_vset),
       .rq_csr_i(rq_csr),
       .rq_slot_i(rq_slot),
       .rq_tag_i(rq_tag),
       .rq_result_i(rq_result),
-      .rq_vl_i(rq_vl),
+      .rq_vl_i(rsp_vl),
       .slot_trim_i(slot_trim),
       .slot_scalar_ret_i(slot_scalar_ret),
       .slot_vstart_i(slot_vstart),
@@ -386,6 +420,17 @@ module pv_commit
       .retire_trim_o(retire_trim),
       .retire_vstart_o(retire_vstart)
   );
+
+  // The record is left when the load retires
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      qtrim_valid <= 1'b0;
+    end else if (qtrim_now) begin
+      qtrim_valid <= 1'b1;
+    end else if (retire_load && qtrim_head) begin
+      qtrim_valid <= 1'b0;
+    end
+  end
 
   // SLOT STATE AND RELEASE
   logic [SLOTS-1:0] release_now;  // by slot
@@ -640,8 +685,8 @@ module pv_commit
       .retire_vtype_i  (rq_vtype[head_index]),
       .retire_vl_i     (rq_vl[head_index]),
       .retire_vstart_i (retire_vstart),
-      .retire_trim_i   (retire_trim),
-      .trim_vl_i       (VL_W'(slot_vstart[head_slot])),
+      .retire_trim_i   (retire_trim || qtrim_head),
+      .trim_vl_i       (qtrim_head ? qtrim_vl : VL_W'(slot_vstart[head_slot])),
       .vxsat_set_i     (vxsat_set),
       .trap_load_i     (trap_load),
       .trap_vstart_i   (trap_vstart_final),

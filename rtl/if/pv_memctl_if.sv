@@ -23,16 +23,17 @@ interface pv_memctl_if;
 
   // QUEUED ACCESS (memory path, for q_mid from commit)
   // The load's or store's requests have all been issued (q_end), either in
-  // full (q_clean) or up to a fault at q_vstart that the dispatch queue may
-  // report (q_fault). Fault-only-first loads and segment stores never set
-  // q_fault or q_stop. q_started is set once the address pipeline has taken
-  // the access. rd_open and rd_fail are per memory id: a read burst still
+  // full (q_clean), up to a fault at q_vstart that the dispatch queue may
+  // report (q_fault), or up to a fault that trims the vl of a fault-only-first
+  // load to q_vstart (q_trim). q_started is set once the address pipeline has
+  // taken the access. rd_open and rd_fail are per memory id: a read burst still
   // awaits its last beat, and a read beat has returned with an error.
   logic [   MID_W-1:0] q_mid;
   logic                q_started;
   logic                q_end;
   logic                q_clean;
   logic                q_fault;
+  logic                q_trim;
   logic                q_stop;  // ended by an interrupt stop at q_vstart
   logic [         5:0] q_cause;
   logic [    VA_W-1:0] q_tval;
@@ -70,6 +71,7 @@ interface pv_memctl_if;
       output q_end,
       output q_clean,
       output q_fault,
+      output q_trim,
       output q_stop,
       output q_cause,
       output q_tval,
@@ -107,6 +109,7 @@ interface pv_memctl_if;
       input q_end,
       input q_clean,
       input q_fault,
+      input q_trim,
       input q_stop,
       input q_cause,
       input q_tval,

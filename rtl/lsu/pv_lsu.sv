@@ -32,6 +32,7 @@ module pv_lsu
   // Memory ids
   logic [MIDS-1:0] mid_live;  // holds a window slot
   logic [MIDS-1:0] mid_dead;  // squashed this cycle
+  logic [MIDS-1:0] mid_committed;  // holds a committed slot
   logic [MID_W-1:0] stop_mid;
   logic [MID_W-1:0] uc_mid;
 
@@ -182,6 +183,12 @@ module pv_lsu
   assign mid_dead = ctl.squash_valid ? ctl.squash_mids : '0;
   assign stop_mid = ctl.stop_mid;
   assign uc_mid   = slot_mid(ctl.oldest_uc_slot, ctl.head_ptr);
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mid_committed[m] = mid_live[m] && ctl.committed[m%SLOTS];
+    end
+  end
 
   // ENTRY QUEUE
   // Every memory instruction is entered at dispatch, in program order, and
@@ -455,6 +462,7 @@ module pv_lsu
       .q_end_o        (mctl.q_end),
       .q_clean_o      (mctl.q_clean),
       .q_fault_o      (mctl.q_fault),
+      .q_trim_o       (mctl.q_trim),
       .q_stop_o       (mctl.q_stop),
       .q_cause_o      (mctl.q_cause),
       .q_tval_o       (mctl.q_tval),
@@ -606,6 +614,7 @@ module pv_lsu
       .head_ptr_i     (ctl.head_ptr),
       .uc_valid_i     (ctl.oldest_uc_valid),
       .uc_mid_i       (uc_mid),
+      .committed_i    (mid_committed),
       .disp_valid_i   (disp_fire),
       .disp_mid_i     (mdisp.mid),
       .disp_seg_i     (disp_seg),

@@ -10,6 +10,7 @@ module pv_lsu_seg_st
     input logic [MID_W-1:0] head_ptr_i,
     input logic             uc_valid_i,      // oldest uncommitted instruction
     input logic [MID_W-1:0] uc_mid_i,
+    input logic [ MIDS-1:0] committed_i,     // holds a committed window slot
 
     // CONTEXT AT DISPATCH
     input logic             disp_valid_i,
@@ -308,7 +309,9 @@ module pv_lsu_seg_st
   // stop, and that count is in fields here. The completion of a segment store
   // that traps or stops is therefore held until the store has been the oldest
   // uncommitted instruction for a few cycles, so that every beat below the
-  // faulting field is released before the count becomes a segment index.
+  // faulting field is released before the count becomes a segment index. A
+  // store that trapped or stopped in the dispatch queue enters its slot
+  // committed, which releases all its beats, so it is not held.
   assign cpl_in_mid  = slot_mid(cpl_in.cpl.slot, head_ptr_i);
   assign cpl_in_hold = ctx_seg[cpl_in_mid];
   assign end_kill    = squash_valid_i && end_state != END_IDLE && squash_mask_i[cq_mid];
@@ -345,9 +348,11 @@ module pv_lsu_seg_st
           if (cq_head.trap || cq_head.stopped) end_state <= END_OLDEST;
           else end_state <= END_SEND;
         end
-        END_OLDEST: if (end_settle == 2'(SETTLE - 1)) end_state <= END_SEND;
+        END_OLDEST: begin
+          if (end_settle == 2'(SETTLE - 1) || committed_i[cq_mid]) end_state <= END_SEND;
+        end
         END_SEND: if (cq_pop) end_state <= END_IDLE;
-        default: end_state <= END_IDLE;
+        default:  end_state <= END_IDLE;
       endcase
     end
   end

@@ -37,6 +37,7 @@ module pv_lsu_status
     output logic              q_end_o,
     output logic              q_clean_o,
     output logic              q_fault_o,
+    output logic              q_trim_o,
     output logic              q_stop_o,
     output logic [       5:0] q_cause_o,
     output logic [  VA_W-1:0] q_tval_o,
@@ -175,7 +176,7 @@ module pv_lsu_status
   logic [MIDS-1:0] ld_clean;
   logic [MIDS-1:0] ld_fault;
   logic [MIDS-1:0] ld_stopped;
-  logic [MIDS-1:0] ld_queue_cut;  // may trap or stop from the dispatch queue
+  logic [MIDS-1:0] ld_ff;
   logic [MIDS-1:0] ld_seg;
   logic [MIDS-1:0][3:0] ld_fields;
   logic [MIDS-1:0][5:0] ld_cause;
@@ -209,9 +210,7 @@ module pv_lsu_status
       plain_o[entry_i.mid] <= entry_i.nf == '0 &&
           !(entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF);
       ld_seg[entry_i.mid] <= entry_seg;
-      // Fault-only-first loads and segment stores are cut only from their slot
-      ld_queue_cut[entry_i.mid] <= entry_i.store ? !entry_seg :
-          !(entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF);
+      ld_ff[entry_i.mid] <= !entry_i.store && entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF;
       ld_fields[entry_i.mid] <= {1'b0, entry_i.nf} + 4'd1;
     end
     if (ld_end_push) begin
@@ -227,14 +226,19 @@ module pv_lsu_status
     end
   end
 
+  // A fault-only-first load trims vl at a fault past its first element or
+  // segment, unless the fault is poison.
+  assign q_trim_o = ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
+      ld_cause[q_mid_i] != CAUSE_HW_ERROR;
+
   assign q_started_o = ld_started[q_mid_i];
-  assign q_end_o     = ld_end[q_mid_i];
-  assign q_clean_o   = ld_clean[q_mid_i];
-  assign q_fault_o   = ld_fault[q_mid_i] && ld_queue_cut[q_mid_i];
-  assign q_stop_o    = ld_stopped[q_mid_i] && ld_queue_cut[q_mid_i];
-  assign q_cause_o   = ld_cause[q_mid_i];
-  assign q_tval_o    = ld_tval[q_mid_i];
-  assign q_vstart_o  = ELEM_W'(ld_limit[q_mid_i]);
+  assign q_end_o = ld_end[q_mid_i];
+  assign q_clean_o = ld_clean[q_mid_i];
+  assign q_fault_o = ld_fault[q_mid_i] && !q_trim_o;
+  assign q_stop_o = ld_stopped[q_mid_i];
+  assign q_cause_o = ld_cause[q_mid_i];
+  assign q_tval_o = ld_tval[q_mid_i];
+  assign q_vstart_o = ELEM_W'(ld_limit[q_mid_i]);
 
   logic unused_fields;
   assign unused_fields = ^{entry_i, walk_i};

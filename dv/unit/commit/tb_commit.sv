@@ -570,6 +570,7 @@ module tb_commit;
       mctl.q_end         <= 1'b0;
       mctl.q_clean       <= 1'b0;
       mctl.q_fault       <= 1'b0;
+      mctl.q_trim        <= 1'b0;
       mctl.q_stop        <= 1'b0;
       mctl.q_cause       <= '0;
       mctl.q_tval        <= '0;
