@@ -1012,7 +1012,7 @@ Neither script is part of a make target.
    * - The pipeline model has no fault-only-first load and no segment access,
        so the release at a fault-only-first trim and the cut point inside a
        segment are checked only by the top-level tests
-       ``cq_fof_trim_release``, ``cq_fof_queue``, ``cq_seg_fault_queue`` and
+       ``cq_fof_trim_release``, ``cq_fof_queue_trim``, ``cq_seg_fault_queue`` and
        ``cq_seg_store_page``.
      - Review of the pipeline model.
    * - The pipeline model compares registers and memory only when a run
