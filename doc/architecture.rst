@@ -392,10 +392,10 @@ element-group boundary. A load or store stops issuing requests and waits for
 those already issued. Address generation ends at its next request, and the
 issue stage ends the access at the first request whose translation arrives
 while the stop is asked, provided that request starts on an element boundary
-and the access is neither a segment nor a fault-only-first access. That
-request and the ones behind it are dropped like those behind a fault, so a
-stop waits for a TLB miss only as long as the miss itself. The
-access then completes as if it had trapped at the first element not
+and the access is not a segment access. That request and the ones behind it
+are dropped like those behind a fault, so a stop waits for a TLB miss only as
+long as the miss itself. A fault-only-first load stopped there keeps its vl.
+The access then completes as if it had trapped at the first element not
 completed, with status interrupted. A load or store whose requests have all
 been issued runs to completion, and the stop moves on to the next
 instruction. Scalar-returning instructions are never stopped once they hold

@@ -77,7 +77,9 @@ Targets
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
-       9 cycles.
+       9 cycles. The segment stores of ``cq_seg_store_page`` and the
+       fault-only-first load of ``cq_fof_queue_trim``, which trap in the
+       dispatch queue, report within 17 cycles in the same target.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -582,7 +584,9 @@ Weaknesses
      - Segment design.
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
-       run to its end before the interrupt is taken. The completion of a
+       run to its end before the interrupt is taken. A segment access whose
+       requests have all been generated is not stopped while one of them
+       waits for a TLB miss, in the dispatch queue or in its slot. The completion of a
        segment store that traps or stops is held until the store has been the
        oldest uncommitted instruction for three cycles, which adds those
        cycles to its trap report.

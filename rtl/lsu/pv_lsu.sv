@@ -165,7 +165,7 @@ module pv_lsu
   pv_cpl_if cpl_st_fields ();
 
   // Queued access status
-  logic [MIDS-1:0] ld_plain;  // neither fault-only-first nor segment
+  logic [MIDS-1:0] ld_stop_cut;  // a stop may end it at any element
 
   // Logs
   logic sp_err_valid;
@@ -396,7 +396,7 @@ module pv_lsu
       .squash_mask_i  (mid_dead),
       .stop_valid_i   (ctl.stop_valid),
       .stop_mid_i     (stop_mid),
-      .plain_i        (ld_plain),
+      .stop_cut_i     (ld_stop_cut),
       .tq_valid_i     (!tq_empty),
       .tq_dead_i      (tq_dead),
       .tq_head_i      (tq_head),
@@ -456,7 +456,7 @@ module pv_lsu
       .st_prog_slot_o (mctl.st_prog_slot),
       .st_prog_count_o(mctl.st_prog_count),
       .st_prog_done_o (mctl.st_prog_done),
-      .plain_o        (ld_plain),
+      .stop_cut_o     (ld_stop_cut),
       .q_mid_i        (mctl.q_mid),
       .q_started_o    (mctl.q_started),
       .q_end_o        (mctl.q_end),

@@ -10,7 +10,7 @@ module pv_lsu_issue
     // INTERRUPT STOP
     input logic             stop_valid_i,
     input logic [MID_W-1:0] stop_mid_i,
-    input logic [ MIDS-1:0] plain_i,       // neither segment nor fault-only-first
+    input logic [ MIDS-1:0] stop_cut_i,    // a stop may end it at any element
 
     // TRANSLATION QUEUE HEAD
     input  logic      tq_valid_i,
@@ -115,7 +115,7 @@ module pv_lsu_issue
       s3_stop_q <= 1'b0;
     end else if (s3_load) begin
       s3_stop_q <= !tq_head_i.is_end && tq_whole && stop_valid_i &&
-          stop_mid_i == tq_head_i.mid && plain_i[tq_head_i.mid];
+          stop_mid_i == tq_head_i.mid && stop_cut_i[tq_head_i.mid];
     end
   end
 

@@ -31,7 +31,7 @@ module pv_lsu_status
     output logic                        st_prog_done_o,
 
     // QUEUED ACCESS
-    output logic [  MIDS-1:0] plain_o,      // neither fault-only-first nor segment
+    output logic [  MIDS-1:0] stop_cut_o,   // a stop may end it at any element
     input  logic [ MID_W-1:0] q_mid_i,
     output logic              q_started_o,
     output logic              q_end_o,
@@ -207,8 +207,7 @@ module pv_lsu_status
 
   always_ff @(posedge clk_i) begin
     if (accept_i) begin
-      plain_o[entry_i.mid] <= entry_i.nf == '0 &&
-          !(entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF);
+      stop_cut_o[entry_i.mid] <= entry_i.nf == '0;
       ld_seg[entry_i.mid] <= entry_seg;
       ld_ff[entry_i.mid] <= !entry_i.store && entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF;
       ld_fields[entry_i.mid] <= {1'b0, entry_i.nf} + 4'd1;
