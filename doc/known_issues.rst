@@ -585,11 +585,11 @@ Weaknesses
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
        run to its end before the interrupt is taken. A segment access whose
-       requests have all been generated is not stopped while one of them
-       waits for a TLB miss, in the dispatch queue or in its slot. The completion of a
-       segment store that traps or stops is held until the store has been the
-       oldest uncommitted instruction for three cycles, which adds those
-       cycles to its trap report.
+       requests have all been generated is not stopped while one of them waits
+       for a TLB miss, in the dispatch queue or in its slot. The completion of
+       a segment store that traps or stops in its slot is held until the
+       store has been the oldest uncommitted instruction for three cycles,
+       which adds those cycles to its trap report.
      - Segment design.
    * - The permute network still does a whole step in one cycle, now behind
        the unit's operand register. Alone it meets 2.5 ns with 494 ps of
@@ -1016,8 +1016,8 @@ Neither script is part of a make target.
    * - The pipeline model has no fault-only-first load and no segment access,
        so the release at a fault-only-first trim and the cut point inside a
        segment are checked only by the top-level tests
-       ``cq_fof_trim_release``, ``cq_fof_queue_trim``, ``cq_seg_fault_queue`` and
-       ``cq_seg_store_page``.
+       ``cq_fof_trim_release``, ``cq_fof_queue_trim``,
+       ``cq_seg_fault_queue`` and ``cq_seg_store_page``.
      - Review of the pipeline model.
    * - The pipeline model compares registers and memory only when a run
        ends. An add that is stopped before it starts but still executes is
