@@ -33,15 +33,13 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Segment stores and fault-only-first loads that trap or stop in the
+   * - Fault-only-first loads trimmed or trapped by a read error in the
        dispatch queue.
-     - Both commit in the queue when they have no fault, but a fault or stop
-       that run-ahead finds in them is reported once they hold their slot,
-       and so is a trap of any younger instruction. A segment store trimmed
-       in the queue at a field that straddles a page hung in
-       ``cq_seg_store_page``: its stores were kept whole, while the window
-       trap drops the burst of the cut field with the squash. The
-       fault-only-first trim and its vl are reported from the slot only.
+     - A translation fault of a fault-only-first load is taken in the queue,
+       but a read error is taken only once the load holds its slot, as in
+       ``cq_fof_trim_release``. The memory side keeps one read-error flag
+       per memory id and not the element of the failed beat, which the trim
+       needs.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -75,7 +73,9 @@ Targets
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
-       9 cycles.
+       9 cycles. The segment stores of ``cq_seg_store_page`` and the
+       fault-only-first load of ``cq_fof_queue_trim``, which trap in the
+       dispatch queue, report within 17 cycles in the same target.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -369,12 +369,6 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
-   * - ``make test-directed``, the ``known case cq_seg_store_page`` line with
-       ``+trap_latency_max=40``.
-     - The segment store faults in the dispatch queue behind a window of
-       committed FP instructions and reports its trap only once it has a
-       slot, 687 cycles after the faulting response (see Features not
-       built). The lines of the same program without the limit pass.
 
 Weaknesses
 ----------
@@ -586,10 +580,12 @@ Weaknesses
      - Segment design.
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
-       run to its end before the interrupt is taken. The completion of a
-       segment store that traps or stops is held until the store has been the
-       oldest uncommitted instruction for three cycles, which adds those
-       cycles to its trap report.
+       run to its end before the interrupt is taken. A segment access whose
+       requests have all been generated is not stopped while one of them waits
+       for a TLB miss, in the dispatch queue or in its slot. The completion of
+       a segment store that traps or stops in its slot is held until the
+       store has been the oldest uncommitted instruction for three cycles,
+       which adds those cycles to its trap report.
      - Segment design.
    * - The permute network still does a whole step in one cycle, now behind
        the unit's operand register. Alone it meets 2.5 ns with 494 ps of
@@ -1012,8 +1008,8 @@ Neither script is part of a make target.
    * - The pipeline model has no fault-only-first load and no segment access,
        so the release at a fault-only-first trim and the cut point inside a
        segment are checked only by the top-level tests
-       ``cq_fof_trim_release``, ``cq_seg_fault_queue`` and
-       ``cq_seg_store_page``.
+       ``cq_fof_trim_release``, ``cq_fof_queue_trim``,
+       ``cq_seg_fault_queue`` and ``cq_seg_store_page``.
      - Review of the pipeline model.
    * - The pipeline model compares registers and memory only when a run
        ends. An add that is stopped before it starts but still executes is

@@ -90,7 +90,11 @@ module pv_commit_chk
     // EVENT AT A QUEUED INSTRUCTION
     input logic event_now,
     input logic event_queued,
-    input logic event_in_queue
+    input logic event_in_queue,
+
+    // FAULT-ONLY-FIRST TRIM IN THE DISPATCH QUEUE
+    input logic qtrim_now,
+    input logic qtrim_valid
 );
 
   // RESPONSE HANDSHAKE
@@ -368,6 +372,12 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) pg_cycles < 6'(PROGRESS_BOUND))
   else $error("oldest uncommitted slot ready but neither committed nor trapped");
 
+  // Dispatch holds behind a fault-only-first load, so its trim record is
+  // free whenever another load is trimmed in the queue.
+  a_qtrim_single :
+  assert property (@(posedge clk_i) disable iff (rst_i) qtrim_now |-> !qtrim_valid)
+  else $error("second fault-only-first trim in the dispatch queue before the first retired");
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
@@ -406,6 +416,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .event_now(event_now),
     .event_queued(event_queued),
     .event_in_queue(event_in_queue),
+    .qtrim_now(qtrim_now),
+    .qtrim_valid(qtrim_valid),
     .clk_i(clk_i),
     .rst_i(rst_i),
     .rsp_valid_o(rsp_valid_o),
