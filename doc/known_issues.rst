@@ -84,7 +84,7 @@ Targets
        full of committed instructions that still run and an arithmetic
        instruction queued.
      - Met. ``ra_irq_committed_window`` in ``make test-directed`` answers
-       within 10 to 14 cycles on its three lines. ``ra_irq_window_latency``
+       within 10 to 15 cycles on its three lines. ``ra_irq_window_latency``
        still misses on its line with a fixed read latency of 60 cycles (see
        Failing tests).
    * - Line and branch coverage of 90 % in each build, with every cover

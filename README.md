@@ -157,9 +157,9 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 |---|---|---|---|
 | trap report after a faulting translation response, first element | at most 40 cycles | 15 cycles | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 7 cycles | `make test-top` (trap_latency_fdiv) |
-| trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 20 cycles | `make test-directed` (trap_latency_page) |
+| trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 19 cycles | `make test-directed` (trap_latency_page) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
-| interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 14 cycles | `make test-directed` (ra_irq_committed_window) |
+| interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
 | the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 96 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
