@@ -90,7 +90,8 @@ module pv_commit_chk
     // EVENT AT A QUEUED INSTRUCTION
     input logic event_now,
     input logic event_queued,
-    input logic event_in_queue
+    input logic event_in_queue,
+    input logic squash_now
 );
 
   // RESPONSE HANDSHAKE
@@ -234,6 +235,10 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       event_in_queue == (event_now && event_queued))
   else $error("queued event %0d, event %0d queued %0d", event_in_queue, event_now, event_queued);
+
+  a_squash_sent :
+  assert property (@(posedge clk_i) disable iff (rst_i) squash_valid == squash_now)
+  else $error("squash broadcast %0d, trap sequence %0d", squash_valid, squash_now);
 
   // PROGRAM ORDER AND ONE RESPONSE PER TAG
   // Retirement responses follow dispatch order. A trap or interrupt removes
@@ -406,6 +411,7 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .event_now(event_now),
     .event_queued(event_queued),
     .event_in_queue(event_in_queue),
+    .squash_now(squash_now),
     .clk_i(clk_i),
     .rst_i(rst_i),
     .rsp_valid_o(rsp_valid_o),

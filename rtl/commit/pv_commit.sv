@@ -269,9 +269,17 @@ module pv_commit
 
   // SQUASH
   logic             squash_now;
+  logic             squash_sent;  // the same pulse from a register of its own
   logic [SLOTS-1:0] squash_mask;
 
   assign squash_now  = (state == ST_SQUASH) && trap_slotted;
+
+  // The broadcast gates the read requests of every unit, so it leaves a
+  // register with no fanout inside the commit unit.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) squash_sent <= 1'b0;
+    else squash_sent <= event_now && event_slotted;
+  end
   assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
 
   // A trap in the dispatch queue finds every slot committed, so it removes
@@ -671,12 +679,12 @@ module pv_commit
   assign ctl.oldest_uc_valid = uc_valid;
   assign ctl.oldest_uc_slot = uc_slot;
   assign ctl.committed = slot_valid & slot_committed;
-  assign ctl.squash_valid = squash_now;
+  assign ctl.squash_valid = squash_sent;
   assign ctl.squash_slot = trap_slot;
-  assign ctl.squash_mask = squash_now ? squash_mask : '0;
+  assign ctl.squash_mask = squash_sent ? squash_mask : '0;
   assign ctl.squash_queued = trap_queued;
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
-  assign ctl.squash_mids = squash_now ? squash_mids : '0;
+  assign ctl.squash_mids = squash_sent ? squash_mids : '0;
   assign ctl.enter_hold = (state != ST_RUN) || event_in_queue;
   // A load or store at the commit point that still waits in the dispatch
   // queue behind a window of committed instructions is stopped in its

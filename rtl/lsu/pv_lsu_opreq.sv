@@ -231,16 +231,20 @@ module pv_lsu_opreq
   // STORE PORT
   // Store data reads belong to an older or the same store, so their register
   // is presented first. A younger mask or index read that waits in its own
-  // register can then never hold back the data of an older store.
-  assign op_st.req_valid     = req_sd.req_valid || req_sc.req_valid;
-  assign op_st.req_slot      = req_sd.req_valid ? req_sd.req_slot : req_sc.req_slot;
-  assign op_st.req_en        = req_sd.req_valid ? req_sd.req_en : req_sc.req_en;
-  assign op_st.req_grp       = req_sd.req_valid ? req_sd.req_grp : req_sc.req_grp;
-  assign op_st.req_last      = req_sd.req_valid ? req_sd.req_last : req_sc.req_last;
-  assign op_st.req_mask_en   = req_sd.req_valid ? req_sd.req_mask_en : req_sc.req_mask_en;
+  // register can then never hold back the data of an older store. The select
+  // is the held bit alone, which keeps the squash out of the request fields
+  // in front of the read grant. A squashed data read therefore hides the
+  // other register for its one cycle, which holds a read of the same or a
+  // younger store and is squashed with it.
+  assign op_st.req_valid     = held[SD] ? req_sd.req_valid : req_sc.req_valid;
+  assign op_st.req_slot      = held[SD] ? req_sd.req_slot : req_sc.req_slot;
+  assign op_st.req_en        = held[SD] ? req_sd.req_en : req_sc.req_en;
+  assign op_st.req_grp       = held[SD] ? req_sd.req_grp : req_sc.req_grp;
+  assign op_st.req_last      = held[SD] ? req_sd.req_last : req_sc.req_last;
+  assign op_st.req_mask_en   = held[SD] ? req_sd.req_mask_en : req_sc.req_mask_en;
   assign op_st.req_mask_elem = req_sc.req_mask_elem;
-  assign req_sd.req_grant    = op_st.req_grant && req_sd.req_valid;
-  assign req_sc.req_grant    = op_st.req_grant && !req_sd.req_valid;
+  assign req_sd.req_grant    = op_st.req_grant && held[SD];
+  assign req_sc.req_grant    = op_st.req_grant && !held[SD];
 
   // ================================================================
   // READS IN FLIGHT
