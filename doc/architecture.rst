@@ -344,7 +344,8 @@ decides from it whether a write needs an undo entry.
 
 The memory ids that a squash removes are worked out at the commit point in
 every cycle while no trap is being taken, and frozen when the event is
-taken, so the squash sends them from a register as well. An id dispatched in
+taken, so the squash sends them from a register as well, with a pulse
+register loaded from the event itself. An id dispatched in
 the event cycle is younger than the trap and is added. An instruction that
 enters its slot in the event cycle is counted there as queued, and is
 removed either way. Window entry is held in the cycle of an event at a
@@ -1293,7 +1294,8 @@ module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
 the multiply and divide unit, the permute unit, the sequencer, the commit
-unit, the issue unit and the translation unit. Every module below meets 2,500 ps alone.
+unit, the issue unit, the translation unit and the load-store unit. Every
+module below meets 2,500 ps alone.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1315,6 +1317,7 @@ pv_fpu_lane           59,620    717               none
 pv_fpu_result         4,598     1,918             572
 pv_issue_flat         8,760     1,414             341
 pv_issue_legal        757       1,637             863
+pv_lsu_flat           288,557   80                1,402
 pv_lsu_index          8,467     1,345             78
 pv_lsu_status         11,548    1,304             463
 pv_mul_flat           207,240   525               293
@@ -1360,9 +1363,10 @@ the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
 The row of ``pv_commit_flat`` was measured on the RTL of commit 840b900,
-with the oldest uncommitted slot registered, and the row of
-``pv_lsu_status`` on that of commit c07ddf6, which is the same for that
-module. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
+with the oldest uncommitted slot registered, and the rows of
+``pv_lsu_flat`` and ``pv_lsu_status`` on the load-store unit of commit
+c07ddf6. The whole load-store unit took 54 minutes alone on a loaded
+machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
 ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
 wrappers added since, which change no RTL. The row of ``pv_commit_scan``
 comes from earlier RTL, in which the scan still formed the oldest
@@ -1381,7 +1385,11 @@ longest port-to-port path runs from the window tail pointer to
 ``stop_valid`` (904 ps). On commit c07ddf6 the worst slack was 959 ps and
 the longest port-to-port path ran from the window tail pointer to
 ``enter_hold`` (933 ps). On commit 7809280, which registered the commit
-point without the later change of the fence, the worst slack was 925 ps. The undo log's free
+point without the later change of the fence, the worst slack was 925 ps.
+The load-store unit's worst path runs from the load queue's read pointer
+into the load write-back queue (80 ps of slack), and its longest
+port-to-port path from ``squash_valid`` to the store data on the memory
+port (1,402 ps). The undo log's free
 count leaves a register 98 ps after the clock, so the failing path of the
 latest full run from the FP divider into that count no longer exists.
 
@@ -1444,20 +1452,54 @@ clock, where the commit scan used to send it out at about 1,100 ps. The
 inputs that decide a commit lost up to 150 ps, because the next commit
 point is formed behind the commit pulses. Load write-back sends its report
 that a load's data has returned (``ld_done_*``) from a register, so 989 ps
-are ample. The
-squashed ids no longer depend on the sequencer's dispatch-queue tail, which
-the sequencer forms with an adder from its window tail and its queue count.
+are ample. The squashed ids no longer depend on the sequencer's
+dispatch-queue tail, which the sequencer forms with an adder from its
+window tail and its queue count.
+
+These are the load-store unit's budgets at the ports that carry the commit
+point, the squash and its requests (``make synth-unit UNIT=pv_lsu_flat`` on
+the load-store unit of commit c07ddf6):
+
+=======================  ========  ===========
+port                     side      slack (ps)
+=======================  ========  ===========
+``head_ptr``             input     629
+``tail_ptr``             input     652
+``squash_valid``         input     760
+``squash_mids``          input     807
+``oldest_uc_slot``       input     1,818
+``st_prog_count``        output    1,870
+``op_ld.req_valid``      output    2,010
+``op_st.req_slot``       output    1,931
+``op_st.req_grp``        output    1,930
+``op_st.req_valid``      output    1,953
+``wb_ld.valid``          output    1,309
+``wb_ld.grp``            output    1,554
+=======================  ========  ===========
+
+The squash gates the load-store unit's read requests. Its store read port
+selected between its data register and its mask and index register by the
+data register's valid, which includes the squash, so the request fields
+left 570 ps after the squash. The sequencer needs the request slot by
+634 ps, and the commit unit sent the squash out about 330 ps after the
+clock, so this path was expected to miss by about 260 ps before wiring. The
+port now selects by the data register's held bit (commit 325b968), which
+leaves only the valid behind the squash, and the commit unit sends the
+squash from a register of its own. The load port's valid leaves 490 ps
+after the squash, within the sequencer's 997 ps. The load's write request
+leaves 1,191 ps after the clock, from the segment drain state, where the
+sequencer needs it by 1,139 ps (see the known issues).
 
 The store progress used to close a loop through the load-store unit, which
 looks up the progress of the oldest uncommitted store by its memory id.
 With the slot sent out at about 1,100 ps and the progress needed back by
 1,137 ps, the path was expected to fail by about 250 ps before wiring. The
 loop is now cut at the registered slot. The load-store unit forms the id
-from the slot and the head pointer with a small adder, and
-``pv_lsu_status`` takes 463 ps from that id to ``st_prog_count`` and 424 ps
-to ``st_prog_valid``. The progress therefore arrives at about 700 ps
-against a budget of 991 ps, and the path is expected to meet with about
-250 ps before wiring. The sequencer's write check, which needs the slot by
+from the slot and the head pointer and looks up the progress, which takes
+at most 630 ps from those two to ``st_prog_count`` in the whole unit alone
+and 463 ps from the id in ``pv_lsu_status``. The progress therefore arrives at
+about 740 ps against a budget of 991 ps, and the path is expected to meet
+with about 250 ps before wiring. The sequencer's write check, which needs the slot by
 1,038 ps, now has about 930 ps to spare.
 
 The paths that cross modules were estimated from these figures, on the RTL
@@ -1520,11 +1562,15 @@ These changes were made for timing, and none of them changes a latency:
   of its own, loaded on every push and pop, so the stack read no longer
   sits in front of the adder. Its worst path now runs from the engine's
   state through the operand selection into stage 1 of the adder.
-- The commit unit sends the oldest uncommitted slot and the memory ids of a
-  squash from registers, and forms the hold of window entry from the
-  queued branch of the commit conditions alone (see Commit and responses).
-  The registers are loaded with the values of the next cycle, so commit,
-  traps and the store release keep their timing.
+- The commit unit sends the oldest uncommitted slot, the squash pulse and
+  the memory ids of a squash from registers, and forms the hold of window
+  entry from the queued branch of the commit conditions alone (see Commit
+  and responses). The registers are loaded with the values of the next
+  cycle, so commit, traps and the store release keep their timing.
+- The load-store unit's store read port selects between its two request
+  registers by the data register's held bit. A squashed data read hides
+  the mask and index register for one cycle, and that register then holds
+  a read of the same or a younger store, which the same squash removes.
 
 Four changes for timing add a cycle:
 

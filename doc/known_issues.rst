@@ -675,6 +675,12 @@ Weaknesses
        are expected to meet, which only a full run can confirm.
      - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_status`` and
        ``UNIT=pv_seq_flat``.
+   * - The load's write request is expected to reach the sequencer about
+       50 ps too late before wiring. Timed alone, the load-store unit sends
+       ``wb_ld.valid`` 1,191 ps after the clock on a path from the segment
+       drain state of load write-back, and the sequencer needs its write
+       request valid by 1,139 ps. Neither figure has been timed whole.
+     - ``make synth-unit UNIT=pv_lsu_flat`` and ``UNIT=pv_seq_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -714,9 +720,9 @@ Weaknesses
        over its own part there. Modules with interface ports cannot be run
        alone, because the front end does not take interface ports at the
        top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
-       MUL, FPU, permute unit, sequencer, register file, commit, issue and
-       translation units have one. The load-store unit and the AXI memory
-       interface have none.
+       MUL, FPU, permute unit, sequencer, register file, commit, issue,
+       translation and load-store units have one. The AXI memory interface
+       has none.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
