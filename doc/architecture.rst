@@ -1306,7 +1306,7 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           62,307    1,293             287
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        71,091    840               904
+pv_commit_flat        71,764    862               990
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
@@ -1362,8 +1362,8 @@ slack. Every other path of the unit has at least 525 ps of slack, including
 the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
-The row of ``pv_commit_flat`` was measured on the RTL of commit 840b900,
-with the oldest uncommitted slot registered, and the rows of
+The row of ``pv_commit_flat`` was measured on the RTL of commit 325b968,
+with the oldest uncommitted slot and the squash registered, and the rows of
 ``pv_lsu_flat`` and ``pv_lsu_status`` on the load-store unit of commit
 c07ddf6. The whole load-store unit took 54 minutes alone on a loaded
 machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
@@ -1378,14 +1378,15 @@ has 2,080 ps of slack. The sequencer's worst path runs from the
 pending-write masks through the read check and the read grant into the
 pending-read masks, and its longest port-to-port path from the window head
 pointer through the write grant to the undo reservation (1,734 ps). The
-commit unit's worst path runs from the commit scan's event index through
-the commit conditions back into that index (840 ps of slack), and the
-paths into the registered oldest uncommitted slot follow 30 ps behind. Its
-longest port-to-port path runs from the window tail pointer to
-``stop_valid`` (904 ps). On commit c07ddf6 the worst slack was 959 ps and
-the longest port-to-port path ran from the window tail pointer to
-``enter_hold`` (933 ps). On commit 7809280, which registered the commit
-point without the later change of the fence, the worst slack was 925 ps.
+commit unit's worst path runs from the window head pointer through the
+commit scan into the registered oldest uncommitted slot (862 ps of slack),
+with the paths into the slots' commit bits and the scan's event index
+within 3 ps of it. Its longest port-to-port path runs from the window tail
+pointer to ``stop_valid`` (990 ps). On commit c07ddf6 the worst slack was
+959 ps and the longest port-to-port path ran from the window tail pointer
+to ``enter_hold`` (933 ps). Between the two, commit 7809280 gave 925 ps and
+commit 840b900, with the change of the fence, 840 ps, which shows how far
+ABC's mapping of the same scan moves from run to run.
 The load-store unit's worst path runs from the load queue's read pointer
 into the load write-back queue (80 ps of slack), and its longest
 port-to-port path from ``squash_valid`` to the store data on the memory
@@ -1426,33 +1427,34 @@ grant at 1,577 ps. The permute unit needs its grant by 2,080 ps.
 The commit unit's budgets at the same kind of ports, before and after the
 commit point, the squashed ids and the entry hold were taken from registers
 (``make synth-unit UNIT=pv_commit_flat`` on the RTL of commits c07ddf6 and
-840b900):
+325b968):
 
 =======================  ========  ===============  ===============
-port                     side      c07ddf6 (ps)     840b900 (ps)
+port                     side      c07ddf6 (ps)     325b968 (ps)
 =======================  ========  ===============  ===============
-``oldest_uc_slot``       output    1,402            2,397
-``oldest_uc_valid``      output    1,718            2,395
-``st_prog_valid``        input     1,125            995
-``st_prog_slot``         input     1,108            991
-``st_prog_done``         input     1,166            1,042
-``ld_done_valid``        input     1,186            1,082
-``ld_done_slot``         input     1,138            989
-``squash_mids``          output    1,932            2,159
-``squash_valid``         output    2,125            2,173
-``squash_mask``          output    2,117            2,137
-``enter_hold``           output    1,292            1,574
-``stop_valid``           output    1,314            1,508
-``rel_count``            output    1,308            1,913
-``tail_ptr``             input     1,080            945
+``oldest_uc_slot``       output    1,402            2,394
+``oldest_uc_valid``      output    1,718            2,397
+``st_prog_valid``        input     1,125            1,059
+``st_prog_slot``         input     1,108            1,049
+``st_prog_done``         input     1,166            1,101
+``ld_done_valid``        input     1,186            1,108
+``ld_done_slot``         input     1,138            1,053
+``squash_mids``          output    1,932            2,284
+``squash_valid``         output    2,125            2,401
+``squash_mask``          output    2,117            2,222
+``enter_hold``           output    1,292            1,616
+``stop_valid``           output    1,314            1,428
+``rel_count``            output    1,308            1,918
+``tail_ptr``             input     1,080            968
 =======================  ========  ===============  ===============
 
 The oldest uncommitted slot now leaves a register about 105 ps after the
 clock, where the commit scan used to send it out at about 1,100 ps. The
-inputs that decide a commit lost up to 150 ps, because the next commit
+inputs that decide a commit lost up to 85 ps, because the next commit
 point is formed behind the commit pulses. Load write-back sends its report
-that a load's data has returned (``ld_done_*``) from a register, so 989 ps
-are ample. The squashed ids no longer depend on the sequencer's
+that a load's data has returned (``ld_done_*``) from a register, so
+1,053 ps are ample. The squash pulse leaves its register about 100 ps after
+the clock. The squashed ids no longer depend on the sequencer's
 dispatch-queue tail, which the sequencer forms with an adder from its
 window tail and its queue count.
 
@@ -1485,8 +1487,9 @@ left 570 ps after the squash. The sequencer needs the request slot by
 clock, so this path was expected to miss by about 260 ps before wiring. The
 port now selects by the data register's held bit (commit 325b968), which
 leaves only the valid behind the squash, and the commit unit sends the
-squash from a register of its own. The load port's valid leaves 490 ps
-after the squash, within the sequencer's 997 ps. The load's write request
+squash from a register of its own, about 100 ps after the clock. Both
+ports' valids leave about 500 ps after the squash, within the sequencer's
+997 ps. The load's write request
 leaves 1,191 ps after the clock, from the segment drain state, where the
 sequencer needs it by 1,139 ps (see the known issues).
 
@@ -1498,8 +1501,8 @@ loop is now cut at the registered slot. The load-store unit forms the id
 from the slot and the head pointer and looks up the progress, which takes
 at most 630 ps from those two to ``st_prog_count`` in the whole unit alone
 and 463 ps from the id in ``pv_lsu_status``. The progress therefore arrives at
-about 740 ps against a budget of 991 ps, and the path is expected to meet
-with about 250 ps before wiring. The sequencer's write check, which needs the slot by
+about 740 ps against a budget of 1,049 ps, and the path is expected to
+meet with about 300 ps before wiring. The sequencer's write check, which needs the slot by
 1,038 ps, now has about 930 ps to spare.
 
 The paths that cross modules were estimated from these figures, on the RTL

@@ -669,11 +669,11 @@ Weaknesses
        250 ps and 90 ps, while the commit scan sent the slot out about
        1,100 ps after the clock. Since commit 7809280 the slot leaves a
        register at 105 ps. The load-store unit's progress lookup takes
-       463 ps from the store's memory id in ``pv_lsu_status`` alone, so the
-       progress is expected back at about 700 ps against a budget of
-       991 ps, and the write check needs the slot by 1,038 ps. Both paths
+       at most 630 ps from the slot in the whole load-store unit alone, so the
+       progress is expected back at about 740 ps against a budget of
+       1,049 ps, and the write check needs the slot by 1,038 ps. Both paths
        are expected to meet, which only a full run can confirm.
-     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_status`` and
+     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_flat`` and
        ``UNIT=pv_seq_flat``.
    * - The load's write request is expected to reach the sequencer about
        50 ps too late before wiring. Timed alone, the load-store unit sends

@@ -236,7 +236,7 @@ own part, and only `make synth` times it whole.
 |---|---|---|---|---|
 | `pv_alu_flat` | ALU | 590818c | 62,307 | 1,293 |
 | `pv_mul_flat` | multiply and divide | 590818c | 207,240 | 525 |
-| `pv_commit_flat` | commit and trap | 840b900 | 71,091 | 840 |
+| `pv_commit_flat` | commit and trap | 325b968 | 71,764 | 862 |
 | `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
 | `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
 | `pv_fpu_flat` | floating point | 6c60154 | not finished | |
