@@ -80,7 +80,7 @@ Targets
        full of committed instructions that still run and an arithmetic
        instruction queued.
      - Met. ``ra_irq_committed_window`` in ``make test-directed`` answers
-       within 10 to 14 cycles on its three lines. ``ra_irq_window_latency``
+       within 10 to 15 cycles on its three lines. ``ra_irq_window_latency``
        still misses on its line with a fixed read latency of 60 cycles (see
        Failing tests).
    * - Line and branch coverage of 90 % in each build, with every cover
@@ -661,12 +661,18 @@ Weaknesses
        250 ps and 90 ps, while the commit scan sent the slot out about
        1,100 ps after the clock. Since commit 7809280 the slot leaves a
        register at 105 ps. The load-store unit's progress lookup takes
-       463 ps from the store's memory id in ``pv_lsu_status`` alone, so the
-       progress is expected back at about 700 ps against a budget of
-       991 ps, and the write check needs the slot by 1,038 ps. Both paths
+       at most 630 ps from the slot in the whole load-store unit alone, so the
+       progress is expected back at about 740 ps against a budget of
+       1,049 ps, and the write check needs the slot by 1,038 ps. Both paths
        are expected to meet, which only a full run can confirm.
-     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_status`` and
+     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_flat`` and
        ``UNIT=pv_seq_flat``.
+   * - The load's write request is expected to reach the sequencer about
+       50 ps too late before wiring. Timed alone, the load-store unit sends
+       ``wb_ld.valid`` 1,191 ps after the clock on a path from the segment
+       drain state of load write-back, and the sequencer needs its write
+       request valid by 1,139 ps. Neither figure has been timed whole.
+     - ``make synth-unit UNIT=pv_lsu_flat`` and ``UNIT=pv_seq_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -706,9 +712,9 @@ Weaknesses
        over its own part there. Modules with interface ports cannot be run
        alone, because the front end does not take interface ports at the
        top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
-       MUL, FPU, permute unit, sequencer, register file, commit, issue and
-       translation units have one. The load-store unit and the AXI memory
-       interface have none.
+       MUL, FPU, permute unit, sequencer, register file, commit, issue,
+       translation and load-store units have one. The AXI memory interface
+       has none.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
