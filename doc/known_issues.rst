@@ -117,8 +117,8 @@ Targets
        With those changes, the commit from the dispatch queue and the
        load-store request registers it passed in 30 min 44 s with ``make
        -j8``, 44 s over the aim. The two-core run has not been repeated on
-       the current tree, and from the job times we expect about 114 minutes
-       there. The work itself, and not its order, keeps two cores over the
+       the current tree, and from the job times we expect about 110 minutes
+       there with the harnesses compiled at ``-O1``. The work itself, and not its order, keeps two cores over the
        aim (see CI time).
 
 CI time
@@ -216,6 +216,81 @@ Changes
   coverage report, and showing that a moved seed loses no cover point takes
   a full coverage run, which we did not make.
 
+Harness compile flags and mutant costs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the harness builds and the mutants with ``/usr/bin/time`` on the
+eight-core development machine while other builds and a synthesis ran beside
+them, at a load average of 6 to 24. Under that load CPU times run high and
+vary by about 10 %, so each comparison was made in alternating rounds.
+Figures are user plus system seconds. The C++ compile of each harness ran on
+a copy of the verilated output without the compiler cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - step
+     - ``-O2``
+     - ``-O1``
+     - note
+   * - PV-A harness, C++ compile
+     - 443
+     - 279
+     - ``make -j2``, load 6 to 19
+   * - PV-E harness, C++ compile
+     - 274
+     - 206
+     - ``make -j1``, load 15 to 22
+   * - five PV-A runs, four rounds
+     - 102
+     - 93
+     - ``gen mulall 1``, ``gen fpall 1``, ``gen memsegment 1``,
+       ``fixed_point`` and ``seg_fault_field3`` of the CI lists
+   * - PV-A ``top_short.list``, two rounds
+     - 184
+     - 168
+     - 26 runs, ``JOBS=2``, load 10 to 20
+   * - three PV-E runs, two rounds
+     - 5.7
+     - 5.4
+     - ``gen fpall 1``, ``gen permall 1`` and ``fixed_point``
+
+Verilation itself takes 29 CPU-seconds for PV-A and 15 for PV-E on one
+thread. At ``-O2`` the 34 fast-path files of the design took 295 of the 443
+seconds of the PV-A compile, and the largest file took 23 s, so the 191
+files spread over eight cores without a smaller ``--output-split``. At the
+start of a run both harnesses compile with ``JOBS`` jobs each while the
+PV-A lists wait at the build lock, so the cores are already full then.
+Verilator's own ``-O3`` produced the same C++. ``run_top.sh`` now compiles
+the design at ``-O1``. Every round of PV-A runs took less CPU time at
+``-O1`` than at ``-O2``, 3 to 17 % less and 9 % over all six rounds, and
+the estimates count 9 % of the PV-A list time. On PV-E the difference is within the spread. ``make harness
+test-top`` and ``make harness-e`` with ``top_e_short`` and ``top_e_units``
+passed on the ``-O1`` harnesses.
+
+The 35 mutants ran one at a time (``MUTANT_JOBS=1 dv/mutants/run.sh``) at a
+load of 12 to 24, after ``make test-lsu`` in the same build folder. Each
+took 43 to 156 s of wall time and about 79 CPU-seconds on average, 2,760 in
+all, and every one was killed by a test of its testbench within those
+times. M29 ran on its own once softfloatpy was installed, because the
+first run lacked it. A mutant therefore costs its lint,
+the verilation of its testbench and the compile of what its line changes,
+and hardly any simulation. Two mutants of ``pv_lsu_agen`` took 84 and 71
+CPU-seconds, the first copy of the testbench and the second, of which about
+27 were the lint of the copy (Verilator 16 for PV-A and 10 for PV-E, slang
+1) and 8 the verilation. The compiler cache served all but one compile of
+the second copy. We kept both the lint and the ``-O0`` copies:
+
+- The lint is the check that a copy builds, and the mutated line must be
+  linted in each build that holds it. Verilator's lint with its optimizing
+  stages off (``-O0``) takes half the time but is another check, because it
+  reports two combinational loops on the unchanged tree.
+- Copies compiled with the testbench's own flags take their unchanged
+  objects from the cache entries of the main unit test. The same two
+  mutants then took 78 CPU-seconds each, 156 against 155, because the runs
+  up to the first failure are short at ``-O0`` too.
+
 Estimates
 ~~~~~~~~~
 
@@ -240,9 +315,17 @@ coverage report that came last. With the proofs before the
 mutants and the mutants' runs at the end, we expect about 30 minutes,
 which meets the aim only while every slot stays busy to the end.
 
+The ``-O1`` harnesses take about 230 CPU-seconds of compile out of each run
+(164 for PV-A and 68 for PV-E at the load of the measurement) and about 9 %
+of the 61 CPU-minutes of the PV-A lists, about 9 core-minutes in all, or
+4 % of the 233. These are estimates from the job figures, not runs of
+``.ci/run``: about 110 minutes with ``make -j2``, still over the aim, and
+about 29 min 30 s with ``make -j8``, a minute under the last eight-core
+run.
+
 Most of the work is simulation of the Verilated design. The PV-A lists took
 4,582 s of run time in the two-core run and the 35 mutants 69 minutes of one
-slot, most of it the lint of each copy (46 CPU-seconds). A profile of one
+slot, much of it the lint of each copy (46 CPU-seconds). A profile of one
 PV-A run on the instrumented harness (``perf``, a multiply program of 4,849
 cycles at about 620 cycles a second) spent 92 % of its time in the clocked
 evaluation of the design and under 2 % in the testbench and reference model.

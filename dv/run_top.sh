@@ -62,8 +62,8 @@ if [ ! -x "$OBJ/pv_tb" ] || [ "$(cat "$OBJ/pv_tb.flags" 2>/dev/null)" != "${cove
   rm -f "$OBJ/pv_tb.flags"
   # The C++ compile runs JOBS jobs of its own rather than waiting for free
   # job slots, because every list waits for the harness. Code that runs once
-  # at start-up is compiled without optimization, which takes about a quarter
-  # off the compile time.
+  # at start-up is compiled without optimization. The design is compiled at
+  # -O1, because at -O2 it took 60 % longer to compile and ran slower.
   (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" --top-module "$TOP" -Mdir "$OBJ" -o pv_tb \
       "${DEFINES[@]/#-D/+define+}" \
@@ -71,7 +71,7 @@ if [ ! -x "$OBJ/pv_tb" ] || [ "$(cat "$OBJ/pv_tb.flags" 2>/dev/null)" != "${cove
       -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
       "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
       "$DV_DIR/refmodel/pv_hart.cpp" &&
-      make -C "$OBJ" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
+      make -C "$OBJ" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
     > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
   echo "${coverage_flags[*]}" > "$OBJ/pv_tb.flags"
 fi

@@ -104,7 +104,7 @@ second command. In a fresh clone with an empty `HOME` it passed in 30 min
 44 s with `make -j8` on eight cores, against an aim of 30 minutes (34 min
 3 s before the scheduling changes listed in the known issues under CI
 time). With `make -j2` on two cores it passed in 116 min 44 s on the tree
-before those changes, against an aim of 100 minutes, and about 114 minutes
+before those changes, against an aim of 100 minutes, and about 110 minutes
 are expected for the current tree, which has not been run on two cores. Under `make -jN` the unit tests,
 the top-level lists, the mutants and the proofs share N job slots through
 make's jobserver, and `JOBS` caps the runs of each list, mutant table or
@@ -116,8 +116,10 @@ of the unit tests, mutants and proofs. A list whose own run has ended hands
 a job token back while its last runs finish. Each top-level run may take 600
 CPU-seconds (`TOP_TIMEOUT`) and four times that in wall time.
 The Verilator run-time library is compiled through ccache when it is
-installed, so every testbench after the first reuses it. Mutated copies
-compile their model without optimization.
+installed, so every testbench after the first reuses it. The harnesses
+compile the design at `-O1`, which compiles in about two thirds of the time
+of `-O2` and runs in about 9 % less CPU time. Mutated copies compile their model without
+optimization.
 
 Every top-level run compares the register writes of each retired instruction
 with the reference model, and the whole register file at traps, interrupts
