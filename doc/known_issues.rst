@@ -234,10 +234,11 @@ a copy of the verilated output without the compiler cache.
      - ``-O2``
      - ``-O1``
      - note
-   * - PV-A harness, C++ compile
-     - 443
-     - 279
-     - ``make -j2``, load 6 to 19
+   * - PV-A harness, C++ compile, two rounds
+     - 443, 434
+     - 279, 262
+     - ``make -j2``, load 6 to 19, wall time 319 and 243 s at ``-O2``, 251
+       and 143 s at ``-O1``
    * - PV-E harness, C++ compile
      - 274
      - 206
@@ -257,30 +258,31 @@ a copy of the verilated output without the compiler cache.
      - ``gen fpall 1``, ``gen permall 1`` and ``fixed_point``
 
 Verilation itself takes 29 CPU-seconds for PV-A and 15 for PV-E on one
-thread. At ``-O2`` the 34 fast-path files of the design took 295 of the 443
-seconds of the PV-A compile, and the largest file took 23 s, so the 191
-files spread over eight cores without a smaller ``--output-split``. At the
+thread. At ``-O2`` the 76 fast-path files of the design took 311 of the 443
+seconds of the PV-A compile, and the largest file took 23 s, so the compile
+spreads over eight cores without a smaller ``--output-split``. At the
 start of a run both harnesses compile with ``JOBS`` jobs each while the
 PV-A lists wait at the build lock, so the cores are already full then.
 Verilator's own ``-O3`` produced the same C++. ``run_top.sh`` now compiles
 the design at ``-O1``. Every round of PV-A runs took less CPU time at
 ``-O1`` than at ``-O2``, 3 to 17 % less and 9 % over all six rounds, and
-the estimates count 9 % of the PV-A list time. On PV-E the difference is within the spread. ``make harness
-test-top`` and ``make harness-e`` with ``top_e_short`` and ``top_e_units``
-passed on the ``-O1`` harnesses.
+the estimates count 9 % of the PV-A list time. On PV-E the difference is
+within the spread. On the ``-O1`` harnesses ``make test-top``,
+``test-top-fp``, ``test-top-mul``, ``test-top-perm``, ``test-top-mem_mask``,
+``test-top-e_short`` and ``test-top-e_units`` passed.
 
 The 35 mutants ran one at a time (``MUTANT_JOBS=1 dv/mutants/run.sh``) at a
-load of 12 to 24, after ``make test-lsu`` in the same build folder. Each
-took 43 to 156 s of wall time and about 79 CPU-seconds on average, 2,760 in
-all, and every one was killed by a test of its testbench within those
-times. M29 ran on its own once softfloatpy was installed, because the
+load of 10 to 24, after ``make test-lsu`` in the same build folder. Each
+took 31 to 156 s of wall time and about 79 CPU-seconds on average, 2,760 in
+all, and every one was killed, most by one of the first few tests of its
+testbench. M29 ran on its own once softfloatpy was installed, because the
 first run lacked it. A mutant therefore costs its lint,
 the verilation of its testbench and the compile of what its line changes,
 and hardly any simulation. Two mutants of ``pv_lsu_agen`` took 84 and 71
 CPU-seconds, the first copy of the testbench and the second, of which about
 27 were the lint of the copy (Verilator 16 for PV-A and 10 for PV-E, slang
-1) and 8 the verilation. The compiler cache served all but one compile of
-the second copy. We kept both the lint and the ``-O0`` copies:
+1) and 8 the verilation. The later copies took most of their objects from
+the compiler cache. We kept both the lint and the ``-O0`` copies:
 
 - The lint is the check that a copy builds, and the mutated line must be
   linted in each build that holds it. Verilator's lint with its optimizing
@@ -288,8 +290,12 @@ the second copy. We kept both the lint and the ``-O0`` copies:
   reports two combinational loops on the unchanged tree.
 - Copies compiled with the testbench's own flags take their unchanged
   objects from the cache entries of the main unit test. The same two
-  mutants then took 78 CPU-seconds each, 156 against 155, because the runs
-  up to the first failure are short at ``-O0`` too.
+  mutants then took 79 and 78 CPU-seconds, 157 against 155, because the
+  runs up to the first failure are short at ``-O0`` too.
+
+``make elab-a`` took 104 CPU-seconds at a load of 6 to 10, a quarter of it
+in ``proc_prune`` and a fifth in ``check``. Its passes decide what the check
+finds, so we left them as they are.
 
 Estimates
 ~~~~~~~~~
@@ -316,7 +322,7 @@ mutants and the mutants' runs at the end, we expect about 30 minutes,
 which meets the aim only while every slot stays busy to the end.
 
 The ``-O1`` harnesses take about 230 CPU-seconds of compile out of each run
-(164 for PV-A and 68 for PV-E at the load of the measurement) and about 9 %
+(168 for PV-A and 68 for PV-E at the load of the measurement) and about 9 %
 of the 61 CPU-minutes of the PV-A lists, about 9 core-minutes in all, or
 4 % of the 233. These are estimates from the job figures, not runs of
 ``.ci/run``: about 110 minutes with ``make -j2``, still over the aim, and
