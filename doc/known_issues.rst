@@ -116,10 +116,11 @@ Targets
        and passed both times, before the scheduling changes under CI time.
        With those changes, the commit from the dispatch queue and the
        load-store request registers it passed in 30 min 44 s with ``make
-       -j8``, 44 s over the aim. The two-core run has not been repeated on
-       the current tree, and from the job times we expect about 110 minutes
-       there with the harnesses compiled at ``-O1``. The work itself, and not its order, keeps two cores over the
-       aim (see CI time).
+       -j8``, 44 s over the aim. Neither run has been repeated with the
+       harnesses compiled at ``-O1``, and from the job times we expect about
+       29 min 30 s on eight cores and about 110 minutes on two. The work
+       itself, and not its order, keeps two cores over the aim (see CI
+       time).
 
 CI time
 -------

@@ -103,7 +103,8 @@ make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 second command. In a fresh clone with an empty `HOME` it passed in 30 min
 44 s with `make -j8` on eight cores, against an aim of 30 minutes (34 min
 3 s before the scheduling changes listed in the known issues under CI
-time). With `make -j2` on two cores it passed in 116 min 44 s on the tree
+time), and about 29 min 30 s are expected with the harnesses compiled at
+`-O1`. With `make -j2` on two cores it passed in 116 min 44 s on the tree
 before those changes, against an aim of 100 minutes, and about 110 minutes
 are expected for the current tree, which has not been run on two cores. Under `make -jN` the unit tests,
 the top-level lists, the mutants and the proofs share N job slots through
