@@ -88,8 +88,13 @@ test: harness harness-e test-directed test-units test-soak test-top test-top-e t
 
 test-unit: $(addprefix test-,$(UNIT_TESTS))
 
+# The testbenches compile their hot code at -O1 in place of Verilator's -Os,
+# which builds no faster and ran the load-store tests four times slower. An
+# OPT_FAST given to make, as the mutants give it, is passed on instead.
+UNIT_OPT_FAST := $(or $(OPT_FAST),-O1)
+
 $(addprefix test-,$(UNIT_TESTS)): test-%:
-	dv/unit/$*/run.sh
+	MAKEFLAGS="$$MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST)" dv/unit/$*/run.sh
 
 # The short list and the lists of the instruction groups, model against Spike
 SPIKE_LISTS := short fp mul perm memforms

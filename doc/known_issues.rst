@@ -217,8 +217,8 @@ Changes
   coverage report, and showing that a moved seed loses no cover point takes
   a full coverage run, which we did not make.
 
-Harness compile flags and mutant costs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Compile flags and mutant costs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We measured the harness builds and the mutants with ``/usr/bin/time`` on the
 eight-core development machine while other builds and a synthesis ran beside
@@ -266,9 +266,20 @@ start of a run both harnesses compile with ``JOBS`` jobs each while the
 PV-A lists wait at the build lock, so the cores are already full then.
 Verilator's own ``-O3`` produced the same C++. ``run_top.sh`` now compiles
 the design at ``-O1``. Every round of PV-A runs took less CPU time at
-``-O1`` than at ``-O2``, 3 to 17 % less and 9 % over all six rounds, and
+``-O1`` than at ``-O2``, 2 to 17 % less and 9 % over all six rounds, and
 the estimates count 9 % of the PV-A list time. On PV-E the difference is
-within the spread. On the ``-O1`` harnesses ``make test-top``,
+within the spread. At ``-Os``, Verilator's default, the PV-A compile took
+355 CPU-seconds and the five runs took twice as long as at ``-O1`` (37
+against 19 CPU-seconds in each of two rounds at a load of 6 to 9).
+
+The unit testbenches compiled at ``-Os`` too, apart from the issue
+testbench, which sets ``-O1`` itself. The Makefile now passes ``-O1`` to
+the unit builds unless make is given an ``OPT_FAST`` of its own, as the
+mutants give ``-O0``. ``make -j2 test-unit`` passed at ``-O1`` in 1,051
+CPU-seconds and 525 s, against 1,081 CPU-seconds and 546 s at ``-Os``
+(load 3 to 8, each with a new compiler cache). The builds take most of that
+time and cost about the same at both levels, but the 55 runs of ``make
+test-lsu`` took 12 s after their build at ``-O1`` and 50 s at ``-Os``. On the ``-O1`` harnesses ``make test-top``,
 ``test-top-fp``, ``test-top-mul``, ``test-top-perm``, ``test-top-mem_mask``,
 ``test-top-e_short`` and ``test-top-e_units`` passed.
 
@@ -324,11 +335,11 @@ which meets the aim only while every slot stays busy to the end.
 
 The ``-O1`` harnesses take about 230 CPU-seconds of compile out of each run
 (168 for PV-A and 68 for PV-E at the load of the measurement) and about 9 %
-of the 61 CPU-minutes of the PV-A lists, about 9 core-minutes in all, or
-4 % of the 233. These are estimates from the job figures, not runs of
-``.ci/run``: about 110 minutes with ``make -j2``, still over the aim, and
-about 29 min 30 s with ``make -j8``, a minute under the last eight-core
-run.
+of the 61 CPU-minutes of the PV-A lists, and the ``-O1`` unit builds
+about 30 CPU-seconds, about 10 core-minutes in all, or 4 % of the 233.
+These are estimates from the job figures, not runs of ``.ci/run``: about
+110 minutes with ``make -j2``, still over the aim, and about 29 min 30 s
+with ``make -j8``, a minute under the last eight-core run.
 
 Most of the work is simulation of the Verilated design. The PV-A lists took
 4,582 s of run time in the two-core run and the 35 mutants 69 minutes of one
@@ -434,9 +445,10 @@ Before this round we cut the CPU time in these ways:
   reported 2 of 8 tokens back at the end. Each run now gives its token back
   itself, and a token is read only once the fifo shows one.
 
-Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
-(94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
-six times slower, so the unit builds keep their flags.
+Compiling at ``-O1`` instead of ``-Os`` saved nothing on the build of the
+ALU testbench (94 against 96 CPU-seconds), and ``-O0`` halves the build but
+makes each run six times slower. The runs are much faster at ``-O1``, so
+the unit builds now take it (see Compile flags and mutant costs).
 
 Failing tests
 -------------

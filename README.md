@@ -119,8 +119,9 @@ CPU-seconds (`TOP_TIMEOUT`) and four times that in wall time.
 The Verilator run-time library is compiled through ccache when it is
 installed, so every testbench after the first reuses it. The harnesses
 compile the design at `-O1`, which compiles in about two thirds of the time
-of `-O2` and runs in about 9 % less CPU time. Mutated copies compile their model without
-optimization.
+of `-O2` and runs in about 9 % less CPU time. The unit testbenches are
+compiled at `-O1` too, in place of Verilator's `-Os`, and mutated copies
+compile their model without optimization.
 
 Every top-level run compares the register writes of each retired instruction
 with the reference model, and the whole register file at traps, interrupts
