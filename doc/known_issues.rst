@@ -222,7 +222,7 @@ Compile flags and mutant costs
 
 We measured the harness builds and the mutants with ``/usr/bin/time`` on the
 eight-core development machine while other builds and a synthesis ran beside
-them, at a load average of 6 to 24. Under that load CPU times run high and
+them, at a load average of 3 to 24. Under that load CPU times run high and
 vary by about 10 %, so each comparison was made in alternating rounds.
 Figures are user plus system seconds. The C++ compile of each harness ran on
 a copy of the verilated output without the compiler cache.
@@ -235,21 +235,21 @@ a copy of the verilated output without the compiler cache.
      - ``-O2``
      - ``-O1``
      - note
-   * - PV-A harness, C++ compile, two rounds
+   * - PV-A harness (``make harness``), C++ compile, two rounds
      - 443, 434
      - 279, 262
      - ``make -j2``, load 6 to 19, wall time 319 and 243 s at ``-O2``, 251
        and 143 s at ``-O1``
-   * - PV-E harness, C++ compile
+   * - PV-E harness (``make harness-e``), C++ compile
      - 274
      - 206
      - ``make -j1``, load 15 to 22
-   * - five PV-A runs, four rounds
+   * - five PV-A runs on the harness, four rounds
      - 102
      - 93
      - ``gen mulall 1``, ``gen fpall 1``, ``gen memsegment 1``,
        ``fixed_point`` and ``seg_fault_field3`` of the CI lists
-   * - PV-A ``top_short.list``, two rounds
+   * - ``make test-top`` (``top_short.list``), two rounds
      - 184
      - 168
      - 26 runs, ``JOBS=2``, load 10 to 20
@@ -270,7 +270,10 @@ the design at ``-O1``. Every round of PV-A runs took less CPU time at
 the estimates count 9 % of the PV-A list time. On PV-E the difference is
 within the spread. At ``-Os``, Verilator's default, the PV-A compile took
 355 CPU-seconds and the five runs took twice as long as at ``-O1`` (37
-against 19 CPU-seconds in each of two rounds at a load of 6 to 9).
+against 19 CPU-seconds in each of two rounds at a load of 6 to 9). On the
+``-O1`` harnesses ``make test-top``, ``test-top-fp``, ``test-top-mul``,
+``test-top-perm``, ``test-top-mem_mask``, ``test-top-e_short`` and
+``test-top-e_units`` passed.
 
 The unit testbenches compiled at ``-Os`` too, apart from the issue
 testbench, which sets ``-O1`` itself. The Makefile now passes ``-O1`` to
@@ -279,9 +282,7 @@ mutants give ``-O0``. ``make -j2 test-unit`` passed at ``-O1`` in 1,051
 CPU-seconds and 525 s, against 1,081 CPU-seconds and 546 s at ``-Os``
 (load 3 to 8, each with a new compiler cache). The builds take most of that
 time and cost about the same at both levels, but the 55 runs of ``make
-test-lsu`` took 12 s after their build at ``-O1`` and 50 s at ``-Os``. On the ``-O1`` harnesses ``make test-top``,
-``test-top-fp``, ``test-top-mul``, ``test-top-perm``, ``test-top-mem_mask``,
-``test-top-e_short`` and ``test-top-e_units`` passed.
+test-lsu`` took 12 s after their build at ``-O1`` and 50 s at ``-Os``.
 
 The 35 mutants ran one at a time (``MUTANT_JOBS=1 dv/mutants/run.sh``) at a
 load of 10 to 24, after ``make test-lsu`` in the same build folder. Each
@@ -300,14 +301,18 @@ the compiler cache. We kept both the lint and the ``-O0`` copies:
   linted in each build that holds it. Verilator's lint with its optimizing
   stages off (``-O0``) takes half the time but is another check, because it
   reports two combinational loops on the unchanged tree.
-- Copies compiled with the testbench's own flags take their unchanged
-  objects from the cache entries of the main unit test. The same two
+- Copies compiled with the flags of the main unit test, then ``-Os``,
+  take their unchanged objects from its cache entries. The same two
   mutants then took 79 and 78 CPU-seconds, 157 against 155, because the
-  runs up to the first failure are short at ``-O0`` too.
+  runs up to the first failure are short at ``-O0`` too. We did not repeat
+  this at ``-O1``.
 
 ``make elab-a`` took 104 CPU-seconds at a load of 6 to 10, a quarter of it
 in ``proc_prune`` and a fifth in ``check``. Its passes decide what the check
 finds, so we left them as they are.
+
+We did not re-measure ``.ci/run`` on either core count, the PV-A and PV-E
+lists as a whole, the proofs or the Spike flows.
 
 Estimates
 ~~~~~~~~~
