@@ -304,8 +304,10 @@ the compiler cache. We kept both the lint and the ``-O0`` copies:
 - Copies compiled with the flags of the main unit test, then ``-Os``,
   take their unchanged objects from its cache entries. The same two
   mutants then took 79 and 78 CPU-seconds, 157 against 155, because the
-  runs up to the first failure are short at ``-O0`` too. We did not repeat
-  this at ``-O1``.
+  runs up to the first failure are short at ``-O0`` too. With the cache of
+  an ``-O1`` ``make test-unit``, six mutants (M04, M06, M08, M12, M15 and
+  M16) took 232 CPU-seconds and 165 s at ``-O0`` and 256 CPU-seconds and
+  208 s at ``-O1``, at a load of 3 to 6.
 
 ``make elab-a`` took 104 CPU-seconds at a load of 6 to 10, a quarter of it
 in ``proc_prune`` and a fifth in ``check``. Its passes decide what the check
