@@ -112,10 +112,11 @@ Targets
        and passed both times, before the scheduling changes under CI time.
        With those changes, the commit from the dispatch queue and the
        load-store request registers it passed in 30 min 44 s with ``make
-       -j8``, 44 s over the aim. The two-core run has not been repeated on
-       the current tree, and from the job times we expect about 114 minutes
-       there. The work itself, and not its order, keeps two cores over the
-       aim (see CI time).
+       -j8``, 44 s over the aim. Neither run has been repeated with the
+       harnesses compiled at ``-O1``, and from the job times we expect about
+       29 min 30 s on eight cores and about 110 minutes on two. The work
+       itself, and not its order, keeps two cores over the aim (see CI
+       time).
 
 CI time
 -------
@@ -212,6 +213,105 @@ Changes
   coverage report, and showing that a moved seed loses no cover point takes
   a full coverage run, which we did not make.
 
+Compile flags and mutant costs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the harness builds and the mutants with ``/usr/bin/time`` on the
+eight-core development machine while other builds and a synthesis ran beside
+them, at a load average of 3 to 24. Under that load CPU times run high and
+vary by about 10 %, so each comparison was made in alternating rounds.
+Figures are user plus system seconds. The C++ compile of each harness ran on
+a copy of the verilated output without the compiler cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - step
+     - ``-O2``
+     - ``-O1``
+     - note
+   * - PV-A harness (``make harness``), C++ compile, two rounds
+     - 443, 434
+     - 279, 262
+     - ``make -j2``, load 6 to 19, wall time 319 and 243 s at ``-O2``, 251
+       and 143 s at ``-O1``
+   * - PV-E harness (``make harness-e``), C++ compile
+     - 274
+     - 206
+     - ``make -j1``, load 15 to 22
+   * - five PV-A runs on the harness, four rounds
+     - 102
+     - 93
+     - ``gen mulall 1``, ``gen fpall 1``, ``gen memsegment 1``,
+       ``fixed_point`` and ``seg_fault_field3`` of the CI lists
+   * - ``make test-top`` (``top_short.list``), two rounds
+     - 184
+     - 168
+     - 26 runs, ``JOBS=2``, load 10 to 20
+   * - three PV-E runs, two rounds
+     - 5.7
+     - 5.4
+     - ``gen fpall 1``, ``gen permall 1`` and ``fixed_point``
+
+Verilation itself takes 29 CPU-seconds for PV-A and 15 for PV-E on one
+thread. At ``-O2`` the 76 fast-path files of the design took 311 of the 443
+seconds of the PV-A compile, and the largest file took 23 s, so the compile
+spreads over eight cores without a smaller ``--output-split``. At the
+start of a run both harnesses compile with ``JOBS`` jobs each while the
+PV-A lists wait at the build lock, so the cores are already full then.
+Verilator's own ``-O3`` produced the same C++. ``run_top.sh`` now compiles
+the design at ``-O1``. Every round of PV-A runs took less CPU time at
+``-O1`` than at ``-O2``, 2 to 17 % less and 9 % over all six rounds, and
+the estimates count 9 % of the PV-A list time. On PV-E the difference is
+within the spread. At ``-Os``, Verilator's default, the PV-A compile took
+355 CPU-seconds and the five runs took twice as long as at ``-O1`` (37
+against 19 CPU-seconds in each of two rounds at a load of 6 to 9). On the
+``-O1`` harnesses ``make test-top``, ``test-top-fp``, ``test-top-mul``,
+``test-top-perm``, ``test-top-mem_mask``, ``test-top-e_short`` and
+``test-top-e_units`` passed.
+
+The unit testbenches compiled at ``-Os`` too, apart from the issue
+testbench, which sets ``-O1`` itself. The Makefile now passes ``-O1`` to
+the unit builds unless make is given an ``OPT_FAST`` of its own, as the
+mutants give ``-O0``. ``make -j2 test-unit`` passed at ``-O1`` in 1,051
+CPU-seconds and 525 s, against 1,081 CPU-seconds and 546 s at ``-Os``
+(load 3 to 8, each with a new compiler cache). The builds take most of that
+time and cost about the same at both levels, but the 55 runs of ``make
+test-lsu`` took 12 s after their build at ``-O1`` and 50 s at ``-Os``.
+
+The 35 mutants ran one at a time (``MUTANT_JOBS=1 dv/mutants/run.sh``) at a
+load of 10 to 24, after ``make test-lsu`` in the same build folder. Each
+took 31 to 156 s of wall time and about 79 CPU-seconds on average, 2,760 in
+all, and every one was killed, most by one of the first few tests of its
+testbench. M29 ran on its own once softfloatpy was installed, because the
+first run lacked it. A mutant therefore costs its lint,
+the verilation of its testbench and the compile of what its line changes,
+and hardly any simulation. Two mutants of ``pv_lsu_agen`` took 84 and 71
+CPU-seconds, the first copy of the testbench and the second, of which about
+27 were the lint of the copy (Verilator 16 for PV-A and 10 for PV-E, slang
+1) and 8 the verilation. The later copies took most of their objects from
+the compiler cache. We kept both the lint and the ``-O0`` copies:
+
+- The lint is the check that a copy builds, and the mutated line must be
+  linted in each build that holds it. Verilator's lint with its optimizing
+  stages off (``-O0``) takes half the time but is another check, because it
+  reports two combinational loops on the unchanged tree.
+- Copies compiled with the flags of the main unit test, then ``-Os``,
+  take their unchanged objects from its cache entries. The same two
+  mutants then took 79 and 78 CPU-seconds, 157 against 155, because the
+  runs up to the first failure are short at ``-O0`` too. With the cache of
+  an ``-O1`` ``make test-unit``, six mutants (M04, M06, M08, M12, M15 and
+  M16) took 232 CPU-seconds and 165 s at ``-O0`` and 256 CPU-seconds and
+  208 s at ``-O1``, at a load of 3 to 6.
+
+``make elab-a`` took 104 CPU-seconds at a load of 6 to 10, a quarter of it
+in ``proc_prune`` and a fifth in ``check``. Its passes decide what the check
+finds, so we left them as they are.
+
+We did not re-measure ``.ci/run`` on either core count, the PV-A and PV-E
+lists as a whole, the proofs or the Spike flows.
+
 Estimates
 ~~~~~~~~~
 
@@ -236,9 +336,17 @@ coverage report that came last. With the proofs before the
 mutants and the mutants' runs at the end, we expect about 30 minutes,
 which meets the aim only while every slot stays busy to the end.
 
+The ``-O1`` harnesses take about 230 CPU-seconds of compile out of each run
+(168 for PV-A and 68 for PV-E at the load of the measurement) and about 9 %
+of the 61 CPU-minutes of the PV-A lists, and the ``-O1`` unit builds
+about 30 CPU-seconds, about 10 core-minutes in all, or 4 % of the 233.
+These are estimates from the job figures, not runs of ``.ci/run``: about
+110 minutes with ``make -j2``, still over the aim, and about 29 min 30 s
+with ``make -j8``, a minute under the last eight-core run.
+
 Most of the work is simulation of the Verilated design. The PV-A lists took
 4,582 s of run time in the two-core run and the 35 mutants 69 minutes of one
-slot, most of it the lint of each copy (46 CPU-seconds). A profile of one
+slot, much of it the lint of each copy (46 CPU-seconds). A profile of one
 PV-A run on the instrumented harness (``perf``, a multiply program of 4,849
 cycles at about 620 cycles a second) spent 92 % of its time in the clocked
 evaluation of the design and under 2 % in the testbench and reference model.
@@ -340,9 +448,10 @@ Before this round we cut the CPU time in these ways:
   reported 2 of 8 tokens back at the end. Each run now gives its token back
   itself, and a token is read only once the fifo shows one.
 
-Compiling at ``-O1`` instead of ``-Os`` saves nothing on the ALU testbench
-(94 against 96 CPU-seconds), and ``-O0`` halves the build but makes each run
-six times slower, so the unit builds keep their flags.
+Compiling at ``-O1`` instead of ``-Os`` saved nothing on the build of the
+ALU testbench (94 against 96 CPU-seconds), and ``-O0`` halves the build but
+makes each run six times slower. The runs are much faster at ``-O1``, so
+the unit builds now take it (see Compile flags and mutant costs).
 
 Failing tests
 -------------
