@@ -379,6 +379,28 @@ Failing tests
        committed FP instructions and reports its trap only once it has a
        slot, 687 cycles after the faulting response (see Features not
        built). The lines of the same program without the limit pass.
+   * - ``make test-directed``, the ``known case`` lines of
+       ``cq_seg_store_trap`` and ``cq_seg_store_straddle`` with
+       ``+trap_latency_max=40``.
+     - The segment stores fault on a middle field of a middle segment in the
+       dispatch queue behind committed FP64 divides and report their trap
+       only from their slot. ``cq_seg_store_trap`` reports 581 and 555
+       cycles after the faulting response, and ``cq_seg_store_straddle``
+       579 to 637 cycles on its 4 KiB, 2 MiB and 1 GiB page boundaries. The
+       lines without the limit pass in both builds.
+   * - ``make test-directed``, the ``known case cq_fof_queue`` line with
+       ``+trap_latency_max=40``.
+     - A fault-only-first load that faults at element 0 in the dispatch
+       queue traps only from its slot, 607 cycles after the faulting
+       response. The trims at later elements and by a read error pass.
+   * - ``make test-directed``, the two ``known case cq_irq_queued_seg`` lines
+       with ``+irq_at_mmu_req=1``.
+     - A queued segment store and a queued fault-only-first load are not
+       stopped while the translation of their second page is outstanding.
+       They run to completion from their slot, and the interrupt is taken
+       at the next instruction 735 and 634 cycles after the request, where
+       the lines expect the chosen access with vstart 1 to 8 and 1 to 16.
+       The lines that force the interrupt at the accept pass.
 
 Weaknesses
 ----------
@@ -389,6 +411,18 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The testbench hart takes a scalar page fault as soon as it reaches
+       the access, while older vector instructions are still outstanding.
+       Its trap entry sets MPP to M, which turns translation off in the MMU
+       model and the reference model, because both share the hart's memory.
+       A vector access that should fault on the same page then translates
+       as an identity map in both, and the test passes without the fault.
+       ``cq_seg_store_trap`` read the faulting page first behind its strided
+       segment store and lost that trap in this way. Its first scalar read
+       now goes to a mapped page. Other programs have not been checked for
+       the pattern.
+     - A directed program whose trap log differed from the model's run of
+       the same program outside the testbench (``dv/spike/run.sh``).
    * - Two bit-flip lines failed on the load-store request registers alone
        and pass since those were merged with the commit, trap and stop of
        queued accesses. ``gen mem 1 +flip_interval=2000 +flip_double=4
@@ -978,6 +1012,18 @@ Neither script is part of a make target.
 
    * - weakness
      - found by
+   * - The testbench hart takes a scalar page fault as soon as it reaches
+       the access, while older vector instructions are still outstanding.
+       Its trap entry sets MPP to M, which turns translation off in the MMU
+       model and the reference model, because both share the hart's memory.
+       A vector access that should fault on the same page then translates
+       as an identity map in both, and the test passes without the fault.
+       ``cq_seg_store_trap`` read the faulting page first behind its strided
+       segment store and lost that trap in this way. Its first scalar read
+       now goes to a mapped page. Other programs have not been checked for
+       the pattern.
+     - A directed program whose trap log differed from the model's run of
+       the same program outside the testbench (``dv/spike/run.sh``).
    * - Spike adds vfredusum and vfwredusum in element order, and with no
        active element it turns a NaN scalar into the canonical NaN (raising
        NV for a signaling one) where the unit returns vs1[0] unchanged. The
