@@ -391,7 +391,7 @@ Failing tests
    * - ``make test-directed``, the ``known case cq_fof_queue`` line with
        ``+trap_latency_max=40``.
      - A fault-only-first load that faults at element 0 in the dispatch
-       queue traps only from its slot, 607 cycles after the faulting
+       queue traps only from its slot, 604 cycles after the faulting
        response. The trims at later elements and by a read error pass.
    * - ``make test-directed``, the two ``known case cq_irq_queued_seg`` lines
        with ``+irq_at_mmu_req=1``.

@@ -35,9 +35,11 @@
   vmv.v.x v12, s4
 .endm
 
-# An add under the final vl reads the destination at once. Both groups are
-# then stored whole, and vl is kept at s6.
+# A vsetvli that keeps vl waits for the final vl, and an add under it reads
+# the destination at once. Both groups are then stored whole, and vl is
+# kept at s6.
 .macro AFTER_FOF
+  vsetvli zero, zero, e32, m4, tu, mu
   vadd.vv v12, v8, v8
   csrr t0, vl
   sd t0, 0(s6)
