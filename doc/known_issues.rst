@@ -393,6 +393,10 @@ Failing tests
      - A fault-only-first load that faults at element 0 in the dispatch
        queue traps only from its slot, 604 cycles after the faulting
        response. The trims at later elements and by a read error pass.
+   * - ``make test-top-e``, the ``known case cq_fof_queue`` line of
+       ``top_e_mem_fof.list`` with ``+trap_latency_max=40``.
+     - The same load traps on a TCM read error at element 0 and reports 810
+       cycles after the error response, from its slot.
    * - ``make test-directed``, the two ``known case cq_irq_queued_seg`` lines
        with ``+irq_at_mmu_req=1``.
      - A queued segment store and a queued fault-only-first load are not
