@@ -297,7 +297,8 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        run-ahead work past its cut point as a squash does: translations and
        store address entries dropped, reads discarded, reservation returned,
        the last burst cut to the committed bytes.
-     - top-level ``cq_store_trap_release`` and ``cq_fof_trim_release``
+     - top-level ``cq_store_trap_release``, ``cq_fof_trim_release`` and
+       ``cq_fof_queue``
    * - CQ2
      - A vlseg4e32 faulting on field 2 of segment 2 wrote fields 0 and 1 of
        segment 2 when it trapped in the window, but not when it trapped in
@@ -308,8 +309,9 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        with the fields before the faulting field, wherever the trap is
        taken.
      - top-level ``cq_seg_fault_queue`` (trap in the queue, also with
-       ``+trap_latency_max=40``) and ``cq_seg_store_page`` (trap from the
-       slot; the queued form is listed in the known issues)
+       ``+trap_latency_max=40``), ``cq_seg_store_page``,
+       ``cq_seg_store_trap`` and ``cq_seg_store_straddle`` (segment stores
+       trap from the slot; the queued form is listed in the known issues)
    * - CQ3
      - A committed vse32 at the dispatch-queue head, behind about 600 cycles
        of committed FP work, sent its AWs at commit and read its data only
@@ -340,5 +342,5 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        unit raises ``trim_end_valid`` with the tag once the trimmed
        instruction's writes are out, and the testbench checks registers and
        memory there.
-     - top-level ``cq_handler_reads``; commit unit tests check the order
-       of the end events
+     - top-level ``cq_handler_reads`` and ``cq_trim_restart_irq``; commit
+       unit tests check the order of the end events
