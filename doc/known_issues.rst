@@ -423,10 +423,14 @@ Weaknesses
        as an identity map in both, and the test passes without the fault.
        ``cq_seg_store_trap`` read the faulting page first behind its strided
        segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Other programs have not been checked for
-       the pattern.
-     - A directed program whose trap log differed from the model's run of
-       the same program outside the testbench (``dv/spike/run.sh``).
+       now goes to a mapped page. Of the 43 other programs that unmap pages,
+       run on their first list line, only ``sfence_store`` takes fewer
+       vector traps in the testbench than the model takes running alone (2
+       against 4). Its scalar check reads the store page that its last
+       section has just unmapped, so the last load and store of that section
+       do not fault. That program is left as it is.
+     - Vector traps of a program in the testbench against the trap log of
+       the model running the same program alone (``dv/spike/run.sh``).
    * - Two bit-flip lines failed on the load-store request registers alone
        and pass since those were merged with the commit, trap and stop of
        queued accesses. ``gen mem 1 +flip_interval=2000 +flip_double=4
@@ -1024,10 +1028,14 @@ Neither script is part of a make target.
        as an identity map in both, and the test passes without the fault.
        ``cq_seg_store_trap`` read the faulting page first behind its strided
        segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Other programs have not been checked for
-       the pattern.
-     - A directed program whose trap log differed from the model's run of
-       the same program outside the testbench (``dv/spike/run.sh``).
+       now goes to a mapped page. Of the 43 other programs that unmap pages,
+       run on their first list line, only ``sfence_store`` takes fewer
+       vector traps in the testbench than the model takes running alone (2
+       against 4). Its scalar check reads the store page that its last
+       section has just unmapped, so the last load and store of that section
+       do not fault. That program is left as it is.
+     - Vector traps of a program in the testbench against the trap log of
+       the model running the same program alone (``dv/spike/run.sh``).
    * - Spike adds vfredusum and vfwredusum in element order, and with no
        active element it turns a NaN scalar into the canonical NaN (raising
        NV for a signaling one) where the unit returns vs1[0] unchanged. The
