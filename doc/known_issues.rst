@@ -423,8 +423,8 @@ Weaknesses
        as an identity map in both, and the test passes without the fault.
        ``cq_seg_store_trap`` read the faulting page first behind its strided
        segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Of the 43 other programs that unmap pages,
-       run on their first list line, only ``sfence_store`` takes fewer
+       now goes to a mapped page. Of 42 other programs that unmap pages,
+       each run on its first list line, only ``sfence_store`` takes fewer
        vector traps in the testbench than the model takes running alone (2
        against 4). Its scalar check reads the store page that its last
        section has just unmapped, so the last load and store of that section
@@ -1028,8 +1028,8 @@ Neither script is part of a make target.
        as an identity map in both, and the test passes without the fault.
        ``cq_seg_store_trap`` read the faulting page first behind its strided
        segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Of the 43 other programs that unmap pages,
-       run on their first list line, only ``sfence_store`` takes fewer
+       now goes to a mapped page. Of 42 other programs that unmap pages,
+       each run on its first list line, only ``sfence_store`` takes fewer
        vector traps in the testbench than the model takes running alone (2
        against 4). Its scalar check reads the store page that its last
        section has just unmapped, so the last load and store of that section
