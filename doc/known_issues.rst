@@ -1020,22 +1020,6 @@ Neither script is part of a make target.
 
    * - weakness
      - found by
-   * - The testbench hart takes a scalar page fault as soon as it reaches
-       the access, while older vector instructions are still outstanding.
-       Its trap entry sets MPP to M, which turns translation off in the MMU
-       model and the reference model, because both share the hart's memory.
-       A vector access that should fault on the same page then translates
-       as an identity map in both, and the test passes without the fault.
-       ``cq_seg_store_trap`` read the faulting page first behind its strided
-       segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Of 42 other programs that unmap pages,
-       each run on its first list line, only ``sfence_store`` takes fewer
-       vector traps in the testbench than the model takes running alone (2
-       against 4). Its scalar check reads the store page that its last
-       section has just unmapped, so the last load and store of that section
-       do not fault. That program is left as it is.
-     - Vector traps of a program in the testbench against the trap log of
-       the model running the same program alone (``dv/spike/run.sh``).
    * - Spike adds vfredusum and vfwredusum in element order, and with no
        active element it turns a NaN scalar into the canonical NaN (raising
        NV for a signaling one) where the unit returns vs1[0] unchanged. The
