@@ -478,6 +478,19 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
+   * - ``make test-top-e``, the ``known case cq_fof_queue`` line of
+       ``top_e_mem_fof.list`` with ``+trap_latency_max=40``.
+     - The same load traps on a TCM read error at element 0 and reports 810
+       cycles after the error response, from its slot (see Features not
+       built).
+   * - ``make test-directed``, the ``known case cq_irq_queued_seg`` line
+       with ``+irq_at_insn=queued_seg_store`` and ``+irq_at_mmu_req=1``.
+     - A queued segment store is not stopped while the translation of its
+       second page is outstanding. It runs to completion from its slot, and
+       the interrupt is taken at the next instruction 735 cycles after the
+       request, where the line expects the store with vstart 1 to 8. The
+       line that forces the interrupt at the accept passes, and so does the
+       fault-only-first line of the same program.
 
 Weaknesses
 ----------
@@ -488,6 +501,22 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The testbench hart takes a scalar page fault as soon as it reaches
+       the access, while older vector instructions are still outstanding.
+       Its trap entry sets MPP to M, which turns translation off in the MMU
+       model and the reference model, because both share the hart's memory.
+       A vector access that should fault on the same page then translates
+       as an identity map in both, and the test passes without the fault.
+       ``cq_seg_store_trap`` read the faulting page first behind its strided
+       segment store and lost that trap in this way. Its first scalar read
+       now goes to a mapped page. Of 42 other programs that unmap pages,
+       each run on its first list line, only ``sfence_store`` takes fewer
+       vector traps in the testbench than the model takes running alone (2
+       against 4). Its scalar check reads the store page that its last
+       section has just unmapped, so the last load and store of that section
+       do not fault. That program is left as it is.
+     - Vector traps of a program in the testbench against the trap log of
+       the model running the same program alone (``dv/spike/run.sh``).
    * - Two bit-flip lines failed on the load-store request registers alone
        and pass since those were merged with the commit, trap and stop of
        queued accesses. ``gen mem 1 +flip_interval=2000 +flip_double=4
