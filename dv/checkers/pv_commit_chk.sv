@@ -200,7 +200,8 @@ module pv_commit_chk
   end
 
   a_uc_slot :
-  assert property (@(posedge clk_i) disable iff (rst_i) {uc_valid, uc_slot} == {uc_found, uc_oldest})
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      {uc_valid, uc_slot} == {uc_found, uc_oldest})
   else $error("commit point %0d/%0d, slot state gives %0d/%0d", uc_valid, uc_slot, uc_found,
               uc_oldest);
 

@@ -273,6 +273,7 @@ module pv_commit
   logic [SLOTS-1:0] squash_mask;
 
   assign squash_now  = (state == ST_SQUASH) && trap_slotted;
+  assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
 
   // The broadcast gates the read requests of every unit, so it leaves a
   // register with no fanout inside the commit unit.
@@ -280,7 +281,6 @@ module pv_commit
     if (rst_i) squash_sent <= 1'b0;
     else squash_sent <= event_now && event_slotted;
   end
-  assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
 
   // A trap in the dispatch queue finds every slot committed, so it removes
   // only the queued instructions behind it. A trimmed load keeps its entry.

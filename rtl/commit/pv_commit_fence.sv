@@ -149,7 +149,8 @@ module pv_commit_fence
     end else if (!armed) begin
       if (fence_req_i) begin
         armed     <= 1'b1;
-        slot_wait <= (slot_older & ~slot_settled_i) | ((|(enter_mid & mid_older)) ? enter_slot : '0);
+        slot_wait <= (slot_older & ~slot_settled_i) |
+            ((|(enter_mid & mid_older)) ? enter_slot : '0);
         rq_wait   <= rq_older & ~rq_committed_i;
         mid_wait  <= mid_older & ~enter_mid & ~squash_mids_i;
       end
