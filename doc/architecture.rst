@@ -319,17 +319,16 @@ In the dispatch queue:
   store address entry,
 - scalar-returning instructions wait for their slot.
 
-A queued instruction that has committed keeps that state under its memory id,
-and takes its slot later already committed and answered. Slots leave the
+A queued instruction that has committed keeps that state under its memory
+id, and takes its slot later already committed and answered. Slots leave the
 window from the head once they have committed, completed and answered, or
 trapped and answered. At most one FP slot leaves per cycle, because each
 pushes one flags update, and at most one slot of an access trimmed in the
-dispatch queue, because the release of each ends one trapped or
-interrupted access. Several
-instructions commit in one cycle. Retirement responses leave in program
-order. FP instructions respond at commit and send their flags later, in
-order, and ``flags_pending_o`` covers committed FP instructions in the
-dispatch queue as well as in the window.
+dispatch queue, because the release of each ends one trapped or interrupted
+access. Several instructions commit in one cycle. Retirement responses leave
+in program order. FP instructions respond at commit and send their flags
+later, in order, and ``flags_pending_o`` covers committed FP instructions in
+the dispatch queue as well as in the window.
 
 The commit point leaves the commit unit from registers. The oldest
 uncommitted slot and its valid bit are loaded every cycle with the slot that
@@ -345,14 +344,14 @@ decides from it whether a write needs an undo entry.
 The memory ids that a squash removes are worked out at the commit point in
 every cycle while no trap is being taken, and frozen when the event is
 taken, so the squash sends them from a register as well, with a pulse
-register loaded from the event itself. An id dispatched in
-the event cycle is younger than the trap and is added. An instruction that
-enters its slot in the event cycle is counted there as queued, and is
-removed either way. Window entry is held in the cycle of an event at a
-queued instruction, and that hold is worked out from the queued branch of
-the commit conditions alone, without the slot state and the store progress.
-The commit unit's bound checker compares the two registers and the hold with
-the values worked out from the state of the cycle that uses them.
+register loaded from the event itself. An id dispatched in the event cycle
+is younger than the trap and is added. An instruction that enters its slot
+in the event cycle is counted there as queued, and is removed either way.
+Window entry is held in the cycle of an event at a queued instruction, and
+that hold is worked out from the queued branch of the commit conditions
+alone, without the slot state and the store progress. The commit unit's
+bound checker compares the registers and the hold with the values worked out
+from the state of the cycle that uses them.
 
 Traps, interrupts and the undo log
 ----------------------------------
@@ -1366,33 +1365,34 @@ The row of ``pv_commit_flat`` was measured on the RTL of commit 325b968,
 with the oldest uncommitted slot and the squash registered, and the rows of
 ``pv_lsu_flat`` and ``pv_lsu_status`` on the load-store unit of commit
 c07ddf6. The whole load-store unit took 54 minutes alone on a loaded
-machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and
-``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
+machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat``
+and ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
 wrappers added since, which change no RTL. The row of ``pv_commit_scan``
 comes from earlier RTL, in which the scan still formed the oldest
-uncommitted slot. The whole permute unit's worst
-path runs from the step register through the network into the stage 1
-register, and its operand data inputs go straight into the operand register
-(16 ps of logic). Its request leaves registers by 318 ps and its grant input
-has 2,080 ps of slack. The sequencer's worst path runs from the
-pending-write masks through the read check and the read grant into the
-pending-read masks, and its longest port-to-port path from the window head
-pointer through the write grant to the undo reservation (1,734 ps). The
-commit unit's worst path runs from the window head pointer through the
+uncommitted slot. The whole permute unit's worst path runs from the step
+register through the network into the stage 1 register, and its operand data
+inputs go straight into the operand register (16 ps of logic). Its request
+leaves registers by 318 ps and its grant input has 2,080 ps of slack. The
+sequencer's worst path runs from the pending-write masks through the read
+check and the read grant into the pending-read masks, and its longest
+port-to-port path from the window head pointer through the write grant to
+the undo reservation (1,734 ps).
+
+The commit unit's worst path runs from the window head pointer through the
 commit scan into the registered oldest uncommitted slot (862 ps of slack),
-with the paths into the slots' commit bits and the scan's event index
-within 3 ps of it. Its longest port-to-port path runs from the window tail
-pointer to ``stop_valid`` (990 ps). On commit c07ddf6 the worst slack was
-959 ps and the longest port-to-port path ran from the window tail pointer
-to ``enter_hold`` (933 ps). Between the two, commit 7809280 gave 925 ps and
-commit 840b900, with the change of the fence, 840 ps, which shows how far
-ABC's mapping of the same scan moves from run to run.
-The load-store unit's worst path runs from the load queue's read pointer
-into the load write-back queue (80 ps of slack), and its longest
-port-to-port path from ``squash_valid`` to the store data on the memory
-port (1,402 ps). The undo log's free
-count leaves a register 98 ps after the clock, so the failing path of the
-latest full run from the FP divider into that count no longer exists.
+with the paths into the slots' commit bits and the scan's event index within
+3 ps of it. Its longest port-to-port path runs from the window tail pointer
+to ``stop_valid`` (990 ps). On commit c07ddf6 the worst slack was 959 ps and
+the longest port-to-port path ran from the window tail pointer to
+``enter_hold`` (933 ps). Between the two, commit 7809280 gave 925 ps and
+commit 840b900, with the change of the fence, 840 ps, so ABC's mapping of
+the scan varies by about 80 ps between runs of similar RTL. The load-store
+unit's worst path runs from the load queue's read pointer into the load
+write-back queue (80 ps of slack), and its longest port-to-port path from
+``squash_valid`` to the store data on the memory port (1,402 ps). The undo
+log's free count leaves a register 98 ps after the clock, so the failing
+path of the latest full run from the FP divider into that count no longer
+exists.
 
 For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
@@ -1481,29 +1481,28 @@ port                     side      slack (ps)
 
 The squash gates the load-store unit's read requests. Its store read port
 selected between its data register and its mask and index register by the
-data register's valid, which includes the squash, so the request fields
-left 570 ps after the squash. The sequencer needs the request slot by
-634 ps, and the commit unit sent the squash out about 330 ps after the
-clock, so this path was expected to miss by about 260 ps before wiring. The
-port now selects by the data register's held bit (commit 325b968), which
-leaves only the valid behind the squash, and the commit unit sends the
-squash from a register of its own, about 100 ps after the clock. Both
-ports' valids leave about 500 ps after the squash, within the sequencer's
-997 ps. The load's write request
-leaves 1,191 ps after the clock, from the segment drain state, where the
-sequencer needs it by 1,139 ps (see the known issues).
+data register's valid, which includes the squash, so the request fields left
+570 ps after the squash. The sequencer needs the request slot by 634 ps, and
+the commit unit sent the squash out about 330 ps after the clock, so this
+path was expected to miss by about 260 ps before wiring. The port now
+selects by the data register's held bit (commit 325b968), which leaves only
+the valid behind the squash, and the commit unit sends the squash from a
+register of its own, about 100 ps after the clock. Both ports' valids leave
+about 500 ps after the squash, within the sequencer's 997 ps. The load's
+write request leaves 1,191 ps after the clock, from the segment drain state,
+where the sequencer needs it by 1,139 ps (see the known issues).
 
 The store progress used to close a loop through the load-store unit, which
-looks up the progress of the oldest uncommitted store by its memory id.
-With the slot sent out at about 1,100 ps and the progress needed back by
-1,137 ps, the path was expected to fail by about 250 ps before wiring. The
-loop is now cut at the registered slot. The load-store unit forms the id
-from the slot and the head pointer and looks up the progress, which takes
-at most 630 ps from those two to ``st_prog_count`` in the whole unit alone
-and 463 ps from the id in ``pv_lsu_status``. The progress therefore arrives at
-about 740 ps against a budget of 1,049 ps, and the path is expected to
-meet with about 300 ps before wiring. The sequencer's write check, which needs the slot by
-1,038 ps, now has about 930 ps to spare.
+looks up the progress of the oldest uncommitted store by its memory id. With
+the slot sent out at about 1,100 ps and the progress needed back by 1,137
+ps, the path was expected to fail by about 250 ps before wiring. The loop is
+now cut at the registered slot. The load-store unit forms the id from the
+slot and the head pointer and looks up the progress, which takes at most 630
+ps from those two to ``st_prog_count`` in the whole unit alone and 463 ps
+from the id in ``pv_lsu_status``. The progress therefore arrives at about
+740 ps against a budget of 1,049 ps, and the path is expected to meet with
+about 300 ps before wiring. The sequencer's write check, which needs the
+slot by 1,038 ps, now has about 930 ps to spare.
 
 The paths that cross modules were estimated from these figures, on the RTL
 after the run before the latest one:
