@@ -1316,7 +1316,7 @@ pv_fpu_lane           59,620    717               none
 pv_fpu_result         4,598     1,918             572
 pv_issue_flat         8,760     1,414             341
 pv_issue_legal        757       1,637             863
-pv_lsu_flat           288,557   80                1,402
+pv_lsu_flat           289,037   62                1,361
 pv_lsu_index          8,467     1,345             78
 pv_lsu_status         11,548    1,304             463
 pv_mul_flat           207,240   525               293
@@ -1362,21 +1362,22 @@ the multiplier lanes' unregistered stage 3 results through the write-back
 queue's fill multiplexers.
 
 The row of ``pv_commit_flat`` was measured on the RTL of commit 325b968,
-with the oldest uncommitted slot and the squash registered, and the rows of
-``pv_lsu_flat`` and ``pv_lsu_status`` on the load-store unit of commit
-c07ddf6. The whole load-store unit took 54 minutes alone on a loaded
-machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``, ``pv_seq_flat``
-and ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
-wrappers added since, which change no RTL. The row of ``pv_commit_scan``
-comes from earlier RTL, in which the scan still formed the oldest
-uncommitted slot. The whole permute unit's worst path runs from the step
-register through the network into the stage 1 register, and its operand data
-inputs go straight into the operand register (16 ps of logic). Its request
-leaves registers by 318 ps and its grant input has 2,080 ps of slack. The
-sequencer's worst path runs from the pending-write masks through the read
-check and the read grant into the pending-read masks, and its longest
-port-to-port path from the window head pointer through the write grant to
-the undo reservation (1,734 ps).
+with the oldest uncommitted slot and the squash registered, and so was the
+row of ``pv_lsu_flat``. The row of ``pv_lsu_status`` was measured on the
+load-store unit of commit c07ddf6, which is the same for that module. The
+whole load-store unit took 23 minutes alone, and 54 minutes on a more
+heavily loaded machine. The rows of ``pv_issue_flat``, ``pv_perm_flat``,
+``pv_seq_flat`` and ``pv_xlate_flat`` were measured on the RTL of commit
+6c60154, with the wrappers added since, which change no RTL. The row of
+``pv_commit_scan`` comes from earlier RTL, in which the scan still formed
+the oldest uncommitted slot. The whole permute unit's worst path runs from
+the step register through the network into the stage 1 register, and its
+operand data inputs go straight into the operand register (16 ps of logic).
+Its request leaves registers by 318 ps and its grant input has 2,080 ps of
+slack. The sequencer's worst path runs from the pending-write masks through
+the read check and the read grant into the pending-read masks, and its
+longest port-to-port path from the window head pointer through the write
+grant to the undo reservation (1,734 ps).
 
 The commit unit's worst path runs from the window head pointer through the
 commit scan into the registered oldest uncommitted slot (862 ps of slack),
@@ -1388,11 +1389,11 @@ the longest port-to-port path ran from the window tail pointer to
 commit 840b900, with the change of the fence, 840 ps, so ABC's mapping of
 the scan varies by about 80 ps between runs of similar RTL. The load-store
 unit's worst path runs from the load queue's read pointer into the load
-write-back queue (80 ps of slack), and its longest port-to-port path from
-``squash_valid`` to the store data on the memory port (1,402 ps). The undo
-log's free count leaves a register 98 ps after the clock, so the failing
-path of the latest full run from the FP divider into that count no longer
-exists.
+write-back queue (62 ps of slack, 80 ps on commit c07ddf6), and its longest
+port-to-port path from ``squash_valid`` to the store data on the memory port
+(1,361 ps). The undo log's free count leaves a register 98 ps after the
+clock, so the failing path of the latest full run from the FP divider into
+that count no longer exists.
 
 For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
@@ -1459,25 +1460,26 @@ dispatch-queue tail, which the sequencer forms with an adder from its
 window tail and its queue count.
 
 These are the load-store unit's budgets at the ports that carry the commit
-point, the squash and its requests (``make synth-unit UNIT=pv_lsu_flat`` on
-the load-store unit of commit c07ddf6):
+point, the squash and its requests, before and after its store read port
+was changed (``make synth-unit UNIT=pv_lsu_flat`` on the load-store unit of
+commits c07ddf6 and 325b968):
 
-=======================  ========  ===========
-port                     side      slack (ps)
-=======================  ========  ===========
-``head_ptr``             input     629
-``tail_ptr``             input     652
-``squash_valid``         input     760
-``squash_mids``          input     807
-``oldest_uc_slot``       input     1,818
-``st_prog_count``        output    1,870
-``op_ld.req_valid``      output    2,010
-``op_st.req_slot``       output    1,931
-``op_st.req_grp``        output    1,930
-``op_st.req_valid``      output    1,953
-``wb_ld.valid``          output    1,309
-``wb_ld.grp``            output    1,554
-=======================  ========  ===========
+=======================  ========  ===============  ===============
+port                     side      c07ddf6 (ps)     325b968 (ps)
+=======================  ========  ===============  ===============
+``head_ptr``             input     629              710
+``tail_ptr``             input     652              716
+``squash_valid``         input     760              837
+``squash_mids``          input     807              726
+``oldest_uc_slot``       input     1,818            1,909
+``st_prog_count``        output    1,870            1,883
+``op_ld.req_valid``      output    2,010            2,018
+``op_st.req_slot``       output    1,931            2,243
+``op_st.req_grp``        output    1,930            2,300
+``op_st.req_valid``      output    1,953            1,974
+``wb_ld.valid``          output    1,309            1,355
+``wb_ld.grp``            output    1,554            1,634
+=======================  ========  ===============  ===============
 
 The squash gates the load-store unit's read requests. Its store read port
 selected between its data register and its mask and index register by the
@@ -1485,12 +1487,13 @@ data register's valid, which includes the squash, so the request fields left
 570 ps after the squash. The sequencer needs the request slot by 634 ps, and
 the commit unit sent the squash out about 330 ps after the clock, so this
 path was expected to miss by about 260 ps before wiring. The port now
-selects by the data register's held bit (commit 325b968), which leaves only
-the valid behind the squash, and the commit unit sends the squash from a
-register of its own, about 100 ps after the clock. Both ports' valids leave
-about 500 ps after the squash, within the sequencer's 997 ps. The load's
-write request leaves 1,191 ps after the clock, from the segment drain state,
-where the sequencer needs it by 1,139 ps (see the known issues).
+selects by the data register's held bit (commit 325b968), so its request
+slot leaves 257 ps after the clock and only the valid waits for the squash.
+The commit unit sends the squash from a register of its own, about 100 ps
+after the clock, and both ports' valids leave about 500 ps after it, within
+the sequencer's 997 ps. The load's write request leaves 1,145 ps after the
+clock (1,191 ps on commit c07ddf6), from the segment drain state, where the
+sequencer needs it by 1,139 ps (see the known issues).
 
 The store progress used to close a loop through the load-store unit, which
 looks up the progress of the oldest uncommitted store by its memory id. With

@@ -675,11 +675,12 @@ Weaknesses
        are expected to meet, which only a full run can confirm.
      - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_flat`` and
        ``UNIT=pv_seq_flat``.
-   * - The load's write request is expected to reach the sequencer about
-       50 ps too late before wiring. Timed alone, the load-store unit sends
-       ``wb_ld.valid`` 1,191 ps after the clock on a path from the segment
-       drain state of load write-back, and the sequencer needs its write
-       request valid by 1,139 ps. Neither figure has been timed whole.
+   * - The load's write request is expected to reach the sequencer too
+       late by a few tens of picoseconds before wiring. Timed alone, the
+       load-store unit sends ``wb_ld.valid`` 1,145 ps after the clock (1,191
+       ps in an earlier run of the same path) from the segment drain state
+       of load write-back, and the sequencer needs its write request valid
+       by 1,139 ps. Neither figure has been timed whole.
      - ``make synth-unit UNIT=pv_lsu_flat`` and ``UNIT=pv_seq_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from

@@ -243,7 +243,7 @@ own part, and only `make synth` times it whole.
 | `pv_perm_flat` | permute and reduce | 6c60154 | 174,145 | 362 |
 | `pv_seq_flat` | sequencer | 6c60154 | 125,972 | 499 |
 | `pv_vrf_flat` | register file | 6c60154 | not run | |
-| `pv_lsu_flat` | load-store | c07ddf6 | 288,557 | 80 |
+| `pv_lsu_flat` | load-store | 325b968 | 289,037 | 62 |
 
 Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
