@@ -198,12 +198,14 @@ synth-timing: synth-netlist
 	rm -f $(SYNTH_DIR)/reports/asap7/pv_vpu_a/base/pv_*.rpt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
 
-# One module with flat ports through the same flow, alone and flattened, with
-# every port taken as registered (syn/unit.sdc). Outside CI.
+# One module with flat ports through the same flow, alone, with every port
+# taken as registered (syn/unit.sdc). The lanes and other large blocks stay
+# whole as in make synth, because a whole FPU flattened into one ABC run did
+# not finish. Outside CI.
 SYNTH_UNIT_DIR = $(BUILD_DIR)/synth_unit/$(UNIT)
 SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_UNIT_DIR) NUM_CORES=2 \
-	DESIGN_NAME=$(UNIT) SDC_FILE=$(CURDIR)/syn/unit.sdc SYNTH_CANONICALIZE_TCL=
+	DESIGN_NAME=$(UNIT) SDC_FILE=$(CURDIR)/syn/unit.sdc
 
 synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

@@ -1259,8 +1259,18 @@ is the longest path from an input to an output of the module, which is the
 module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
-the multiply and divide unit, the permute unit, the sequencer, the commit
-unit, the issue unit and the translation unit. Every module below meets 2,500 ps alone.
+the multiply and divide unit, the FPU, the permute unit, the sequencer, the
+register file, the commit unit, the issue unit and the translation unit.
+Every module below meets 2,500 ps alone.
+
+The blocks of ``syn/keep_units.tcl`` stay whole in ``make synth-unit`` as in
+``make synth``, so the lanes of a unit are mapped once. Earlier runs
+flattened the module into one ABC run. The whole FPU then went to ABC as
+one netlist of about 344,000 cells and was still being mapped after 2 h
+40 min. With the blocks kept whole its synthesis takes 15 min of wall time
+on a loaded machine, and the register file takes 7 min (11 min flattened,
+so its run had only never been started). The netlist still holds every
+instance and every cell of the unit.
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1268,14 +1278,15 @@ the write-back queue.
 ====================  ========  ================  =====================
 module                cells     worst slack (ps)  port to port (ps)
 ====================  ========  ================  =====================
-pv_alu_flat           62,307    1,293             287
+pv_alu_flat           63,838    1,305             288
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        68,442    991               930
+pv_commit_flat        75,980    507               963
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
 pv_div_lane           9,189     1,216             none
+pv_fpu_flat           344,425   585               291
 pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
 pv_fpu_lane           59,620    717               none
@@ -1283,106 +1294,143 @@ pv_fpu_result         4,598     1,918             572
 pv_issue_flat         8,760     1,414             341
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
-pv_mul_flat           207,240   525               293
+pv_mul_flat           217,876   1,017             291
 pv_mul_lane           39,108    1,252             none
 pv_perm_fadd          9,161     1,149             none
-pv_perm_flat          174,145   362               289
+pv_perm_flat          189,865   347               291
 pv_perm_fred          52,606    734               471
 pv_perm_mask          14,887    824               1,676
 pv_perm_net           59,438    494               2,004
 pv_perm_red           35,387    1,331             364
-pv_seq_flat           125,972   499               1,734
+pv_seq_flat           123,909   182               2,041
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
+pv_vrf_flat           76,829    1,174             340
 pv_xlate_flat         17,301    1,540             none
 ====================  ========  ================  =====================
 
-The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
-``pv_mul_flat``, ``pv_mul_lane`` and ``pv_perm_red`` were measured with
-``make synth-unit`` on the RTL of commit 590818c, in which the ALU, MUL, FPU and PERM use the shared
-request stage and write-back queue. The wrapper of ``pv_mul_flat`` was added
-in commit b561250, which changes no RTL. The other rows come from earlier
-RTL. The multiplier lane gave the same figures as before, as its RTL has not
-changed. The FPU lane, run earlier at 64,084 cells and 757 ps of slack, now
-has 59,620 cells and 717 ps. The worst paths of these six runs are:
+The rows of ``pv_alu_flat``, ``pv_commit_flat``, ``pv_fpu_flat``,
+``pv_mul_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and ``pv_vrf_flat`` were
+measured with
+``make synth-unit`` on the RTL of commit c07ddf6, with the blocks kept
+whole. The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
+``pv_mul_lane`` and ``pv_perm_red`` were measured flattened on the RTL of
+commit 590818c, in which the ALU, MUL, FPU and PERM use the shared request
+stage and write-back queue. The other rows come from earlier RTL, run
+flattened. The worst paths of these runs are:
 
-================  =============================  ==================================
-module            start                          end
-================  =============================  ==================================
-pv_fpu_iter       divider's FP64 flag (fp64_q)   divider's result register, bit 62
-pv_fpu_lane       FP64 stage 1 significand       FP64 stage 2 product register
-pv_fpu_result     element width input (step_i)   mask accumulator register
-pv_mul_flat       divider lane's remainder       divider lane's result register
-pv_mul_lane       stage 1 operand register (b1)  stage 2 block product register
-pv_perm_red       tree level register            next tree level register
-================  =============================  ==================================
+================  ==================================  ==================================
+module            start                               end
+================  ==================================  ==================================
+pv_alu_flat       lane stage 1 operand (s1_op)        write-back queue head register
+pv_fpu_flat       FP64 stage 1 significand            FP64 stage 2 product register
+pv_fpu_iter       divider's FP64 flag (fp64_q)        divider's result register, bit 62
+pv_fpu_lane       FP64 stage 1 significand            FP64 stage 2 product register
+pv_fpu_result     element width input (step_i)        mask accumulator register
+pv_mul_flat       divider lane's remainder            divider lane's result register
+pv_mul_lane       stage 1 operand register (b1)       stage 2 block product register
+pv_perm_flat      read step register (rd_step)        stage 1 write entry (s1_entry)
+pv_perm_red       tree level register                 next tree level register
+pv_seq_flat       window head pointer input           pending-read masks
+pv_vrf_flat       bank stage 3 row (s3_row)           mask response output
+================  ==================================  ==================================
 
-In the whole multiply and divide unit the worst path is the divider lane's
-negation of a negative remainder, which runs from the partial remainder
-register through a chain of 26 OR gates into the result word (1,955 ps).
-The divider lane alone, whose RTL has not changed, had 1,216 ps of worst
-slack. Every other path of the unit has at least 525 ps of slack, including
-the multiplier lanes' unregistered stage 3 results through the write-back
-queue's fill multiplexers.
+The whole FPU has the worst path of its lane, the FP64 significand product
+of stage 2, at 585 ps of slack. Behind the lanes, the divider's registered
+done flag reaches the write-back queue's storage after 776 ps, through the
+result multiplexers and the write assembly, and the lanes' results reach it
+after 834 ps, so the write path from the lanes has over 1,650 ps of slack.
+The register file's array and decode paths end in its read data outputs
+941 ps after the clock, and its mask responses leave last, at 1,326 ps.
 
-The rows of ``pv_commit_flat``, ``pv_issue_flat``, ``pv_perm_flat``,
-``pv_seq_flat`` and ``pv_xlate_flat`` were measured on the RTL of commit 6c60154, with the
-wrappers added since, which change no RTL. The whole permute unit's worst
-path runs from the step register through the network into the stage 1
-register, and its operand data inputs go straight into the operand register
-(16 ps of logic). Its request leaves registers by 318 ps and its grant input
-has 2,080 ps of slack. The sequencer's worst path runs from the
-pending-write masks through the read check and the read grant into the
-pending-read masks, and its longest port-to-port path from the window head
-pointer through the write grant to the undo reservation (1,734 ps). The commit unit's worst path runs from the window tail
-pointer into the commit scan's event index, and its longest port-to-port
-path from the window tail pointer to ``enter_hold``. The undo log's free
-count leaves a register 98 ps after the clock, so the failing path of the
-latest full run from the FP divider into that count no longer exists.
+In the whole multiply and divide unit the worst path is still the divider
+lane's negation of a negative remainder, from the partial remainder
+register into the result word. Flattened into the unit, it took 1,955 ps
+through a chain of 26 OR gates. With the divider lane mapped as a block of
+its own it has 1,017 ps of slack.
+
+The whole permute unit's worst path runs from the read step register
+through the network into the stage 1 write entry. The sequencer's worst
+path runs from the window head pointer input through the read check and
+the read grant into the pending-read masks, and its longest port-to-port
+path from the window head pointer to the read grant (2,041 ps).
+
+The commit unit's worst path runs from the retirement queue's memory ids
+into the slots' committed flags, and its longest port-to-port path from the
+window tail pointer to ``stop_valid``. Its wrapper follows the memory
+control interface of commit c07ddf6. The undo log's free count leaves a
+register, so the failing path of the latest full run from the FP divider
+into that count no longer exists. The rows of ``pv_issue_flat`` and
+``pv_xlate_flat`` were measured on the RTL of commit 6c60154.
 
 For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
 input is the time that logic of another unit may take in front of it, clock
 to output included, and the slack of an output is the time left behind it.
 These are the budgets at the ports that carry the commit point, the squash,
-the operand requests and the write-back requests between units:
+the operand requests and the write-back requests between units, measured on
+the RTL of commit c07ddf6:
 
 ==========================  ========  ===========  =======================
 port                        side      slack (ps)   module
 ==========================  ========  ===========  =======================
-``st_prog_*``               input     1,137        ``pv_commit_flat``
-``ld_done_valid``           input     1,158        ``pv_commit_flat``
-``ld_done_slot``            input     1,190        ``pv_commit_flat``
-``oldest_uc_slot``          output    1,375        ``pv_commit_flat``
-``squash_valid``            output    2,129        ``pv_commit_flat``
-``squash_mask``             output    2,146        ``pv_commit_flat``
-``req_slot``                input     634          ``pv_seq_flat``
-``req_grp``                 input     749          ``pv_seq_flat``
-``req_valid``               input     997          ``pv_seq_flat``
-``req_grant``               output    698          ``pv_seq_flat``
-``wb_grp``                  input     818          ``pv_seq_flat``
-``wb_slot``                 input     946          ``pv_seq_flat``
-``wb_valid``                input     1,139        ``pv_seq_flat``
-``wb_grant``                output    923          ``pv_seq_flat``
-``oldest_uc_slot``          input     1,038        ``pv_seq_flat``
-``head_ptr``                input     581          ``pv_seq_flat``
+``st_prog_*``               input     1,071        ``pv_commit_flat``
+``ld_done_valid``           input     1,116        ``pv_commit_flat``
+``ld_done_slot``            input     1,112        ``pv_commit_flat``
+``oldest_uc_slot``          output    1,815        ``pv_commit_flat``
+``head_ptr``                output    2,359        ``pv_commit_flat``
+``squash_valid``            output    2,137        ``pv_commit_flat``
+``squash_mask``             output    2,105        ``pv_commit_flat``
+``req_slot``                input     601          ``pv_seq_flat``
+``req_grp``                 input     734          ``pv_seq_flat``
+``req_valid``               input     922          ``pv_seq_flat``
+``req_grant``               output    459          ``pv_seq_flat``
+``wb_grp``                  input     1,074        ``pv_seq_flat``
+``wb_slot``                 input     1,099        ``pv_seq_flat``
+``wb_valid``                input     1,260        ``pv_seq_flat``
+``wb_grant``                output    975          ``pv_seq_flat``
+``oldest_uc_slot``          input     1,236        ``pv_seq_flat``
+``head_ptr``                input     182          ``pv_seq_flat``
+``req_slot``                output    2,369        every unit below
+``req_valid``               output    2,176        ``pv_alu_flat``
+``req_grant``               input     2,123        ``pv_alu_flat``
+``req_valid``               output    2,177        ``pv_mul_flat``
+``req_grant``               input     2,138        ``pv_mul_flat``
+``req_valid``               output    2,182        ``pv_fpu_flat``
+``req_grant``               input     2,095        ``pv_fpu_flat``
+``req_valid``               output    2,182        ``pv_perm_flat``
+``req_grant``               input     2,111        ``pv_perm_flat``
 ==========================  ========  ===========  =======================
 
-An operand request must therefore reach the sequencer within 634 ps of the
-clock, and a write request within 818 ps. Logic that a unit places in front
-of its write request register, such as the load's write request taken from
-the R beat, is not on this path as long as the request itself leaves a
-register. The read grant leaves the sequencer at 1,802 ps and the write
-grant at 1,577 ps. The permute unit needs its grant by 2,080 ps.
+An operand request must therefore reach the sequencer within 601 ps of the
+clock, and a write request within 1,074 ps. Logic that a unit places in
+front of its write request register, such as the load's write request
+taken from the R beat, is not on this path as long as the request itself
+leaves a register. The ALU, MUL, FPU and permute unit present the request
+slot 131 ps and the request valid 318 ps to 324 ps after the clock, from the
+registers of the shared request stage.
 
-The store progress closes a loop through the load-store unit. The commit
-scan sends out the oldest uncommitted slot 1,125 ps after the clock, the
-load-store unit selects that store's progress by its memory id, and the
-progress must reach the commit unit by 1,137 ps. The select has no time
-left, so this path is expected to fail by about 250 ps before wiring. The
-same slot enters the sequencer's write check, which needs it by 1,038 ps,
-so that path is expected to fail by about 90 ps before wiring. Both are in
-the known issues.
+The read grant follows a request slot by 1,622 ps, so after a unit's own
+request it arrives about 1,753 ps after the clock. The units need it by
+2,095 ps (FPU) to 2,138 ps (MUL), which leaves them at least 342 ps. Behind
+the grant a unit only decides whether its held step leaves and the next one
+enters the request stage, the walker and the write-back queue's
+reservation, about 370 ps to 400 ps of logic with the buffering of the
+register enables. The window head pointer is slower. It leaves the commit
+unit's register 141 ps after the clock and reaches the read grant 2,041 ps
+later through the age order of the read arbiter, so the grant arrives at
+about 2,182 ps, 44 ps to 87 ps too late for the four units before wiring.
+This path is in the known issues. The write grant leaves the sequencer at
+1,525 ps.
+
+The store progress closes a loop through the load-store unit. On commit
+c07ddf6 the commit unit sends out the oldest uncommitted slot 685 ps after
+the clock, the load-store unit selects that store's progress by its memory
+id, and the progress must reach the commit unit by 1,071 ps. That leaves
+386 ps for the select, estimated at 200 ps to 300 ps, where the RTL of
+commit 6c60154 left 12 ps. The same slot enters the sequencer's write
+check, which needs it by 1,236 ps, so that path now has about 550 ps
+before wiring. Both stay in the known issues until a full run times them.
 
 The paths that cross modules were estimated from these figures, on the RTL
 after the run before the latest one:
@@ -1410,8 +1458,9 @@ after the run before the latest one:
 - Timed in ``pv_commit_scan`` alone, the commit scan sent out the oldest
   uncommitted slot 796 ps after the window head moved, and the progress
   reached the commit pulses 886 ps later. In the whole commit unit of
-  commit 6c60154 the two legs take 1,125 ps and 1,363 ps (above), which
-  leaves the load-store unit's lookup no time.
+  commit 6c60154 the two legs took 1,125 ps and 1,363 ps, which left the
+  load-store unit's lookup no time. On commit c07ddf6 they take 685 ps and
+  1,429 ps (above).
 
 The FMA core was mapped before ABC had the 2,500 ps delay target, and the
 other rows of the arithmetic and permute units with it. The multiplier lane
@@ -1474,9 +1523,9 @@ Four changes for timing add a cycle:
   because the write request leaves a register, and the second now starts at
   the done flag. The lanes' pending bits now end at that flag after one AND
   over the lanes, and the write assembly behind it (``pv_fpu_result``) takes
-  572 ps from port to port. The whole FPU has not been timed alone or in a
-  full run since, so the path from the done flag through the result
-  multiplexers and the write assembly into the queue is only estimated.
+  572 ps from port to port. In the whole FPU timed alone on commit c07ddf6
+  the path from the done flag through the result multiplexers and the write
+  assembly into the queue takes 776 ps.
 
 Clock
 -----

@@ -117,8 +117,8 @@ listed in ``known_issues.rst``.
      - Pending bits clear at the write grant. Check and grant share one
        stage and the array read takes the next.
      - make synth-unit UNIT=pv_seq_flat (the sequencer alone meets with
-       499 ps of slack); make synth of the whole design on this RTL not yet
-       run
+       182 ps of slack on commit c07ddf6); make synth of the whole design on
+       this RTL not yet run
    * - 13
      - A load whose earlier elements still wait for read data cannot report a
        fault on a later page within 40 cycles of the faulting response,

@@ -601,9 +601,10 @@ Weaknesses
        through the compress packing into the held compress group, and 2,004
        ps from the step inputs to its result output. That output passes one
        multiplexer before the unit's stage 1 register. The whole unit, timed
-       alone behind its flat-port wrapper, meets with 362 ps of slack on
-       that path (step register through the network into stage 1). The
-       mask counts and scans meet with 824 ps (14,887 cells).
+       alone behind its flat-port wrapper on the RTL of commit c07ddf6,
+       meets with 347 ps of slack on that path (read step register through
+       the network into the stage 1 write entry). The mask counts and scans
+       meet with 824 ps (14,887 cells).
      - ``make synth-unit UNIT=pv_perm_net``, ``UNIT=pv_perm_mask`` and
        ``UNIT=pv_perm_flat``.
    * - After an integer reduction the permute unit starts its next
@@ -667,23 +668,39 @@ Weaknesses
        unit has not been through a full run since.
      - ``make synth`` (first run, flop arrays) and ``make synth-unit
        UNIT=pv_commit_scan``.
-   * - The store progress path through the load-store unit is expected to
-       fail 2,500 ps by about 250 ps before wiring. The commit scan sends
-       out the oldest uncommitted slot 1,125 ps after the clock, the
-       load-store unit selects that store's progress by memory id
+   * - The store progress path through the load-store unit has not been
+       timed whole. The commit unit sends out the oldest uncommitted slot,
+       the load-store unit selects that store's progress by memory id
        (``mctl.st_prog_*``), and the progress must reach the commit scan's
-       event index by 1,137 ps. Both legs were timed in the whole commit
-       unit. The select between them, about 200 to 300 ps, is estimated, and
-       no full run has timed the path since commit moved over the dispatch
-       queue.
+       event index. On the RTL of commit 6c60154 the two legs left the
+       select 12 ps, so the path was expected to fail by about 250 ps
+       before wiring. On commit c07ddf6 the slot leaves at 685 ps and the
+       progress is needed by 1,071 ps, which leaves 386 ps for the select,
+       estimated at 200 to 300 ps. No full run has timed the path since
+       commit moved over the dispatch queue.
      - ``make synth-unit UNIT=pv_commit_flat``.
-   * - The oldest uncommitted slot from the commit unit is expected to miss
-       2,500 ps by about 90 ps before wiring in the sequencer's write check.
-       The commit unit sends it out 1,125 ps after the clock, and the
-       sequencer needs it by 1,038 ps, because it decides whether a write
-       takes an undo entry before the write grant. Both figures come from
-       units timed alone, and no fix has been tried yet.
+   * - The oldest uncommitted slot enters the sequencer's write check, which
+       decides whether a write takes an undo entry before the write grant.
+       On the RTL of commit 6c60154 it was expected to miss 2,500 ps by
+       about 90 ps before wiring. On commit c07ddf6 the commit unit sends it
+       out at 685 ps and the sequencer needs it by 1,236 ps. Both figures
+       come from units timed alone.
      - ``make synth-unit UNIT=pv_commit_flat`` and ``UNIT=pv_seq_flat``.
+   * - The window head pointer reaches the units' request stages through
+       the sequencer's read grant too late by 44 to 87 ps before wiring.
+       On the RTL of commit c07ddf6 the commit unit's head pointer register
+       drives ``head_ptr`` 141 ps after the clock, and the sequencer takes
+       2,041 ps from ``head_ptr`` to ``req_grant`` through the age order of
+       its read arbiter, so the grant arrives at about 2,182 ps. The FPU
+       needs it by 2,095 ps, the permute unit by 2,111 ps, the ALU by
+       2,123 ps and the MUL by 2,138 ps. Each unit's part is its request
+       stage, walker and write-back reservation reacting to the grant,
+       about 370 to 400 ps with the enable buffering. After a unit's own
+       request the grant arrives at about 1,753 ps, which these budgets
+       meet with at least 342 ps.
+     - ``make synth-unit`` of ``pv_commit_flat``, ``pv_seq_flat``,
+       ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat`` and
+       ``pv_mul_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -755,19 +772,6 @@ Weaknesses
        written back, so the word takes the waiting entry's value, corrected
        or poisoned.
      - Register-file design.
-   * - The FPU has not been timed whole since it took the shared request
-       stage and write-back queue. Its flat-port run on the RTL of commit
-       6c60154 was still in ABC mapping after 2 h 40 min of wall time (about
-       40 minutes of CPU) on a machine loaded to about four times its cores,
-       and had given no figures when these notes were written. The FP
-       divider's path from its registered done flag into the write-back
-       queue is therefore still estimated from the divide block and the
-       write assembly timed alone (architecture note, Synthesis). The
-       register file (``pv_vrf_flat``) was started behind the sequencer and
-       had not finished either. The permute unit was timed whole and meets
-       with 362 ps of slack (174,145 cells, 2 h 15 min of wall time).
-     - ``make synth-unit UNIT=pv_fpu_flat`` and ``UNIT=pv_vrf_flat`` not
-       finished.
    * - The permute unit keeps a walker of its own, with two nested group
        counters, beside the shared request stage and write-back queue.
        ``pv_common_walker`` counts one step per group and serves the ALU,
@@ -863,13 +867,6 @@ Weaknesses
        the 128 KiB data region, because the exit code dumps the registers
        with whole-register stores elsewhere.
      - Harness design.
-   * - The FPU lane has been timed alone only. Its result leaves through the
-       lane's result multiplexer unregistered, 415 ps after the clock, and
-       passes the unit's result stage, mask merge and narrowing into the
-       write-back queue's storage or head register, a path that only a full
-       run times. Inside the lane
-       every FMA stage meets (see the architecture note's synthesis section).
-     - ``make synth-unit UNIT=pv_fpu_lane``.
    * - Each PV-A lane carries one FP64 and two FP32 FMA cores rather than one
        FP64 datapath that splits into two FP32 halves, which costs area.
      - FPU design.

@@ -86,13 +86,14 @@ module pv_commit_flat
     input  logic                                          wr_burst_out_i,
     input  logic                                          wr_beat_held_i,
     output logic   [     MID_W-1:0]                       q_mid_o,
-    input  logic                                          q_ld_end_i,
-    input  logic                                          q_ld_clean_i,
-    input  logic                                          q_ld_fault_i,
-    input  logic                                          q_ld_stop_i,
-    input  logic   [           5:0]                       q_ld_cause_i,
-    input  logic   [      VA_W-1:0]                       q_ld_tval_i,
-    input  logic   [    ELEM_W-1:0]                       q_ld_vstart_i,
+    input  logic                                          q_started_i,
+    input  logic                                          q_end_i,
+    input  logic                                          q_clean_i,
+    input  logic                                          q_fault_i,
+    input  logic                                          q_stop_i,
+    input  logic   [           5:0]                       q_cause_i,
+    input  logic   [      VA_W-1:0]                       q_tval_i,
+    input  logic   [    ELEM_W-1:0]                       q_vstart_i,
     input  logic   [      MIDS-1:0]                       rd_open_i,
     input  logic   [      MIDS-1:0]                       rd_fail_i,
     input  logic                                          csr_valid_i,
@@ -174,13 +175,14 @@ module pv_commit_flat
   assign mctl.wr_burst_out = wr_burst_out_i;
   assign mctl.wr_beat_held = wr_beat_held_i;
   assign q_mid_o = mctl.q_mid;
-  assign mctl.q_ld_end = q_ld_end_i;
-  assign mctl.q_ld_clean = q_ld_clean_i;
-  assign mctl.q_ld_fault = q_ld_fault_i;
-  assign mctl.q_ld_stop = q_ld_stop_i;
-  assign mctl.q_ld_cause = q_ld_cause_i;
-  assign mctl.q_ld_tval = q_ld_tval_i;
-  assign mctl.q_ld_vstart = q_ld_vstart_i;
+  assign mctl.q_started = q_started_i;
+  assign mctl.q_end = q_end_i;
+  assign mctl.q_clean = q_clean_i;
+  assign mctl.q_fault = q_fault_i;
+  assign mctl.q_stop = q_stop_i;
+  assign mctl.q_cause = q_cause_i;
+  assign mctl.q_tval = q_tval_i;
+  assign mctl.q_vstart = q_vstart_i;
   assign mctl.rd_open = rd_open_i;
   assign mctl.rd_fail = rd_fail_i;
   assign csr.valid = csr_valid_i;

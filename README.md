@@ -182,8 +182,8 @@ macros, and multipliers to Booth-encoded trees. Identical instances (the
 four lanes of a unit, for example) share one module from the front end, so
 ABC maps each of them once, and the netlist is expanded into every instance
 before timing. `make synth-unit UNIT=<module>` runs one module with flat
-ports through the same flow alone, with its ports taken as registered, and
-prints the same report.
+ports through the same flow alone, with the same blocks kept whole and its
+ports taken as registered, and prints the same report.
 
 The latest full run was made on the RTL of commit 6c60154. It took 2 h 56
 min of wall time (2 h 19 min of CPU in synthesis) at most 4.5 GB, on a
@@ -228,28 +228,39 @@ been run yet.
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
 the other side, so a path that crosses units is timed here only over its
-own part, and only `make synth` times it whole.
+own part, and only `make synth` times it whole. The rows of commit c07ddf6
+were run with the lanes and other large blocks kept whole. The older rows
+were run with the whole unit flattened into one ABC run, which the FPU
+never finished.
 
 | wrapper | unit | RTL commit | cells | worst slack (ps) |
 |---|---|---|---|---|
-| `pv_alu_flat` | ALU | 590818c | 62,307 | 1,293 |
-| `pv_mul_flat` | multiply and divide | 590818c | 207,240 | 525 |
-| `pv_commit_flat` | commit and trap | 6c60154 | 68,442 | 991 |
+| `pv_alu_flat` | ALU | c07ddf6 | 63,838 | 1,305 |
+| `pv_mul_flat` | multiply and divide | c07ddf6 | 217,876 | 1,017 |
+| `pv_fpu_flat` | floating point | c07ddf6 | 344,425 | 585 |
+| `pv_perm_flat` | permute and reduce | c07ddf6 | 189,865 | 347 |
+| `pv_seq_flat` | sequencer | c07ddf6 | 123,909 | 182 |
+| `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
+| `pv_commit_flat` | commit and trap | c07ddf6 | 75,980 | 507 |
 | `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
 | `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
-| `pv_fpu_flat` | floating point | 6c60154 | not finished | |
-| `pv_perm_flat` | permute and reduce | 6c60154 | 174,145 | 362 |
-| `pv_seq_flat` | sequencer | 6c60154 | 125,972 | 499 |
-| `pv_vrf_flat` | register file | 6c60154 | not run | |
+
+The ALU, MUL, FPU and permute unit take the sequencer's read grant with
+2,095 ps to 2,138 ps of slack and present their requests from registers
+within 324 ps of the clock. The sequencer answers a request with its grant
+1,622 ps after the request slot arrives, but 2,041 ps after the window head
+pointer, which the commit unit drives from a register at 141 ps. That path
+is expected to miss by 44 ps to 87 ps before wiring and is listed in
+`doc/known_issues.rst`.
 
 Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
 every module timed alone. The run also prints the worst slack of each port
-bus, which is the time left for another unit's logic on that side. The
-commit unit sends out the oldest uncommitted slot 1,125 ps after the clock,
-too late for the load-store unit's store progress lookup behind it and for
-the sequencer's write check, so those two paths between units are expected
-to fail and are listed in `doc/known_issues.rst`.
+bus, which is the time left for another unit's logic on that side. On
+commit c07ddf6 the commit unit sends out the oldest uncommitted slot 685 ps
+after the clock, which leaves the load-store unit's store progress lookup
+behind it about 386 ps, against 12 ps on commit 6c60154. That path has not
+been timed whole and stays in `doc/known_issues.rst`.
 
 ## Release history
 
