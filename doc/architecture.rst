@@ -1268,9 +1268,10 @@ The blocks of ``syn/keep_units.tcl`` stay whole in ``make synth-unit`` as in
 flattened the module into one ABC run. The whole FPU then went to ABC as
 one netlist of about 344,000 cells and was still being mapped after 2 h
 40 min. With the blocks kept whole its synthesis takes 15 min of wall time
-on a loaded machine, and the register file takes 7 min (11 min flattened,
-so its run had only never been started). The netlist still holds every
-instance and every cell of the unit.
+on a loaded machine. The register file takes 7 min, and 11 min flattened,
+so its earlier run had not been started rather than stuck. The netlist
+still holds every instance and every cell of the unit.
+
 ``pv_fpu_iter`` is one lane's divide and square-root block with its pending
 bits, and ``pv_fpu_result`` is the FPU's write assembly between the lanes and
 the write-back queue.
@@ -1291,7 +1292,7 @@ pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
 pv_fpu_lane           59,620    717               none
 pv_fpu_result         4,598     1,918             572
-pv_issue_flat         8,760     1,414             341
+pv_issue_flat         8,554     1,420             311
 pv_issue_legal        757       1,637             863
 pv_lsu_index          8,467     1,345             78
 pv_mul_flat           217,876   1,017             291
@@ -1306,12 +1307,10 @@ pv_seq_flat           123,909   182               2,041
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 pv_vrf_flat           76,829    1,174             340
-pv_xlate_flat         17,301    1,540             none
+pv_xlate_flat         17,292    1,549             none
 ====================  ========  ================  =====================
 
-The rows of ``pv_alu_flat``, ``pv_commit_flat``, ``pv_fpu_flat``,
-``pv_mul_flat``, ``pv_perm_flat``, ``pv_seq_flat`` and ``pv_vrf_flat`` were
-measured with
+The rows of the nine ``_flat`` wrappers were measured with
 ``make synth-unit`` on the RTL of commit c07ddf6, with the blocks kept
 whole. The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
 ``pv_mul_lane`` and ``pv_perm_red`` were measured flattened on the RTL of
@@ -1360,8 +1359,7 @@ into the slots' committed flags, and its longest port-to-port path from the
 window tail pointer to ``stop_valid``. Its wrapper follows the memory
 control interface of commit c07ddf6. The undo log's free count leaves a
 register, so the failing path of the latest full run from the FP divider
-into that count no longer exists. The rows of ``pv_issue_flat`` and
-``pv_xlate_flat`` were measured on the RTL of commit 6c60154.
+into that count no longer exists.
 
 For a module timed alone, ``make synth-unit`` also prints the worst slack
 of every port bus. With the other side taken as registered, the slack of an
@@ -1413,10 +1411,10 @@ registers of the shared request stage.
 The read grant follows a request slot by 1,622 ps, so after a unit's own
 request it arrives about 1,753 ps after the clock. The units need it by
 2,095 ps (FPU) to 2,138 ps (MUL), which leaves them at least 342 ps. Behind
-the grant a unit only decides whether its held step leaves and the next one
-enters the request stage, the walker and the write-back queue's
-reservation, about 370 ps to 400 ps of logic with the buffering of the
-register enables. The window head pointer is slower. It leaves the commit
+the grant a unit decides whether its held step leaves, and updates the
+request stage, the walker and the write-back queue's reservation with it.
+That takes 350 ps to 400 ps with the buffering of the register enables.
+The window head pointer is slower. It leaves the commit
 unit's register 141 ps after the clock and reaches the read grant 2,041 ps
 later through the age order of the read arbiter, so the grant arrives at
 about 2,182 ps, 44 ps to 87 ps too late for the four units before wiring.

@@ -695,7 +695,7 @@ Weaknesses
        needs it by 2,095 ps, the permute unit by 2,111 ps, the ALU by
        2,123 ps and the MUL by 2,138 ps. Each unit's part is its request
        stage, walker and write-back reservation reacting to the grant,
-       about 370 to 400 ps with the enable buffering. After a unit's own
+       about 350 to 400 ps with the enable buffering. After a unit's own
        request the grant arrives at about 1,753 ps, which these budgets
        meet with at least 342 ps.
      - ``make synth-unit`` of ``pv_commit_flat``, ``pv_seq_flat``,

@@ -228,10 +228,9 @@ been run yet.
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
 the other side, so a path that crosses units is timed here only over its
-own part, and only `make synth` times it whole. The rows of commit c07ddf6
-were run with the lanes and other large blocks kept whole. The older rows
-were run with the whole unit flattened into one ABC run, which the FPU
-never finished.
+own part, and only `make synth` times it whole. The lanes and other large
+blocks stay whole in these runs. Earlier runs flattened each unit into one
+ABC run, which the FPU never finished.
 
 | wrapper | unit | RTL commit | cells | worst slack (ps) |
 |---|---|---|---|---|
@@ -242,8 +241,8 @@ never finished.
 | `pv_seq_flat` | sequencer | c07ddf6 | 123,909 | 182 |
 | `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
 | `pv_commit_flat` | commit and trap | c07ddf6 | 75,980 | 507 |
-| `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
-| `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
+| `pv_issue_flat` | issue and decode | c07ddf6 | 8,554 | 1,420 |
+| `pv_xlate_flat` | translation | c07ddf6 | 17,292 | 1,549 |
 
 The ALU, MUL, FPU and permute unit take the sequencer's read grant with
 2,095 ps to 2,138 ps of slack and present their requests from registers
