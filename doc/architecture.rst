@@ -1267,7 +1267,9 @@ The blocks of ``syn/keep_units.tcl`` stay whole in ``make synth-unit`` as in
 ``make synth``, so the lanes of a unit are mapped once. Earlier runs
 flattened the module into one ABC run. The whole FPU then went to ABC as
 one netlist of about 344,000 cells and was still being mapped after 2 h
-40 min. With the blocks kept whole its synthesis takes 15 min of wall time
+40 min. Repeated flattened on commit c07ddf6, it reached ABC after 14 min
+and had spent 26 min of CPU there when it was stopped at 45 min. With the
+blocks kept whole, its synthesis takes 7 min of CPU and 15 min of wall time
 on a loaded machine. The register file takes 7 min, and 11 min flattened,
 so its earlier run had not been started rather than stuck. The netlist
 still holds every instance and every cell of the unit.

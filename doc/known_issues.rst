@@ -683,8 +683,9 @@ Weaknesses
        decides whether a write takes an undo entry before the write grant.
        On the RTL of commit 6c60154 it was expected to miss 2,500 ps by
        about 90 ps before wiring. On commit c07ddf6 the commit unit sends it
-       out at 685 ps and the sequencer needs it by 1,236 ps. Both figures
-       come from units timed alone.
+       out at 685 ps and the sequencer needs it by 1,236 ps, which leaves
+       about 550 ps. Both figures come from units timed alone, and no full
+       run has timed the path.
      - ``make synth-unit UNIT=pv_commit_flat`` and ``UNIT=pv_seq_flat``.
    * - The window head pointer reaches the units' request stages through
        the sequencer's read grant too late by 44 to 87 ps before wiring.
