@@ -186,8 +186,8 @@ macros, and multipliers to Booth-encoded trees. Identical instances (the
 four lanes of a unit, for example) share one module from the front end, so
 ABC maps each of them once, and the netlist is expanded into every instance
 before timing. `make synth-unit UNIT=<module>` runs one module with flat
-ports through the same flow alone, with its ports taken as registered, and
-prints the same report.
+ports through the same flow alone, with the same blocks kept whole and its
+ports taken as registered, and prints the same report.
 
 The latest full run was made on the RTL of commit 6c60154. It took 2 h 56
 min of wall time (2 h 19 min of CPU in synthesis) at most 4.5 GB, on a
@@ -234,20 +234,30 @@ run has timed that RTL.
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
 the other side, so a path that crosses units is timed here only over its
-own part, and only `make synth` times it whole.
+own part, and only `make synth` times it whole. The lanes and other large
+blocks stay whole in these runs. Earlier runs flattened each unit into one
+ABC run, which the FPU never finished.
 
 | wrapper | unit | RTL commit | cells | worst slack (ps) |
 |---|---|---|---|---|
-| `pv_alu_flat` | ALU | 590818c | 62,307 | 1,293 |
-| `pv_mul_flat` | multiply and divide | 590818c | 207,240 | 525 |
+| `pv_alu_flat` | ALU | c07ddf6 | 63,838 | 1,305 |
+| `pv_mul_flat` | multiply and divide | c07ddf6 | 217,876 | 1,017 |
+| `pv_fpu_flat` | floating point | c07ddf6 | 344,425 | 585 |
+| `pv_perm_flat` | permute and reduce | c07ddf6 | 189,865 | 347 |
+| `pv_seq_flat` | sequencer | c07ddf6 | 123,909 | 182 |
+| `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
 | `pv_commit_flat` | commit and trap | 325b968 | 71,764 | 862 |
-| `pv_issue_flat` | issue and decode | 6c60154 | 8,760 | 1,414 |
-| `pv_xlate_flat` | translation | 6c60154 | 17,301 | 1,540 |
-| `pv_fpu_flat` | floating point | 6c60154 | not finished | |
-| `pv_perm_flat` | permute and reduce | 6c60154 | 174,145 | 362 |
-| `pv_seq_flat` | sequencer | 6c60154 | 125,972 | 499 |
-| `pv_vrf_flat` | register file | 6c60154 | not run | |
+| `pv_issue_flat` | issue and decode | c07ddf6 | 8,554 | 1,420 |
+| `pv_xlate_flat` | translation | c07ddf6 | 17,292 | 1,549 |
 | `pv_lsu_flat` | load-store | 325b968 | 289,037 | 62 |
+
+The ALU, MUL, FPU and permute unit take the sequencer's read grant with
+2,095 ps to 2,138 ps of slack and present their requests from registers
+within 324 ps of the clock. The sequencer answers a request with its grant
+1,622 ps after the request slot arrives, but 2,041 ps after the window head
+pointer, which the commit unit drives from a register at 141 ps. That path
+is expected to miss by 44 ps to 87 ps before wiring and is listed in
+`doc/known_issues.rst`.
 
 Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
