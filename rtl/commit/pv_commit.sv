@@ -175,6 +175,7 @@ module pv_commit
   logic        [  SLOT_W-1:0]           uc_slot;
   logic                                 event_now;
   logic                                 event_in_queue;
+  logic                                 end_full;
   ret_status_e                          event_status;
   logic        [         5:0]           event_cause;
   logic        [    XLEN-1:0]           event_tval;
@@ -227,6 +228,7 @@ module pv_commit
       .q_cause_i          (mctl.q_cause),
       .q_tval_i           (mctl.q_tval),
       .q_vstart_i         (mctl.q_vstart),
+      .end_full_i         (end_full),
       .head_ptr_i         (head_ptr),
       .tail_ptr_i         (ctl.tail_ptr),
       .slot_completed_i   (slot_completed),
@@ -373,7 +375,7 @@ module pv_commit
   logic              flags_push;
   logic [ TAG_W-1:0] flags_push_tag;
   logic [       4:0] flags_push_value;
-  logic              end_full;
+  logic              trap_marks;  // the trap response owes an end event
   logic              end_access;  // the trap or stop ends a load or store
   logic              end_store;
   logic              end_late;  // trapped in the queue, writes when it has its slot
@@ -381,6 +383,13 @@ module pv_commit
   logic [ TAG_W-1:0] end_tag;
 
   assign trap_vstart_final = trap_keep_vstart ? arch_vstart : trap_vstart;
+
+  // Only a response that owes an end event waits for room. An interrupt or
+  // illegal instruction must not wait, because queued accesses cut earlier
+  // free their events only after they take their slots, which the trap
+  // sequence holds back.
+  assign trap_marks = trap_queued ? trap_keep :
+      trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
 
   pv_commit_rsp #(
       .RQ_DEPTH(RQ_DEPTH)
@@ -400,7 +409,7 @@ module pv_commit
       .rsp_fflags_o(rsp_fflags_o),
       .flags_pending_o(flags_pending_o),
       .early_enable_i(state != ST_SQUASH),
-      .respond_i((state == ST_RESPOND) && !end_full),
+      .respond_i((state == ST_RESPOND) && !(end_full && trap_marks)),
       .trap_index_i(trap_index),
       .trap_status_i(trap_status),
       .trap_cause_i(trap_cause),
@@ -536,8 +545,7 @@ module pv_commit
   // event must not come before the response.
   always_ff @(posedge clk_i) begin
     if (trap_load) begin
-      end_access <= trap_queued ? trap_keep :
-          trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
+      end_access <= trap_marks;
       end_store <= trap_queued ? rq_store[trap_index] : slot_store[trap_slot];
       end_late <= trap_queued;
       end_tag <= rq_tag[trap_index];

@@ -34,6 +34,7 @@ module pv_commit_scan
     input logic [       5:0] q_cause_i,
     input logic [  VA_W-1:0] q_tval_i,
     input logic [ELEM_W-1:0] q_vstart_i,
+    input logic              end_full_i,   // no room for the end event of a kept access
 
     // WINDOW
     input logic [  SLOT_W:0]             head_ptr_i,
@@ -120,6 +121,14 @@ module pv_commit_scan
 
   assign mid_entered = mid_window(head_ptr_i, tail_ptr_i);
 
+  // A queued access that traps or stops keeps its entry and owes an end
+  // event once its slot is released. Its event waits while the end events
+  // are full, because entry to the window is held during the trap sequence,
+  // and the older kept accesses could then never release their own events.
+  logic queue_cut;
+
+  assign queue_cut = (q_trap_i || q_stop_i) && !end_full_i;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       store_translated[s] = slot_prog_done_i[s] ||
@@ -143,8 +152,7 @@ module pv_commit_scan
           entry_trap[e] = 1'b1;
         end else if (rq_load_i[e] || rq_store_i[e]) begin
           entry_can[e]  = RQ_W'(e) == uc_index && q_done_i;
-          entry_trap[e] = RQ_W'(e) == uc_index &&
-              (q_trap_i || q_stop_i || (irq_i && !q_started_i));
+          entry_trap[e] = RQ_W'(e) == uc_index && (queue_cut || (irq_i && !q_started_i));
         end else if (rq_scalar_ret_i[e]) begin
           entry_can[e]  = 1'b0;
           entry_trap[e] = RQ_W'(e) == uc_index && irq_i;
@@ -215,7 +223,7 @@ module pv_commit_scan
     if (rq_illegal_i[uc_index]) begin
       trap = 1'b1;
     end else if (rq_load_i[uc_index] || rq_store_i[uc_index]) begin
-      trap = q_trap_i || q_stop_i || (irq_i && !q_started_i);
+      trap = queue_cut || (irq_i && !q_started_i);
     end else begin
       trap = rq_scalar_ret_i[uc_index] && irq_i;
     end
