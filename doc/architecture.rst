@@ -1260,42 +1260,52 @@ PV-A and every lane is timed and counted. Cells are counted per unit
 instance. Timing is read before placement, with ideal clocks and no wires,
 and paths from ``rst_i`` are left untimed until its tree is buffered.
 
-The latest full run of ``make synth`` was made on the RTL of commit 6c60154
-and took 2 h 56 min on a loaded shared machine. The slack column is the
-worst slack of paths that end in the unit.
+The latest full run of ``make synth`` was made on the RTL of commit ebd2023,
+with the commit point and the squash sent from registers, and took 1 h 8 min
+on a shared machine with a light load. The run before it, on commit c07ddf6,
+took 1 h 25 min. The slack columns give the worst slack of paths that end in
+the unit.
 
-================  ==========  ============  ===============
-unit              cells       area (um2)    worst slack (ps)
-================  ==========  ============  ===============
-u_alu             63,096      7,430         -1,326
-u_axi             51,696      8,147         -188
-u_commit          76,599      9,250         -882
-u_errlog          5,229       697           met
-u_fpu             343,852     41,315        -1,310
-u_issue           8,599       1,094         met
-u_lsu             305,351     39,507        -1,458
-u_mul             220,700     26,533        -1,321
-u_perm            188,912     23,239        -1,238
-u_seq             122,209     13,984        -1,209
-u_vrf             75,939      16,429        met
-u_xlate           17,698      2,550         met
-total             1,479,880                 -1,458
-================  ==========  ============  ===============
+================  ==========  ============  ===============  ===============
+unit              cells       area (um2)    ebd2023 (ps)     c07ddf6 (ps)
+================  ==========  ============  ===============  ===============
+u_alu             63,394      7,489         -119             -876
+u_axi             53,964      8,340         -96              -366
+u_commit          78,762      9,536         -349             -1,104
+u_errlog          5,229       697           met              met
+u_fpu             343,332     41,245        -128             -885
+u_issue           8,599       1,094         met              met
+u_lsu             320,147     40,982        -344             -1,074
+u_mul             220,700     26,533        -106             -863
+u_perm            189,425     23,308        -150             -906
+u_seq             121,549     13,962        -88              -847
+u_vrf             77,455      16,594        met              met
+u_xlate           16,722      2,445         met              met
+total             1,499,278                 -349             -1,104
+================  ==========  ============  ===============  ===============
 
-The worst slack is -1,458 ps, with a total negative slack of -3,770 ns, and
-the netlist holds 69 macros. Every failing path but one starts at the
-sequencer's dispatch-queue tail pointer and runs through the commit unit's
-oldest uncommitted slot, the load-store unit's request logic and the
-sequencer's read grant into the unit that takes the grant. The worst ends
-in the load-store unit's read-group queue count. The others end in the
-walkers of the ALU, MUL and FPU, the permute unit, the pending-read bits,
-the undo log's free count (-882 ps) and the load data buffer's read pointer
-(-188 ps). The remaining path runs from the commit unit's window head
-pointer through the load-store unit and the sequencer into the commit flags
-(-90 ps). The run before it, on older RTL with every instance mapped
-separately, gave -893 ps and 1,328,970 cells. Since commit 7809280 the
-commit unit sends the oldest uncommitted slot and the squashed memory ids
-from registers, and no full run has timed that RTL yet.
+On commit ebd2023 the worst slack is -349 ps, with a total negative slack
+of -446 ns, and the netlist holds 69 macros. The failing paths fall into
+three groups:
+
+- The commit unit's squash register reaches the undo log's free count
+  through the load-store unit's load write request and the sequencer's write
+  grant (-349 ps, 17 endpoints).
+- Inside the load-store unit, the load queue's read pointer reaches the
+  load write-back queue (-344 ps, 947 endpoints) and, in the AXI unit, the
+  load data buffer's write pointer (-96 ps).
+- The commit unit's window head pointer reaches the load-store unit's
+  read-group queue count (-300 ps) and, through the sequencer's read grant,
+  the permute unit, the FPU, the ALU, the MUL and the pending-read bits
+  (-150 ps to -88 ps).
+
+On commit c07ddf6 every failing path but three started at the sequencer's
+dispatch-queue tail pointer and ran through the commit unit's oldest
+uncommitted slot, the load-store unit's requests and the sequencer's
+grants into the undo log (-1,104 ps) or the units that take the read grant.
+With the commit point and the squash sent from registers, no failing path
+starts there. The run on commit 6c60154, before the load-store unit's
+requests came from registers, gave -1,458 ps.
 
 Modules with flat ports are timed alone with ``make
 synth-unit UNIT=<module>``, which runs the same flow on one module and takes

@@ -501,6 +501,13 @@ Weaknesses
 
    * - weakness
      - found by
+   * - ``cq_seg_store_straddle`` on its ``make test-directed`` line with AXI
+       backpressure (``+axi_ready=0.3``) and random translation latency
+       reports one of its queued traps 59 cycles after the faulting
+       response. That line carries no latency limit, and the cause of the
+       delay has not been examined. Its line at a fixed read latency of 60
+       reports within 20 cycles.
+     - Top-level directed test ``cq_seg_store_straddle``.
    * - The testbench hart takes a scalar page fault as soon as it reaches
        the access, while older vector instructions are still outstanding.
        Its trap entry sets MPP to M, which turns translation off in the MMU
@@ -763,71 +770,40 @@ Weaknesses
        The latency programs place no memory instruction after the faulting
        load.
      - Harness design.
-   * - The operand read path from the load-store unit through the
-       sequencer's port grant fails 2.5 ns. In the first run the worst path
-       missed by 761 ps: the load-store unit forms its request from its queue
-       head in about 1.1 ns, the grant takes about 1.7 ns, and the grant
-       returns into the load-store unit's queue count, the ALU's instruction
-       register and the pending-read bits. Two attempts have been made in the
-       sequencer: the arbiters place requests by slot age with the grant
-       chain in blocks of two, and the read check takes one bit of a
-       per-slot vector of blocked groups gathered from registered state. The
-       read stage alone meets with 646 ps of slack, with or without the ABC
-       delay target, but its port-to-port path is 1,838 ps (window state to
-       the pending-read clears). A request reaches the grant in 1,380 ps from
-       ``req_valid`` and 1,508 ps from ``req_grp``, so with the load-store
-       unit's 1.1 ns in front the path cannot close. The latest full run,
-       with both attempts in, puts this path at -843 ps (from the read-group
-       queue pointer of the load-store unit to its own queue count), and the
-       same start point ends the worst paths into the sequencer (-755 ps),
-       the ALU (-733 ps), the multiplier (-697 ps), the FPU (-756 ps) and the
-       permute unit (-780 ps). The fix left is a registered request in every
-       unit or a grant one cycle after the request. The ALU, MUL, FPU and
-       permute unit now present their requests from registers. The
-       load-store unit does not yet, and no full run has timed the change.
-     - ``make synth`` (first run -761 ps, latest run -843 ps) and ``make
-       synth-unit UNIT=pv_seq_rd``.
-   * - The commit unit's path from the window head pointer to the undo log's
-       free count failed 2.5 ns by 258 ps over 6 endpoints. The undo log now
-       forms its free count from registered occupancy only, so that path is
-       gone, and the commit scan met with 1,100 ps of slack alone. The whole
-       commit unit has not been through a full run since.
-     - ``make synth`` (first run, flop arrays) and ``make synth-unit
-       UNIT=pv_commit_scan``.
-   * - The store progress path through the load-store unit and the path of
-       the oldest uncommitted slot into the sequencer's write check have not
-       been timed whole. Both were expected to fail before wiring, by about
-       250 ps and 90 ps, while the commit scan sent the slot out about
-       1,100 ps after the clock. Since commit 7809280 the slot leaves a
-       register at 105 ps. The load-store unit's progress lookup takes
-       at most 630 ps from the slot in the whole load-store unit alone, so the
-       progress is expected back at about 740 ps against a budget of
-       1,049 ps, and the write check needs the slot by 1,038 ps. Both paths
-       are expected to meet, which only a full run can confirm.
-     - ``make synth-unit UNIT=pv_commit_flat``, ``UNIT=pv_lsu_flat`` and
-       ``UNIT=pv_seq_flat``.
-   * - The load's write request is expected to reach the sequencer too
-       late by a few tens of picoseconds before wiring. Timed alone, the
-       load-store unit sends ``wb_ld.valid`` 1,145 ps after the clock (1,191
-       ps in an earlier run of the same path) from the segment drain state
-       of load write-back, and the sequencer needs its write request valid
-       by 1,139 ps. Neither figure has been timed whole.
-     - ``make synth-unit UNIT=pv_lsu_flat`` and ``UNIT=pv_seq_flat``.
+   * - The latest full ``make synth``, on the RTL of commit ebd2023, misses
+       2,500 ps by 349 ps, with a total negative slack of -446 ns. The
+       commit unit's squash register reaches the undo log's free count
+       349 ps late (17 endpoints), through the load-store unit's load write
+       request and the sequencer's write grant. In the load-store
+       unit the load queue's read pointer reaches the load write-back
+       queue 344 ps late (947 endpoints) and the load data buffer's write
+       pointer 96 ps late. The commit unit's window head pointer reaches the
+       load-store unit's read-group queue count 300 ps late, and through the
+       sequencer's read grant the permute unit (-150 ps), the FPU (-128 ps),
+       the ALU (-119 ps), the MUL (-106 ps) and the pending-read bits
+       (-88 ps). The path from the sequencer's dispatch-queue tail pointer
+       through the commit point, which set the worst slack before, had two
+       attempts: requests from registers in every unit, then the commit
+       point and the squash from registers. It went from -1,458 ps on commit
+       6c60154 and -1,104 ps on commit c07ddf6 to no failing endpoint. The
+       store progress loop through the load-store unit and the oldest
+       uncommitted slot into the sequencer's write check meet in the same
+       run.
+     - ``make synth`` (the figures of each run are in the architecture
+       note, Synthesis).
    * - The window head pointer reaches the units' request stages through
-       the sequencer's read grant too late by 44 to 87 ps before wiring.
-       On the RTL of commit c07ddf6 the commit unit's head pointer register
-       drives ``head_ptr`` 141 ps after the clock, and the sequencer takes
-       2,041 ps from ``head_ptr`` to ``req_grant`` through the age order of
-       its read arbiter, so the grant arrives at about 2,182 ps. The FPU
-       needs it by 2,095 ps, the permute unit by 2,111 ps, the ALU by
-       2,123 ps and the MUL by 2,138 ps. Each unit's part is its request
-       stage, walker and write-back reservation reacting to the grant,
-       about 350 to 400 ps with the enable buffering. After a unit's own
-       request the grant arrives at about 1,753 ps, which these budgets
-       meet with at least 342 ps.
-     - ``make synth-unit`` of ``pv_commit_flat``, ``pv_seq_flat``,
-       ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat`` and
-       ``pv_mul_flat``.
+       the sequencer's read grant too late. Timed alone on commit c07ddf6,
+       the commit unit drives ``head_ptr`` 141 ps after the clock and the
+       sequencer takes 2,041 ps from ``head_ptr`` to ``req_grant`` through
+       the age order of its read arbiter, so the grant was expected at about
+       2,182 ps, 44 to 87 ps late before wiring. The full run on commit
+       ebd2023 puts it at -88 ps to -150 ps (see the row above). Each unit's
+       part is its request stage, walker and write-back reservation reacting
+       to the grant, about 350 to 400 ps. No attempt has been made on this
+       path yet.
+     - ``make synth``, and ``make synth-unit`` of ``pv_commit_flat``,
+       ``pv_seq_flat``, ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat``
+       and ``pv_mul_flat``.
    * - ALU stage 1, the ALU's operand request and the issue legality check
        have not been timed in a full run of the current RTL. Summed from
        modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
@@ -843,20 +819,6 @@ Weaknesses
      - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
        ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
        ``pv_issue_legal``, and the macro's liberty file.
-   * - The latest full ``make synth``, on the RTL of commit 6c60154, misses
-       2,500 ps by 1,458 ps. Every failing path but one starts at the
-       sequencer's dispatch-queue tail pointer and runs through the commit
-       unit's oldest uncommitted slot and the load-store unit's request into
-       the sequencer's read grant (reached at about 1.96 ns), and on into the
-       units that take the grant. The other runs from the commit unit's head
-       pointer through the load-store unit and the sequencer into the commit
-       flags (-90 ps). The figures per unit are in the architecture note
-       (Synthesis). The run before it, on older RTL, missed by 893 ps.
-       Since commit 7809280 the commit unit sends the oldest uncommitted
-       slot and the squashed memory ids from registers, so the squash that
-       gates the load-store unit's requests no longer waits for the
-       sequencer's dispatch-queue tail. No full run has timed that RTL.
-     - ``make synth``.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
        multipliers are not mapped to Booth trees. It is not used, and

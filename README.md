@@ -164,6 +164,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | trap report after the later of the faulting response and the last read beat, fault at an element that straddles or follows a page boundary | at most 40 cycles | 19 cycles | `make test-directed` (trap_latency_page) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
+| trap report after the faulting response, segment store or fault-only-first load faulting in the dispatch queue behind committed FP work, read latency 60 | at most 40 cycles | 11 to 30 cycles | `make test-directed` (cq_seg_store_page, cq_seg_store_trap, cq_seg_store_straddle, cq_fof_queue, cq_fof_queue_trim) |
 | the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 96 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 48 cycles, missed | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
@@ -189,47 +190,44 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with the same blocks kept whole and its
 ports taken as registered, and prints the same report.
 
-The latest full run was made on the RTL of commit 6c60154. It took 2 h 56
-min of wall time (2 h 19 min of CPU in synthesis) at most 4.5 GB, on a
-shared machine whose load stayed well above its core count. The last run
-that mapped every instance separately took 4 h 6 min on smaller, older RTL.
-It gave these cell counts and slow-corner slacks (worst slack of paths
-ending in each unit):
+The latest full run was made on the RTL of commit ebd2023. It took 1 h 8
+min of wall time at most 7 GB, on a shared machine with a light load. It
+gave these cell counts and slow-corner slacks (worst slack of paths ending
+in each unit):
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 63,096 | 7,430 | -1,326 |
-| `u_axi` | 51,696 | 8,147 | -188 |
-| `u_commit` | 76,599 | 9,250 | -882 |
+| `u_alu` | 63,394 | 7,489 | -119 |
+| `u_axi` | 53,964 | 8,340 | -96 |
+| `u_commit` | 78,762 | 9,536 | -349 |
 | `u_errlog` | 5,229 | 697 | met |
-| `u_fpu` | 343,852 | 41,315 | -1,310 |
+| `u_fpu` | 343,332 | 41,245 | -128 |
 | `u_issue` | 8,599 | 1,094 | met |
-| `u_lsu` | 305,351 | 39,507 | -1,458 |
-| `u_mul` | 220,700 | 26,533 | -1,321 |
-| `u_perm` | 188,912 | 23,239 | -1,238 |
-| `u_seq` | 122,209 | 13,984 | -1,209 |
-| `u_vrf` | 75,939 | 16,429 | met |
-| `u_xlate` | 17,698 | 2,550 | met |
-| total | 1,479,880 and 69 macros | | -1,458 |
+| `u_lsu` | 320,147 | 40,982 | -344 |
+| `u_mul` | 220,700 | 26,533 | -106 |
+| `u_perm` | 189,425 | 23,308 | -150 |
+| `u_seq` | 121,549 | 13,962 | -88 |
+| `u_vrf` | 77,455 | 16,594 | met |
+| `u_xlate` | 16,722 | 2,445 | met |
+| total | 1,499,278 and 69 macros | | -349 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -1,458 ps, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -349 ps, missed | `make synth` |
 
-Every failing path but one starts at the sequencer's dispatch-queue tail
-pointer. It runs through the commit unit's oldest uncommitted slot, the
-load-store unit's request logic and the sequencer's read grant, and ends in
-the unit that takes the grant: the load-store unit's read-group queue
-(-1,458 ps), the walkers of the ALU, MUL and FPU (-1,326 ps, -1,321 ps,
--1,310 ps), the permute unit (-1,238 ps), the pending-read bits (-1,209 ps),
-the undo log's free count (-882 ps) and the load data buffer's read pointer
-(-188 ps). The other path runs from the commit unit's window head pointer
-through the load-store unit and the sequencer into the commit flags
-(-90 ps). The total negative slack is -3,770 ns. The per-module figures of
-`make synth-unit` are in the architecture note (Synthesis). No layout has
-been run yet. Since commit 7809280 the commit unit sends the oldest
-uncommitted slot and the squashed memory ids from registers, and no full
-run has timed that RTL.
+The commit unit's squash register reaches the undo log's free count through
+the load-store unit's load write request and the sequencer's write grant
+(-349 ps). Inside the load-store unit the load queue's read pointer reaches
+the load write-back queue (-344 ps). The commit unit's window head pointer
+reaches the load-store unit's read-group queue count (-300 ps) and, through
+the sequencer's read grant, the permute unit, FPU, ALU and MUL and the
+pending-read bits (-150 ps to -88 ps). The total negative slack is -446 ns.
+The run before, on commit c07ddf6, missed by 1,104 ps, almost all of it on
+paths from the sequencer's dispatch-queue tail pointer through the commit
+point, which the registered commit point and squash removed. These paths
+are listed in `doc/known_issues.rst`, and the per-module figures of `make
+synth-unit` are in the architecture note (Synthesis). No layout has been run
+yet.
 
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
