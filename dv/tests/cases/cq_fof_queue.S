@@ -1,30 +1,5 @@
 .include "pv_env.inc"
-
-# An LMUL 8 divide and seven FP instructions behind it in the FPU. Their
-# sources were loaded before, so all eight commit at once and fill the
-# window while they still run. FP64 in PV-A, FP32 in PV-E (s11 nonzero).
-.macro FP_WINDOW_SEW sew
-  li a1, 64
-  vsetvli a2, a1, e\sew, m8, ta, ma
-  vfdiv.vv v24, v16, v24
-  vsetvli a2, a1, e\sew, m1, ta, ma
-  vfadd.vv v1, v16, v17
-  vfadd.vv v1, v17, v18
-  vfadd.vv v1, v18, v19
-  vfadd.vv v1, v19, v20
-  vfadd.vv v1, v20, v21
-  vfadd.vv v1, v21, v22
-  vfadd.vv v1, v22, v23
-.endm
-
-.macro FP_WINDOW
-  bnez s11, 71f
-  FP_WINDOW_SEW 64
-  j 72f
-71:
-  FP_WINDOW_SEW 32
-72:
-.endm
+.include "pv_window.inc"
 
 # Marks the destination and the reader's group, so that elements the load
 # must not write keep a known value

@@ -1,45 +1,5 @@
 .include "pv_env.inc"
-
-# An LMUL 8 divide and seven FP instructions behind it in the FPU. Their
-# sources were loaded before, so all eight commit at once and fill the
-# window while they still run. FP64 in PV-A, FP32 in PV-E (s11 nonzero).
-.macro FP_WINDOW_SEW sew
-  li a1, 64
-  vsetvli a2, a1, e\sew, m8, ta, ma
-  vfdiv.vv v24, v16, v24
-  vsetvli a2, a1, e\sew, m1, ta, ma
-  vfadd.vv v1, v16, v17
-  vfadd.vv v1, v17, v18
-  vfadd.vv v1, v18, v19
-  vfadd.vv v1, v19, v20
-  vfadd.vv v1, v20, v21
-  vfadd.vv v1, v21, v22
-  vfadd.vv v1, v22, v23
-.endm
-
-.macro FP_WINDOW
-  bnez s11, 71f
-  FP_WINDOW_SEW 64
-  j 72f
-71:
-  FP_WINDOW_SEW 32
-72:
-.endm
-
-# A vector load of the bytes the store may have written, then scalar reads
-# of its first and last byte behind a fence, all kept at s5
-.macro READ_BACK base, bytes
-  li a1, \bytes
-  vsetvli a2, a1, e8, m4, tu, mu
-  vle8.v v12, (\base)
-  vse8.v v12, (s5)
-  fence
-  lbu t2, 0(\base)
-  lbu t3, \bytes - 1(\base)
-  sb t2, 128(s5)
-  sb t3, 129(s5)
-  addi s5, s5, 160
-.endm
+.include "pv_window.inc"
 
 PV_PROLOGUE 0x7d3c91e4a8b2f605
 
