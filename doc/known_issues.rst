@@ -86,16 +86,16 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the ``.ci/run`` described under CI time gave 98.42 % of lines and
-       98.43 % of branches over 248 PV-A runs, and 97.28 % and 96.24 % over
-       132 PV-E runs. PV-A hit 118 of 126 cover points and PV-E 103 of 118.
+       the ``.ci/run`` described under CI time gave 98.44 % of lines and
+       98.44 % of branches over 270 PV-A runs, and 97.26 % and 96.19 % over
+       144 PV-E runs. PV-A hit 120 of 126 cover points and PV-E 103 of 118.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
-       with the load buffer full and six register-file error kinds on single
-       copies; in PV-E a full response queue, the error kinds that its soak
-       did not meet and the restore-blocks-write point. ``make coverage``
-       prints a note for each listed point that a run hits, so the list can
-       shrink.
+       with the load buffer full, a trap without a slot and three
+       register-file error kinds on single copies; in PV-E a full response
+       queue, a trap without a slot, the error kinds that its soak did not
+       meet and the restore-blocks-write point. ``make coverage`` prints a
+       note for each listed point that a run hits, so the list can shrink.
    * - Trap report of the two cases that the specification leaves outside
        the 40-cycle limit.
      - Measured in ``make test-directed``. ``cq_scalar_ahead`` (an
@@ -107,16 +107,15 @@ Targets
        earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
-     - Missed on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
-       took 34 min 3 s with ``make -j8`` and 116 min 44 s with ``make -j2``,
-       and passed both times, before the scheduling changes under CI time.
-       With those changes, the commit from the dispatch queue and the
-       load-store request registers it passed in 30 min 44 s with ``make
-       -j8``, 44 s over the aim. Neither run has been repeated with the
-       harnesses compiled at ``-O1``, and from the job times we expect about
-       29 min 30 s on eight cores and about 110 minutes on two. The work
-       itself, and not its order, keeps two cores over the aim (see CI
-       time).
+     - Met on eight cores, two cores not yet measured on the current tree.
+       ``.ci/run`` in a fresh clone with an empty ``HOME`` passed in 13 min
+       15 s with ``make -j8`` on commit f5bf91f, with the harnesses compiled
+       at ``-O1``, on a machine that ran nothing else. The earlier runs
+       shared the machine with other builds: 34 min 3 s and, after the
+       scheduling changes under CI time, 30 min 44 s. With ``make -j2`` the
+       last measured run took 116 min 44 s on the tree before the
+       scheduling changes, with the other six cores loaded, against an aim
+       of 100 minutes.
 
 CI time
 -------
