@@ -35,6 +35,7 @@ struct ByteSource {
   uint64_t since = 0, until = 0;
   bool on_bus = false;
   bool read_before = false;  // a younger load that reads it has retired
+  bool ended = false;        // the end event of its trapped or interrupted store has come
 };
 
 // Byte-by-byte comparison of AXI write data with the stores of the model.
@@ -116,14 +117,22 @@ class WriteTracker {
   }
 
   // Retirement that the next expected bytes belong to, and the first byte of
-  // one retirement still waiting for its write
+  // one retirement still waiting for its write. A byte that the unit may
+  // have dropped for poison is not owed at the end event of its store,
+  // because a dropped element never leaves, but its write must not come
+  // after that event either.
   uint64_t owner = 0;
-  std::string owed(uint64_t retirement) const {
-    for (const auto &entry : bytes_)
-      for (size_t i = 0; i < entry.second.owners.size(); ++i)
-        if (entry.second.owners[i] == retirement)
-          return "byte " + hex(entry.first) + " (" + hex(entry.second.expected[i]) + ") not yet written";
-    return "";
+  std::string owed(uint64_t retirement) {
+    std::string first;
+    for (auto &entry : bytes_)
+      for (size_t i = 0; i < entry.second.owners.size(); ++i) {
+        if (entry.second.owners[i] != retirement) continue;
+        if (tolerant && may_be_dropped(entry.second.may_drop[i]))
+          entry.second.may_drop[i].ended = true;
+        else if (first.empty())
+          first = "byte " + hex(entry.first) + " (" + hex(entry.second.expected[i]) + ") not yet written";
+      }
+    return first;
   }
 
  private:
@@ -185,6 +194,8 @@ class WriteTracker {
                                 ", model stored " + hex(track.expected.front()));
       else if (source.read_before)
         report.error(cycle, "AXI write of byte " + hex(pa) + " after a younger load that reads it retired");
+      else if (source.ended)
+        report.error(cycle, "AXI write of byte " + hex(pa) + " after the end event of its store");
       else if (source.on_bus && on_bus_write && last_direct(track))
         on_bus_write(pa, track.observed.front());
       track.expected.pop_front();
