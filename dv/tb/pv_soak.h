@@ -177,7 +177,7 @@ class Soak {
   }
 
   // Poison seen on the write monitor, per register and per word
-  void on_fresh_poison() { poison_writes_.push_back(cycle_); }
+  void on_fresh_poison() { poison_writes_.push_back({cycle_, ANY_REG}); }
 
   void on_word_poison(unsigned reg, unsigned word, bool poisoned) {
     if (reg >= 32 || word >= REG_WORDS) return;
@@ -235,7 +235,7 @@ class Soak {
   void on_record(uint64_t info, uint64_t address) {
     const unsigned kind = info & 7;
     if (kind == ERR_STORE_DROPPED) {
-      poison_writes_.push_back(cycle_);
+      poison_writes_.push_back({cycle_, unsigned((info >> 3) & 31)});
       ++dropped;
       return;
     }
@@ -257,10 +257,18 @@ class Soak {
       return;
     }
 
+    // A word is flipped again once its last flip is repaired, which can be
+    // before the record of that flip is read. A flip overwritten before any
+    // read has no record at all. The record therefore goes to the oldest
+    // flip of its word not yet logged, one of its own kind first, and one
+    // still present ahead of one already repaired.
+    const auto rank = [fatal](const Flip &flip) {
+      return (flip.logged ? 0 : 4) + (flip.is_double == fatal ? 2 : 0) + (flip.resolved ? 0 : 1);
+    };
     Flip *match = nullptr;
     for (auto &flip : flips_) {
       if (!holds(flip, reg, word * LANES + lane) || flip.copy != copy) continue;
-      if (!match || (match->resolved && !flip.resolved)) match = &flip;
+      if (!match || rank(flip) > rank(*match)) match = &flip;
     }
     if (!match) {
       report_.error(cycle_, "error log record (kind " + std::to_string(kind) + ") for " + where +
@@ -280,9 +288,12 @@ class Soak {
   // mask reads and the scrubber read the v0 copy, so a double there that a
   // masked access met while it was poisoned all along must be logged. A
   // double in another copy that was overwritten unlogged must not have fed
-  // poison, which shows as a poisoned register write or a dropped store
-  // element, with no uncorrectable record logged after the flip. A drop is
-  // logged late, so it counts until two intervals after the overwrite.
+  // poison, which shows as a poisoned register write or a dropped element
+  // of its own register, with no uncorrectable record logged after the
+  // flip. A drop is logged late, so it counts until two intervals after the
+  // overwrite. Drops of other registers are left out, because poison that
+  // an older uncorrectable error left in a register keeps its stores
+  // dropping.
   void finish() {
     for (const auto &flip : flips_) {
       if (flip.read_by_mask && !flip.logged)
@@ -290,8 +301,9 @@ class Soak {
                                   std::to_string(flip.bank) + " lane " + std::to_string(flip.lane) +
                                   " governed a masked access but was never logged");
       if (flip.resolved && flip.is_double && !flip.logged && flip.copy != V0_COPY) {
-        const bool fed = std::any_of(poison_writes_.begin(), poison_writes_.end(), [&](uint64_t at) {
-          return at >= flip.cycle && at <= (flip.clean ? flip.clean_cycle : cycle_) + 2 * interval;
+        const bool fed = std::any_of(poison_writes_.begin(), poison_writes_.end(), [&](const PoisonEvent &event) {
+          return event.cycle >= flip.cycle && event.cycle <= (flip.clean ? flip.clean_cycle : cycle_) + 2 * interval &&
+                 (event.reg == ANY_REG || event.reg == flip.row / REG_ROWS);
         });
         const bool logged = std::any_of(fatal_records_.begin(), fatal_records_.end(),
                                         [&](uint64_t at) { return at >= flip.cycle; });
@@ -331,7 +343,12 @@ class Soak {
   std::vector<Flip> flips_;
   unsigned count_ = 0;
   uint64_t poison_until_[32] = {};  // all ones while poisoned
-  std::vector<uint64_t> poison_writes_;  // cycles of poisoned register writes and store drops
+  struct PoisonEvent {
+    uint64_t cycle;
+    unsigned reg;  // register of a store drop, ANY_REG for a poisoned register write
+  };
+  static constexpr unsigned ANY_REG = 32;
+  std::vector<PoisonEvent> poison_writes_;  // poisoned register writes and store drops
   std::vector<uint64_t> fatal_records_;  // cycles of uncorrectable records
   History v0_history_[REG_WORDS];
   uint64_t v0_written_ = 0;
