@@ -523,17 +523,29 @@ Weaknesses
        do not fault. That program is left as it is.
      - Vector traps of a program in the testbench against the trap log of
        the model running the same program alone (``dv/spike/run.sh``).
-   * - Two bit-flip lines failed on the load-store request registers alone
-       and pass since those were merged with the commit, trap and stop of
-       queued accesses. ``gen mem 1 +flip_interval=2000 +flip_double=4
-       +irq=0.001`` of ``top_soak.list`` ended a trapped or interrupted
-       vse8.v (tag 29, cycle 9174) before the last write beat of its bytes
-       below the page boundary at 0x80200000 had left. ``gen memfof 9`` of
-       ``top_mem_fof.list`` logged a double-bit flip of bit 29 in word 0 of
-       the v0 mask copy (copy 4, cycle 8000) as kind 0 instead of an
-       uncorrectable error. Neither cause was found, so the changed timing
-       may only hide both faults.
-     - ``make test-soak`` and ``make test-top-mem_fof``.
+   * - Two bit-flip lines that failed on the load-store request registers
+       alone showed two faults of the soak checks, not of the design. In ``gen
+       mem 1`` of ``top_soak.list`` a double-bit flip in read-port copy 0 of
+       v23 poisoned elements 40 to 47 of a vse8.v (tag 29) that faulted at
+       element 49 on the page at 0x80200000. The unit dropped and logged them,
+       and the end event check still owed their bytes. A byte that the unit
+       may drop for poison is no longer owed at the end event, but its write
+       fails the run if it comes after the event. The write of a younger store
+       that puts the same value into such a byte is taken for that late write.
+       In ``gen memfof 9`` of ``top_mem_fof.list`` the double in v0 word 0 of
+       the v0 copy was logged as uncorrectable (kind 1, copy 4), which is what
+       the interface specification and the soak expect. A later single flip of
+       that word was repaired before its corrected record was read, and the
+       check gave that record to the older double. A record now goes to a flip
+       of its word and copy not yet logged, of its own kind first. A double
+       that the unit logs as corrected therefore passes the kind check when an
+       older single flip of that word went unlogged, and only the checks of
+       unlogged doubles can then catch it.
+     - ``make test-soak`` and ``make test-top-mem_fof`` on the load-store
+       request registers alone. On the current design
+       ``poison_trapped_store`` (``make test-directed``) and ``gen mem 4``
+       and ``gen mem 6`` with a flip every 1,000 cycles (``make test-soak``)
+       fail with the old checks.
    * - The store release, store buffer, load buffer and progress proofs are
        bounded at 7 to 16 cycles from reset, so they cannot reach a full
        store or load buffer, a wrap of the memory ids or a trap after long
@@ -591,9 +603,14 @@ Weaknesses
    * - The soak requires a log record for a double-bit flip in the v0 copy
        only when a masked access met its word while it was poisoned from the
        accept of that access to its retirement. For a double in any other
-       copy that is gone unlogged, it only requires that no poisoned write or
-       drop record was seen from the flip to two intervals after it was
-       gone, unless some uncorrectable record came after the flip.
+       copy that is gone unlogged, it only requires that no poisoned register
+       write, and no drop record that names its register, was seen from the
+       flip to two intervals after it was gone, unless some uncorrectable
+       record came after the flip. A drop of that register merged into the
+       record of another register of the same store is not seen. Drops of
+       other registers are left out, because poison left by an older
+       uncorrectable error keeps dropping their elements (``gen mem 1`` and
+       ``gen mem 6`` with a flip every 1,000 cycles failed on them).
      - Bit-flip soak design.
    * - A store can read its data after it retires, so a data word that was
        clean up to the retirement is also excused when it never reaches AXI
