@@ -50,6 +50,7 @@ module pv_lsu
   // Per-instruction context
   logic [MIDS-1:0][VA_W-1:0] ctx_base;
   logic [MIDS-1:0][VA_W-1:0] ctx_stride;
+  logic [MIDS-1:0] ctx_ff;
   logic [MIDS-1:0][VL_W-1:0] st_front;
   logic [MIDS-1:0] st_final;
 
@@ -554,6 +555,7 @@ module pv_lsu
       .pop_two_o     (ldq_pop_two),
       .ctx_base_i    (ctx_base),
       .ctx_stride_i  (ctx_stride),
+      .ctx_ff_i      (ctx_ff),
       .rdat_valid_i  (mem.rdat_valid),
       .rdat_data_i   (mem.rdat_data),
       .rdat_err_i    (mem.rdat_err),
@@ -584,6 +586,15 @@ module pv_lsu
     else if (disp_nregs == disp_fields << 2) disp_flog = 2'd2;
     else if (disp_nregs == disp_fields << 1) disp_flog = 2'd1;
     else disp_flog = 2'd0;
+  end
+
+  // Fault-only-first loads by memory id
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ctx_ff <= '0;
+    end else if (disp_fire) begin
+      ctx_ff[mdisp.mid] <= disp_ff;
+    end
   end
 
   pv_lsu_seg u_seg (
