@@ -1240,6 +1240,15 @@ restores by about +12, response by about +15. When earlier elements of the
 same load still wait for read data, the trap cannot be reported before the
 last of those beats, and the 40 cycles count from the later of the two.
 
+A read error is reported from the response of its failing beat. Beats come
+back in element order, so every earlier element is in when load write-back
+takes that beat. Write-back clips and queues the partial group, sends the
+trap completion once those writes are granted, and skips the beats of later
+elements until the squash of the trap drops them. The end token then leaves
+without a second completion. A fault-only-first load still completes at its
+end token, because a read error past element 0 trims vl and the load is not
+squashed.
+
 Synthesis
 ~~~~~~~~~
 

@@ -65,11 +65,14 @@ Targets
        cycles of the later of the faulting response and the last read beat.
    * - PV-E trap report within 40 cycles of the TCM read response that
        carries the error.
-     - Missed. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
+     - Met. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
        reports the trap of its negatively strided load (fault at element 5)
-       48 cycles after the error response with the harness's default TCM
-       readiness and latency, and 38 cycles with the TCM ready every cycle
-       at a latency of 1. Its unit-stride loads report within 30 cycles.
+       13 cycles after the error response with the harness's default TCM
+       readiness and latency, and 12 cycles with the TCM ready every cycle
+       at a latency of 1. Its unit-stride loads report within 13 cycles.
+       Load write-back completes the trap from the failing beat and no
+       longer waits for the beats of later elements, which took the figure
+       from 48 cycles.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
@@ -461,10 +464,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_e_soak.list``, the ``known case e_tcm_error`` line with
-       ``+trap_latency_max=40``.
-     - The trap report comes 48 cycles after the TCM read error response
-       (see Targets).
    * - ``make test-directed``, the ``known case ra_irq_window_latency`` line
        with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
