@@ -166,6 +166,11 @@ module pv_lsu
 
   // Queued access status
   logic [MIDS-1:0] ld_stop_cut;  // a stop may end it at any element
+  logic [MIDS-1:0] ld_stop_floor;  // a stop may cut into what it issued
+  logic [MIDS-1:0][3:0] ld_fields;
+  logic cut_valid;  // end record of a fault or stop
+  lsu_desc_t cut_desc;
+  lsu_desc_t status_desc;
 
   // Logs
   logic sp_err_valid;
@@ -397,6 +402,8 @@ module pv_lsu
       .stop_valid_i   (ctl.stop_valid),
       .stop_mid_i     (stop_mid),
       .stop_cut_i     (ld_stop_cut),
+      .stop_floor_i   (ld_stop_floor),
+      .fields_i       (ld_fields),
       .tq_valid_i     (!tq_empty),
       .tq_dead_i      (tq_dead),
       .tq_head_i      (tq_head),
@@ -407,6 +414,8 @@ module pv_lsu
       .xl_rsp_fault_i (xl.rsp_fault),
       .fault_valid_o  (fault_valid),
       .fault_mid_o    (fault_mid),
+      .cut_valid_o    (cut_valid),
+      .cut_desc_o     (cut_desc),
       .rd_valid_o     (mem.rd_valid),
       .rd_ready_i     (mem.rd_ready),
       .rd_addr_o      (mem.rd_addr),
@@ -433,6 +442,9 @@ module pv_lsu
   );
 
   // STORE PROGRESS AND QUEUED ACCESSES
+  // Early end record
+  assign status_desc = cut_valid ? cut_desc : s3_walk;
+
   pv_lsu_status u_status (
       .clk_i          (clk_i),
       .rst_i          (rst_i),
@@ -447,9 +459,9 @@ module pv_lsu
       .disp_mid_i     (mdisp.mid),
       .accept_i       (accept),
       .entry_i        (nu),
-      .st_push_i      (stq_push),
-      .ld_push_i      (ldq_push),
-      .walk_i         (s3_walk),
+      .st_push_i      (stq_push || (cut_valid && cut_desc.store)),
+      .ld_push_i      (ldq_push || (cut_valid && !cut_desc.store)),
+      .walk_i         (status_desc),
       .st_front_o     (st_front),
       .st_final_o     (st_final),
       .st_prog_valid_o(mctl.st_prog_valid),
@@ -466,7 +478,9 @@ module pv_lsu
       .q_stop_o       (mctl.q_stop),
       .q_cause_o      (mctl.q_cause),
       .q_tval_o       (mctl.q_tval),
-      .q_vstart_o     (mctl.q_vstart)
+      .q_vstart_o     (mctl.q_vstart),
+      .stop_floor_o   (ld_stop_floor),
+      .fields_o       (ld_fields)
   );
 
   // ================================================================

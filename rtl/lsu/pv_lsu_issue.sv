@@ -11,6 +11,10 @@ module pv_lsu_issue
     input logic             stop_valid_i,
     input logic [MID_W-1:0] stop_mid_i,
     input logic [ MIDS-1:0] stop_cut_i,    // a stop may end it at any element
+    input logic [ MIDS-1:0] stop_floor_i,  // a stop may cut into what it issued
+
+    // FIELDS PER SEGMENT
+    input logic [MIDS-1:0][3:0] fields_i,
 
     // TRANSLATION QUEUE HEAD
     input  logic      tq_valid_i,
@@ -27,6 +31,10 @@ module pv_lsu_issue
     // FIRST FAULT
     output logic             fault_valid_o,
     output logic [MID_W-1:0] fault_mid_o,
+
+    // END RECORD AHEAD OF THE END TOKEN
+    output logic      cut_valid_o,
+    output lsu_desc_t cut_desc_o,
 
     // READ AND STORE-ADDRESS REQUESTS
     output logic             rd_valid_o,
@@ -71,6 +79,9 @@ module pv_lsu_issue
   logic s3_stops;
   logic s3_stop_q;  // taken from the queue after the stop
   logic tq_whole;  // starts on an element boundary
+  logic tq_cut;  // a stop may end the access at the queue head
+  logic [ELEM_W-1:0] tq_floor;
+  logic [ELEM_W-1:0] s3_floor;
   logic s3_issue;
   lsu_desc_t s3_end;
   lsu_grange_t rgq_in;
@@ -84,6 +95,15 @@ module pv_lsu_issue
   logic [5:0] drop_cause;
   logic [VA_W-1:0] drop_tval;
   logic drop_stopped;
+  logic drop_store;
+  logic drop_new_q;  // set in the cycle before
+  logic s3_drop;
+
+  // Stop behind a translation
+  logic tq_waits;
+  logic wait_cut_q;
+  logic [ELEM_W-1:0] wait_elem_q;
+  logic wait_cut;
 
   // Shootdown drain
   logic drain_pend;
@@ -105,19 +125,25 @@ module pv_lsu_issue
   // A request whose translation comes back while the interrupt stop is asked
   // is not sent, so the stop does not wait for the requests queued behind a
   // TLB miss. The decision is taken as the request enters this stage, so a
-  // request once offered is held. Segment accesses stop only on the segment
-  // boundaries that address generation picks.
+  // request once offered is held. A store that holds no slot has packed
+  // nothing, so it is cut back to the start of the element or segment that
+  // the request starts in, and its packer clears the strobes it issued past
+  // that point. Other segment accesses stop only on the segment boundaries
+  // that address generation picks.
   assign tq_whole = tq_head_i.contig ?
       (tq_head_i.ro_lo[2:0] & ((3'd1 << tq_head_i.eew) - 3'd1)) == '0 : tq_head_i.first_lo == '0;
+  assign tq_cut = !tq_head_i.is_end && stop_valid_i && stop_mid_i == tq_head_i.mid &&
+      ((tq_whole && stop_cut_i[tq_head_i.mid]) || stop_floor_i[tq_head_i.mid]);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       s3_stop_q <= 1'b0;
     end else if (s3_load) begin
-      s3_stop_q <= !tq_head_i.is_end && tq_whole && stop_valid_i &&
-          stop_mid_i == tq_head_i.mid && stop_cut_i[tq_head_i.mid];
+      s3_stop_q <= tq_cut;
     end
   end
+
+  assign s3_floor = segment_floor(s3_desc.e_first, fields_i[s3_desc.mid]);
 
   assign s3_stops = s3_valid && s3_stop_q && !s3_dead && !s3_dropped;
   assign s3_issue = s3_valid && !s3_dead && !s3_dropped && !s3_faults && !s3_stops;
@@ -166,10 +192,12 @@ module pv_lsu_issue
 
   // FIRST FAULT
   // Requests of a faulting instruction behind the fault are dropped up to its end token.
+  assign s3_drop = s3_stops || (s3_valid && !s3_dead && !s3_dropped && s3_faults);
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       drop_valid <= 1'b0;
-    end else if (s3_stops || (s3_valid && !s3_dead && !s3_dropped && s3_faults)) begin
+    end else if (s3_drop || wait_cut) begin
       drop_valid <= 1'b1;
     end else if ((s3_valid && s3_desc.is_end && s3_leave && drop_mid == s3_desc.mid)
                  || squash_mask_i[drop_mid]) begin
@@ -178,16 +206,82 @@ module pv_lsu_issue
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_stops || (s3_valid && !s3_dead && !s3_dropped && s3_faults)) begin
+    if (wait_cut) begin
+      drop_stopped <= 1'b1;
+      drop_store <= tq_head_i.store;
+      drop_mid <= tq_head_i.mid;
+      drop_elem <= wait_elem_q;
+      drop_tval <= tq_head_i.tval;
+      drop_cause <= '0;
+    end else if (s3_drop) begin
       drop_stopped <= s3_stops;
+      drop_store <= s3_desc.store;
       drop_mid <= s3_desc.mid;
-      drop_elem <= s3_desc.e_first;
+      drop_elem <= s3_stops ? s3_floor : s3_desc.e_first;
       drop_tval <= s3_desc.tval;
       drop_cause <= (s3_fault == MMU_PAGE_FAULT)
                   ? (s3_desc.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE)
                   : (s3_desc.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
     end
   end
+
+  // STOP BEHIND A TRANSLATION
+  // A stop also ends the access at a queue head that still waits for its
+  // translation, so a stop taken in the dispatch queue never waits for a TLB
+  // miss. The head must have waited one cycle before, which gives the cut
+  // element a register of its own. The request and those behind it are
+  // dropped when their translations come back. The issue stage must be empty,
+  // so that no request of the access is left to report a front after the cut.
+  assign tq_waits = tq_valid_i && !tq_dead_i && !tq_head_i.is_end && !xl_rsp_valid_i;
+  assign tq_floor = segment_floor(tq_head_i.e_first, fields_i[tq_head_i.mid]);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      wait_cut_q <= 1'b0;
+    end else begin
+      wait_cut_q <= tq_waits && tq_cut && !wait_cut;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_elem_q <= tq_floor;
+  end
+
+  assign wait_cut = wait_cut_q && tq_waits && tq_cut && !s3_valid && !drop_valid;
+
+  // END RECORD
+  // The end of an access is known once its fault or stop is, so it is
+  // recorded in the next cycle for commit rather than when the end token
+  // leaves, which would wait for the translations of the requests behind.
+  // That cycle pushes no request, and at most the end token itself, which
+  // carries the same record.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      drop_new_q <= 1'b0;
+    end else begin
+      drop_new_q <= s3_drop || wait_cut;
+    end
+  end
+
+  always_comb begin
+    cut_desc_o         = '0;
+    cut_desc_o.is_end  = 1'b1;
+    cut_desc_o.mid     = drop_mid;
+    cut_desc_o.store   = drop_store;
+    cut_desc_o.limit   = VL_W'(drop_elem);
+    cut_desc_o.stopped = drop_stopped;
+    cut_desc_o.trap    = !drop_stopped;
+    cut_desc_o.cause   = drop_cause;
+    cut_desc_o.tval    = drop_tval;
+  end
+
+  assign cut_valid_o = drop_new_q && drop_valid && !squash_mask_i[drop_mid];
+
+  function automatic logic [ELEM_W-1:0] segment_floor(input logic [ELEM_W-1:0] elem,
+                                                      input logic [3:0] fields);
+    if (fields <= 4'd1) return elem;
+    return ELEM_W'(times_fields(RO_W'(seg_index({1'b0, elem}, fields)), fields));
+  endfunction
 
   // MEMORY SIDE
   assign rd_valid_o = s3_issue && !s3_desc.is_end && !s3_desc.store && !ldq_full_i;

@@ -41,7 +41,11 @@ module pv_lsu_status
     output logic              q_stop_o,
     output logic [       5:0] q_cause_o,
     output logic [  VA_W-1:0] q_tval_o,
-    output logic [ELEM_W-1:0] q_vstart_o
+    output logic [ELEM_W-1:0] q_vstart_o,
+
+    // STOP CUT
+    output logic [MIDS-1:0]      stop_floor_o,  // a stop may cut into what it issued
+    output logic [MIDS-1:0][3:0] fields_o
 );
 
   logic [MIDS-1:0] st_clean;  // every element translated without fault
@@ -229,6 +233,16 @@ module pv_lsu_status
   // segment, unless the fault is poison.
   assign q_trim_o = ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
       ld_cause[q_mid_i] != CAUSE_HW_ERROR;
+
+  // A store that holds no slot has packed nothing, so a stop can still cut
+  // it back to the start of an element or segment that it has partly issued.
+  assign stop_floor_o = st_known & ~live_i;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      fields_o[m] = ld_seg[m] ? ld_fields[m] : 4'd1;
+    end
+  end
 
   assign q_started_o = ld_started[q_mid_i];
   assign q_end_o = ld_end[q_mid_i];
