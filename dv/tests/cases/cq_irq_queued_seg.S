@@ -10,6 +10,8 @@ PV_PROLOGUE 0x1f83d9ab5be0cd19
   li s3, DATA_BASE + 0x9000 - 64
 
   # SOURCES, AND THE FIRST PAGE OF EACH ACCESS IN THE TLB
+  # The store page is written once, because a page that the TLB holds for
+  # reads only still misses for a store.
   sfence.vma
   li t0, DATA_BASE
   li t1, DATA_BASE + 0x1000
@@ -25,6 +27,8 @@ PV_PROLOGUE 0x1f83d9ab5be0cd19
   .endr
   li t0, DATA_BASE + 0x4000
   vle32.v v6, (t0)
+  li t1, DATA_BASE + 0x4800
+  vse32.v v6, (t1)
   li t0, DATA_BASE + 0x8000
   vle32.v v7, (t0)
   csrr t0, vstart
