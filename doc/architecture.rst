@@ -401,7 +401,10 @@ from the first half of a cut element that straddles a page, whose strobes
 the store packer clears. A store trimmed in the queue keeps its store address
 entries, which are released by the committed mask once it holds its slot and
 its bursts are filled, so the memory side needs no release count per memory
-id.
+id. The issue stage records the end of the access for commit in the cycle
+after it finds the fault or stop. The end token itself leaves only after the
+translations of the dropped requests, and a trap taken in the dispatch queue
+would otherwise wait for them, up to a full MMU round trip.
 
 Commit broadcasts the memory ids that such a squash removes, which are only
 those younger than the trapping instruction. The undo log is empty, because
@@ -418,10 +421,16 @@ An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load or store stops issuing requests and waits for
 those already issued. Address generation ends at its next request, and the
 issue stage ends the access at the first request whose translation arrives
-while the stop is asked, provided that request starts on an element boundary
-and the access is not a segment access. That request and the ones behind it
-are dropped like those behind a fault, so a stop waits for a TLB miss only as
-long as the miss itself. A fault-only-first load stopped there keeps its vl.
+while the stop is asked, or at a queue head that has waited a cycle for its
+translation, provided that request starts on an element boundary and the
+access is not a segment access. A store that holds no slot yet is ended there
+whatever the request starts on, at the start of the element or segment that
+the request starts in, because it has packed nothing and its packer clears
+the strobes of the bytes issued past that point. That request and the ones
+behind it are dropped like those behind a fault, so a stop taken in the
+dispatch queue never waits for a TLB miss. An access that holds its slot
+still answers only once its end token has passed the translations ahead of
+it. A fault-only-first load stopped there keeps its vl.
 The access then completes as if it had trapped at the first element not
 completed, with status interrupted. A load or store whose requests have all
 been issued runs to completion, and the stop moves on to the next

@@ -75,7 +75,9 @@ Targets
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
        9 cycles. The segment stores of ``cq_seg_store_page`` and the
        fault-only-first load of ``cq_fof_queue_trim``, which trap in the
-       dispatch queue, report within 17 cycles in the same target.
+       dispatch queue, report within 17 cycles in the same target, and
+       those of ``cq_seg_store_straddle`` within 12 cycles on its line with
+       AXI backpressure and random translation latency.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -482,14 +484,14 @@ Failing tests
      - The same load traps on a TCM read error at element 0 and reports 810
        cycles after the error response, from its slot (see Features not
        built).
-   * - ``make test-directed``, the ``known case cq_irq_queued_seg`` line
-       with ``+irq_at_insn=queued_seg_store`` and ``+irq_at_mmu_req=1``.
-     - A queued segment store is not stopped while the translation of its
-       second page is outstanding. It runs to completion from its slot, and
-       the interrupt is taken at the next instruction 735 cycles after the
-       request, where the line expects the store with vstart 1 to 8. The
-       line that forces the interrupt at the accept passes, and so does the
-       fault-only-first line of the same program.
+   * - ``make test-directed``, the ``known case cq_irq_queued_store`` line
+       with ``+irq_at_insn=queued_seg_load``.
+     - A segment load in the dispatch queue is not stopped while the
+       translation of its second page is outstanding. Its last issued
+       request ends inside segment 7, and only a store is cut back to a
+       segment start. The load runs to completion from its slot, and the
+       interrupt is taken at a later instruction 382 cycles after the
+       request, where the line expects the load with vstart 1 to 8.
 
 Weaknesses
 ----------
@@ -500,13 +502,6 @@ Weaknesses
 
    * - weakness
      - found by
-   * - ``cq_seg_store_straddle`` on its ``make test-directed`` line with AXI
-       backpressure (``+axi_ready=0.3``) and random translation latency
-       reports one of its queued traps 59 cycles after the faulting
-       response. That line carries no latency limit, and the cause of the
-       delay has not been examined. Its line at a fixed read latency of 60
-       reports within 20 cycles.
-     - Top-level directed test ``cq_seg_store_straddle``.
    * - The testbench hart takes a scalar page fault as soon as it reaches
        the access, while older vector instructions are still outstanding.
        Its trap entry sets MPP to M, which turns translation off in the MMU
@@ -724,13 +719,23 @@ Weaknesses
      - Segment design.
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
-       run to its end before the interrupt is taken. A segment access whose
-       requests have all been generated is not stopped while one of them waits
-       for a TLB miss, in the dispatch queue or in its slot. The completion of
+       run to its end before the interrupt is taken. A segment load, or a
+       segment store in its slot, whose requests have all been generated is
+       not stopped while one of them waits for a TLB miss. The completion of
        a segment store that traps or stops in its slot is held until the
        store has been the oldest uncommitted instruction for three cycles,
        which adds those cycles to its trap report.
      - Segment design.
+   * - A load or store that holds its slot and is stopped at a request that
+       waits for its translation answers only once its end token has passed
+       the translations of the requests ahead of it, because its response
+       comes from write-back or the store packer. The indexed store of
+       ``cq_irq_queued_store``, which starts only in its slot, answers 318
+       cycles after the request on its ``make test-directed`` line with
+       300-cycle translations. Loads and stores stopped in the dispatch
+       queue answer from the end record of the issue stage and do not wait
+       for the translation.
+     - Top-level directed test ``cq_irq_queued_store``.
    * - The permute network still does a whole step in one cycle, now behind
        the unit's operand register. Alone it meets 2.5 ns with 494 ps of
        slack (59,438 cells), its longest path running from the step controls
