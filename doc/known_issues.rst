@@ -507,22 +507,29 @@ Weaknesses
        delay has not been examined. Its line at a fixed read latency of 60
        reports within 20 cycles.
      - Top-level directed test ``cq_seg_store_straddle``.
-   * - The testbench hart takes a scalar page fault as soon as it reaches
-       the access, while older vector instructions are still outstanding.
-       Its trap entry sets MPP to M, which turns translation off in the MMU
-       model and the reference model, because both share the hart's memory.
-       A vector access that should fault on the same page then translates
-       as an identity map in both, and the test passes without the fault.
-       ``cq_seg_store_trap`` read the faulting page first behind its strided
-       segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Of 42 other programs that unmap pages,
-       each run on its first list line, only ``sfence_store`` takes fewer
-       vector traps in the testbench than the model takes running alone (2
-       against 4). Its scalar check reads the store page that its last
-       section has just unmapped, so the last load and store of that section
-       do not fault. That program is left as it is.
-     - Vector traps of a program in the testbench against the trap log of
-       the model running the same program alone (``dv/spike/run.sh``).
+   * - The MMU model walks the page tables when it accepts a request, in the
+       translation mode of the testbench hart at that moment, and the
+       reference model translates a vector access when it retires. The hart
+       therefore takes a trap of its own (a scalar page fault, an illegal
+       instruction) only once every older vector instruction has retired, as
+       a core takes traps in order, so the trap entry (MPP set to M, which
+       turns translation off) never reaches an older access in flight. A
+       request that a squashed instruction sends after a trap response is
+       still walked in the handler's mode, and only a wrong mapping kept from
+       it in the micro-TLB would show, as a fault the model takes and the
+       unit does not. Before the change ``sfence_store`` took 2 of its 4
+       vector traps in the testbench, because its scalar check read the
+       page its last section had just unmapped ahead of the two faulting
+       accesses. It now takes all 4. Each of the 45 programs that unmap
+       pages (``PV_UNMAP``), run on its first PV-A list line without read
+       error, interrupt, poison or bit-flip knobs (with them stripped for
+       ``indexed_repeat``, ``indexed_soak_unlogged`` and ``muldiv_chain``,
+       and ``smoke`` without ``+reset_only``), passed and took the same
+       vector traps, 170 in all, with the same cause, tval, vstart and pc in
+       the same order, as the model running the program alone.
+     - Vector traps of the testbench (``+trap_trace=1``) against the trace
+       of the model that ``dv/spike/run.sh`` builds, running the same
+       program alone.
    * - Two bit-flip lines failed on the load-store request registers alone
        and pass since those were merged with the commit, trap and stop of
        queued accesses. ``gen mem 1 +flip_interval=2000 +flip_double=4

@@ -178,14 +178,22 @@ void Hart::take_trap(uint64_t cause, uint64_t tval) {
   update_translation();
 }
 
+Hart::Step Hart::scalar_trap(uint64_t cause, uint64_t tval) {
+  if (scalar_trap_ready && !scalar_trap_ready()) return Step::STALLED;
+  take_trap(cause, tval);
+  return Step::TRAPPED;
+}
+
+bool Hart::raise(uint64_t cause, uint64_t tval, bool &stall) {
+  if (scalar_trap(cause, tval) == Step::STALLED) stall = true;
+  return false;
+}
+
 bool Hart::load(uint64_t va, unsigned size, uint64_t &value, bool &stall) {
   uint64_t pa;
   uint64_t cause = mem.translate(va, false, pa);
   if (cause == CAUSE_NONE && ((va & 0xfff) + size > 0x1000)) cause = CAUSE_LD_ACCESS;
-  if (cause != CAUSE_NONE) {
-    take_trap(cause, va);
-    return false;
-  }
+  if (cause != CAUSE_NONE) return raise(cause, va, stall);
   if (scalar_access && !scalar_access(pa, false)) {
     stall = true;
     return false;
@@ -193,10 +201,7 @@ bool Hart::load(uint64_t va, unsigned size, uint64_t &value, bool &stall) {
   value = 0;
   for (unsigned b = 0; b < size; ++b) {
     uint8_t byte;
-    if (!mem.read(pa + b, byte)) {
-      take_trap(CAUSE_LD_ACCESS, va);
-      return false;
-    }
+    if (!mem.read(pa + b, byte)) return raise(CAUSE_LD_ACCESS, va, stall);
     value |= uint64_t(byte) << (8 * b);
   }
   return true;
@@ -206,16 +211,9 @@ bool Hart::store(uint64_t va, unsigned size, uint64_t value, bool &stall) {
   uint64_t pa;
   uint64_t cause = mem.translate(va, true, pa);
   if (cause == CAUSE_NONE && ((va & 0xfff) + size > 0x1000)) cause = CAUSE_ST_ACCESS;
-  if (cause != CAUSE_NONE) {
-    take_trap(cause, va);
-    return false;
-  }
-  for (unsigned b = 0; b < size; ++b) {
-    if (!mem.contains(pa + b)) {
-      take_trap(CAUSE_ST_ACCESS, va);
-      return false;
-    }
-  }
+  if (cause != CAUSE_NONE) return raise(cause, va, stall);
+  for (unsigned b = 0; b < size; ++b)
+    if (!mem.contains(pa + b)) return raise(CAUSE_ST_ACCESS, va, stall);
   if (scalar_access && !scalar_access(pa, true)) {
     stall = true;
     return false;
@@ -255,7 +253,7 @@ bool Hart::csr(uint32_t insn, bool &stall) {
     case 0x344:
     case 0xF14: break;
     default:
-      take_trap(CAUSE_ILLEGAL, insn);
+      raise(CAUSE_ILLEGAL, insn, stall);
       return false;
   }
 
@@ -268,8 +266,6 @@ bool Hart::csr(uint32_t insn, bool &stall) {
     case 0xF14: old_value = 0; break;
     default: old_value = *target;
   }
-  (void)stall;
-
   if (do_write) {
     uint64_t value = operand;
     if ((f3 & 3) == 2) value = old_value | operand;
@@ -294,10 +290,7 @@ bool Hart::csr(uint32_t insn, bool &stall) {
 
 Hart::Step Hart::step() {
   if (exited) return Step::EXITED;
-  if (!mem.contains(pc) || (pc & 3)) {
-    take_trap(1, pc);
-    return Step::TRAPPED;
-  }
+  if (!mem.contains(pc) || (pc & 3)) return scalar_trap(1, pc);
   uint32_t insn;
   std::memcpy(&insn, &mem.bytes[pc - RAM_BASE], 4);
 
@@ -323,10 +316,7 @@ Hart::Step Hart::step() {
   uint64_t result = 0;
   bool write_rd = false;
   bool stall = false;
-  auto illegal = [&]() {
-    take_trap(CAUSE_ILLEGAL, insn);
-    return Step::TRAPPED;
-  };
+  auto illegal = [&]() { return scalar_trap(CAUSE_ILLEGAL, insn); };
 
   // VECTOR
   if (RefModel::is_vector_insn(insn)) {
@@ -510,16 +500,14 @@ Hart::Step Hart::step() {
           if (sfence && !sfence()) return Step::STALLED;
         } else if (insn == 0x10500073) {
         } else if (insn == 0x00000073) {
-          take_trap(11, 0);
-          return Step::TRAPPED;
+          return scalar_trap(11, 0);
         } else if (insn == 0x00100073) {
-          take_trap(3, pc);
-          return Step::TRAPPED;
+          return scalar_trap(3, pc);
         } else {
           return illegal();
         }
       } else if (f3 != 4) {
-        if (!csr(insn, stall)) return Step::TRAPPED;
+        if (!csr(insn, stall)) return stall ? Step::STALLED : Step::TRAPPED;
       } else {
         return illegal();
       }

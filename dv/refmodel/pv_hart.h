@@ -87,6 +87,11 @@ class Hart {
   std::function<bool(uint32_t insn)> system;
   // Scalar data access to pa; returns false to stall and retry.
   std::function<bool(uint64_t pa, bool store)> scalar_access;
+  // Entry to a trap raised by the hart itself; returns false to stall and
+  // retry. A core takes such a trap only once every older vector
+  // instruction has retired, because the trap entry changes the translation
+  // mode that their accesses still use.
+  std::function<bool()> scalar_trap_ready;
   // Store to pa, for mirroring into a second memory.
   std::function<void(uint64_t pa, unsigned size, uint64_t value)> store_hook;
 
@@ -112,6 +117,8 @@ class Hart {
   bool load(uint64_t va, unsigned size, uint64_t &value, bool &stall);
   bool store(uint64_t va, unsigned size, uint64_t value, bool &stall);
   bool csr(uint32_t insn, bool &stall);
+  Step scalar_trap(uint64_t cause, uint64_t tval);
+  bool raise(uint64_t cause, uint64_t tval, bool &stall);
 };
 
 }  // namespace pv

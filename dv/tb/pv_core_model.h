@@ -210,6 +210,7 @@ class CoreModel {
     hart_.scalar_access = [this](uint64_t, bool) { return knobs_.fence_early ? fenced_access() : quiet(true); };
     hart_.system = [this](uint32_t insn) { return on_system(insn); };
     hart_.sfence = [this]() { return on_sfence(); };
+    hart_.scalar_trap_ready = [this]() { return quiet(false); };
   }
 
   // Counters
@@ -222,6 +223,7 @@ class CoreModel {
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
   uint64_t last_progress = 0;
   bool compare_pending = false;  // a probe retired: the register file is ready to compare
+  bool trap_trace = false;       // print every trap response
   // Port events of this cycle, for checks against the memory models
   bool fence_acked_now = false;
   bool remote_requested_now = false;
@@ -924,6 +926,11 @@ class CoreModel {
     retire(entry);
   }
 
+  void print_trap(const std::string &where, uint64_t vstart) const {
+    std::printf("INFO cycle %llu: trap cause %u tval %s vstart %llu at %s\n", (unsigned long long)cycle_,
+                unsigned(top_.rsp_cause_o), hex(top_.rsp_tval_o).c_str(), (unsigned long long)vstart, where.c_str());
+  }
+
   void retire(Entry &entry) {
     if (entry.log_csr) {
       retire_log(entry);
@@ -988,6 +995,7 @@ class CoreModel {
         (!mask_words.empty() || index_poisoned || scalar_poisoned)) {
       ++traps;
       ++poison_traps;
+      if (trap_trace) print_trap(where, rsp_vstart);
       if (top_.rsp_tval_o != 0)
         report_.error(cycle_, "hardware-error trap with tval " + hex(top_.rsp_tval_o) + " at " + where);
       if (!index_poisoned && !scalar_poisoned) check_mask_trap(mask_words, entry, rsp_vstart, where);
@@ -1024,6 +1032,7 @@ class CoreModel {
 
     if (status == 1) {
       ++traps;
+      if (trap_trace) print_trap(where, rsp_vstart);
       if (!out.trap)
         report_.error(cycle_, "unit trapped (cause " + std::to_string(top_.rsp_cause_o) + ") where the model did not at " +
                                   where);

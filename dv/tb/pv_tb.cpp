@@ -479,6 +479,8 @@ class Testbench {
     for (unsigned i = 0; i < count; ++i) add_bad_beat(base + random_.next() % size);
   }
 
+  void trace_traps() { core_.trap_trace = true; }
+
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
     const uint64_t beat = address & ~uint64_t(TCM_BEAT_BYTES - 1);
@@ -949,6 +951,7 @@ int main(int argc, char **argv) {
   const MemForms forms = plusarg_forms();
   const bool reset_only = plusarg_int("reset_only", 0) != 0;
   const uint64_t trap_latency_limit = plusarg_int("trap_latency_max", 0);
+  const bool trap_trace = plusarg_int("trap_trace", 0) != 0;
   const double read_use_min = plusarg_real("read_use_min", 0.0);
   const uint64_t chain_gap_max = plusarg_int("chain_gap_max", 0);
   const uint64_t read_bursts_max = plusarg_int("read_bursts_max", 0);
@@ -991,6 +994,8 @@ int main(int argc, char **argv) {
   }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
+  // +trap_trace=1 prints every trap response with its cause, tval and vstart.
+  if (trap_trace) bench.trace_traps();
 
   // Interrupt at a chosen point of one instruction. +irq_at_insn names the
   // nth program vector instruction accepted (from 1) or a label of the
