@@ -39,7 +39,8 @@ Features not built
        but a read error is taken only once the load holds its slot, as in
        ``cq_fof_trim_release``. The memory side keeps one read-error flag
        per memory id and not the element of the failed beat, which the trim
-       needs.
+       needs. ``cq_fof_read_error`` holds the trap at element 0 to 40 cycles
+       (see Failing tests).
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -490,6 +491,41 @@ Failing tests
        request, where the line expects the store with vstart 1 to 8. The
        line that forces the interrupt at the accept passes, and so does the
        fault-only-first line of the same program.
+   * - ``make test-directed`` and ``make test-top-e``, the ``known case
+       cq_fof_read_error`` lines with ``+bad_beat_at=0x801e3000`` and
+       ``+trap_latency_max=40``, two in each build.
+     - The fault-only-first load waits in the dispatch queue behind
+       committed FP work and meets a read error at element 0. It traps with
+       cause 5, its tval and vstart 0, but only from its slot: on PV-A 548
+       cycles after the R beat with the error at a fixed read latency of 60
+       and 560 with AXI backpressure, on PV-E 813 cycles after the TCM error
+       response at a fixed latency of 4 and 820 with TCM backpressure. The
+       lines expect the trap from the queue within 40 cycles, as for a
+       translation fault there (see Features not built). The trims at
+       element 24 and at element 1 (element 0 inactive) pass in both builds.
+   * - ``make test-directed``, the six ``known case cq_irq_queued_forms``
+       lines of the unit-stride, strided and indexed stores.
+     - The interrupt is forced once the store has sent the MMU request of its
+       second page, which answers 200 to 300 cycles later. The store stops
+       at the first element of that page (vstart 32, 8 and 10, inside the
+       lines' bounds), but its interrupted response waits for the
+       translation and comes 235 to 325 cycles after the request, against
+       ``+irq_latency_max=40``. The interface specification (Interrupt
+       request) lets the stop fall before a request that still waits for its
+       translation. The microarchitecture note (Traps, interrupts and the
+       undo log) ends the access only when that translation arrives.
+   * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
+       lines of the segment load (``+irq_at_insn=queued_seg_load``).
+     - The queued vlseg4e32 is not stopped while the translation of its
+       second page is outstanding, although segment 8, the first on that
+       page, starts a read burst of its own. It runs to its end, and the
+       interrupt is taken at the next vector store with vstart 0, 327 and 332
+       cycles after the request, where the lines expect the load with
+       vstart 1 to 8 within 40 cycles. The interface specification lets an
+       unmasked unit-stride segment access run to its end before it stops,
+       and we read that as the case in which none of its requests ends on a
+       segment boundary. ``cq_irq_queued_seg`` shows the same for a segment
+       store.
 
 Weaknesses
 ----------
@@ -774,7 +810,10 @@ Weaknesses
    * - The trap-latency measure starts from the last read beat of any load, so
        beats of younger loads that are squashed later can shorten the figure.
        The latency programs place no memory instruction after the faulting
-       load.
+       load. A trap with cause 5 is timed from the R beat of the latest read
+       error instead, whichever access that beat belonged to, and a line with
+       ``+trap_latency_max`` fails when no trap was timed. Access faults
+       from the MMU are not timed.
      - Harness design.
    * - The latest full ``make synth``, on the RTL of commit ebd2023, misses
        2,500 ps by 349 ps, with a total negative slack of -446 ns. The

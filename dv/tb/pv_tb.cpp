@@ -414,6 +414,7 @@ class Testbench {
   // Targets: trap report latency, read channel use and the gap from the last
   // read beat to the last write beat, checked when asked for.
   void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
+    if (latency_limit && !traps_timed_) report.error(cycle, "no trap report to time against the latency limit");
 #ifdef PV_BUILD_E
     std::printf("INFO trap report latency max %llu cycles\n", (unsigned long long)trap_latency_max);
     if (latency_limit && trap_latency_max > latency_limit)
@@ -513,6 +514,7 @@ class Testbench {
   CoreModel<Vtop> core_;
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
+  uint64_t traps_timed_ = 0;
   bool irq_forced_ = false;
   bool ready_seen_ = false;
   bool poison_planned_ = false;
@@ -624,8 +626,9 @@ class Testbench {
   }
 
   // Trap report latency, from the later of the last faulting translation and
-  // the last read beat to the trap response. PV-E has no translation, so
-  // there it runs from the TCM read response that carried the error.
+  // the last read beat to the trap response, or from the R beat of a read
+  // error. PV-E has no translation, so there it runs from the TCM read
+  // response that carried the error. A limit with no trap to time fails.
   void measure_trap() {
     if (!(top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 1)) return;
     const unsigned cause = top.rsp_cause_o;
@@ -637,16 +640,27 @@ class Testbench {
                 (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
                 (unsigned long long)tcm_timing_.read_responses, (unsigned long long)tcm_.read_beats);
 #else
-    if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
-    if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
-    const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
-    std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
-                "read beat (cycle %llu), %llu of %llu requested read beats in\n",
-                (unsigned long long)cycle, (unsigned long long)(cycle - start),
-                (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
-                (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    uint64_t start;
+    if (cause == CAUSE_LD_ACCESS && axi_.last_read_error_cycle > last_trap_cycle_) {
+      // A read error ends the load at its beat, so later beats do not count.
+      start = axi_.last_read_error_cycle;
+      std::printf("INFO cycle %llu: trap report %llu cycles after the R beat with the error (cycle %llu), %llu of "
+                  "%llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
+                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    } else {
+      if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
+      if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
+      start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
+      std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
+                  "read beat (cycle %llu), %llu of %llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)(cycle - start),
+                  (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
+                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    }
 #endif
     trap_latency_max = std::max(trap_latency_max, cycle - start);
+    ++traps_timed_;
     last_trap_cycle_ = cycle;
   }
 
