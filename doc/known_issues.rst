@@ -506,10 +506,12 @@ Failing tests
    * - ``make test-directed``, the six ``known case cq_irq_queued_forms``
        lines of the unit-stride, strided and indexed stores.
      - The interrupt is forced once the store has sent the MMU request of its
-       second page, which answers 200 to 300 cycles later. The store stops
-       at the first element of that page (vstart 32, 8 and 10, inside the
-       lines' bounds), but its interrupted response waits for the
-       translation and comes 235 to 325 cycles after the request, against
+       second page, which answers 200 to 300 cycles later. The unit-stride
+       and strided stores send it from the dispatch queue, the indexed store
+       only from its slot once the FP work has ended. Each store stops at the
+       first element of that page (vstart 32, 8 and 10, inside the lines'
+       bounds), but its interrupted response waits for the translation and
+       comes 235 to 319 cycles after the request, against
        ``+irq_latency_max=40``. The interface specification (Interrupt
        request) lets the stop fall before a request that still waits for its
        translation. The microarchitecture note (Traps, interrupts and the

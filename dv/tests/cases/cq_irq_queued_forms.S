@@ -20,8 +20,8 @@ PV_PROLOGUE 0xbb67ae853c6ef372
 
   # FIRST PAGES IN THE TLB
   # Each access below finds its first page in the TLB for its own access
-  # type, and its second page misses. A stop at its next boundary therefore
-  # never waits for that miss.
+  # type, and its second page misses, so a stop at the page boundary need
+  # not wait for that miss.
   li a1, 4
   vsetvli a2, a1, e32, m1, ta, ma
   li t0, DATA_BASE + 0x4000
