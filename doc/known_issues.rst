@@ -564,7 +564,11 @@ Weaknesses
        ``indexed_repeat``, ``indexed_soak_unlogged`` and ``muldiv_chain``,
        and ``smoke`` without ``+reset_only``), passed and took the same
        vector traps, 170 in all, with the same cause, tval, vstart and pc in
-       the same order, as the model running the program alone.
+       the same order, as the model running the program alone. Run alone on
+       the model, only the ``memfof`` campaigns of both builds, ``gen fpall
+       4`` and ``gen permall 3`` of all the programs of the top-level lists
+       take traps of the hart's own, and their lines, ``regress`` included,
+       pass with the change.
      - Vector traps of the testbench (``+trap_trace=1``) against the trace
        of the model that ``dv/spike/run.sh`` builds, running the same
        program alone.
