@@ -39,7 +39,8 @@ Features not built
        but a read error is taken only once the load holds its slot, as in
        ``cq_fof_trim_release``. The memory side keeps one read-error flag
        per memory id and not the element of the failed beat, which the trim
-       needs.
+       needs. ``cq_fof_read_error`` holds the trap at element 0 to 40 cycles
+       (see Failing tests).
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -491,6 +492,43 @@ Failing tests
        segment start. The load runs to completion from its slot, and the
        interrupt is taken at a later instruction 382 cycles after the
        request, where the line expects the load with vstart 1 to 8.
+   * - ``make test-directed`` and ``make test-top-e``, the ``known case
+       cq_fof_read_error`` lines with ``+bad_beat_at=0x801e3000`` and
+       ``+trap_latency_max=40``, two in each build.
+     - The fault-only-first load waits in the dispatch queue behind
+       committed FP work and meets a read error at element 0. It traps with
+       cause 5, its tval and vstart 0, but only from its slot: on PV-A 548
+       cycles after the R beat with the error at a fixed read latency of 60
+       and 560 with AXI backpressure, on PV-E 813 cycles after the TCM error
+       response at a fixed latency of 4 and 820 with TCM backpressure. The
+       lines expect the trap from the queue within 40 cycles, as for a
+       translation fault there (see Features not built). The trims at
+       element 24 and at element 1 (element 0 inactive) pass in both builds.
+   * - ``make test-directed``, the six ``known case cq_irq_queued_forms``
+       lines of the unit-stride, strided and indexed stores.
+     - The interrupt is forced once the store has sent the MMU request of its
+       second page, which answers 200 to 300 cycles later. The unit-stride
+       and strided stores send it from the dispatch queue, the indexed store
+       only from its slot once the FP work has ended. Each store stops at the
+       first element of that page (vstart 32, 8 and 10, inside the lines'
+       bounds), but its interrupted response waits for the translation and
+       comes 235 to 319 cycles after the request, against
+       ``+irq_latency_max=40``. The interface specification (Interrupt
+       request) lets the stop fall before a request that still waits for its
+       translation. The microarchitecture note (Traps, interrupts and the
+       undo log) ends the access only when that translation arrives.
+   * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
+       lines of the segment load (``+irq_at_insn=queued_seg_load``).
+     - The queued vlseg4e32 is not stopped while the translation of its
+       second page is outstanding, although segment 8, the first on that
+       page, starts a read burst of its own. It runs to its end, and the
+       interrupt is taken at the next vector store with vstart 0, 327 and 332
+       cycles after the request, where the lines expect the load with
+       vstart 1 to 8 within 40 cycles. The interface specification lets an
+       unmasked unit-stride segment access run to its end before it stops,
+       and we read that as the case in which none of its requests ends on a
+       segment boundary. ``cq_irq_queued_seg`` shows the same for a segment
+       store.
 
 Weaknesses
 ----------
@@ -501,22 +539,33 @@ Weaknesses
 
    * - weakness
      - found by
-   * - The testbench hart takes a scalar page fault as soon as it reaches
-       the access, while older vector instructions are still outstanding.
-       Its trap entry sets MPP to M, which turns translation off in the MMU
-       model and the reference model, because both share the hart's memory.
-       A vector access that should fault on the same page then translates
-       as an identity map in both, and the test passes without the fault.
-       ``cq_seg_store_trap`` read the faulting page first behind its strided
-       segment store and lost that trap in this way. Its first scalar read
-       now goes to a mapped page. Of 42 other programs that unmap pages,
-       each run on its first list line, only ``sfence_store`` takes fewer
-       vector traps in the testbench than the model takes running alone (2
-       against 4). Its scalar check reads the store page that its last
-       section has just unmapped, so the last load and store of that section
-       do not fault. That program is left as it is.
-     - Vector traps of a program in the testbench against the trap log of
-       the model running the same program alone (``dv/spike/run.sh``).
+   * - The MMU model walks the page tables when it accepts a request, in the
+       translation mode of the testbench hart at that moment, and the
+       reference model translates a vector access when it retires. The hart
+       therefore takes a trap of its own (a scalar page fault, an illegal
+       instruction) only once every older vector instruction has retired, as
+       a core takes traps in order, so the trap entry (MPP set to M, which
+       turns translation off) never reaches an older access in flight. A
+       request that a squashed instruction sends after a trap response is
+       still walked in the handler's mode, and only a wrong mapping kept from
+       it in the micro-TLB would show, as a fault the model takes and the
+       unit does not. Before the change ``sfence_store`` took 2 of its 4
+       vector traps in the testbench, because its scalar check read the
+       page its last section had just unmapped ahead of the two faulting
+       accesses. It now takes all 4. Each of the 45 programs that unmap
+       pages (``PV_UNMAP``), run on its first PV-A list line without read
+       error, interrupt, poison or bit-flip knobs (with them stripped for
+       ``indexed_repeat``, ``indexed_soak_unlogged`` and ``muldiv_chain``,
+       and ``smoke`` without ``+reset_only``), passed and took the same
+       vector traps, 170 in all, with the same cause, tval, vstart and pc in
+       the same order, as the model running the program alone. Run alone on
+       the model, only the ``memfof`` campaigns of both builds, ``gen fpall
+       4`` and ``gen permall 3`` of all the programs of the top-level lists
+       take traps of the hart's own, and their lines, ``regress`` included,
+       pass with the change.
+     - Vector traps of the testbench (``+trap_trace=1``) against the trace
+       of the model that ``dv/spike/run.sh`` builds, running the same
+       program alone.
    * - Two bit-flip lines that failed on the load-store request registers
        alone showed two faults of the soak checks, not of the design. In ``gen
        mem 1`` of ``top_soak.list`` a double-bit flip in read-port copy 0 of
@@ -788,7 +837,10 @@ Weaknesses
    * - The trap-latency measure starts from the last read beat of any load, so
        beats of younger loads that are squashed later can shorten the figure.
        The latency programs place no memory instruction after the faulting
-       load.
+       load. A trap with cause 5 is timed from the R beat of the latest read
+       error instead, whichever access that beat belonged to, and a line with
+       ``+trap_latency_max`` fails when no trap was timed. Access faults
+       from the MMU are not timed.
      - Harness design.
    * - The latest full ``make synth``, on the RTL of commit ebd2023, misses
        2,500 ps by 349 ps, with a total negative slack of -446 ns. The

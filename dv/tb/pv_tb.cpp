@@ -414,6 +414,7 @@ class Testbench {
   // Targets: trap report latency, read channel use and the gap from the last
   // read beat to the last write beat, checked when asked for.
   void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
+    if (latency_limit && !traps_timed_) report.error(cycle, "no trap report to time against the latency limit");
 #ifdef PV_BUILD_E
     std::printf("INFO trap report latency max %llu cycles\n", (unsigned long long)trap_latency_max);
     if (latency_limit && trap_latency_max > latency_limit)
@@ -479,6 +480,8 @@ class Testbench {
     for (unsigned i = 0; i < count; ++i) add_bad_beat(base + random_.next() % size);
   }
 
+  void trace_traps() { core_.trap_trace = true; }
+
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
     const uint64_t beat = address & ~uint64_t(TCM_BEAT_BYTES - 1);
@@ -511,6 +514,7 @@ class Testbench {
   CoreModel<Vtop> core_;
   uint64_t reset_end_ = 0;
   uint64_t last_trap_cycle_ = 0;
+  uint64_t traps_timed_ = 0;
   bool irq_forced_ = false;
   bool ready_seen_ = false;
   bool poison_planned_ = false;
@@ -622,8 +626,9 @@ class Testbench {
   }
 
   // Trap report latency, from the later of the last faulting translation and
-  // the last read beat to the trap response. PV-E has no translation, so
-  // there it runs from the TCM read response that carried the error.
+  // the last read beat to the trap response, or from the R beat of a read
+  // error. PV-E has no translation, so there it runs from the TCM read
+  // response that carried the error. A limit with no trap to time fails.
   void measure_trap() {
     if (!(top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 1)) return;
     const unsigned cause = top.rsp_cause_o;
@@ -635,16 +640,27 @@ class Testbench {
                 (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
                 (unsigned long long)tcm_timing_.read_responses, (unsigned long long)tcm_.read_beats);
 #else
-    if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
-    if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
-    const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
-    std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
-                "read beat (cycle %llu), %llu of %llu requested read beats in\n",
-                (unsigned long long)cycle, (unsigned long long)(cycle - start),
-                (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
-                (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    uint64_t start;
+    if (cause == CAUSE_LD_ACCESS && axi_.last_read_error_cycle > last_trap_cycle_) {
+      // A read error ends the load at its beat, so later beats do not count.
+      start = axi_.last_read_error_cycle;
+      std::printf("INFO cycle %llu: trap report %llu cycles after the R beat with the error (cycle %llu), %llu of "
+                  "%llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
+                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    } else {
+      if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
+      if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
+      start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
+      std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
+                  "read beat (cycle %llu), %llu of %llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)(cycle - start),
+                  (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
+                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    }
 #endif
     trap_latency_max = std::max(trap_latency_max, cycle - start);
+    ++traps_timed_;
     last_trap_cycle_ = cycle;
   }
 
@@ -949,6 +965,7 @@ int main(int argc, char **argv) {
   const MemForms forms = plusarg_forms();
   const bool reset_only = plusarg_int("reset_only", 0) != 0;
   const uint64_t trap_latency_limit = plusarg_int("trap_latency_max", 0);
+  const bool trap_trace = plusarg_int("trap_trace", 0) != 0;
   const double read_use_min = plusarg_real("read_use_min", 0.0);
   const uint64_t chain_gap_max = plusarg_int("chain_gap_max", 0);
   const uint64_t read_bursts_max = plusarg_int("read_bursts_max", 0);
@@ -991,6 +1008,8 @@ int main(int argc, char **argv) {
   }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
+  // +trap_trace=1 prints every trap response with its cause, tval and vstart.
+  if (trap_trace) bench.trace_traps();
 
   // Interrupt at a chosen point of one instruction. +irq_at_insn names the
   // nth program vector instruction accepted (from 1) or a label of the
