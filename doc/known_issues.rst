@@ -484,14 +484,6 @@ Failing tests
      - The same load traps on a TCM read error at element 0 and reports 810
        cycles after the error response, from its slot (see Features not
        built).
-   * - ``make test-directed``, the ``known case cq_irq_queued_store`` line
-       with ``+irq_at_insn=queued_seg_load``.
-     - A segment load in the dispatch queue is not stopped while the
-       translation of its second page is outstanding. Its last issued
-       request ends inside segment 7, and only a store is cut back to a
-       segment start. The load runs to completion from its slot, and the
-       interrupt is taken at a later instruction 382 cycles after the
-       request, where the line expects the load with vstart 1 to 8.
    * - ``make test-directed`` and ``make test-top-e``, the ``known case
        cq_fof_read_error`` lines with ``+bad_beat_at=0x801e3000`` and
        ``+trap_latency_max=40``, two in each build.
@@ -504,31 +496,30 @@ Failing tests
        lines expect the trap from the queue within 40 cycles, as for a
        translation fault there (see Features not built). The trims at
        element 24 and at element 1 (element 0 inactive) pass in both builds.
-   * - ``make test-directed``, the six ``known case cq_irq_queued_forms``
-       lines of the unit-stride, strided and indexed stores.
-     - The interrupt is forced once the store has sent the MMU request of its
-       second page, which answers 200 to 300 cycles later. The unit-stride
-       and strided stores send it from the dispatch queue, the indexed store
-       only from its slot once the FP work has ended. Each store stops at the
-       first element of that page (vstart 32, 8 and 10, inside the lines'
-       bounds), but its interrupted response waits for the translation and
-       comes 235 to 319 cycles after the request, against
-       ``+irq_latency_max=40``. The interface specification (Interrupt
-       request) lets the stop fall before a request that still waits for its
-       translation. The microarchitecture note (Traps, interrupts and the
-       undo log) ends the access only when that translation arrives.
    * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
-       lines of the segment load (``+irq_at_insn=queued_seg_load``).
-     - The queued vlseg4e32 is not stopped while the translation of its
-       second page is outstanding, although segment 8, the first on that
-       page, starts a read burst of its own. It runs to its end, and the
-       interrupt is taken at the next vector store with vstart 0, 327 and 332
-       cycles after the request, where the lines expect the load with
-       vstart 1 to 8 within 40 cycles. The interface specification lets an
-       unmasked unit-stride segment access run to its end before it stops,
-       and we read that as the case in which none of its requests ends on a
-       segment boundary. ``cq_irq_queued_seg`` shows the same for a segment
-       store.
+       lines of the indexed store (``+irq_at_insn=queued_indexed_store``).
+     - The interrupt is forced once the store has sent the MMU request of its
+       second page, which answers 200 to 300 cycles later. The indexed store
+       starts only in its slot, once the FP work ahead of it has ended, and a
+       store stopped in its slot at a request that waits for its translation
+       answers only once its end token has passed that translation (see
+       Weaknesses). It stops at vstart 10, inside the lines' bounds, but
+       answers 319 and 244 cycles after the request against
+       ``+irq_latency_max=40``. The unit-stride and strided stores of the same
+       program, and the stores of ``cq_irq_queued_store``, are stopped in the
+       dispatch queue and answer within 13 cycles.
+   * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
+       lines and the ``known case cq_irq_queued_store`` line of the segment
+       load (``+irq_at_insn=queued_seg_load``).
+     - A segment load in the dispatch queue is not stopped while the
+       translation of its second page is outstanding, although segment 8,
+       the first on that page, starts a read burst of its own. Only a store
+       is cut back to a segment start, because the load write-back of a cut
+       segment load has not been checked to write no field past the cut. The
+       load runs to its end, and the interrupt is taken at a later
+       instruction with vstart 0, 327, 332 and 382 cycles after the request,
+       where the lines expect the load with vstart 1 to 8 (within 40 cycles
+       on the ``cq_irq_queued_forms`` lines).
 
 Weaknesses
 ----------
