@@ -37,7 +37,7 @@ TOP_E_LISTS := e_directed e_short e_soak e_fp e_units e_mem_fof e_mem_mask e_mem
 
 .PHONY: all setup lint lint-a lint-e elab elab-a elab-e test test-unit test-spike test-imdct test-top test-directed \
 	test-long proof-int proof-traps spike-long model mutants clean $(addprefix test-,$(UNIT_TESTS)) \
-	synth synth-netlist synth-timing synth-unit coverage coverage-a coverage-e regress
+	synth synth-e synth-netlist synth-timing synth-unit coverage coverage-a coverage-e regress
 .PHONY: lint-header harness harness-e test-soak test-units test-top-e test-spike-e \
 	$(addprefix test-top-,$(TOP_UNIT_LISTS) $(TOP_E_LISTS))
 
@@ -184,23 +184,32 @@ regress:
 	$(MAKE) REGRESS=1 test
 
 # SYNTHESIS
-# The stock flow's synthesis of PV-A at the slow corner, then timing and cell
-# counts per unit from its netlist.
+# The stock flow's synthesis of one build at the slow corner, then timing and
+# cell counts per unit from its netlist. SYNTH_BUILD selects PV-A (a) or PV-E
+# (e), and make synth-e is make synth with SYNTH_BUILD=e.
+SYNTH_BUILD ?= a
+SYNTH_TOP = pv_vpu_$(SYNTH_BUILD)
+SYNTH_CONFIG_a := config.mk
+SYNTH_CONFIG_e := config_e.mk
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=3
+	DESIGN_CONFIG=$(CURDIR)/syn/$(SYNTH_CONFIG_$(SYNTH_BUILD)) WORK_HOME=$(SYNTH_DIR) NUM_CORES=3
 
 synth: synth-timing
-	python3 syn/read_reports.py $(SYNTH_DIR)
+	python3 syn/read_reports.py $(SYNTH_DIR) $(SYNTH_TOP)
+
+synth-e:
+	$(MAKE) --no-print-directory synth SYNTH_BUILD=e
 
 synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(SYNTH_CONFIG_$(SYNTH_BUILD))" || { echo "SYNTH_BUILD is a or e"; exit 1; }
 	$(SYNTH_FLOW) synth
 
 # The flow's run target does not pass on a script failure, so stale reports
 # are removed first and the report reader finds them missing.
 synth-timing: synth-netlist
-	rm -f $(SYNTH_DIR)/reports/asap7/pv_vpu_a/base/pv_*.rpt
+	rm -f $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base/pv_*.rpt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=pv_timing
 
 # One module with flat ports through the same flow, alone, with every port

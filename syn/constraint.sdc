@@ -1,4 +1,4 @@
-current_design pv_vpu_a
+current_design $::env(DESIGN_NAME)
 
 # CLOCK
 set clk_period 2500

@@ -12,6 +12,8 @@ UNIT_NAME = re.compile(r"(top|u_\w+)$")
 PORT_LINE = re.compile(r"(input|output) (\w+) (?:slack (-?[\d.]+)|unconstrained)$")
 PATH_LINE = re.compile(r"path (\S+)->(\S+) slack (-?[\d.]+) endpoints (\d+) from (\S+) to (\S+)$")
 
+TOPS = ("pv_vpu_a", "pv_vpu_e")
+
 
 def read_sections(path, expected):
     if not path.is_file():
@@ -69,7 +71,7 @@ def main():
     # the full design a name the flow escaped or an instance outside the units
     # shows up here.
     for name, _, _ in units:
-        if design == "pv_vpu_a" and not UNIT_NAME.match(name):
+        if design in TOPS and not UNIT_NAME.match(name):
             sys.exit(f"FAIL synth: {cells_path} counts cells under '{name}', which is not a unit")
     if sum(count for _, count, _ in units) != total[0]:
         sys.exit(f"FAIL synth: the unit counts in {cells_path} do not add up to the total")
@@ -89,7 +91,7 @@ def main():
                  "or the port-to-port path")
 
     ports = [match for _, match in parse(slack_path, slack["PORTS"], [PORT_LINE])]
-    if design != "pv_vpu_a" and not ports:
+    if design not in TOPS and not ports:
         sys.exit(f"FAIL synth: {slack_path} has no port budgets")
     paths = [match for _, match in parse(slack_path, slack["PATHS"], [PATH_LINE])]
 

@@ -84,7 +84,7 @@ foreach path_end $through_ends {
 # that logic in front of it in another unit may take, and the worst slack to
 # an output bus the time left for the logic behind it.
 set budgets {}
-if { $::env(DESIGN_NAME) != "pv_vpu_a" } {
+if { $::env(DESIGN_NAME) ni {pv_vpu_a pv_vpu_e} } {
   set buses [dict create]
   foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
     set name [get_full_name $port]
