@@ -1677,6 +1677,92 @@ Four changes for timing add a cycle:
   the path from the done flag through the result multiplexers and the write
   assembly into the queue takes 776 ps.
 
+PV-E is synthesized with ``make synth-e``, which is ``make synth`` with
+``SYNTH_BUILD=e``. Its config (``syn/config_e.mk``) names the top, the file
+list and the ``PV_BUILD_E`` define, and takes everything else from the
+settings shared with PV-A (``syn/flow.mk``): the front end, the kept
+blocks, the corners and the macros. The SDC is the same file, with its
+2,500 ps clock on ``clk_i`` and 1,000 ps of delay on every other port, and
+so are the report script and its checks. The 16 register-file arrays (two
+lanes, two banks, four copies, 64 words of 40 bits) go to one
+``fakeregfile_64x64`` macro each. PV-E has no load data buffer.
+
+The first run was made on the RTL of commit 13f8335. It took 1 h 15 min of
+wall time and 63 min of CPU, with at most 3.0 GB in one process, on a shared
+machine with other syntheses and proofs running. The worst slack is
+-1,212 ps and the total negative slack -283 ns, over 4,665 endpoints. The
+netlist holds 594,320 cells and 16 macros.
+
+================  ==========  ============  ================
+unit              cells       area (um2)    worst slack (ps)
+================  ==========  ============  ================
+u_alu             17,301      2,187         -63
+u_commit          67,637      7,984         -124
+u_errlog          4,990       676           met
+u_fpu             57,361      7,505         -59
+u_issue           8,637       1,096         met
+u_lsu             189,469     24,694        -1,212
+u_mul             41,221      5,133         -63
+u_perm            38,295      4,998         -203
+u_range           2,055       269           met
+u_seq             115,840     13,797        -66
+u_tcm             20,845      2,826         met
+u_vrf             30,669      7,610         met
+total             594,320                   -1,212
+================  ==========  ============  ================
+
+Every failing path starts in the commit unit. Grouped by the units of the
+start and end point, with the worst path of each group:
+
+==========  ==========  ==========  =========  ================================================
+start       end         slack (ps)  endpoints  worst path
+==========  ==========  ==========  =========  ================================================
+u_commit    u_lsu       -1,212      2,639      ``head_ptr_o`` to the index stage's ``va_o``
+u_commit    u_perm      -203        480        ``head_ptr_o`` to the step counter ``j_q``
+u_commit    u_commit    -124        14         ``squash_valid`` to the undo log's free count
+u_commit    u_seq       -66         841        ``head_ptr_o`` to the pending-read bits
+u_commit    u_alu       -63         186        ``head_ptr_o`` to the walker's ``cur_insn_o``
+u_commit    u_mul       -63         281        ``head_ptr_o`` to the walker's ``cur_insn_o``
+u_commit    u_fpu       -59         224        ``head_ptr_o`` to the write-back reservation
+==========  ==========  ==========  =========  ================================================
+
+By the nets they pass, the failing endpoints fall into three groups:
+
+- The TCM's read ready (2,566 endpoints, -1,212 ps, -190 ns in all). The
+  window head pointer leaves its register at 116 ps. The load-store unit
+  forms the oldest store's slot from it (``st_prog_slot``, 828 ps), the
+  commit unit its release count (``rel_count``, 1,116 ps), and the TCM
+  releases a store beat with that count and chooses between the beat and
+  the waiting read burst. The choice frees the read check stage, which
+  gives ``mem.rd_ready`` at 1,728 ps. The ready goes back through the
+  load-store unit (``xl.rsp_ready``, 1,907 ps) and the range checker
+  (``xl.req_ready``, 2,110 ps) into the address generator, whose step
+  reaches the index stage at 2,488 ps. The address register's next value
+  takes another 1,203 ps there, most of it in a chain of 20 AND gates that
+  carries an increment of the upper address bits (the field step adds the
+  field width to ``out_va``), so ``va_o`` arrives at 3,691 ps. The squash pulse
+  reaches the same endpoints through the store progress 751 ps late.
+- The sequencer's read grant (1,244 endpoints, -342 ps, -82 ns in all),
+  from the window head pointer into the load-store unit's read-group queue
+  count, the index stage's request counter, the permute unit, the ALU, MUL
+  and FPU, as in PV-A.
+- The rest (855 endpoints). The window head pointer reaches the
+  sequencer's pending-read bits (-66 ps), the squash reaches the undo log's
+  free count (-124 ps) as in PV-A, and the commit unit's queued memory id
+  (``q_mid``) reaches its oldest uncommitted slot through the load-store
+  unit's queued-access end (``q_end``, -119 ps).
+
+The first group is PV-E's own. The AXI unit of PV-A takes its read ready
+from registers, while the TCM's ready waits for the choice of this cycle's
+beat. The fix is in ``pv_tcm``: the read ready should come from the check
+stage's registers alone, with a second check-stage entry so that bursts
+still follow each other without a gap. The part from ``mem.rd_ready`` to
+``va_o`` takes 1,963 ps, so with the ready leaving a register the path
+would arrive at about 2,100 ps, about 380 ps inside the period before
+wiring. This is an estimate from the run's figures, not a run. The range
+checker's ready also follows its response ready through both stages
+(203 ps), and a skid entry in ``pv_range`` would take that out as well.
+
 Clock
 -----
 

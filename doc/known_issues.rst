@@ -19,8 +19,8 @@ Features not built
        runs from the TCM read response that carries the error, and a range
        fault, which no port shows, is not timed.
    * - Layout.
-     - ``make pnr`` does not exist yet. ``make synth`` times the netlist
-       before placement only.
+     - ``make pnr`` does not exist yet. ``make synth`` and ``make synth-e``
+       time the netlist before placement only.
    * - PV-A knobs of the commit-point tests on PV-E.
      - The forced interrupt after MMU requests, MMU responses or AW handshakes
        (``+irq_at_mmu_req``, ``+irq_at_mmu``, ``+irq_at_aw``), the poisoned
@@ -790,6 +790,46 @@ Weaknesses
        run.
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis).
+   * - The first ``make synth-e``, on the RTL of commit 13f8335, misses
+       2,500 ps by 1,212 ps, with a total negative slack of -283 ns over
+       4,665 endpoints. The worst 2,566 endpoints are reached through the
+       TCM's read ready, which PV-A does not have. The window head pointer
+       sets the load-store unit's store progress (``st_prog_slot``, 828 ps)
+       and the commit unit's release count (``rel_count``, 1,116 ps). The
+       TCM releases a store beat by that count and chooses between the beat
+       and the waiting read burst, and the choice decides ``mem.rd_ready``
+       (1,728 ps). The ready goes back through the load-store unit
+       (``xl.rsp_ready``) and the range checker (``xl.req_ready``,
+       2,110 ps) into the address generator, and reaches the index stage's
+       ``va_o`` at 3,691 ps, 1,212 ps late, after 1,203 ps in the index
+       stage's address step. The squash reaches the same endpoints through
+       the store progress 751 ps late. The fix is in ``pv_tcm``: the read
+       ready should come from the check stage's registers alone, as the AXI
+       unit's does, with a second check-stage entry to keep bursts back to
+       back. The part behind the ready takes 1,963 ps, so the path is
+       expected to meet with about 380 ps before wiring (an estimate, not a
+       run). The range checker passes its response ready to its request
+       ready through both stages (203 ps), which a skid entry in
+       ``pv_range`` would remove.
+     - ``make synth-e`` (the path groups are in the architecture note,
+       Synthesis).
+   * - In the same ``make synth-e`` run, the window head pointer reaches
+       the units through the sequencer's read grant too late, as in PV-A:
+       the load-store unit's read-group queue count -342 ps, the permute
+       unit -203 ps, the ALU and MUL -63 ps, the FPU -59 ps (1,244
+       endpoints, -82 ns in all). It also reaches the sequencer's
+       pending-read bits 66 ps late, and the squash reaches the undo log's
+       free count through the load-store unit and the sequencer's write
+       stage 124 ps late.
+     - ``make synth-e``.
+   * - In the same ``make synth-e`` run, the commit unit's queued memory id
+       (``q_mid``) reaches its oldest uncommitted slot 119 ps late, through
+       the load-store unit's queued-access end (``q_end``). The same
+       register reaches the slot's valid bit 66 ps late and the
+       committed-slot bits 36 ps late. Whether PV-A has this path is not
+       known, because its full run reports only the worst path of each pair
+       of units and the commit unit has changed since.
+     - ``make synth-e``.
    * - The window head pointer reaches the units' request stages through
        the sequencer's read grant too late. Timed alone on commit c07ddf6,
        the commit unit drives ``head_ptr`` 141 ps after the clock and the
@@ -834,7 +874,7 @@ Weaknesses
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.
-     - ``make synth`` constraints.
+     - ``make synth`` and ``make synth-e`` constraints.
    * - The register-file macro has no usable Verilog model in the PDK (its
        file does not parse and ORs the written word into the old one), so
        ``syn/models`` holds our own. The netlist has not been simulated.

@@ -147,6 +147,7 @@ and the end of the program. Other targets:
 | `make coverage` | the top-level lists of `make test` on both builds, then line and branch coverage of the RTL and the cover points of the bound checkers for each build, held to 90 % unless a shortfall is listed (`dv/coverage`) |
 | `make regress` | `make test` with the list lines marked `regress`, the random seeds that CI leaves out because other seeds repeat them, before each release |
 | `make synth` | synthesis and slow-corner timing of PV-A, outside CI |
+| `make synth-e` | the same synthesis and timing of PV-E, outside CI |
 | `make synth-unit UNIT=<module>` | the same flow on one module with flat ports, alone, with the worst slack of each port bus, outside CI |
 | `make model` | the Murphi models of commit, store release, the memory run-ahead, commit from the dispatch queue, the fault-only-first trim and the segment cut, each within 300 s of CPU time, outside CI |
 
@@ -265,6 +266,50 @@ after the clock instead of about 1,100 ps, so the load-store unit's store
 progress lookup behind it and the sequencer's write check are expected to
 meet. Neither path has been timed whole, and both are listed in
 `doc/known_issues.rst`.
+
+`make synth-e` runs PV-E (`pv_vpu_e`) through the same flow, SDC and report
+checks, from a config of its own (`syn/config_e.mk`) that shares every
+other setting with PV-A's (`syn/flow.mk`). Its 16 register-file arrays of
+64 words go to one `fakeregfile_64x64` macro each. The first run, on the RTL
+of commit 13f8335, took 1 h 15 min of wall time on a loaded shared machine,
+with at most 3.0 GB in one process. It gave these cell counts and
+slow-corner slacks:
+
+| unit | cells | area (um2) | worst slack (ps) |
+|---|---|---|---|
+| `u_alu` | 17,301 | 2,187 | -63 |
+| `u_commit` | 67,637 | 7,984 | -124 |
+| `u_errlog` | 4,990 | 676 | met |
+| `u_fpu` | 57,361 | 7,505 | -59 |
+| `u_issue` | 8,637 | 1,096 | met |
+| `u_lsu` | 189,469 | 24,694 | -1,212 |
+| `u_mul` | 41,221 | 5,133 | -63 |
+| `u_perm` | 38,295 | 4,998 | -203 |
+| `u_range` | 2,055 | 269 | met |
+| `u_seq` | 115,840 | 13,797 | -66 |
+| `u_tcm` | 20,845 | 2,826 | met |
+| `u_vrf` | 30,669 | 7,610 | met |
+| total | 594,320 and 16 macros | | -1,212 |
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -1,212 ps, missed | `make synth-e` |
+
+Every one of the 4,665 failing paths starts in the commit unit, and the
+total negative slack is -283 ns. The worst group (2,566 endpoints) is PV-E's
+own. The window head pointer sets the load-store unit's store progress, the
+commit unit's release count and the TCM's choice between a read and a write
+beat, and that choice decides the TCM's read ready. The ready then passes
+back through the load-store unit and the range checker into the address
+generator and the index stage's address register, which it reaches 1,212 ps
+late. The TCM should give its read ready from registers, as the AXI unit of
+PV-A does. Most other paths are those of PV-A, through the sequencer's read
+grant (-342 ps in the load-store unit, -203 ps in the permute unit) and from
+the squash into the undo log's free count (-124 ps). The commit unit's
+queued memory id also reaches its oldest uncommitted slot through the
+load-store unit 119 ps late. These paths are listed in
+`doc/known_issues.rst`, and the groups of paths are in the architecture note
+(Synthesis).
 
 ## Release history
 
