@@ -34,6 +34,12 @@ module pv_lsu_ldq
   logic      [CNT_W-1:0] count;
   logic                  do_push;
   logic      [      1:0] pops;
+  lsu_desc_t             head_q;  // copy of the entry at rd_ptr
+  lsu_desc_t             second_q;  // copy of the entry after it
+  lsu_desc_t [      3:0] ahead;  // first four entries, the push in place of the first empty one
+  logic                  head_dead_q;  // dead bit of the entry at rd_ptr
+  logic                  second_dead_q;
+  logic      [      3:0] ahead_dead;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -50,11 +56,48 @@ module pv_lsu_ldq
   assign empty_o = (count == '0);
   assign count_o = count;
 
-  assign head_data_o = storage[rd_ptr];
-  assign head_dead_o = dead[rd_ptr] || killed(storage[rd_ptr].mid);
+  assign head_data_o = head_q;
+  assign head_dead_o = head_dead_q || killed(head_q.mid);
   assign second_valid_o = count > CNT_W'(1);
-  assign second_data_o = storage[rd_next];
-  assign second_dead_o = dead[rd_next] || killed(storage[rd_next].mid);
+  assign second_data_o = second_q;
+  assign second_dead_o = second_dead_q || killed(second_q.mid);
+
+  // HEAD COPIES
+  // The first two entries are kept in registers of their own, so the walker
+  // reads no storage multiplexer. The pops select between entries read from
+  // registered pointers.
+  always_comb begin
+    ahead[0]      = head_q;
+    ahead[1]      = second_q;
+    ahead[2]      = storage[next_ptr(rd_next)];
+    ahead[3]      = storage[next_ptr(next_ptr(rd_next))];
+    ahead_dead[0] = head_dead_q;
+    ahead_dead[1] = second_dead_q;
+    ahead_dead[2] = dead[next_ptr(rd_next)];
+    ahead_dead[3] = dead[next_ptr(next_ptr(rd_next))];
+    for (int i = 0; i < 4; i++) begin
+      if (count <= CNT_W'(i)) begin
+        ahead[i]      = push_data_i;
+        ahead_dead[i] = 1'b0;
+      end
+      ahead_dead[i] = ahead_dead[i] || killed(ahead[i].mid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q   <= ahead[pops];
+    second_q <= ahead[pops+2'd1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      head_dead_q   <= 1'b0;
+      second_dead_q <= 1'b0;
+    end else begin
+      head_dead_q   <= ahead_dead[pops];
+      second_dead_q <= ahead_dead[pops+2'd1];
+    end
+  end
 
   // POINTERS
   always_ff @(posedge clk_i) begin

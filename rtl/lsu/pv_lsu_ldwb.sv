@@ -289,8 +289,9 @@ module pv_lsu_ldwb
   // The queue head is the write request register. A third entry lets a beat
   // stream go on past one refused grant.
   pv_lsu_qfifo #(
-      .WIDTH($bits(wb_entry_t)),
-      .DEPTH(3)
+      .WIDTH   ($bits(wb_entry_t)),
+      .DEPTH   (3),
+      .HEAD_REG(1'b1)
   ) u_wbq (
       .clk_i         (clk_i),
       .rst_i         (rst_i),

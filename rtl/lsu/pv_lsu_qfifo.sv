@@ -2,8 +2,9 @@
 module pv_lsu_qfifo
   import pv_pkg::*;
 #(
-    parameter  int WIDTH = 8,
-    parameter  int DEPTH = 4,
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4,
+    parameter bit HEAD_REG = 1'b0,  // head entry from registers of its own
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk_i,
@@ -38,9 +39,7 @@ module pv_lsu_qfifo
   assign full_o      = (count == CNT_W'(DEPTH));
   assign empty_o     = (count == '0);
   assign count_o     = count;
-  assign head_data_o = storage[rd_ptr];
-  assign head_mid_o  = mid[rd_ptr];
-  assign head_dead_o = dead[rd_ptr] || (squash_valid_i && squash_mask_i[mid[rd_ptr]]);
+  assign head_dead_o = dead[rd_ptr] || (squash_valid_i && squash_mask_i[head_mid_o]);
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -62,6 +61,35 @@ module pv_lsu_qfifo
       end
       if (do_push) dead[wr_ptr] <= squash_valid_i && squash_mask_i[push_mid_i];
     end
+  end
+
+  // HEAD
+  // With HEAD_REG the head entry is copied into registers as it arrives, so
+  // its readers see no storage multiplexer. The pop then only selects
+  // between the copy, the next entry and the push.
+  if (HEAD_REG) begin : g_head_reg
+    logic [WIDTH-1:0] head_q;
+    logic [MID_W-1:0] head_mid_q;
+    logic [WIDTH-1:0] next_data;
+    logic [MID_W-1:0] next_mid;
+    logic [WIDTH-1:0] stay_data;
+    logic [MID_W-1:0] stay_mid;
+
+    assign next_data = (count > CNT_W'(1)) ? storage[next_ptr(rd_ptr)] : push_data_i;
+    assign next_mid  = (count > CNT_W'(1)) ? mid[next_ptr(rd_ptr)] : push_mid_i;
+    assign stay_data = empty_o ? push_data_i : head_q;
+    assign stay_mid  = empty_o ? push_mid_i : head_mid_q;
+
+    always_ff @(posedge clk_i) begin
+      head_q     <= do_pop ? next_data : stay_data;
+      head_mid_q <= do_pop ? next_mid : stay_mid;
+    end
+
+    assign head_data_o = head_q;
+    assign head_mid_o  = head_mid_q;
+  end else begin : g_head_mux
+    assign head_data_o = storage[rd_ptr];
+    assign head_mid_o  = mid[rd_ptr];
   end
 
   // STORAGE
