@@ -160,9 +160,13 @@ module pv_commit_undo
   // free_count is computed from registered occupancy only, so it lags releases
   // by a cycle and counts a capture that is dropped as used for that cycle.
   // Both err on the safe side and keep the window head out of this path.
+  // The sums without this cycle's reservations are formed first, and the
+  // reservations, which come last from the write grant, only pick one of them.
   logic [CNT_W-1:0] used;
-  logic [CNT_W-1:0] alloc_count;
   logic [CNT_W-1:0] cap_count;
+  logic [BANKS:0][CNT_W-1:0] reserved_next;  // by the number of reservations
+  logic [BANKS:0][CNT_W-1:0] free_next;
+  logic [$clog2(BANKS+1)-1:0] alloc_count;
 
   always_comb begin
     used        = '0;
@@ -170,8 +174,12 @@ module pv_commit_undo
     cap_count   = '0;
     for (int i = 0; i < UNDO_DEPTH; i++) used = used + CNT_W'(entry_valid[i]);
     for (int b = 0; b < BANKS; b++) begin
-      alloc_count = alloc_count + CNT_W'(undo.alloc[b]);
+      alloc_count = alloc_count + ($clog2(BANKS + 1))'(undo.alloc[b]);
       cap_count   = cap_count + CNT_W'(undo.cap_valid[b]);
+    end
+    for (int n = 0; n <= BANKS; n++) begin
+      reserved_next[n] = reserved - cap_count + CNT_W'(n);
+      free_next[n]     = CNT_W'(UNDO_DEPTH) - used - reserved - CNT_W'(n);
     end
   end
 
@@ -180,8 +188,8 @@ module pv_commit_undo
       reserved   <= '0;
       free_count <= CNT_W'(UNDO_DEPTH);
     end else begin
-      reserved   <= reserved + alloc_count - cap_count;
-      free_count <= CNT_W'(UNDO_DEPTH) - used - reserved - alloc_count;
+      reserved   <= reserved_next[alloc_count];
+      free_count <= free_next[alloc_count];
     end
   end
 

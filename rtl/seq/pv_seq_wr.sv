@@ -144,16 +144,22 @@ module pv_seq_wr
     else pos_grant = first[0] | first_nolog[1];
   end
 
+  // UNDO RESERVATION
+  // Every slot has one writer at most, so a bank's reservation follows from
+  // its winning position without going back through the request grants. This
+  // keeps the undo log's free count one multiplexer closer to the requests.
   always_comb begin
-    undo_alloc_o = '0;
-    last_clr_o   = '0;
+    if (!budget_clash) undo_alloc_o = first_log;
+    else if (bank1_older) undo_alloc_o = 2'b10;
+    else undo_alloc_o = 2'b01;
+  end
+
+  always_comb begin
+    last_clr_o = '0;
     for (int w = 0; w < NREQ; w++) begin
       logic [NUM_GROUPS-1:0] group_bit;
       group_bit  = NUM_GROUPS'(1) << req_grp_i[w];
       grant_o[w] = eligible[w] && pos_grant[age_i[req_slot_i[w]]];
-      for (int b = 0; b < BANKS; b++) begin
-        if (grant_o[w] && needs_log[w] && req_grp_i[w][0] == b[0]) undo_alloc_o[b] = 1'b1;
-      end
       for (int s = 0; s < SLOTS; s++) begin
         if (grant_o[w] && req_last_i[w] && req_slot_i[w] == SLOT_W'(s)) begin
           last_clr_o[s] = last_clr_o[s] | group_bit;
