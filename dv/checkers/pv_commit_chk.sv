@@ -62,6 +62,8 @@ module pv_commit_chk
     input logic [          RQ_DEPTH-1:0]                       rq_scalar_ret,
     input logic [          RQ_DEPTH-1:0][           MID_W-1:0] rq_mid,
     input logic [             MID_W-1:0]                       head_ptr,
+    input logic [             SLOTS-1:0][          SLOT_W-1:0] head_age,
+    input logic [             SLOTS-1:0][           SLOTS-1:0] older,
     input logic [             MID_W-1:0]                       tail_ptr,
 
     // PROGRESS
@@ -384,6 +386,23 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) qtrim_now |-> !qtrim_valid)
   else $error("second fault-only-first trim in the dispatch queue before the first retired");
 
+  // The registered ages follow the head pointer
+  logic head_age_ok;
+
+  always_comb begin
+    head_age_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (head_age[s] != slot_age(SLOT_W'(s), head_ptr[SLOT_W-1:0])) head_age_ok = 1'b0;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (older[s][t] != (head_age[t] < head_age[s])) head_age_ok = 1'b0;
+      end
+    end
+  end
+
+  a_head_age :
+  assert property (@(posedge clk_i) disable iff (rst_i) head_age_ok)
+  else $error("slot age differs from the head pointer");
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
@@ -394,6 +413,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .rq_scalar_ret(rq_scalar_ret),
     .rq_mid(rq_mid),
     .head_ptr(head_ptr),
+    .head_age(head_age),
+    .older(older),
     .tail_ptr(ctl.tail_ptr),
     .enter_waits(enter.uop.is_load || enter.uop.is_store || enter.uop.scalar_ret),
     .enter_illegal(enter.uop.illegal),

@@ -88,6 +88,16 @@ module pv_seq_fv
   assign mdisp.ready = mdisp_ready_i;
 
   assign ctl.head_ptr = head_ptr_i;
+  for (genvar s = 0; s < SLOTS; s++) begin : g_head_age
+    assign ctl.head_age[s] = slot_age(SLOT_W'(s), head_ptr_i[SLOT_W-1:0]);
+    for (genvar t = 0; t < SLOTS; t++) begin : g_older
+      assign ctl.older[s][t] = slot_age(
+          SLOT_W'(t), head_ptr_i[SLOT_W-1:0]
+      ) < slot_age(
+          SLOT_W'(s), head_ptr_i[SLOT_W-1:0]
+      );
+    end
+  end
   assign ctl.oldest_uc_valid = oldest_uc_valid_i;
   assign ctl.oldest_uc_slot = oldest_uc_slot_i;
   assign ctl.committed = committed_i;

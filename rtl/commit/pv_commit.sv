@@ -86,6 +86,8 @@ module pv_commit
   logic [SLOTS-1:0][ELEM_W-1:0] slot_vstart;
   logic [SLOTS-1:0][XLEN-1:0] slot_scalar;
   logic [SLOT_W:0] head_ptr;
+  logic [SLOTS-1:0][SLOT_W-1:0] head_age;
+  logic [SLOTS-1:0][SLOTS-1:0] older;
 
   // RESPONSE QUEUE
   // Every dispatched instruction, slotted or not, in program order until its
@@ -508,6 +510,8 @@ module pv_commit
       .flags_push_value_o(flags_push_value),
       .vxsat_set_o       (vxsat_set),
       .head_ptr_o        (head_ptr),
+      .head_age_o        (head_age),
+      .older_o           (older),
       .uc_valid_o        (uc_valid),
       .uc_slot_o         (uc_slot),
       .slot_valid_o      (slot_valid),
@@ -729,6 +733,8 @@ module pv_commit
 
   // CONTROL BROADCAST
   assign ctl.head_ptr = head_ptr;
+  assign ctl.head_age = head_age;
+  assign ctl.older = older;
   assign ctl.oldest_uc_valid = uc_valid;
   assign ctl.oldest_uc_slot = uc_slot;
   assign ctl.committed = slot_valid & slot_committed;

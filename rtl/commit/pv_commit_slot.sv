@@ -60,6 +60,8 @@ module pv_commit_slot
 
     // WINDOW SLOTS
     output logic [SLOT_W:0]                   head_ptr_o,
+    output logic [ SLOTS-1:0][  SLOT_W-1:0]   head_age_o,         // age of each slot from the head
+    output logic [ SLOTS-1:0][   SLOTS-1:0]   older_o,            // [s][t]: slot t is older than s
     output logic                              uc_valid_o,         // oldest uncommitted slot
     output logic [SLOT_W-1:0]                 uc_slot_o,
     output logic [ SLOTS-1:0]                 slot_valid_o,
@@ -161,8 +163,19 @@ module pv_commit_slot
       slot_trim_o       <= '0;
       slot_late_o       <= '0;
       head_ptr_o        <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        head_age_o[s] <= SLOT_W'(s);
+        for (int t = 0; t < SLOTS; t++) older_o[s][t] <= t < s;
+      end
     end else begin
       head_ptr_o <= head_ptr_o + release_count;
+      for (int s = 0; s < SLOTS; s++) begin
+        head_age_o[s] <= head_age_o[s] - SLOT_W'(release_count);
+        for (int t = 0; t < SLOTS; t++) begin
+          older_o[s][t] <= SLOT_W'(head_age_o[t] - SLOT_W'(release_count)) <
+              SLOT_W'(head_age_o[s] - SLOT_W'(release_count));
+        end
+      end
 
       // completions of live slots
       for (int u = 0; u < NUM_CPL; u++) begin

@@ -5,35 +5,39 @@ interface pv_ctl_if;
   localparam int DQ_CNT_W = $clog2(DQ_DEPTH + 1);
 
   // WINDOW
-  logic [    SLOT_W:0] head_ptr;  // oldest allocated slot, with wrap bit
-  logic [    SLOT_W:0] tail_ptr;  // next slot to allocate, with wrap bit
-  logic                oldest_uc_valid;  // at least one slot is uncommitted
-  logic [  SLOT_W-1:0] oldest_uc_slot;  // oldest uncommitted slot
-  logic [   SLOTS-1:0] committed;  // slot has committed in full
+  logic [    SLOT_W:0]             head_ptr;  // oldest allocated slot, with wrap bit
+  logic [    SLOT_W:0]             tail_ptr;  // next slot to allocate, with wrap bit
+  logic                            oldest_uc_valid;  // at least one slot is uncommitted
+  logic [  SLOT_W-1:0]             oldest_uc_slot;  // oldest uncommitted slot
+  logic [   SLOTS-1:0]             committed;  // slot has committed in full
+  logic [   SLOTS-1:0][SLOT_W-1:0] head_age;  // age of each slot from head_ptr, from a register
+  logic [   SLOTS-1:0][ SLOTS-1:0] older;  // older[s][t]: slot t is older than slot s, the same
 
   // SQUASH
   // squash_mask holds the trapping or stopped slot and every younger one.
-  logic                squash_valid;
-  logic [  SLOT_W-1:0] squash_slot;
-  logic [   SLOTS-1:0] squash_mask;
+  logic                            squash_valid;
+  logic [  SLOT_W-1:0]             squash_slot;
+  logic [   SLOTS-1:0]             squash_mask;
 
   // A trap taken in the dispatch queue squashes only the entries behind the
   // trapping one, which keeps its entry when it still has elements to write.
-  logic                squash_queued;
-  logic [DQ_CNT_W-1:0] squash_dq_keep;  // dispatch queue entries left
-  logic [    MIDS-1:0] squash_mids;  // memory ids the squash removes
-  logic                enter_hold;  // no window entry while a trap is taken
+  logic                            squash_queued;
+  logic [DQ_CNT_W-1:0]             squash_dq_keep;  // dispatch queue entries left
+  logic [    MIDS-1:0]             squash_mids;  // memory ids the squash removes
+  logic                            enter_hold;  // no window entry while a trap is taken
 
   // INTERRUPT STOP
   // The unit running stop_slot stops at its next element-group boundary and
   // completes with cpl.stopped set. With oldest_uc_valid low the stopped
   // access waits in the dispatch queue, and only stop_mid names it.
-  logic                stop_valid;
-  logic [  SLOT_W-1:0] stop_slot;
-  logic [   MID_W-1:0] stop_mid;  // memory id of the stopped instruction, queued or not
+  logic                            stop_valid;
+  logic [  SLOT_W-1:0]             stop_slot;
+  logic [   MID_W-1:0]             stop_mid;  // memory id of the stopped instruction, queued or not
 
   modport commit(
       output head_ptr,
+      output head_age,
+      output older,
       input tail_ptr,
       output oldest_uc_valid,
       output oldest_uc_slot,
@@ -51,6 +55,8 @@ interface pv_ctl_if;
   );
   modport seq(
       input head_ptr,
+      input head_age,
+      input older,
       output tail_ptr,
       input oldest_uc_valid,
       input oldest_uc_slot,
@@ -68,6 +74,8 @@ interface pv_ctl_if;
   );
   modport unit(
       input head_ptr,
+      input head_age,
+      input older,
       input tail_ptr,
       input oldest_uc_valid,
       input oldest_uc_slot,

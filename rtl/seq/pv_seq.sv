@@ -143,8 +143,9 @@ module pv_seq
   `undef PV_SEQ_CPL
 
   // WINDOW AGE
-  // The age vector is computed once per cycle from the ring pointers and
-  // shared by the queues and both arbiters.
+  // The ages and the age order come from registers of the commit unit, so the
+  // arbiters do not decode the head pointer. They are shared by the queues and
+  // both arbiters.
   logic [ SLOT_W:0]             tail_q;
   logic [ SLOT_W:0]             used_count;
   logic                         window_full;
@@ -157,14 +158,10 @@ module pv_seq
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      age[s]  = slot_age(SLOT_W'(s), ctl.head_ptr[SLOT_W-1:0]);
+      age[s]  = ctl.head_age[s];
       kill[s] = ctl.squash_valid && ctl.squash_mask[s];
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int t = 0; t < SLOTS; t++) begin
-        older[s][t] = age[t] < age[s];
-      end
-    end
+    older = ctl.older;
   end
 
   // DISPATCH QUEUE

@@ -36,6 +36,8 @@ module pv_commit_flat
     input  uop_t                                          enter_uop_i,
     input  logic   [     MID_W-1:0]                       enter_mid_i,
     output logic   [      SLOT_W:0]                       head_ptr_o,
+    output logic   [     SLOTS-1:0][SLOT_W-1:0]           head_age_o,
+    output logic   [     SLOTS-1:0][SLOT_W-1:0]           older_o,
     input  logic   [      SLOT_W:0]                       tail_ptr_i,
     output logic                                          oldest_uc_valid_o,
     output logic   [    SLOT_W-1:0]                       oldest_uc_slot_o,
@@ -123,6 +125,8 @@ module pv_commit_flat
   assign enter.uop = enter_uop_i;
   assign enter.mid = enter_mid_i;
   assign head_ptr_o = ctl.head_ptr;
+  assign head_age_o = ctl.head_age;
+  assign older_o = ctl.older;
   assign ctl.tail_ptr = tail_ptr_i;
   assign oldest_uc_valid_o = ctl.oldest_uc_valid;
   assign oldest_uc_slot_o = ctl.oldest_uc_slot;

@@ -25,6 +25,8 @@ module pv_seq_flat
     input  logic                                           mdisp_ready_i,
     // WINDOW CONTROL
     input  logic [      SLOT_W:0]                          head_ptr_i,
+    input  logic [     SLOTS-1:0][  SLOT_W-1:0]            head_age_i,
+    input  logic [     SLOTS-1:0][  SLOT_W-1:0]            older_i,
     output logic [      SLOT_W:0]                          tail_ptr_o,
     input  logic                                           oldest_uc_valid_i,
     input  logic [    SLOT_W-1:0]                          oldest_uc_slot_i,
@@ -123,6 +125,8 @@ module pv_seq_flat
   assign mdisp_mid_o = mdisp.mid;
   assign mdisp.ready = mdisp_ready_i;
   assign ctl.head_ptr = head_ptr_i;
+  assign ctl.head_age = head_age_i;
+  assign ctl.older = older_i;
   assign tail_ptr_o = ctl.tail_ptr;
   assign ctl.oldest_uc_valid = oldest_uc_valid_i;
   assign ctl.oldest_uc_slot = oldest_uc_slot_i;

@@ -257,6 +257,17 @@ module tb_seq;
   assign undo.rst_valid      = rst_valid_q;
   assign undo.rst_grp        = rst_grp_q;
 
+  // Slot ages as the commit unit registers them
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ctl.head_age[s] = slot_age(SLOT_W'(s), head_out[SLOT_W-1:0]);
+      for (int t = 0; t < SLOTS; t++) begin
+        ctl.older[s][t] = slot_age(SLOT_W'(t), head_out[SLOT_W-1:0]) <
+            slot_age(SLOT_W'(s), head_out[SLOT_W-1:0]);
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       undo.rst_cw[l] = CW_W'(rst_data_q[LANE_W*l+:LANE_W]);
