@@ -787,7 +787,16 @@ Weaknesses
        6c60154 and -1,104 ps on commit c07ddf6 to no failing endpoint. The
        store progress loop through the load-store unit and the oldest
        uncommitted slot into the sequencer's write check meet in the same
-       run.
+       run. The RTL after that run shortens each of these paths, and no
+       full run has been made on it yet. The load queue keeps its first
+       two entries and their dead bits in registers of their own, and the
+       load write-back queue its head entry, which is the load write
+       request. The sequencer forms the undo reservation from the winning
+       positions of its write arbiter instead of the request grants, and
+       the undo log only selects its next free count by the number of
+       reservations. The commit unit sends the slot ages and the age order
+       from registers, so the sequencer's arbiters no longer decode the
+       head pointer.
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis).
    * - The window head pointer reaches the units' request stages through
@@ -798,8 +807,13 @@ Weaknesses
        2,182 ps, 44 to 87 ps late before wiring. The full run on commit
        ebd2023 puts it at -88 ps to -150 ps (see the row above). Each unit's
        part is its request stage, walker and write-back reservation reacting
-       to the grant, about 350 to 400 ps. No attempt has been made on this
-       path yet.
+       to the grant, about 350 to 400 ps. The commit unit now keeps the age
+       of every slot and the age order (``head_age`` and ``older``) in
+       registers loaded with the head pointer, and the sequencer takes them
+       in place of its own decode of ``head_ptr``. Only the next full run
+       shows whether the grant now meets the units' request stages. The
+       load-store unit still decodes ``head_ptr`` into its live ids in the
+       cycle of use.
      - ``make synth``, and ``make synth-unit`` of ``pv_commit_flat``,
        ``pv_seq_flat``, ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat``
        and ``pv_mul_flat``.
