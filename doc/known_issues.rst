@@ -796,9 +796,21 @@ Weaknesses
        the undo log only selects its next free count by the number of
        reservations. The commit unit sends the slot ages and the age order
        from registers, so the sequencer's arbiters no longer decode the
-       head pointer.
+       head pointer. Timed alone with ``make synth-unit``, the load-store
+       unit went from -273 ps (914 endpoints, the load queue's read pointer
+       into the load write-back queue) to 138 ps of slack. Its worst path
+       now runs from the read-group queue's read pointer to that queue's
+       count, and the same head copy has not been given to that queue yet.
+       The load data ready (``mem_rdat_ready_o``) leaves 608 ps earlier. In
+       the sequencer's write stage the undo reservation leaves 271 ps
+       earlier. The load write request (``wb_ld_valid_o``) still leaves
+       about 970 ps after the clock. It passes the segment stage, which
+       decodes ``head_ptr`` into the write's memory id to tell segment
+       writes apart, so it is not yet a request from registers. Its path
+       has not been read from the report.
      - ``make synth`` (the figures of each run are in the architecture
-       note, Synthesis).
+       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
+       ``pv_seq_wr``.
    * - The window head pointer reaches the units' request stages through
        the sequencer's read grant too late. Timed alone on commit c07ddf6,
        the commit unit drives ``head_ptr`` 141 ps after the clock and the
