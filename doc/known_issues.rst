@@ -822,8 +822,12 @@ Weaknesses
        to the grant, about 350 to 400 ps. The commit unit now keeps the age
        of every slot and the age order (``head_age`` and ``older``) in
        registers loaded with the head pointer, and the sequencer takes them
-       in place of its own decode of ``head_ptr``. Only the next full run
-       shows whether the grant now meets the units' request stages. The
+       in place of its own decode of ``head_ptr``. Timed alone with ``make
+       synth-unit``, the sequencer's longest port-to-port path now runs
+       from ``older`` to ``req_grant`` in 1,646 ps, against 2,041 ps from
+       ``head_ptr`` on commit c07ddf6, and ``head_ptr`` keeps 1,882 ps of
+       slack. Only the next full run shows whether the grant now meets the
+       units' request stages. The
        load-store unit still decodes ``head_ptr`` into its live ids in the
        cycle of use.
      - ``make synth``, and ``make synth-unit`` of ``pv_commit_flat``,
