@@ -851,9 +851,30 @@ Weaknesses
        6c60154 and -1,104 ps on commit c07ddf6 to no failing endpoint. The
        store progress loop through the load-store unit and the oldest
        uncommitted slot into the sequencer's write check meet in the same
-       run.
+       run. The RTL after that run shortens each of these paths, and no
+       full run has been made on it yet. The load queue keeps its first
+       two entries and their dead bits in registers of their own, and the
+       load write-back queue its head entry, which is the load write
+       request. The sequencer forms the undo reservation from the winning
+       positions of its write arbiter instead of the request grants, and
+       the undo log only selects its next free count by the number of
+       reservations. The commit unit sends the slot ages and the age order
+       from registers, so the sequencer's arbiters no longer decode the
+       head pointer. Timed alone with ``make synth-unit``, the load-store
+       unit went from -273 ps (914 endpoints, the load queue's read pointer
+       into the load write-back queue) to 138 ps of slack. Its worst path
+       now runs from the read-group queue's read pointer to that queue's
+       count, and the same head copy has not been given to that queue yet.
+       The load data ready (``mem_rdat_ready_o``) leaves 608 ps earlier. In
+       the sequencer's write stage the undo reservation leaves 271 ps
+       earlier. The load write request (``wb_ld_valid_o``) still leaves
+       about 970 ps after the clock. It passes the segment stage, which
+       decodes ``head_ptr`` into the write's memory id to tell segment
+       writes apart, so it is not yet a request from registers. Its path
+       has not been read from the report.
      - ``make synth`` (the figures of each run are in the architecture
-       note, Synthesis).
+       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
+       ``pv_seq_wr``.
    * - The first ``make synth-e``, on the RTL of commit 13f8335, misses
        2,500 ps by 1,212 ps, with a total negative slack of -283 ns over
        4,665 endpoints. The worst 2,566 endpoints are reached through the
@@ -902,8 +923,17 @@ Weaknesses
        2,182 ps, 44 to 87 ps late before wiring. The full run on commit
        ebd2023 puts it at -88 ps to -150 ps (see the row above). Each unit's
        part is its request stage, walker and write-back reservation reacting
-       to the grant, about 350 to 400 ps. No attempt has been made on this
-       path yet.
+       to the grant, about 350 to 400 ps. The commit unit now keeps the age
+       of every slot and the age order (``head_age`` and ``older``) in
+       registers loaded with the head pointer, and the sequencer takes them
+       in place of its own decode of ``head_ptr``. Timed alone with ``make
+       synth-unit``, the sequencer's longest port-to-port path now runs
+       from ``older`` to ``req_grant`` in 1,646 ps, against 2,041 ps from
+       ``head_ptr`` on commit c07ddf6, and ``head_ptr`` keeps 1,882 ps of
+       slack. Only the next full run shows whether the grant now meets the
+       units' request stages. The
+       load-store unit still decodes ``head_ptr`` into its live ids in the
+       cycle of use.
      - ``make synth``, and ``make synth-unit`` of ``pv_commit_flat``,
        ``pv_seq_flat``, ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat``
        and ``pv_mul_flat``.
