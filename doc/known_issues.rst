@@ -113,21 +113,29 @@ Targets
        earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
-     - Met on eight cores, two cores not yet measured on the current tree.
-       ``.ci/run`` in a fresh clone with an empty ``HOME`` passed in 13 min
-       15 s with ``make -j8`` on commit f5bf91f, with the harnesses compiled
-       at ``-O1``, on a machine that ran nothing else. The earlier runs
-       shared the machine with other builds: 34 min 3 s and, after the
-       scheduling changes under CI time, 30 min 44 s. With ``make -j2`` the
-       last measured run took 116 min 44 s on the tree before the
-       scheduling changes, with the other six cores loaded, against an aim
-       of 100 minutes.
+     - Met on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
+       passed in 13 min 15 s with ``make -j8`` on commit f5bf91f, with the
+       harnesses compiled at ``-O1``, on a machine that ran nothing else.
+       With ``make -j2`` on two cores reserved for it (``taskset -c 0,1``)
+       it passed in 90 min 13 s on commit 13f8335, whose design and lists
+       are those of f5bf91f, while other builds kept the other six cores
+       busy (load average 15 to 25). The earlier eight-core runs shared the
+       machine with other builds: 34 min 3 s and, after the scheduling
+       changes under CI time, 30 min 44 s. The two-core run before those
+       changes took 116 min 44 s.
 
 CI time
 -------
 
 Two-core run
 ~~~~~~~~~~~~
+
+``.ci/run`` with ``make -j2`` passed in 90 min 13 s on commit 13f8335 with
+the scheduling changes below, on two cores reserved for it while other
+builds loaded the other six. Its coverage figures matched those of the
+eight-core run on f5bf91f, except that PV-E counted 101 of 116 cover points
+where the eight-core run had counted 103 of 118. Both runs left 15 points
+unhit. We did not find which two points the two-core run did not record. The rest of this section describes the run before those changes.
 
 ``.ci/run`` on the commit before the changes below took 116 min 44 s with
 ``make -j2`` on two cores reserved for it, in a fresh clone with an empty

@@ -103,9 +103,10 @@ make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 second command. In a fresh clone with an empty `HOME` it passed in 13 min
 15 s with `make -j8` on eight cores that ran nothing else, against an aim
 of 30 minutes (30 min 44 s before the harnesses were compiled at `-O1`, on
-a machine shared with other builds). With `make -j2` on two cores it passed
-in 116 min 44 s on an older tree with the other cores loaded, against an aim
-of 100 minutes, and the current tree has not been run on two cores. Under `make -jN` the unit tests,
+a machine shared with other builds). With `make -j2` on two cores reserved for
+it (`taskset -c 0,1`) it passed in 90 min 13 s on commit 13f8335, against an
+aim of 100 minutes, while other builds kept the other six cores busy. Under
+`make -jN` the unit tests,
 the top-level lists, the mutants and the proofs share N job slots through
 make's jobserver, and `JOBS` caps the runs of each list, mutant table or
 proof list (2 by default, the core count when `CI=true`). Each harness is
