@@ -97,6 +97,9 @@ module pv_axi
 
   logic [BURSTS-1:0][MID_W-1:0] rt_mid;
   logic [BURSTS-1:0] rt_dead;
+  logic [BURSTS-1:0][AXI_MAX_BEATS-1:0][ELEM_W-1:0] rt_elem;
+  logic [BURSTS-1:0] rt_known;
+  logic [$clog2(AXI_MAX_BEATS)-1:0] rt_beat;  // beat of the burst at rt_rd
   logic [BURST_W-1:0] rt_wr;
   logic [BURST_W-1:0] rt_rd;
   logic [BURST_W:0] rt_count;
@@ -261,7 +264,16 @@ module pv_axi
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_fire) rt_mid[rt_wr] <= mem.rd_mid;
+    if (rd_fire) begin
+      rt_mid[rt_wr]   <= mem.rd_mid;
+      rt_elem[rt_wr]  <= mem.rd_elem;
+      rt_known[rt_wr] <= mem.rd_elem_known;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || r_pop) rt_beat <= '0;
+    else if (r_fire) rt_beat <= rt_beat + 1'b1;
   end
 
   // READS PER MEMORY ID
@@ -303,6 +315,23 @@ module pv_axi
     end
   end
   assign mctl.rd_fail = mid_rd_fail;
+
+  // FIRST READ ERROR OF AN ID
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mctl.rd_err_valid <= 1'b0;
+    end else begin
+      mctl.rd_err_valid <= rb_push && m_axi_rresp_i[1] && !mid_rd_fail[rt_mid[rt_rd]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      mctl.rd_err_mid   <= rt_mid[rt_rd];
+      mctl.rd_err_elem  <= rt_elem[rt_rd][rt_beat];
+      mctl.rd_err_known <= rt_known[rt_rd];
+    end
+  end
 
   // READ DATA
   // Beats of squashed loads are taken from AXI and dropped here.

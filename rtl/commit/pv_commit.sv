@@ -199,7 +199,10 @@ module pv_commit
 
   assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
   assign mctl.q_mid  = rq_mid[event_index];
-  assign q_ready     = mctl.q_end && !mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid];
+  // A fault-only-first load whose first read error is known ends there, and
+  // the beats still open behind it are dropped when it holds its slot.
+  assign q_ready     = mctl.q_end &&
+      (mctl.q_err || (!mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid]));
 
   pv_commit_scan #(
       .RQ_DEPTH(RQ_DEPTH)

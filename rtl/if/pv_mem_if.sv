@@ -9,12 +9,19 @@
 interface pv_mem_if;
   import pv_pkg::*;
 
+  localparam int RDE_W = AXI_MAX_BEATS * ELEM_W;  // element of each read beat
+
   // READ BURSTS
   logic              rd_valid;
   logic              rd_ready;
   logic [  PA_W-1:0] rd_addr;  // beat aligned
   logic [       2:0] rd_beats;  // 1 to AXI_MAX_BEATS
   logic [ MID_W-1:0] rd_mid;
+  // First active element with a byte in each beat, from beat 0 in the low
+  // bits, which a read error of that beat traps or trims at. Known only for
+  // contiguous requests.
+  logic [ RDE_W-1:0] rd_elem;
+  logic              rd_elem_known;
 
   // READ DATA
   logic              rdat_valid;
@@ -47,6 +54,8 @@ interface pv_mem_if;
       output rd_addr,
       output rd_beats,
       output rd_mid,
+      output rd_elem,
+      output rd_elem_known,
       input rd_ready,
       input rdat_valid,
       input rdat_data,
@@ -74,6 +83,8 @@ interface pv_mem_if;
       input rd_addr,
       input rd_beats,
       input rd_mid,
+      input rd_elem,
+      input rd_elem_known,
       output rd_ready,
       output rdat_valid,
       output rdat_data,
@@ -101,6 +112,8 @@ interface pv_mem_if;
       input rd_addr,
       input rd_beats,
       input rd_mid,
+      input rd_elem,
+      input rd_elem_known,
       input rd_ready,
       input rdat_valid,
       input rdat_data,

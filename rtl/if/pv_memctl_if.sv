@@ -41,6 +41,17 @@ interface pv_memctl_if;
   logic [    MIDS-1:0] rd_open;
   logic [    MIDS-1:0] rd_fail;
 
+  // FIRST READ ERROR (memory path)
+  // Pulsed when rd_fail of rd_err_mid is set, with the element of the failed
+  // beat from the read request. q_err is set once the load-store unit holds
+  // that element for q_mid, so that a fault-only-first load can be trimmed or
+  // trapped at it without waiting for its later beats.
+  logic                rd_err_valid;
+  logic [   MID_W-1:0] rd_err_mid;
+  logic [  ELEM_W-1:0] rd_err_elem;
+  logic                rd_err_known;
+  logic                q_err;
+
   // RELEASE (commit)
   // Elements below rel_count of rel_slot are committed and may leave. Every
   // element of a slot marked in the control interface's committed mask may leave.
@@ -75,7 +86,12 @@ interface pv_memctl_if;
       output q_stop,
       output q_cause,
       output q_tval,
-      output q_vstart
+      output q_vstart,
+      output q_err,
+      input rd_err_valid,
+      input rd_err_mid,
+      input rd_err_elem,
+      input rd_err_known
   );
   modport mem(
       input rel_valid,
@@ -87,7 +103,11 @@ interface pv_memctl_if;
       output wr_burst_out,
       output wr_beat_held,
       output rd_open,
-      output rd_fail
+      output rd_fail,
+      output rd_err_valid,
+      output rd_err_mid,
+      output rd_err_elem,
+      output rd_err_known
   );
   modport commit(
       input st_prog_valid,
@@ -115,6 +135,7 @@ interface pv_memctl_if;
       input q_tval,
       input q_vstart,
       input rd_open,
-      input rd_fail
+      input rd_fail,
+      input q_err
   );
 endinterface

@@ -412,6 +412,8 @@ module pv_lsu
       .rd_addr_o      (mem.rd_addr),
       .rd_beats_o     (mem.rd_beats),
       .rd_mid_o       (mem.rd_mid),
+      .rd_elem_o      (mem.rd_elem),
+      .rd_elem_known_o(mem.rd_elem_known),
       .sa_valid_o     (mem.sa_valid),
       .sa_ready_i     (mem.sa_ready),
       .sa_addr_o      (mem.sa_addr),
@@ -450,6 +452,11 @@ module pv_lsu
       .st_push_i      (stq_push),
       .ld_push_i      (ldq_push),
       .walk_i         (s3_walk),
+      .ctx_base_i     (ctx_base),
+      .rd_err_valid_i (mctl.rd_err_valid),
+      .rd_err_mid_i   (mctl.rd_err_mid),
+      .rd_err_elem_i  (mctl.rd_err_elem),
+      .rd_err_known_i (mctl.rd_err_known),
       .st_front_o     (st_front),
       .st_final_o     (st_final),
       .st_prog_valid_o(mctl.st_prog_valid),
@@ -466,7 +473,8 @@ module pv_lsu
       .q_stop_o       (mctl.q_stop),
       .q_cause_o      (mctl.q_cause),
       .q_tval_o       (mctl.q_tval),
-      .q_vstart_o     (mctl.q_vstart)
+      .q_vstart_o     (mctl.q_vstart),
+      .q_err_o        (mctl.q_err)
   );
 
   // ================================================================

@@ -42,6 +42,10 @@ module pv_lsu_issue
     output logic [TAG_W-1:0] sa_tag_o,
     output logic [ VA_W-1:0] sa_vaddr_o,
 
+    // ELEMENT OF EACH READ BEAT
+    output logic [AXI_MAX_BEATS-1:0][ELEM_W-1:0] rd_elem_o,
+    output logic                                 rd_elem_known_o,
+
     // WALKER QUEUES
     input  logic        ldq_full_i,
     input  logic        stq_full_i,
@@ -204,6 +208,27 @@ module pv_lsu_issue
 
   assign ldq_push   = s3_issue && s3_leave && !s3_desc.store;
   assign stq_push   = s3_issue && s3_leave && s3_desc.store;
+
+  // ELEMENT OF EACH READ BEAT
+  // The first active byte of each beat names the element that a read error
+  // in that beat traps or trims at, as load write-back finds it later.
+  always_comb begin
+    for (int b = 0; b < AXI_MAX_BEATS; b++) begin
+      logic [MEM_DB-1:0] cand;
+      logic [BEAT_W-1:0] pos;
+      logic [  RO_W-1:0] ro;
+      cand = s3_desc.masked ? MEM_DB'(s3_desc.act >> (MEM_DB * b)) : '1;
+      if (b == 0) cand = cand & ({MEM_DB{1'b1}} << s3_desc.bo_first);
+      pos = '0;
+      for (int j = MEM_DB - 1; j >= 0; j--) begin
+        if (cand[j]) pos = BEAT_W'(j);
+      end
+      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB) + RO_W'(pos);
+      rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
+    end
+  end
+
+  assign rd_elem_known_o = s3_desc.contig;
 
   always_comb begin
     rgq_in        = '0;

@@ -22,6 +22,13 @@ module pv_lsu_status
     input logic                   ld_push_i,
     input lsu_desc_t              walk_i,
 
+    // FIRST READ ERROR
+    input logic [MIDS-1:0][VA_W-1:0] ctx_base_i,
+    input logic rd_err_valid_i,
+    input logic [MID_W-1:0] rd_err_mid_i,
+    input logic [ELEM_W-1:0] rd_err_elem_i,
+    input logic rd_err_known_i,
+
     // STORE PROGRESS
     output logic [  MIDS-1:0][VL_W-1:0] st_front_o,
     output logic [  MIDS-1:0]           st_final_o,
@@ -41,7 +48,8 @@ module pv_lsu_status
     output logic              q_stop_o,
     output logic [       5:0] q_cause_o,
     output logic [  VA_W-1:0] q_tval_o,
-    output logic [ELEM_W-1:0] q_vstart_o
+    output logic [ELEM_W-1:0] q_vstart_o,
+    output logic              q_err_o
 );
 
   logic [MIDS-1:0] st_clean;  // every element translated without fault
@@ -182,6 +190,10 @@ module pv_lsu_status
   logic [MIDS-1:0][5:0] ld_cause;
   logic [MIDS-1:0][VA_W-1:0] ld_tval;
   logic [MIDS-1:0][VL_W-1:0] ld_limit;
+  logic [MIDS-1:0][1:0] ld_eew;
+  logic [MIDS-1:0] err_valid;  // first read error held with its element
+  logic [MIDS-1:0][ELEM_W-1:0] err_limit;
+  logic [MIDS-1:0][VA_W-1:0] err_tval;
   logic ld_end_push;
   logic entry_seg;
 
@@ -211,6 +223,7 @@ module pv_lsu_status
       ld_seg[entry_i.mid] <= entry_seg;
       ld_ff[entry_i.mid] <= !entry_i.store && entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF;
       ld_fields[entry_i.mid] <= {1'b0, entry_i.nf} + 4'd1;
+      ld_eew[entry_i.mid] <= entry_i.eew[1:0];
     end
     if (ld_end_push) begin
       ld_clean[walk_i.mid] <= !walk_i.trap && !walk_i.stopped;
@@ -225,19 +238,50 @@ module pv_lsu_status
     end
   end
 
+  // FIRST READ ERROR
+  // Reads return in element order, so the first error of an id has every
+  // earlier element back without error. Its element is converted to a
+  // segment and an address here, a cycle before commit can use it.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      err_valid <= '0;
+    end else begin
+      err_valid <= err_valid & ~dead_i;
+      if (disp_valid_i) err_valid[disp_mid_i] <= 1'b0;
+      if (rd_err_valid_i && rd_err_known_i && !dead_i[rd_err_mid_i]) begin
+        err_valid[rd_err_mid_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_err_valid_i) begin
+      err_limit[rd_err_mid_i] <= ld_seg[rd_err_mid_i] ? seg_index(
+          {1'b0, rd_err_elem_i}, ld_fields[rd_err_mid_i]
+      ) : rd_err_elem_i;
+      err_tval[rd_err_mid_i] <= ctx_base_i[rd_err_mid_i] +
+          (VA_W'(rd_err_elem_i) << ld_eew[rd_err_mid_i]);
+    end
+  end
+
+  // A read error of a fault-only-first load comes before any fault or stop
+  // that its end token carries, because no read is sent past those.
+  assign q_err_o = err_valid[q_mid_i] && ld_ff[q_mid_i];
+
   // A fault-only-first load trims vl at a fault past its first element or
   // segment, unless the fault is poison.
-  assign q_trim_o = ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
+  assign q_trim_o = q_err_o ? err_limit[q_mid_i] != '0 :
+      ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
       ld_cause[q_mid_i] != CAUSE_HW_ERROR;
 
   assign q_started_o = ld_started[q_mid_i];
   assign q_end_o = ld_end[q_mid_i];
-  assign q_clean_o = ld_clean[q_mid_i];
-  assign q_fault_o = ld_fault[q_mid_i] && !q_trim_o;
-  assign q_stop_o = ld_stopped[q_mid_i];
-  assign q_cause_o = ld_cause[q_mid_i];
-  assign q_tval_o = ld_tval[q_mid_i];
-  assign q_vstart_o = ELEM_W'(ld_limit[q_mid_i]);
+  assign q_clean_o = ld_clean[q_mid_i] && !q_err_o;
+  assign q_fault_o = q_err_o ? err_limit[q_mid_i] == '0 : ld_fault[q_mid_i] && !q_trim_o;
+  assign q_stop_o = ld_stopped[q_mid_i] && !q_err_o;
+  assign q_cause_o = q_err_o ? CAUSE_LD_ACCESS : ld_cause[q_mid_i];
+  assign q_tval_o = q_err_o ? err_tval[q_mid_i] : ld_tval[q_mid_i];
+  assign q_vstart_o = q_err_o ? err_limit[q_mid_i] : ELEM_W'(ld_limit[q_mid_i]);
 
   logic unused_fields;
   assign unused_fields = ^{entry_i, walk_i};

@@ -33,6 +33,7 @@ module pv_tcm
   localparam int DB_DEPTH = 16;  // store data beats
   localparam int W_WAIT_MAX = 8;  // cycles a ready write beat yields to reads
   localparam int W_WAIT_W = $clog2(W_WAIT_MAX + 1);
+  localparam int RE_W = AXI_MAX_BEATS * ELEM_W;  // element of each beat of a read
 
   function automatic logic ranges_overlap(input logic [PA_W-1:0] addr_a, input logic [2:0] beats_a,
                                           input logic [PA_W-1:0] addr_b, input logic [2:0] beats_b);
@@ -51,6 +52,8 @@ module pv_tcm
     logic               write;
     logic               last;   // last beat of its burst
     logic [MID_W-1:0]   mid;    // reads
+    logic [ELEM_W-1:0]  elem;   // reads, element that an error names
+    logic               known;
     logic [BURST_W-1:0] burst;  // writes
   } pend_t;
 
@@ -62,6 +65,8 @@ module pv_tcm
   logic  [    PA_W-1:0]             rp_addr;
   logic  [         2:0]             rp_beats;
   logic  [   MID_W-1:0]             rp_mid;
+  logic  [    RE_W-1:0]             rp_elem;
+  logic                             rp_known;
   logic                             rp_dead;
   logic  [  BURSTS-1:0]             rp_wait;  // older overlapping store bursts still to finish
   logic  [   BURST_W:0]             rp_older;
@@ -73,6 +78,8 @@ module pv_tcm
   logic  [    PA_W-1:0]             rq_addr;
   logic  [         2:0]             rq_left;  // beats still to send
   logic  [   MID_W-1:0]             rq_mid;
+  logic  [    RE_W-1:0]             rq_elem;  // from the beat to send
+  logic                             rq_known;
   logic                             rq_dead;  // squashed while its beats are sent
   logic  [   BURST_W:0]             rq_older;
   logic                             rq_send;
@@ -205,6 +212,8 @@ module pv_tcm
       rp_addr  <= mem.rd_addr;
       rp_beats <= mem.rd_beats;
       rp_mid   <= mem.rd_mid;
+      rp_elem  <= mem.rd_elem;
+      rp_known <= mem.rd_elem_known;
       rp_dead  <= mid_dead[mem.rd_mid];
       rp_older <= rd_older;
     end else begin
@@ -238,11 +247,14 @@ module pv_tcm
       rq_addr  <= rp_addr;
       rq_left  <= rp_beats;
       rq_mid   <= rp_mid;
+      rq_elem  <= rp_elem;
+      rq_known <= rp_known;
       rq_older <= rp_older - (BURST_W + 1)'(w_done && rp_older != '0);
     end else begin
       if (rq_send) begin
         rq_addr <= rq_addr + PA_W'(MEM_DB);
         rq_left <= rq_left - 3'd1;
+        rq_elem <= rq_elem >> ELEM_W;
       end
       if (w_done && rq_older != '0) rq_older <= rq_older - 1'b1;
     end
@@ -318,6 +330,8 @@ module pv_tcm
     pq_new.write = w_send;
     pq_new.last  = w_send ? st_send_last : (rq_left == 3'd1);
     pq_new.mid   = rq_mid;
+    pq_new.elem  = rq_elem[ELEM_W-1:0];
+    pq_new.known = rq_known;
     pq_new.burst = st_send_burst;
   end
 
@@ -391,6 +405,23 @@ module pv_tcm
   end
   assign mctl.rd_fail = mid_rd_fail;
 
+  // FIRST READ ERROR OF AN ID
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mctl.rd_err_valid <= 1'b0;
+    end else begin
+      mctl.rd_err_valid <= rb_push && tcm_rsp_err_i && !mid_rd_fail[pq_head.mid];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_read) begin
+      mctl.rd_err_mid   <= pq_head.mid;
+      mctl.rd_err_elem  <= pq_head.elem;
+      mctl.rd_err_known <= pq_head.known;
+    end
+  end
+
   // ================================================================
   // READ DATA
   // ================================================================
@@ -398,7 +429,7 @@ module pv_tcm
   // Beats of squashed loads are dropped here; the read buffer never refuses a
   // beat because every read beat sent holds a credit.
   assign rb_push = rsp_read && !pq_dead[pq_rd] && !pq_head.write && !(mid_dead[pq_head.mid]);
-  assign rb_pop = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
+  assign rb_pop  = (rb_count != '0) && (rb_dead[rb_rd] || mem.rdat_ready);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

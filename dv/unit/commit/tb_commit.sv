@@ -1048,6 +1048,7 @@ module tb_commit;
     mctl.q_fault   = q.fault;
     mctl.q_stop    = q.stop;
     mctl.q_trim    = 1'b0;
+    mctl.q_err     = 1'b0;
     mctl.q_cause   = q.cause;
     mctl.q_tval    = VA_W'(q.tval);
     mctl.q_vstart  = q.vstart;

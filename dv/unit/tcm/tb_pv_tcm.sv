@@ -285,6 +285,8 @@ module tb_pv_tcm;
     mem.rd_addr  = PA_W'(rd_offer_addr);
     mem.rd_beats = 3'(rd_offer_beats);
     mem.rd_mid   = MID_W'(rd_offer_slot);
+    mem.rd_elem  = '0;
+    mem.rd_elem_known = 1'b0;
     mem.sa_valid = sa_offer;
     mem.sa_addr  = PA_W'(sa_offer_store.addr);
     mem.sa_beats = 3'(sa_offer_store.beats);
