@@ -15,7 +15,9 @@ module pv_commit_cov
     input logic [UNDO_DEPTH-1:0] undo_entries,
     input logic              undo_full,
     input logic              response_queue_full,
-    input logic              fence_ack_o
+    input logic              fence_ack_o,
+    input logic              read_error_trap,  // a fault-only-first load in the queue
+    input logic              read_error_trim
 );
 
   logic       taken;
@@ -65,9 +67,16 @@ module pv_commit_cov
     cp_fence: coverpoint fence_ack_o iff (!rst_i) {bins ack = {1'b1};}
   endgroup
 
+  // READ ERROR OF A QUEUED FAULT-ONLY-FIRST LOAD
+  covergroup cg_commit_queued_read_error @(posedge clk_i);
+    cp_trap: coverpoint read_error_trap iff (!rst_i) {bins trap = {1'b1};}
+    cp_trim: coverpoint read_error_trim iff (!rst_i) {bins trim = {1'b1};}
+  endgroup
+
   cg_commit_event u_event = new();
   cg_commit_stop_before_start u_stop_before_start = new();
   cg_commit_squash u_squash = new();
+  cg_commit_queued_read_error u_queued_read_error = new();
 
 endmodule
 
@@ -85,5 +94,7 @@ bind pv_commit pv_commit_cov u_commit_cov (
     .undo_entries       (u_undo.entry_valid),
     .undo_full          (undo.free_count == '0),
     .response_queue_full(rq_count == RQ_CNT_W'(RQ_DEPTH)),
-    .fence_ack_o        (fence_ack_o)
+    .fence_ack_o        (fence_ack_o),
+    .read_error_trap    (event_in_queue && mctl.q_err),
+    .read_error_trim    (qtrim_now && mctl.q_err)
 );

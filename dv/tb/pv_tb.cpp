@@ -622,7 +622,8 @@ class Testbench {
   }
 
   // Trap report latency, from the later of the last faulting translation and
-  // the last read beat to the trap response. PV-E has no translation, so
+  // the last read beat to the trap response, and for a load access fault
+  // from the read beat that carried the error. PV-E has no translation, so
   // there it runs from the TCM read response that carried the error.
   void measure_trap() {
     if (!(top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 1)) return;
@@ -635,6 +636,17 @@ class Testbench {
                 (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
                 (unsigned long long)tcm_timing_.read_responses, (unsigned long long)tcm_.read_beats);
 #else
+    if (cause == CAUSE_LD_ACCESS && axi_.last_error_cycle > last_trap_cycle_ &&
+        axi_.last_error_cycle >= mmu_.last_fault_cycle) {
+      const uint64_t start = axi_.last_error_cycle;
+      std::printf("INFO cycle %llu: trap report %llu cycles after the R beat that carried the error (cycle %llu), "
+                  "%llu of %llu requested read beats in\n",
+                  (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
+                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+      trap_latency_max = std::max(trap_latency_max, cycle - start);
+      last_trap_cycle_ = cycle;
+      return;
+    }
     if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
     if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
     const uint64_t start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
