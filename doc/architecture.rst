@@ -387,8 +387,12 @@ dispatch queue behind a window of committed instructions:
   faulting element or segment. Commit keeps the trimmed vl in a single
   record until the retirement response, which restores it to dispatch like a
   trim taken from the window. Dispatch holds behind the load until then, so
-  no second record is needed. A read error of a fault-only-first load is
-  still taken from its slot.
+  no second record is needed.
+- A fault-only-first load whose first read error is known with its element
+  is trimmed at that element or segment, or traps there with cause 5 at
+  element 0 (segment 0), once its end token has left the issue stage. It does
+  not wait for its later beats, which load write-back drops once the load
+  holds its slot, and that also returns their buffer space.
 - A segment store cut inside a segment keeps the burst of its cut field. The
   packer clears the strobes of the faulting field and of every later one,
   and the committed mask releases the burst once the store holds its slot.
@@ -919,6 +923,17 @@ vl. The queue status of the load-store unit reports a translation fault past
 element 0 of a fault-only-first load as a trim (``q_trim``), which commit
 takes in the dispatch queue.
 
+A read error is found in the dispatch queue in the same way. Each read
+request carries the first active element with a byte in each of its beats,
+worked out in the issue stage from the request's register offset and active
+bytes as load write-back would. The AXI read tracker and the TCM pending
+queue keep these with each burst or beat, and the first failed beat of a
+memory id sends its element to the queue status, which turns it into a
+segment and a tval a cycle later. Reads return in element order, so every
+earlier element is then back without error. Only contiguous requests carry
+elements. A masked fault-only-first segment load, which walks element by
+element, still takes its read error from its slot.
+
 vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
 length of ceil(vl / 8) bytes. They are never masked, so they read no mask
 and start during run-ahead like other unmasked accesses.
@@ -1239,6 +1254,10 @@ cycles: fault recorded at +2, trap selected at +3, squash and up to eight
 restores by about +12, response by about +15. When earlier elements of the
 same load still wait for read data, the trap cannot be reported before the
 last of those beats, and the 40 cycles count from the later of the two.
+A fault-only-first load that traps in the dispatch queue on a read error
+counts from the R beat or TCM response that carries the error instead. The
+memory side registers the element at +1 and the queued status holds it at
++2, and the trap then takes the steps above.
 
 Synthesis
 ~~~~~~~~~

@@ -508,11 +508,10 @@ under Verification monitor. Cause, tval and vstart are those of the same trap
 taken from the window, and the instruction sends no second response. A store
 that waits there sends no write burst before it holds its slot and has read
 the burst's data. This holds for segment stores and fault-only-first loads as
-well. A fault-only-first load whose translation faults past element 0 (past
-segment 0) is trimmed there in the same way. It retires as done with the
-trimmed vl, and its elements below that vl are written after the response.
-A fault-only-first load reports a read access fault from the bus, as a trim
-or a trap, only once it holds its window slot.
+well. A fault-only-first load whose translation or read faults past element 0
+(past segment 0) is trimmed there in the same way. It retires as done with
+the trimmed vl, and its elements below that vl are written after the
+response.
 
 Fault-only-first loads trap only when the faulting element is element 0. A
 fault at any later element k, a read access fault from the bus included,

@@ -33,13 +33,13 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Fault-only-first loads trimmed or trapped by a read error in the
-       dispatch queue.
-     - A translation fault of a fault-only-first load is taken in the queue,
-       but a read error is taken only once the load holds its slot, as in
-       ``cq_fof_trim_release``. The memory side keeps one read-error flag
-       per memory id and not the element of the failed beat, which the trim
-       needs.
+   * - Masked fault-only-first segment loads trimmed or trapped by a read
+       error in the dispatch queue.
+     - Their requests go element by element and carry no element for a read
+       error, so such a load takes its read error only once it holds its
+       slot. Unmasked segment loads and masked loads that are not segment
+       loads are trimmed or trap in the queue. No test runs a masked
+       fault-only-first segment load with a read error in the queue.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -75,7 +75,11 @@ Targets
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
        9 cycles. The segment stores of ``cq_seg_store_page`` and the
        fault-only-first load of ``cq_fof_queue_trim``, which trap in the
-       dispatch queue, report within 17 cycles in the same target.
+       dispatch queue, report within 17 cycles in the same target. The
+       fault-only-first load of ``cq_fof_queue`` that traps in the queue on
+       an R-channel error at element 0 reports 9 cycles after the error beat
+       there, and on a TCM read error at element 0 16 cycles after the error
+       response in ``make test-top-e``.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -477,11 +481,6 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
-   * - ``make test-top-e``, the ``known case cq_fof_queue`` line of
-       ``top_e_mem_fof.list`` with ``+trap_latency_max=40``.
-     - The same load traps on a TCM read error at element 0 and reports 810
-       cycles after the error response, from its slot (see Features not
-       built).
    * - ``make test-directed``, the ``known case cq_irq_queued_seg`` line
        with ``+irq_at_insn=queued_seg_store`` and ``+irq_at_mmu_req=1``.
      - A queued segment store is not stopped while the translation of its
@@ -500,6 +499,13 @@ Weaknesses
 
    * - weakness
      - found by
+   * - A load that is not fault-only-first takes a read error found in the
+       dispatch queue only once it holds its slot, because commit still
+       waits there for the memory id's read-error flag to clear. The trap is
+       precise, but its report waits for the committed work ahead of the
+       load. The comment of ``cq_read_error_queued`` says that its load traps
+       in the queue, and the test passes either way.
+     - Review of the commit conditions.
    * - ``cq_seg_store_straddle`` on its ``make test-directed`` line with AXI
        backpressure (``+axi_ready=0.3``) and random translation latency
        reports one of its queued traps 59 cycles after the faulting
