@@ -923,16 +923,15 @@ vl. The queue status of the load-store unit reports a translation fault past
 element 0 of a fault-only-first load as a trim (``q_trim``), which commit
 takes in the dispatch queue.
 
-A read error is found in the dispatch queue in the same way. Each read
-request carries the first active element with a byte in each of its beats,
-worked out in the issue stage from the request's register offset and active
-bytes as load write-back would. The AXI read tracker and the TCM pending
-queue keep these with each burst or beat, and the first failed beat of a
-memory id sends its element to the queue status, which turns it into a
-segment and a tval a cycle later. Reads return in element order, so every
-earlier element is then back without error. Only contiguous requests carry
-elements. A masked fault-only-first segment load, which walks element by
-element, still takes its read error from its slot.
+A read error is found in the dispatch queue in the same way. Each unmasked
+contiguous read request carries the element that holds the first body byte
+of each of its beats, worked out in the issue stage from the request's
+register offset. The AXI read tracker and the TCM pending queue keep these
+with each burst or beat, and the first failed beat of a memory id sends its
+element to the queue status, which turns it into a segment and a tval a
+cycle later. Reads return in element order, so every earlier element is
+then back without error. Masked accesses start only in their slot, where
+load write-back takes the error, so their requests carry no elements.
 
 vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
 length of ceil(vl / 8) bytes. They are never masked, so they read no mask

@@ -33,13 +33,6 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Masked fault-only-first segment loads trimmed or trapped by a read
-       error in the dispatch queue.
-     - Their requests go element by element and carry no element for a read
-       error, so such a load takes its read error only once it holds its
-       slot. Unmasked segment loads and masked loads that are not segment
-       loads are trimmed or trap in the queue. No test runs a masked
-       fault-only-first segment load with a read error in the queue.
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.

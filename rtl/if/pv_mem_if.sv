@@ -17,9 +17,9 @@ interface pv_mem_if;
   logic [  PA_W-1:0] rd_addr;  // beat aligned
   logic [       2:0] rd_beats;  // 1 to AXI_MAX_BEATS
   logic [ MID_W-1:0] rd_mid;
-  // First active element with a byte in each beat, from beat 0 in the low
+  // Element of the first body byte of each beat, from beat 0 in the low
   // bits, which a read error of that beat traps or trims at. Known only for
-  // contiguous requests.
+  // unmasked contiguous requests.
   logic [ RDE_W-1:0] rd_elem;
   logic              rd_elem_known;
 

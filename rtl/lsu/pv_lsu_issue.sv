@@ -210,25 +210,19 @@ module pv_lsu_issue
   assign stq_push   = s3_issue && s3_leave && s3_desc.store;
 
   // ELEMENT OF EACH READ BEAT
-  // The first active byte of each beat names the element that a read error
-  // in that beat traps or trims at, as load write-back finds it later.
+  // The element holding the first body byte of each beat is the one that a
+  // read error in that beat traps or trims at. Masked accesses start only
+  // in their slot, where load write-back finds it, so they carry none.
   always_comb begin
-    for (int b = 0; b < AXI_MAX_BEATS; b++) begin
-      logic [MEM_DB-1:0] cand;
-      logic [BEAT_W-1:0] pos;
-      logic [  RO_W-1:0] ro;
-      cand = s3_desc.masked ? MEM_DB'(s3_desc.act >> (MEM_DB * b)) : '1;
-      if (b == 0) cand = cand & ({MEM_DB{1'b1}} << s3_desc.bo_first);
-      pos = '0;
-      for (int j = MEM_DB - 1; j >= 0; j--) begin
-        if (cand[j]) pos = BEAT_W'(j);
-      end
-      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB) + RO_W'(pos);
+    rd_elem_o[0] = ELEM_W'(s3_desc.ro_lo >> s3_desc.eew);
+    for (int b = 1; b < AXI_MAX_BEATS; b++) begin
+      logic [RO_W-1:0] ro;
+      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB);
       rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
     end
   end
 
-  assign rd_elem_known_o = s3_desc.contig;
+  assign rd_elem_known_o = s3_desc.contig && !s3_desc.masked;
 
   always_comb begin
     rgq_in        = '0;
