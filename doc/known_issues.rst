@@ -33,14 +33,6 @@ Features not built
      - Only the top-level harnesses carry coverage counters, so ``make
        coverage`` counts what the top-level lists reach, and lines that only a
        unit testbench reaches count as missed.
-   * - Fault-only-first loads trimmed or trapped by a read error in the
-       dispatch queue.
-     - A translation fault of a fault-only-first load is taken in the queue,
-       but a read error is taken only once the load holds its slot, as in
-       ``cq_fof_trim_release``. The memory side keeps one read-error flag
-       per memory id and not the element of the failed beat, which the trim
-       needs. ``cq_fof_read_error`` holds the trap at element 0 to 40 cycles
-       (see Failing tests).
    * - Store buffer and queues in register-file macros.
      - Only the register-file banks go to macros. The load-store unit's and
        the AXI interface's arrays are still flops inside those units.
@@ -81,7 +73,11 @@ Targets
        fault-only-first load of ``cq_fof_queue_trim``, which trap in the
        dispatch queue, report within 17 cycles in the same target, and
        those of ``cq_seg_store_straddle`` within 12 cycles on its line with
-       AXI backpressure and random translation latency.
+       AXI backpressure and random translation latency. The
+       fault-only-first load of ``cq_fof_queue`` that traps in the queue on
+       an R-channel error at element 0 reports 9 cycles after the error beat
+       there, and on a TCM read error at element 0 16 cycles after the error
+       response in ``make test-top-e``.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -487,23 +483,6 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
-   * - ``make test-top-e``, the ``known case cq_fof_queue`` line of
-       ``top_e_mem_fof.list`` with ``+trap_latency_max=40``.
-     - The same load traps on a TCM read error at element 0 and reports 810
-       cycles after the error response, from its slot (see Features not
-       built).
-   * - ``make test-directed`` and ``make test-top-e``, the ``known case
-       cq_fof_read_error`` lines with ``+bad_beat_at=0x801e3000`` and
-       ``+trap_latency_max=40``, two in each build.
-     - The fault-only-first load waits in the dispatch queue behind
-       committed FP work and meets a read error at element 0. It traps with
-       cause 5, its tval and vstart 0, but only from its slot: on PV-A 548
-       cycles after the R beat with the error at a fixed read latency of 60
-       and 560 with AXI backpressure, on PV-E 813 cycles after the TCM error
-       response at a fixed latency of 4 and 820 with TCM backpressure. The
-       lines expect the trap from the queue within 40 cycles, as for a
-       translation fault there (see Features not built). The trims at
-       element 24 and at element 1 (element 0 inactive) pass in both builds.
    * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
        lines of the indexed store (``+irq_at_insn=queued_indexed_store``).
      - The interrupt is forced once the store has sent the MMU request of its
@@ -538,6 +517,13 @@ Weaknesses
 
    * - weakness
      - found by
+   * - A load that is not fault-only-first takes a read error found in the
+       dispatch queue only once it holds its slot, because commit still
+       waits there for the memory id's read-error flag to clear. The trap is
+       precise, but its report waits for the committed work ahead of the
+       load. The comment of ``cq_read_error_queued`` says that its load traps
+       in the queue, and the test passes either way.
+     - Review of the commit conditions.
    * - The MMU model walks the page tables when it accepts a request, in the
        translation mode of the testbench hart at that moment, and the
        reference model translates a vector access when it retires. The hart

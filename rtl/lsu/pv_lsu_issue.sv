@@ -50,6 +50,10 @@ module pv_lsu_issue
     output logic [TAG_W-1:0] sa_tag_o,
     output logic [ VA_W-1:0] sa_vaddr_o,
 
+    // ELEMENT OF EACH READ BEAT
+    output logic [AXI_MAX_BEATS-1:0][ELEM_W-1:0] rd_elem_o,
+    output logic                                 rd_elem_known_o,
+
     // WALKER QUEUES
     input  logic        ldq_full_i,
     input  logic        stq_full_i,
@@ -298,6 +302,21 @@ module pv_lsu_issue
 
   assign ldq_push   = s3_issue && s3_leave && !s3_desc.store;
   assign stq_push   = s3_issue && s3_leave && s3_desc.store;
+
+  // ELEMENT OF EACH READ BEAT
+  // The element holding the first body byte of each beat is the one that a
+  // read error in that beat traps or trims at. Masked accesses start only
+  // in their slot, where load write-back finds it, so they carry none.
+  always_comb begin
+    rd_elem_o[0] = ELEM_W'(s3_desc.ro_lo >> s3_desc.eew);
+    for (int b = 1; b < AXI_MAX_BEATS; b++) begin
+      logic [RO_W-1:0] ro;
+      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB);
+      rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
+    end
+  end
+
+  assign rd_elem_known_o = s3_desc.contig && !s3_desc.masked;
 
   always_comb begin
     rgq_in        = '0;
