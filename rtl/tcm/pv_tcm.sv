@@ -66,6 +66,16 @@ module pv_tcm
   logic  [  BURSTS-1:0]             rp_wait;  // older overlapping store bursts still to finish
   logic  [   BURST_W:0]             rp_older;
   logic                             rp_move;
+  logic                             rp_take;  // offered burst goes straight to the check entry
+  logic                             rs_valid;  // skid entry behind the check entry
+  logic  [    PA_W-1:0]             rs_addr;
+  logic  [         2:0]             rs_beats;
+  logic  [   MID_W-1:0]             rs_mid;
+  logic                             rs_dead;
+  logic  [  BURSTS-1:0]             rs_wait;
+  logic  [   BURST_W:0]             rs_older;
+  logic                             rs_take;
+  logic  [  BURSTS-1:0]             wait_done;  // store bursts that no longer hold a read
 
   // READ BURST
   logic                             rq_valid;
@@ -167,8 +177,8 @@ module pv_tcm
   // because it is released only after the load has all its data.
   always_comb begin
     for (int i = 0; i < BURSTS; i++) begin
-      rd_hits[i] = st_live[i] && !st_dead[i] && !(st_head_pop && BURST_W'(i) == st_head)
-                && ranges_overlap(mem.rd_addr, mem.rd_beats, st_addr[i], st_beats[i]);
+      rd_hits[i] = st_live[i] && !wait_done[i] &&
+          ranges_overlap(mem.rd_addr, mem.rd_beats, st_addr[i], st_beats[i]);
     end
     if (sa_fire && ranges_overlap(mem.rd_addr, mem.rd_beats, mem.sa_addr, mem.sa_beats)) begin
       rd_hits[st_tail] = 1'b1;
@@ -181,35 +191,90 @@ module pv_tcm
   // single-beat bursts follow each other without a gap.
   assign rq_free = !rq_valid || (rq_send && rq_left == 3'd1);
   assign rp_move = rp_valid && rp_wait == '0 && rq_free;
-  assign mem.rd_ready = (!rp_valid || rp_move) && !rst_i;
+
+  // The ready is the skid entry's own valid bit, so the store release and the
+  // beat choice never reach the load-store unit in the same cycle. The skid
+  // takes the burst offered while the check entry is held, and that entry
+  // takes it over when it moves on, so bursts still go back to back.
+  assign mem.rd_ready = !rs_valid && !rst_i;
   assign rd_fire = mem.rd_valid && mem.rd_ready;
+  assign rp_take = rd_fire && (!rp_valid || rp_move);
+  assign rs_take = rd_fire && rp_valid && !rp_move;
+
+  always_comb begin
+    for (int i = 0; i < BURSTS; i++) begin
+      wait_done[i] = st_dead[i] || (st_head_pop && BURST_W'(i) == st_head);
+    end
+  end
 
   // CHECK STAGE
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       rp_valid <= 1'b0;
-      rp_wait  <= '0;
-    end else if (rd_fire) begin
-      rp_valid <= 1'b1;
-      rp_wait  <= rd_hits;
+      rs_valid <= 1'b0;
     end else begin
-      if (rp_move) rp_valid <= 1'b0;
-      for (int i = 0; i < BURSTS; i++) begin
-        if (st_dead[i] || (st_head_pop && BURST_W'(i) == st_head)) rp_wait[i] <= 1'b0;
+      if (rp_take) begin
+        rp_valid <= 1'b1;
+      end else if (rp_move) begin
+        rp_valid <= rs_valid;
+      end
+      if (rs_take) begin
+        rs_valid <= 1'b1;
+      end else if (rp_move) begin
+        rs_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_fire) begin
+    if (rst_i) begin
+      rp_wait <= '0;
+      rs_wait <= '0;
+    end else begin
+      if (rp_take) begin
+        rp_wait <= rd_hits;
+      end else if (rp_move) begin
+        rp_wait <= rs_wait & ~wait_done;
+      end else begin
+        rp_wait <= rp_wait & ~wait_done;
+      end
+      if (rs_take) begin
+        rs_wait <= rd_hits;
+      end else begin
+        rs_wait <= rs_wait & ~wait_done;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rp_take) begin
       rp_addr  <= mem.rd_addr;
       rp_beats <= mem.rd_beats;
       rp_mid   <= mem.rd_mid;
       rp_dead  <= mid_dead[mem.rd_mid];
       rp_older <= rd_older;
+    end else if (rp_move) begin
+      rp_addr  <= rs_addr;
+      rp_beats <= rs_beats;
+      rp_mid   <= rs_mid;
+      rp_dead  <= rs_dead || mid_dead[rs_mid];
+      rp_older <= rs_older - (BURST_W + 1)'(w_done && rs_older != '0);
     end else begin
       if (mid_dead[rp_mid]) rp_dead <= 1'b1;
       if (w_done && rp_older != '0) rp_older <= rp_older - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rs_take) begin
+      rs_addr  <= mem.rd_addr;
+      rs_beats <= mem.rd_beats;
+      rs_mid   <= mem.rd_mid;
+      rs_dead  <= mid_dead[mem.rd_mid];
+      rs_older <= rd_older;
+    end else begin
+      if (mid_dead[rs_mid]) rs_dead <= 1'b1;
+      if (w_done && rs_older != '0) rs_older <= rs_older - 1'b1;
     end
   end
 
