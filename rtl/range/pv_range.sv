@@ -34,8 +34,16 @@ module pv_range
   logic [REGIONS-1:0]             rgn_write;
   logic [REGIONS-1:0]             rgn_en;
 
+  // SKID ENTRY
+  logic                           sk_valid;
+  logic [   PA_W-1:0]             sk_addr;
+  logic                           sk_high;
+  logic                           sk_store;
+  logic                           req_fire;
+
   // CHECK STAGE
   logic                           s1_valid;
+  logic                           s1_load;
   logic [   PA_W-1:0]             s1_addr;
   logic                           s1_high;  // address bits above 31 set
   logic                           s1_store;
@@ -102,20 +110,48 @@ module pv_range
   // CHECK
   // ================================================================
 
+  // The request ready is the skid entry's valid bit, so the response ready
+  // never passes through both stages into the load-store unit. A request
+  // offered while the check stage is held waits in the skid entry, and one
+  // offered to an empty skid goes straight to the check stage.
+  assign xl.req_ready = !sk_valid && !rst_i;
+  assign req_fire     = xl.req_valid && xl.req_ready;
   assign s2_free      = !s2_valid || xl.rsp_ready;
+  assign s1_load      = !s1_valid || s2_free;
   assign s1_adv       = s1_valid && s2_free;
-  assign xl.req_ready = (!s1_valid || s2_free) && !rst_i;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      s1_valid <= 1'b0;
-    end else if (xl.req_ready) begin
-      s1_valid <= xl.req_valid;
+      sk_valid <= 1'b0;
+    end else if (s1_load) begin
+      sk_valid <= 1'b0;
+    end else if (req_fire) begin
+      sk_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (xl.req_valid && xl.req_ready) begin
+    if (req_fire) begin
+      sk_addr  <= xl.req_vaddr[PA_W-1:0];
+      sk_high  <= |xl.req_vaddr[VA_W-1:TCM_AW];
+      sk_store <= xl.req_store;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s1_valid <= 1'b0;
+    end else if (s1_load) begin
+      s1_valid <= sk_valid || req_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_load && sk_valid) begin
+      s1_addr  <= sk_addr;
+      s1_high  <= sk_high;
+      s1_store <= sk_store;
+    end else if (s1_load && req_fire) begin
       s1_addr  <= xl.req_vaddr[PA_W-1:0];
       s1_high  <= |xl.req_vaddr[VA_W-1:TCM_AW];
       s1_store <= xl.req_store;
