@@ -1114,7 +1114,11 @@ does.
 
 The check takes two cycles. The first registers the request and the second
 registers the verdict: inside the window, or inside an enabled region whose
-read or write bit allows the access, and below 4 GiB. Each region costs two
+read or write bit allows the access, and below 4 GiB. A request offered while
+the first stage is held waits in a skid entry, and ``xl.req_ready`` is that
+entry's empty bit, so the response ready does not reach the request ready.
+A request is answered two cycles after it is taken unless the response stage
+is held. Each region costs two
 21-bit compares, which fit the stage with the final OR. A miss is answered as
 an access fault, which ``pv_lsu`` turns into cause 5 or 7 at the first
 failing element. Nothing is cached, so ``pv_range`` never asks for a drain
@@ -1142,6 +1146,15 @@ against the store bursts already queued, and moves to the send stage once
 every overlapping store burst has its responses. The next burst moves up in
 the cycle in which the current one sends its last beat, so single-beat and
 four-beat bursts alike keep the port busy every cycle.
+
+The check stage has a second entry, a skid, and ``mem.rd_ready`` is simply
+that entry's empty bit. A burst offered while the first entry moves on, or
+while it is empty, goes straight into the first entry. One offered while the
+first entry is held goes into the skid, with its own overlap check, and moves
+up when the first entry leaves. The ready therefore never depends on this
+cycle's choice between a read and a write beat. A read is taken earlier than
+before, so a store burst queued after it counts as younger. The load-store
+unit sends loads and stores in program order, so that store is younger.
 
 Read beats go ahead of write beats. A write beat uses a cycle in which no read
 beat is sent, or takes the port after it has waited 8 cycles, so a long run
@@ -1780,6 +1793,14 @@ would arrive at about 2,100 ps, about 380 ps inside the period before
 wiring. This is an estimate from the run's figures, not a run. The range
 checker's ready also follows its response ready through both stages
 (203 ps), and a skid entry in ``pv_range`` would take that out as well.
+
+Both changes have been made since. The TCM's read ready is now the empty bit
+of a second check-stage entry (a skid), and the range checker's request ready
+is the empty bit of a skid entry in front of its check stage. A burst or
+request goes straight to the first entry whenever it is free, so neither
+change adds a cycle, and read bursts still go back to back at one beat per
+cycle. A full ``make synth-e`` run has not been made on this RTL yet, so the
+figures above are those of commit 13f8335.
 
 Clock
 -----

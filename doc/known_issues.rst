@@ -873,8 +873,12 @@ Weaknesses
        back. The part behind the ready takes 1,963 ps, so the path is
        expected to meet with about 380 ps before wiring (an estimate, not a
        run). The range checker passes its response ready to its request
-       ready through both stages (203 ps), which a skid entry in
-       ``pv_range`` would remove.
+       ready through both stages (203 ps). Both have been changed: the read
+       ready is now the empty bit of a second check-stage entry (a skid) in
+       ``pv_tcm``, and ``xl.req_ready`` the empty bit of a skid entry in
+       ``pv_range``. The squash's path through the store progress ends at
+       the same ready, so it should go with it. A full ``make synth-e`` run
+       has not been made on the changed RTL yet.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - In the same ``make synth-e`` run, the window head pointer reaches
