@@ -32,6 +32,9 @@ module pv_range_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       req_valid && req_ready ##1 (!rsp_valid || rsp_ready) |=> rsp_valid);
 
+  // The request ready falls only after a request is taken.
+  req_ready_kept :
+  assert property (@(posedge clk_i) disable iff (rst_i) req_ready && !req_valid |=> req_ready);
   reset_quiet :
   assert property (@(posedge clk_i) rst_i |-> !req_ready && !rsp_valid);
 

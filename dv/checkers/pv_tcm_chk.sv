@@ -11,6 +11,8 @@ module pv_tcm_chk
     input logic [MEM_DW-1:0] tcm_req_wdata_o,
     input logic [MEM_DB-1:0] tcm_req_strb_o,
     input logic              tcm_rsp_valid_i,
+    input logic              rd_valid,
+    input logic              rd_ready,
     input logic [       3:0] pq_count,
     input logic              rb_push,
     input logic [       3:0] rb_count,
@@ -58,6 +60,10 @@ module pv_tcm_chk
 
   reset_quiet :
   assert property (@(posedge clk_i) rst_i |-> !tcm_req_valid_o);
+
+  // The read ready falls only after a burst is taken.
+  rd_ready_kept :
+  assert property (@(posedge clk_i) disable iff (rst_i) rd_ready && !rd_valid |=> rd_ready);
 
   // The TCM answers only requests it has taken.
   rsp_expected :
@@ -114,6 +120,8 @@ bind pv_tcm pv_tcm_chk u_pv_tcm_chk (
     .tcm_req_wdata_o(tcm_req_wdata_o),
     .tcm_req_strb_o (tcm_req_strb_o),
     .tcm_rsp_valid_i(tcm_rsp_valid_i),
+    .rd_valid       (mem.rd_valid),
+    .rd_ready       (mem.rd_ready),
     .pq_count       (pq_count),
     .rb_push        (rb_push),
     .rb_count       (rb_count),
