@@ -1152,9 +1152,10 @@ that entry's empty bit. A burst offered while the first entry moves on, or
 while it is empty, goes straight into the first entry. One offered while the
 first entry is held goes into the skid, with its own overlap check, and moves
 up when the first entry leaves. The ready therefore never depends on this
-cycle's choice between a read and a write beat. A read is taken earlier than
-before, so a store burst queued after it counts as younger. The load-store
-unit sends loads and stores in program order, so that store is younger.
+cycle's choice between a read and a write beat. A burst in the skid gets its
+overlap check and its count of older store bursts when it is taken, so a
+store burst queued after it counts as younger. This is exact because the
+load-store unit sends loads and stores in program order.
 
 Read beats go ahead of write beats. A write beat uses a cycle in which no read
 beat is sent, or takes the port after it has waited 8 cycles, so a long run
