@@ -867,18 +867,17 @@ Weaknesses
        2,110 ps) into the address generator, and reaches the index stage's
        ``va_o`` at 3,691 ps, 1,212 ps late, after 1,203 ps in the index
        stage's address step. The squash reaches the same endpoints through
-       the store progress 751 ps late. The fix is in ``pv_tcm``: the read
-       ready should come from the check stage's registers alone, as the AXI
-       unit's does, with a second check-stage entry to keep bursts back to
-       back. The part behind the ready takes 1,963 ps, so the path is
-       expected to meet with about 380 ps before wiring (an estimate, not a
-       run). The range checker passes its response ready to its request
-       ready through both stages (203 ps). Both have been changed: the read
-       ready is now the empty bit of a second check-stage entry (a skid) in
-       ``pv_tcm``, and ``xl.req_ready`` the empty bit of a skid entry in
-       ``pv_range``. The squash's path through the store progress ends at
-       the same ready, so it should go with it. A full ``make synth-e`` run
-       has not been made on the changed RTL yet.
+       the store progress 751 ps late. The range checker also passes its
+       response ready to its request ready through both stages (203 ps).
+       Both have been changed since. The read ready is now the empty bit of
+       a second check-stage entry (a skid) in ``pv_tcm``, as the AXI unit
+       takes its ready from registers, and ``xl.req_ready`` is the empty bit
+       of a skid entry in ``pv_range``. Read bursts still go back to back at
+       one beat per cycle. The squash's path through the store progress
+       ended at the same ready. The part behind the ready took 1,963 ps, so
+       the path is expected to meet with about 380 ps before wiring (an
+       estimate, not a run). A full ``make synth-e`` run has not been made
+       on the changed RTL yet.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - In the same ``make synth-e`` run, the window head pointer reaches

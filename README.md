@@ -302,8 +302,10 @@ commit unit's release count and the TCM's choice between a read and a write
 beat, and that choice decides the TCM's read ready. The ready then passes
 back through the load-store unit and the range checker into the address
 generator and the index stage's address register, which it reaches 1,212 ps
-late. The TCM should give its read ready from registers, as the AXI unit of
-PV-A does. Most other paths are those of PV-A, through the sequencer's read
+late. The TCM now gives its read ready from a skid entry of its read check
+stage, and the range checker its request ready from a skid entry, so the
+ready comes from registers as in the AXI unit of PV-A. A full `make synth-e`
+run has not been made on that RTL yet. Most other paths are those of PV-A, through the sequencer's read
 grant (-342 ps in the load-store unit, -203 ps in the permute unit) and from
 the squash into the undo log's free count (-124 ps). The commit unit's
 queued memory id also reaches its oldest uncommitted slot through the
