@@ -479,7 +479,7 @@ Failing tests
        loads have sent all their reads and are not stopped, and the
        responses of everything behind them wait in program order. The
        interrupt is taken at the last vfadd, which has not left the issue
-       queue, 96 cycles after the request against ``+irq_latency_max=40``.
+       queue, 92 cycles after the request against ``+irq_latency_max=40``.
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.

@@ -166,7 +166,7 @@ Programs are assembled with Debian's `binutils-riscv64-unknown-elf`.
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
 | trap report after the faulting response, segment store or fault-only-first load faulting in the dispatch queue behind committed FP work, read latency 60 | at most 40 cycles | 11 to 30 cycles | `make test-directed` (cq_seg_store_page, cq_seg_store_trap, cq_seg_store_straddle, cq_fof_queue, cq_fof_queue_trim) |
-| the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 96 cycles, missed | `make test-directed` (ra_irq_window_latency) |
+| the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 92 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 13 cycles | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
