@@ -423,10 +423,18 @@ those already issued. Address generation ends at its next request, and the
 issue stage ends the access at the first request whose translation arrives
 while the stop is asked, or at a queue head that has waited a cycle for its
 translation, provided that request starts on an element boundary and the
-access is not a segment access. A store that holds no slot yet is ended there
-whatever the request starts on, at the start of the element or segment that
-the request starts in, because it has packed nothing and its packer clears
-the strobes of the bytes issued past that point. That request and the ones
+access is not a segment access. A store or segment load that holds no slot
+yet is ended there whatever the request starts on, at the start of the
+element or segment that the request starts in, because it has moved no data.
+The store packer clears the strobes of the bytes issued past that point. The
+beats that a cut segment load read past it still pass through load
+write-back, which frees their buffer space, but no field of the cut segment
+reaches a register. Load write-back clips its last group at the end limit,
+and the segment accumulators clip what they still hold at the segment of
+that limit. Every issued field of the cut segment lies below the start of
+the request, inside that one segment, so a full group holding such a field is
+never the last of its segment group and is still held when the clip comes.
+That request and the ones
 behind it are dropped like those behind a fault, so a stop taken in the
 dispatch queue never waits for a TLB miss. An access that holds its slot
 still answers only once its end token has passed the translations ahead of

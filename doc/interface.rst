@@ -162,10 +162,11 @@ interrupt. While it is high, the oldest uncommitted load or store stops at its
 next element-group boundary (segment boundary for segment accesses) and
 retires with status interrupted and vstart set to the first element not
 completed. A request that still waits for its translation has not been
-issued, and the stop may fall before it. A store that still waits in the
-dispatch queue then stops at the start of the element or segment that such
-a request starts in, and sends the bytes it issued past that point with
-their strobes low. A load or store that has already
+issued, and the stop may fall before it. A store or a segment load that
+still waits in the dispatch queue then stops at the start of the element or
+segment that such a request starts in. The store sends the bytes it issued
+past that point with their strobes low, and the load writes no field of that
+segment. A load or store that has already
 issued all its requests is not stopped and retires normally, and the stop
 passes to the next instruction. Younger instructions are dead as after a
 trap. If no instruction is uncommitted, the next instruction to leave the
@@ -384,8 +385,8 @@ The unit implements RVV 1.0 with these choices:
 - An interrupt stops a segment access only between two segments, so a stopped
   segment access has written whole segments. A unit-stride segment access
   that is not masked stops only where one of its requests ends on a segment
-  boundary, and it can run to its end before it stops, unless it is a store
-  that still waits in the dispatch queue (see Interrupt request).
+  boundary, and it can run to its end before it stops, unless it still waits
+  in the dispatch queue (see Interrupt request).
 - Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
   issued with holds a reserved rounding mode (5 to 7), also where it does
   not round and where vl is zero.

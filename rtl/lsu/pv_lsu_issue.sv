@@ -125,11 +125,12 @@ module pv_lsu_issue
   // A request whose translation comes back while the interrupt stop is asked
   // is not sent, so the stop does not wait for the requests queued behind a
   // TLB miss. The decision is taken as the request enters this stage, so a
-  // request once offered is held. A store that holds no slot has packed
-  // nothing, so it is cut back to the start of the element or segment that
-  // the request starts in, and its packer clears the strobes it issued past
-  // that point. Other segment accesses stop only on the segment boundaries
-  // that address generation picks.
+  // request once offered is held. A store or segment load that holds no slot
+  // has moved no data, so it is cut back to the start of the element or
+  // segment that the request starts in. The store packer clears the strobes
+  // issued past that point, and load write-back drops those fields. Other
+  // segment accesses stop only on the segment boundaries that address
+  // generation picks.
   assign tq_whole = tq_head_i.contig ?
       (tq_head_i.ro_lo[2:0] & ((3'd1 << tq_head_i.eew) - 3'd1)) == '0 : tq_head_i.first_lo == '0;
   assign tq_cut = !tq_head_i.is_end && stop_valid_i && stop_mid_i == tq_head_i.mid &&

@@ -234,9 +234,11 @@ module pv_lsu_status
   assign q_trim_o = ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
       ld_cause[q_mid_i] != CAUSE_HW_ERROR;
 
-  // A store that holds no slot has packed nothing, so a stop can still cut
-  // it back to the start of an element or segment that it has partly issued.
-  assign stop_floor_o = st_known & ~live_i;
+  // A store that holds no slot has packed nothing, and a segment load there
+  // has written nothing, so a stop can still cut either back to the start of
+  // an element or segment that it has partly issued. Write-back clips the
+  // load's fields at its end limit.
+  assign stop_floor_o = (st_known | ld_seg) & ~live_i;
 
   always_comb begin
     for (int m = 0; m < MIDS; m++) begin
