@@ -516,18 +516,18 @@ Failing tests
        ``+irq_latency_max=40``. The unit-stride and strided stores of the same
        program, and the stores of ``cq_irq_queued_store``, are stopped in the
        dispatch queue and answer within 13 cycles.
-   * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
-       lines and the ``known case cq_irq_queued_store`` line of the segment
-       load (``+irq_at_insn=queued_seg_load``).
-     - A segment load in the dispatch queue is not stopped while the
-       translation of its second page is outstanding, although segment 8,
-       the first on that page, starts a read burst of its own. Only a store
-       is cut back to a segment start, because the load write-back of a cut
-       segment load has not been checked to write no field past the cut. The
-       load runs to its end, and the interrupt is taken at a later
-       instruction with vstart 0, 327, 332 and 382 cycles after the request,
-       where the lines expect the load with vstart 1 to 8 (within 40 cycles
-       on the ``cq_irq_queued_forms`` lines).
+   * - ``make test-directed``, the three ``known case cq_irq_queued_seg_cut``
+       lines with ``+irq_latency_max=40``.
+     - Each segment load is stopped in the dispatch queue at segment 5, the
+       segment that the page boundary cuts, and writes no field of it. Its
+       response waits, as the interface specification (Traps) requires, for
+       the reads of segments 0 to 4, which went out just before the forced
+       request. With a fixed read latency of 60 the
+       unit-stride and strided loads answer 71 and 68 cycles after the
+       request, and the unit-stride load answers after 41 cycles on the line
+       with R-channel backpressure (``+r_valid=0.3``). The same loads pass
+       their lines without the limit, and the strided load passes the
+       backpressure line.
 
 Weaknesses
 ----------
@@ -783,9 +783,9 @@ Weaknesses
      - Segment design.
    * - An interrupt stops an unmasked unit-stride segment access only where
        one of its requests ends on a segment boundary, so such an access can
-       run to its end before the interrupt is taken. A segment load, or a
-       segment store in its slot, whose requests have all been generated is
-       not stopped while one of them waits for a TLB miss. The completion of
+       run to its end before the interrupt is taken. A segment access in its
+       slot whose requests have all been generated is not stopped while one
+       of them waits for a TLB miss. The completion of
        a segment store that traps or stops in its slot is held until the
        store has been the oldest uncommitted instruction for three cycles,
        which adds those cycles to its trap report.
