@@ -798,7 +798,11 @@ Weaknesses
        cycles after the request on its ``make test-directed`` line with
        300-cycle translations. Loads and stores stopped in the dispatch
        queue answer from the end record of the issue stage and do not wait
-       for the translation.
+       for the translation. Answering from that record in the slot would
+       need an end token in the walker queues ahead of the dropped requests,
+       carrying the descriptor fields that write-back clips with, and a
+       way to drop the real token, whose memory id can be dispatched again
+       while the dropped requests still wait in the translation queue.
      - Top-level directed test ``cq_irq_queued_store``.
    * - The permute network still does a whole step in one cycle, now behind
        the unit's operand register. Alone it meets 2.5 ns with 494 ps of
