@@ -567,6 +567,7 @@ module pv_lsu
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (mid_dead),
       .live_i        (mid_live),
+      .committed_i   (mid_committed),
       .desc_valid_i  (!ldq_empty),
       .desc_dead_i   (ldq_dead),
       .desc_i        (ldq_head),

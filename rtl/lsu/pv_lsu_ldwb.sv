@@ -8,6 +8,7 @@ module pv_lsu_ldwb
     input logic            squash_valid_i,
     input logic [MIDS-1:0] squash_mask_i,
     input logic [MIDS-1:0] live_i,          // id holds a window slot
+    input logic [MIDS-1:0] committed_i,     // id holds a committed slot
 
     // DESCRIPTORS
     input  logic                           desc_valid_i,
@@ -209,9 +210,11 @@ module pv_lsu_ldwb
   // Beats come back in element order, so every element below a failing beat
   // is in once that beat is seen. The trap is completed from there, and the
   // beats still due for later elements are skipped until the squash of the
-  // trap drops them. A fault-only-first load may trim instead and is not
-  // squashed, so it still ends at its token.
-  assign err_now = is_req && err_seen && !err_sent && !ctx_ff_i[desc_i.mid];
+  // trap drops them. A fault-only-first load may trim instead, and a load
+  // that trapped in the dispatch queue holds a committed slot. Neither is
+  // squashed, so both still end at their token.
+  assign err_now = is_req && err_seen && !err_sent && !ctx_ff_i[desc_i.mid] &&
+      !committed_i[desc_i.mid];
   assign err_flush = err_now && acc_valid && !wb_full;
   assign err_cpl = err_now && !acc_valid && (!cpl_pend || cpl_ahead == '0);
 

@@ -268,13 +268,13 @@ module pv_lsu_status
     end
   end
 
-  // A read error of a fault-only-first load comes before any fault or stop
-  // that its end token carries, because no read is sent past those.
-  assign q_err_o = err_valid[q_mid_i] && ld_ff[q_mid_i];
+  // A read error comes before any fault or stop that the end token carries,
+  // because no read is sent past those.
+  assign q_err_o = err_valid[q_mid_i];
 
   // A fault-only-first load trims vl at a fault past its first element or
   // segment, unless the fault is poison.
-  assign q_trim_o = q_err_o ? err_limit[q_mid_i] != '0 :
+  assign q_trim_o = q_err_o ? ld_ff[q_mid_i] && err_limit[q_mid_i] != '0 :
       ld_fault[q_mid_i] && ld_ff[q_mid_i] && ld_limit[q_mid_i] != '0 &&
       ld_cause[q_mid_i] != CAUSE_HW_ERROR;
 
@@ -291,7 +291,7 @@ module pv_lsu_status
   assign q_started_o = ld_started[q_mid_i];
   assign q_end_o = ld_end[q_mid_i];
   assign q_clean_o = ld_clean[q_mid_i] && !q_err_o;
-  assign q_fault_o = q_err_o ? err_limit[q_mid_i] == '0 : ld_fault[q_mid_i] && !q_trim_o;
+  assign q_fault_o = (q_err_o || ld_fault[q_mid_i]) && !q_trim_o;
   assign q_stop_o = ld_stopped[q_mid_i] && !q_err_o;
   assign q_cause_o = q_err_o ? CAUSE_LD_ACCESS : ld_cause[q_mid_i];
   assign q_tval_o = q_err_o ? err_tval[q_mid_i] : ld_tval[q_mid_i];
