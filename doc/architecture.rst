@@ -388,11 +388,12 @@ dispatch queue behind a window of committed instructions:
   record until the retirement response, which restores it to dispatch like a
   trim taken from the window. Dispatch holds behind the load until then, so
   no second record is needed.
-- A fault-only-first load whose first read error is known with its element
-  is trimmed at that element or segment, or traps there with cause 5 at
-  element 0 (segment 0), once its end token has left the issue stage. It does
-  not wait for its later beats, which load write-back drops once the load
-  holds its slot, and that also returns their buffer space.
+- A load whose first read error is known with its element traps there with
+  cause 5 once its end token has left the issue stage. A fault-only-first
+  load is trimmed there instead, unless the element is element 0 (segment
+  0). The load does not wait for its later beats, which load write-back
+  drops once the load holds its slot, and that also returns their buffer
+  space.
 - A segment store cut inside a segment keeps the burst of its cut field. The
   packer clears the strobes of the faulting field and of every later one,
   and the committed mask releases the burst once the store holds its slot.
@@ -941,6 +942,9 @@ element to the queue status, which turns it into a segment and a tval a
 cycle later. Reads return in element order, so every earlier element is
 then back without error. Masked accesses start only in their slot, where
 load write-back takes the error, so their requests carry no elements.
+Strided requests carry none either, because the tval of a strided element
+would need the stride product in the queue status. A strided load therefore
+takes its read error only once it holds its slot.
 
 vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
 length of ceil(vl / 8) bytes. They are never masked, so they read no mask
@@ -1262,8 +1266,8 @@ cycles: fault recorded at +2, trap selected at +3, squash and up to eight
 restores by about +12, response by about +15. When earlier elements of the
 same load still wait for read data, the trap cannot be reported before the
 last of those beats, and the 40 cycles count from the later of the two.
-A fault-only-first load that traps in the dispatch queue on a read error
-counts from the R beat or TCM response that carries the error instead. The
+A load that traps in the dispatch queue on a read error counts from the R
+beat or TCM response that carries the error instead. The
 memory side registers the element at +1 and the queued status holds it at
 +2, and the trap then takes the steps above.
 
@@ -1274,7 +1278,8 @@ trap completion once those writes are granted, and skips the beats of later
 elements until the squash of the trap drops them. The end token then leaves
 without a second completion. A fault-only-first load still completes at its
 end token, because a read error past element 0 trims vl and the load is not
-squashed.
+squashed. So does a load that trapped in the dispatch queue, which holds a
+committed slot and is not squashed either.
 
 Synthesis
 ~~~~~~~~~

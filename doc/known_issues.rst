@@ -77,7 +77,11 @@ Targets
        fault-only-first load of ``cq_fof_queue`` that traps in the queue on
        an R-channel error at element 0 reports 9 cycles after the error beat
        there, and on a TCM read error at element 0 16 cycles after the error
-       response in ``make test-top-e``.
+       response in ``make test-top-e``. The unit-stride, segment and
+       whole-register loads of ``cq_read_error_queued`` and
+       ``cq_read_error_forms``, which trap in the queue on a read error,
+       report 9 to 11 cycles after the error beat in ``make test-directed``
+       and 9 to 35 cycles after the TCM response in ``make test-top-e``.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -517,12 +521,15 @@ Weaknesses
 
    * - weakness
      - found by
-   * - A load that is not fault-only-first takes a read error found in the
-       dispatch queue only once it holds its slot, because commit still
-       waits there for the memory id's read-error flag to clear. The trap is
-       precise, but its report waits for the committed work ahead of the
-       load. The comment of ``cq_read_error_queued`` says that its load traps
-       in the queue, and the test passes either way.
+   * - A strided load takes a read error found in the dispatch queue only
+       once it holds its slot. Its requests go element by element and carry
+       no element for the error, and the tval of a strided element would
+       need the stride product in the queue status. The trap is precise, but
+       its report waits for the committed work ahead of the load, 574 and
+       576 cycles after the R beat on the strided lines of
+       ``cq_read_error_forms`` in ``make test-directed``. Unit-stride,
+       segment and whole-register loads trap in the queue, and masked and
+       indexed loads start only in their slot.
      - Review of the commit conditions.
    * - The MMU model walks the page tables when it accepts a request, in the
        translation mode of the testbench hart at that moment, and the
