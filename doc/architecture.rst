@@ -319,6 +319,11 @@ In the dispatch queue:
   store address entry,
 - scalar-returning instructions wait for their slot.
 
+An access that faults or is stopped has its end recorded for commit one
+cycle after the issue stage finds the fault or stop, ahead of its end token.
+Here and below, "its end token has left the issue stage" means that this end
+record or the end token has arrived, whichever is first.
+
 A queued instruction that has committed keeps that state under its memory
 id, and takes its slot later already committed and answered. Slots leave the
 window from the head once they have committed, completed and answered, or
@@ -431,7 +436,9 @@ translation, provided that request starts on an element boundary and the
 access is not a segment access. A store or segment load that holds no slot
 yet is ended there whatever the request starts on, at the start of the
 element or segment that the request starts in, because it has moved no data.
-The store packer clears the strobes of the bytes issued past that point. The
+The store packer clears the strobes of the bytes issued past that point,
+because it packs a piece only below the store's front, and the end record
+of the stop sets that front at the cut before any slot is taken. The
 beats that a cut segment load read past it still pass through load
 write-back, which frees their buffer space, but no field of the cut segment
 reaches a register. Load write-back clips its last group at the end limit,
@@ -947,7 +954,10 @@ of each of its beats, worked out in the issue stage from the request's
 register offset. The AXI read tracker and the TCM pending queue keep these
 with each burst or beat, and the first failed beat of a memory id sends its
 element to the queue status, which turns it into a segment and a tval a
-cycle later. Reads return in element order, so every earlier element is
+cycle later. The AXI read tracker marks each burst dead when its memory id
+is squashed and then drops its beats and its error, and dispatch clears the
+error state of a memory id it hands out, so an error of a squashed burst is
+never charged to the next owner of its id. Reads return in element order, so every earlier element is
 then back without error. Masked accesses start only in their slot, where
 load write-back takes the error, so their requests carry no elements.
 Strided requests carry none either, because the tval of a strided element

@@ -7,8 +7,10 @@ recomputed its budgets. Each row below is a fault they could show, with the
 change made and the test or run that covers it. Rows 14 to 19 come from a
 second reading of the plan, and row 20 from a measurement on the integrated
 design. Rows RA1 to RA3 come from the review of the fix for row 20, and rows
-CQ1 to CQ5 from the review of the fix for RA2. Tests that do not run yet are
-listed in ``known_issues.rst``.
+CQ1 to CQ5 from the review of the fix for RA2, and rows QS1 to QS6 from the
+review of the stop of queued accesses at a translation miss and of read
+errors taken in the dispatch queue. Tests that do not run yet are listed in
+``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +345,60 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        memory there.
      - top-level ``cq_handler_reads`` and ``cq_trim_restart_irq``; commit
        unit tests check the order of the end events
+   * - QS1
+     - A vle32.v that holds its slot faults on its first request while the
+       translation of a later request is still outstanding. Its trap is
+       reported by load write-back at its end token, which waits for that
+       translation, so with a slow second MMU response the report comes
+       later than 40 cycles after the faulting response.
+     - high
+     - Not fixed yet. The end record that queued accesses use would have to
+       reach an access in its slot, whose response comes from write-back or
+       the store packer with descriptor fields that the record lacks.
+     - none yet, listed in the known issues
+   * - QS2
+     - A squashed load's AXI read burst returns SLVERR after its memory id
+       has been handed to a new load, which would then trap or be trimmed
+       without an error of its own.
+     - high
+     - Not a fault of the design. The AXI read tracker marks a burst dead on
+       the squash of its id and drops its beats and its error, and dispatch
+       clears the id's error state. The architecture note now says so.
+     - checked in the AXI read tracker; no directed test yet, listed in the
+       known issues
+   * - QS3
+     - A store cut in the dispatch queue could send the bytes of its cut
+       segment or element if its last beats were packed before the cut
+       reached the packer.
+     - high
+     - Not a fault of the design. The packer packs a piece only below the
+       store's front, which the end record of the stop sets at the cut
+       before the store takes its slot. The architecture note now says so.
+     - top-level ``cq_irq_queued_store`` (segment store and page-straddling
+       element lines, memory checked at the end event)
+   * - QS4
+     - A load that meets a read error in the dispatch queue traps once its
+       end token has left the issue stage, which can wait for the
+       translation of a later request, so the report is not bounded by 40
+       cycles after the failing beat.
+     - medium
+     - Not fixed yet. A read error of the issue stage's current access
+       should end it like a stop, with the end record made at once.
+     - none yet, listed in the known issues
+   * - QS5
+     - A segment load stopped in the queue meets a read error in a beat past
+       its cut. The documents leave open whether it traps with cause 5,
+       is trimmed (fault-only-first) or retires as interrupted.
+     - medium
+     - Not decided yet. The proposal is that the queue status ignores errors
+       at or above the recorded end and that the stopped load waits only for
+       reads below its cut.
+     - none yet, listed in the known issues
+   * - QS6
+     - The architecture note gave the queued commit and trap conditions at
+       the end token, while the change records the end of a faulting or
+       stopped access ahead of it.
+     - low
+     - The note now defines the end of an access as the end record or the
+       end token, whichever comes first.
+     - documents only

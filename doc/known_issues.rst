@@ -521,6 +521,28 @@ Weaknesses
 
    * - weakness
      - found by
+   * - A load or store that holds its slot and faults while the translation
+       of a later request is outstanding reports its trap only when its end
+       token has passed that translation, so a slow later MMU response can
+       push the report past 40 cycles after the faulting response (review
+       row QS1). No test holds that case to the limit yet.
+     - Design review of the queued stop and read-error changes.
+   * - A load that meets a read error in the dispatch queue traps once its
+       end token has left the issue stage, which can wait for the
+       translation of a later request, so its report is bounded by 40
+       cycles after the failing beat only when no later translation is
+       outstanding (review row QS4). The ``cq_read_error_forms`` and
+       ``cq_fof_read_error`` lines have short MMU latencies.
+     - Design review of the queued stop and read-error changes.
+   * - The specification does not decide what a queued segment load that
+       has been stopped does with a read error in a beat past its cut
+       (review row QS5), nor several ties that a verifier needs: a stop and
+       a translation fault found on the same request in one cycle, a store
+       or segment load cut in the cycle it takes its slot, and whether W
+       beats or TCM writes with every strobe low are sent. No directed test
+       covers them, and none checks that an error of a squashed read burst
+       is never charged to the next owner of its memory id (review row QS2).
+     - Design review of the queued stop and read-error changes.
    * - A strided load takes a read error found in the dispatch queue only
        once it holds its slot. Its requests go element by element and carry
        no element for the error, and the tval of a strided element would
