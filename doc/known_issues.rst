@@ -92,9 +92,9 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the ``.ci/run`` described under CI time gave 98.44 % of lines and
-       98.44 % of branches over 270 PV-A runs, and 97.26 % and 96.19 % over
-       144 PV-E runs. PV-A hit 120 of 126 cover points and PV-E 103 of 118.
+       the eight-core ``.ci/run`` on commit 4db7c1f gave 98.41 % of lines and
+       98.44 % of branches over 311 PV-A runs, and 97.31 % and 96.37 % over
+       165 PV-E runs. PV-A hit 122 of 128 cover points and PV-E 108 of 120.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
        with the load buffer full, a trap without a slot and three
@@ -106,17 +106,21 @@ Targets
        the 40-cycle limit.
      - Measured in ``make test-directed``. ``cq_scalar_ahead`` (an
        uncommitted vmv.x.s in the dispatch queue ahead of a load that faults
-       at element 16) reports 640 cycles after the faulting response.
-       ``cq_ldbuf_full`` (a faulting load whose earlier elements wait for
-       buffer space held by committed queued LMUL 8 loads) reports 661 cycles
-       after the faulting response and 15 after the last read beat of its
-       earlier elements. Both delays are bounded by the older committed work.
+       at element 16) reports 735 cycles after the faulting response and 671
+       after the last read beat. ``cq_ldbuf_full`` (a faulting load whose
+       earlier elements wait for buffer space held by committed queued LMUL 8
+       loads) reports 688 cycles after the faulting response and 13 after
+       the last read beat of its earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
-     - Met on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
-       passed in 13 min 15 s with ``make -j8`` on commit f5bf91f, with the
-       harnesses compiled at ``-O1``, on a machine that ran nothing else.
-       With ``make -j2`` on two cores reserved for it (``taskset -c 0,1``)
+     - Met on eight cores. Met on two cores on commit 13f8335, and not
+       measured on two cores since the 62 top-level runs that commit 4db7c1f
+       added. ``.ci/run`` in a fresh clone with an empty ``HOME`` passed in
+       27 min 33 s with ``make -j8`` on commit 4db7c1f, while two
+       synthesis runs shared the eight cores. On commit f5bf91f, with 62
+       fewer top-level runs, it had passed in 13 min 15 s on a machine that
+       ran nothing else. With ``make -j2`` on two cores reserved for it
+       (``taskset -c 0,1``)
        it passed in 90 min 13 s on commit 13f8335, whose design and lists
        are those of f5bf91f, while other builds kept the other six cores
        busy (load average 15 to 25). The earlier eight-core runs shared the
