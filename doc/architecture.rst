@@ -1841,8 +1841,28 @@ of a second check-stage entry (a skid), and the range checker's request ready
 is the empty bit of a skid entry in front of its check stage. A burst or
 request goes straight to the first entry whenever it is free, so neither
 change adds a cycle, and read bursts still go back to back at one beat per
-cycle. A full ``make synth-e`` run has not been made on this RTL yet, so the
-figures above are those of commit 13f8335.
+cycle.
+
+The second run was made on the RTL of commit d229673, which holds both
+changes and the PV-A changes to the load queue, the undo reservation and
+the sequencer's age order. It took 1 h 20 min of wall time on a loaded
+machine, with at most 3.1 GB in one process. The worst slack is -547 ps
+and the total negative slack -7.8 ns, over 38 endpoints. The netlist holds
+614,605 cells and 16 macros, and only the commit unit (-155 ps) and the
+load-store unit (-547 ps) have failing endpoints.
+
+==========  ==========  ==========  =========  ================================================
+start       end         slack (ps)  endpoints  worst path
+==========  ==========  ==========  =========  ================================================
+u_commit    u_lsu       -547        25         response-queue ``head_o`` to the index stage's ``va_o``
+u_commit    u_commit    -155        12         response-queue ``mid_o`` to ``uc_slot_o``
+u_lsu       u_lsu       -19         1          store-data ``req_slot`` to the read-group count
+==========  ==========  ==========  =========  ================================================
+
+The first path runs from the response-queue head through the commit scan
+into address generation, whose step enables the index stage's address
+register and its carry chain. The TCM's read ready and the sequencer's read
+grant no longer appear.
 
 Clock
 -----

@@ -906,49 +906,23 @@ Weaknesses
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
        ``pv_seq_wr``.
-   * - The first ``make synth-e``, on the RTL of commit 13f8335, misses
-       2,500 ps by 1,212 ps, with a total negative slack of -283 ns over
-       4,665 endpoints. The worst 2,566 endpoints are reached through the
-       TCM's read ready, which PV-A does not have. The window head pointer
-       sets the load-store unit's store progress (``st_prog_slot``, 828 ps)
-       and the commit unit's release count (``rel_count``, 1,116 ps). The
-       TCM releases a store beat by that count and chooses between the beat
-       and the waiting read burst, and the choice decides ``mem.rd_ready``
-       (1,728 ps). The ready goes back through the load-store unit
-       (``xl.rsp_ready``) and the range checker (``xl.req_ready``,
-       2,110 ps) into the address generator, and reaches the index stage's
-       ``va_o`` at 3,691 ps, 1,212 ps late, after 1,203 ps in the index
-       stage's address step. The squash reaches the same endpoints through
-       the store progress 751 ps late. The range checker also passes its
-       response ready to its request ready through both stages (203 ps).
-       Both have been changed since. The read ready is now the empty bit of
-       a second check-stage entry (a skid) in ``pv_tcm``, as the AXI unit
-       takes its ready from registers, and ``xl.req_ready`` is the empty bit
-       of a skid entry in ``pv_range``. Read bursts still go back to back at
-       one beat per cycle. The squash's path through the store progress
-       ended at the same ready. The part behind the ready took 1,963 ps, so
-       the path is expected to meet with about 380 ps before wiring (an
-       estimate, not a run). A full ``make synth-e`` run has not been made
-       on the changed RTL yet.
+   * - The latest ``make synth-e``, on the RTL of commit d229673, misses
+       2,500 ps by 547 ps, with a total negative slack of -7.8 ns over 38
+       endpoints. The commit unit's response-queue head reaches the
+       load-store unit's index-stage address register through the commit
+       scan and address generation 547 ps late (25 endpoints). The commit
+       unit's queued memory id (``q_mid``) reaches its oldest uncommitted
+       slot 155 ps late (12 endpoints), through the load-store unit's
+       queued-access end. The load-store unit's store-data request reaches
+       its read-group queue count 19 ps late. The first run, on commit
+       13f8335, missed by 1,212 ps (-283 ns over 4,665 endpoints), mostly
+       through the TCM's read ready, which now comes from a skid entry of
+       the TCM's read check stage, as the range checker's request ready does
+       from a skid entry of its own. Whether PV-A has the first two paths is
+       not known, because its full run reports only the worst path of each
+       pair of units.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
-   * - In the same ``make synth-e`` run, the window head pointer reaches
-       the units through the sequencer's read grant too late, as in PV-A:
-       the load-store unit's read-group queue count -342 ps, the permute
-       unit -203 ps, the ALU and MUL -63 ps, the FPU -59 ps (1,244
-       endpoints, -82 ns in all). It also reaches the sequencer's
-       pending-read bits 66 ps late, and the squash reaches the undo log's
-       free count through the load-store unit and the sequencer's write
-       stage 124 ps late.
-     - ``make synth-e``.
-   * - In the same ``make synth-e`` run, the commit unit's queued memory id
-       (``q_mid``) reaches its oldest uncommitted slot 119 ps late, through
-       the load-store unit's queued-access end (``q_end``). The same
-       register reaches the slot's valid bit 66 ps late and the
-       committed-slot bits 36 ps late. Whether PV-A has this path is not
-       known, because its full run reports only the worst path of each pair
-       of units and the commit unit has changed since.
-     - ``make synth-e``.
    * - The window head pointer reaches the units' request stages through
        the sequencer's read grant too late. Timed alone on commit c07ddf6,
        the commit unit drives ``head_ptr`` 141 ps after the clock and the

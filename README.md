@@ -274,48 +274,43 @@ meet. Neither path has been timed whole, and both are listed in
 `make synth-e` runs PV-E (`pv_vpu_e`) through the same flow, SDC and report
 checks, from a config of its own (`syn/config_e.mk`) that shares every
 other setting with PV-A's (`syn/flow.mk`). Its 16 register-file arrays of
-64 words go to one `fakeregfile_64x64` macro each. The first run, on the RTL
-of commit 13f8335, took 1 h 15 min of wall time on a loaded shared machine,
-with at most 3.0 GB in one process. It gave these cell counts and
+64 words go to one `fakeregfile_64x64` macro each. The latest run, on the
+RTL of commit d229673, took 1 h 20 min of wall time on a loaded shared
+machine, with at most 3.1 GB in one process. It gave these cell counts and
 slow-corner slacks:
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 17,301 | 2,187 | -63 |
-| `u_commit` | 67,637 | 7,984 | -124 |
+| `u_alu` | 17,291 | 2,184 | met |
+| `u_commit` | 68,676 | 8,133 | -155 |
 | `u_errlog` | 4,990 | 676 | met |
-| `u_fpu` | 57,361 | 7,505 | -59 |
+| `u_fpu` | 57,690 | 7,545 | met |
 | `u_issue` | 8,637 | 1,096 | met |
-| `u_lsu` | 189,469 | 24,694 | -1,212 |
-| `u_mul` | 41,221 | 5,133 | -63 |
-| `u_perm` | 38,295 | 4,998 | -203 |
-| `u_range` | 2,055 | 269 | met |
-| `u_seq` | 115,840 | 13,797 | -66 |
-| `u_tcm` | 20,845 | 2,826 | met |
-| `u_vrf` | 30,669 | 7,610 | met |
-| total | 594,320 and 16 macros | | -1,212 |
+| `u_lsu` | 206,398 | 26,722 | -547 |
+| `u_mul` | 40,676 | 5,068 | met |
+| `u_perm` | 38,053 | 4,966 | met |
+| `u_range` | 2,362 | 319 | met |
+| `u_seq` | 118,073 | 13,768 | met |
+| `u_tcm` | 21,533 | 2,939 | met |
+| `u_vrf` | 30,226 | 7,562 | met |
+| total | 614,605 and 16 macros | | -547 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -1,212 ps, missed | `make synth-e` |
+| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -547 ps, missed | `make synth-e` |
 
-Every one of the 4,665 failing paths starts in the commit unit, and the
-total negative slack is -283 ns. The worst group (2,566 endpoints) is PV-E's
-own. The window head pointer sets the load-store unit's store progress, the
-commit unit's release count and the TCM's choice between a read and a write
-beat, and that choice decides the TCM's read ready. The ready then passes
-back through the load-store unit and the range checker into the address
-generator and the index stage's address register, which it reaches 1,212 ps
-late. The TCM now gives its read ready from a skid entry of its read check
-stage, and the range checker its request ready from a skid entry, so the
-ready comes from registers as in the AXI unit of PV-A. A full `make synth-e`
-run has not been made on that RTL yet. Most other paths are those of PV-A, through the sequencer's read
-grant (-342 ps in the load-store unit, -203 ps in the permute unit) and from
-the squash into the undo log's free count (-124 ps). The commit unit's
-queued memory id also reaches its oldest uncommitted slot through the
-load-store unit 119 ps late. These paths are listed in
-`doc/known_issues.rst`, and the groups of paths are in the architecture note
-(Synthesis).
+The first run, on commit 13f8335, missed by 1,212 ps with a total negative
+slack of -283 ns over 4,665 endpoints, most of them reached through the
+TCM's read ready. The TCM now gives its read ready from a skid entry of its
+read check stage and the range checker its request ready from a skid entry,
+and the load queue, the undo reservation and the sequencer's age order
+changed as in PV-A. Three groups of paths still fail, 38 endpoints and
+-7.8 ns in all. The commit unit's response-queue head reaches the
+load-store unit's index-stage address register through the commit scan and
+address generation (-547 ps, 25 endpoints). The commit unit's queued memory
+id reaches its oldest uncommitted slot (-155 ps, 12 endpoints), and the
+load-store unit's store-data request reaches the read-group queue count
+(-19 ps). These paths are listed in `doc/known_issues.rst`.
 
 ## Release history
 
