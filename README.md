@@ -226,6 +226,12 @@ the load write-back queue (-344 ps). The commit unit's window head pointer
 reaches the load-store unit's read-group queue count (-300 ps) and, through
 the sequencer's read grant, the permute unit, FPU, ALU and MUL and the
 pending-read bits (-150 ps to -88 ps). The total negative slack is -446 ns.
+The RTL has changed on all three paths since: the load queue and the load
+write-back queue keep their heads in registers, the undo reservation comes
+from the write arbiter's winning positions, and the commit unit sends the
+slot ages and age order from registers. No full run has been made on it
+yet, and the changes are listed with their `make synth-unit` figures in
+`doc/known_issues.rst`.
 The run before, on commit c07ddf6, missed by 1,104 ps, almost all of it on
 paths from the sequencer's dispatch-queue tail pointer through the commit
 point, which the registered commit point and squash removed. These paths
