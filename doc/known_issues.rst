@@ -882,8 +882,17 @@ Weaknesses
        6c60154 and -1,104 ps on commit c07ddf6 to no failing endpoint. The
        store progress loop through the load-store unit and the oldest
        uncommitted slot into the sequencer's write check meet in the same
-       run. The RTL after that run shortens each of these paths, and no
-       full run has been made on it yet. The load queue keeps its first
+       run. The RTL after that run shortens each of these paths. A full
+       run on commit a3e3302, which holds these changes and the stop of
+       queued accesses at a translation miss, no longer shows them but
+       misses by 757 ps (-56 ns over 1,223 endpoints). The commit unit's
+       response-queue head reaches the load-store unit's index-stage
+       address register 757 ps late (30 endpoints), the AXI read valid input
+       reaches the load buffer's read pointer 201 ps late and the load
+       write-back queue 44 ps late (888 endpoints), the queued memory id
+       reaches the oldest uncommitted slot 88 ps late, and the segment drain
+       reaches the MUL and ALU write-back queues 37 ps and 19 ps late. The
+       best full figure is still the -349 ps of commit ebd2023. The load queue keeps its first
        two entries and their dead bits in registers of their own, and the
        load write-back queue its head entry, which is the load write
        request. The sequencer forms the undo reservation from the winning

@@ -217,7 +217,7 @@ in each unit):
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -349 ps, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -349 ps on ebd2023, -757 ps on a3e3302, missed | `make synth` |
 
 The commit unit's squash register reaches the undo log's free count through
 the load-store unit's load write request and the sequencer's write grant
@@ -229,9 +229,17 @@ pending-read bits (-150 ps to -88 ps). The total negative slack is -446 ns.
 The RTL has changed on all three paths since: the load queue and the load
 write-back queue keep their heads in registers, the undo reservation comes
 from the write arbiter's winning positions, and the commit unit sends the
-slot ages and age order from registers. No full run has been made on it
-yet, and the changes are listed with their `make synth-unit` figures in
-`doc/known_issues.rst`.
+slot ages and age order from registers. A full run on commit a3e3302,
+which holds these changes and the stop of queued accesses at a translation
+miss, took 2 h 0 min on a loaded machine at most 7.2 GB. It missed by 757 ps
+with a total negative slack of -56 ns over 1,223 endpoints: the commit
+unit's response-queue head into the load-store unit's index-stage address
+register (-757 ps, 30 endpoints, the path that PV-E shows too), the AXI
+read valid input into the load buffer's read pointer (-201 ps) and the load
+write-back queue (-44 ps, 888 endpoints), the queued memory id into the
+oldest uncommitted slot (-88 ps), and the segment drain into the MUL and
+ALU write-back queues (-37 ps and -19 ps). The paths above are gone from
+it. These paths are listed in `doc/known_issues.rst`.
 The run before, on commit c07ddf6, missed by 1,104 ps, almost all of it on
 paths from the sequencer's dispatch-queue tail pointer through the commit
 point, which the registered commit point and squash removed. These paths
