@@ -1372,6 +1372,42 @@ three groups:
   the permute unit, the FPU, the ALU, the MUL and the pending-read bits
   (-150 ps to -88 ps).
 
+A later run, on commit a3e3302, holds the load queue and load write-back
+queue heads in registers, the undo reservation from the write arbiter's
+winning positions, the slot ages and age order from commit registers, and
+the stop of queued accesses at a translation miss. It took 2 h 0 min on a
+loaded machine at most 7.2 GB. The three groups above are gone, and the
+worst slack is -757 ps, with a total negative slack of -56 ns over 1,223
+endpoints and 1,513,579 cells:
+
+================  ==========  ============  ===============
+unit              cells       area (um2)    a3e3302 (ps)
+================  ==========  ============  ===============
+u_alu             63,318      7,471         -19
+u_axi             54,121      8,348         -201
+u_commit          79,570      9,617         -88
+u_errlog          5,229       697           met
+u_fpu             339,346     40,931        met
+u_issue           8,639       1,095         met
+u_lsu             331,174     42,337        -757
+u_mul             217,122     26,325        -37
+u_perm            191,000     23,428        met
+u_seq             128,559     14,404        met
+u_vrf             78,502      16,722        met
+u_xlate           16,999      2,472         met
+total             1,513,579                 -757
+================  ==========  ============  ===============
+
+- The commit unit's response-queue head reaches the load-store unit's
+  index-stage address register through the commit scan and address
+  generation (-757 ps, 30 endpoints). PV-E shows the same path.
+- The AXI read valid input, with its 1,000 ps input delay, reaches the load
+  buffer's read pointer (-201 ps) and the load write-back queue (-44 ps,
+  888 endpoints).
+- The commit unit's queued memory id reaches its oldest uncommitted slot
+  (-88 ps), and the load-store unit's segment drain reaches the MUL and ALU
+  write-back queues (-37 ps and -19 ps).
+
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
 uncommitted slot, the load-store unit's requests and the sequencer's
