@@ -194,7 +194,7 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with the same blocks kept whole and its
 ports taken as registered, and prints the same report.
 
-The latest full run was made on the RTL of commit ebd2023. It took 1 h 8
+The full run on the RTL of commit ebd2023, the best so far, took 1 h 8
 min of wall time at most 7 GB, on a shared machine with a light load. It
 gave these cell counts and slow-corner slacks (worst slack of paths ending
 in each unit):
