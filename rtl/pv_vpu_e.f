@@ -25,8 +25,6 @@ rtl/if/pv_xlate_if.sv
 rtl/if/pv_mem_if.sv
 rtl/if/pv_sdrain_if.sv
 rtl/common/pv_common_fifo.sv
-rtl/common/pv_common_skid.sv
-rtl/common/pv_common_age_arb.sv
 rtl/common/pv_common_secded_enc.sv
 rtl/common/pv_common_secded_dec.sv
 rtl/common/pv_common_ram_1r1w.sv
