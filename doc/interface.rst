@@ -25,7 +25,8 @@ PV-E       256    2 x 32 bit     32     FP32        range checks, 64-bit TCM
 vlenb reads 64 in PV-A and 32 in PV-E. Tags are five bits wide. The unit keeps
 up to 4 instructions in its issue queue and up to 20 awaiting their retirement
 responses (8 in a dispatch queue and 8 in flight), and it holds dispatch while
-20 are waiting.
+20 are waiting. Dead instructions accepted between a trap and its response
+count toward neither number.
 
 Clock and reset
 ---------------
@@ -144,6 +145,11 @@ from the commit of an FP instruction until its flags update has been
 transferred, so the core holds any access to fflags or fcsr while it is high.
 An FP instruction that raises no flag still sends a flags update with zero.
 
+An FP instruction here is every OPFVV and OPFVF instruction except
+vfmv.f.s, vfmv.s.f, vfslide1up.vf and vfslide1down.vf. Those four send no
+flags update and do not raise ``flags_pending_o``. Neither does an
+instruction that retires as interrupted without executing.
+
 Traps and dead instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -166,9 +172,10 @@ issued, and the stop may fall before it. A store or a segment load that
 still waits in the dispatch queue then stops at the start of the element or
 segment that such a request starts in. The store sends the bytes it issued
 past that point with their strobes low, and the load writes no field of that
-segment. A load or store that has already
-issued all its requests is not stopped and retires normally, and the stop
-passes to the next instruction. Younger instructions are dead as after a
+segment. A load or store that has already issued all its requests, or that
+reaches its end before it stops, is not stopped and retires as done, and the
+stop passes to the next instruction. An interrupted response therefore
+always names an element below vl. Younger instructions are dead as after a
 trap. If no instruction is uncommitted, the next instruction to leave the
 issue queue retires as interrupted at its own vstart without executing.
 Committed instructions keep running, so the interrupted response never waits
@@ -205,8 +212,10 @@ fence_ack_o      out  1      one cycle
 The ack comes when the named instruction and every older one have retired
 and completed, every read they issued has returned, and every write burst
 they issued has its B response. Younger instructions, which the core may have
-issued speculatively, are not waited for. Without a tag, the ack waits for
-every instruction held that is not in the issue queue. A fence that arrives
+issued speculatively, are not waited for. Without a tag, the set waited for
+is taken when the fence arrives: every instruction then held outside the
+issue queue. A core that has an older vector instruction not yet retired
+must therefore name the youngest one with the tag. A fence that arrives
 while a trap is being taken is acknowledged after the trap response and once
 memory is idle. The core uses the fence before a scalar access that may touch
 memory written by vector stores, and before it changes the translation
@@ -284,7 +293,8 @@ The unit is an AXI4 master with 256-bit data and 56-bit addresses.
 - At most 16 read bursts and 16 write bursts are outstanding.
 - ``m_axi_rready_o`` is high whenever the unit is out of reset, because a read
   is sent only with load-buffer space for all its beats. The unit may hold
-  ``m_axi_bready_o`` low. W beats of a burst never precede its AW.
+  ``m_axi_bready_o`` low. WVALID of a burst never rises before its AWVALID,
+  and the slave may take either of the two first.
 - A write beat carries only bytes of committed store elements. A store's
   bytes are written in element order, and repeated addresses are written in
   element order.
@@ -347,7 +357,10 @@ at that element.
   AXI read error.
 - A write response with ``tcm_rsp_err_i`` set is logged as for an AXI write
   response error, with the virtual address of the first element of its store
-  burst and the instruction's tag, and raises the error interrupt.
+  burst and the instruction's tag, and raises the error interrupt. Store
+  bursts are formed as on the AXI port with 8-byte beats, so a unit-stride
+  store has one burst for each 32-byte aligned block it touches, although
+  the bursts do not appear on the TCM port.
 
 Writes are answered only so that the error bit has a way back. A read whose
 bytes overlap a store burst still waiting for write responses is sent only
@@ -368,7 +381,10 @@ The unit implements RVV 1.0 with these choices:
   to raise an illegal-instruction exception for a nonzero vstart (vcpop.m,
   vfirst.m, viota.m, vcompress.vm, vmsbf.m, vmsif.m, vmsof.m and the
   reductions) do so.
-- After every instruction that does not trap, vstart is zero.
+- After every vector instruction other than a CSR access that does not trap,
+  vstart is zero. A CSR instruction that does not write vstart leaves it
+  unchanged.
+- vmv.s.x and vfmv.s.f write element 0 whenever vstart is below vl.
 - Unordered indexed accesses are performed in element order.
 - Misaligned elements are supported and never raise an address-misaligned
   exception. An element that straddles a beat is assembled from both beats.
@@ -386,7 +402,8 @@ The unit implements RVV 1.0 with these choices:
   segment access has written whole segments. A unit-stride segment access
   that is not masked stops only where one of its requests ends on a segment
   boundary, and it can run to its end before it stops, unless it still waits
-  in the dispatch queue (see Interrupt request).
+  in the dispatch queue (see Interrupt request). One that runs to its end
+  retires as done.
 - Every OPFVV and OPFVF encoding is illegal while the ``issue_frm_i`` it was
   issued with holds a reserved rounding mode (5 to 7), also where it does
   not round and where vl is zero.
@@ -486,17 +503,23 @@ instructions trap. A trap is precise: elements below vstart have been written
 to registers and memory, later elements are untouched, and younger
 instructions have no effect.
 
-==================================================  =====  =======================
-event                                               cause  tval
-==================================================  =====  =======================
-illegal encoding, vill, illegal vtype-dependent op  2      instruction word
-read access fault (MMU, R-channel error, range)      5      element's virtual addr
-write access fault (MMU, range)                      7      element's virtual addr
-load page fault                                     13     element's virtual addr
-store page fault                                    15     element's virtual addr
-poisoned value feeds an address or a scalar result  19     0
-poisoned v0 word governs an element of masked load  19     0
-==================================================  =====  =======================
+==================================================  =====  =================  ================
+event                                               cause  tval               vstart
+==================================================  =====  =================  ================
+illegal encoding, vill, illegal vtype-dependent op  2      instruction word   unchanged
+read access fault (MMU, R-channel error, range)     5      element's address  faulting element
+write access fault (MMU, range)                     7      element's address  faulting element
+load page fault                                     13     element's address  faulting element
+store page fault                                    15     element's address  faulting element
+poisoned index word of an element                   19     0                  that element
+poisoned value feeds a scalar result                19     0                  0
+poisoned v0 word governs an element of masked load  19     0                  governed element
+==================================================  =====  =================  ================
+
+Every encoding that RVV 1.0 reserves traps with cause 2: misaligned or
+overlapping register groups, unused function codes, reserved lumop and sumop
+values and element widths the build does not support. A cause 2 trap leaves
+vstart at the value it had before the instruction.
 
 For an element that straddles a page, tval is the element's own address
 whichever half faults, and the element is not written if either half faults.
@@ -575,10 +598,11 @@ address    name      acc  content
 0xC20      vl        ro
 0xC21      vtype     ro   vill in bit 63
 0xC22      vlenb     ro   VLEN / 8
-0x8C0      pverrinf  ro   error log head record (see below)
-0x8C1      pverradr  ro   head record: virtual address for memory events,
+0x8C0      pverrinf  rw   error log head record (see below), writes ignored
+0x8C1      pverradr  rw   head record: virtual address for memory events,
                            copy number for register-file events (read
-                           ports 0 to 2, write-merge copy 3, mask copy 4)
+                           ports 0 to 2, write-merge copy 3, mask copy 4),
+                           writes ignored
 0x8C2      pverrpop  wo   any write pops the head record, reads as zero
 0x8C3      pverrovf  rw   records lost to a full log, a write clears it
 0x8C4      pvscrub   rw   scrubber control

@@ -1038,10 +1038,6 @@ Weaknesses
        other access type, so that a squashed store's fault never reaches a
        live load. No directed test shows the original fault yet.
      - Memory-path review during integration.
-   * - Dispatch now holds while 12 instructions await their retirement
-       responses. No test fills the response queue that far on purpose; the
-       overflow was seen once in a random memory program before the fix.
-     - Bound checker in a top-level random program.
    * - A strided store with a stride smaller than its element, zero included,
        sends one single-beat burst per element, and loads still merge such
        elements into one beat.
