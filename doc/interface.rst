@@ -381,8 +381,8 @@ The unit implements RVV 1.0 with these choices:
   to raise an illegal-instruction exception for a nonzero vstart (vcpop.m,
   vfirst.m, viota.m, vcompress.vm, vmsbf.m, vmsif.m, vmsof.m and the
   reductions) do so.
-- After every vector instruction other than a CSR access that does not trap,
-  vstart is zero. A CSR instruction that does not write vstart leaves it
+- After every vector instruction other than a CSR access that retires as
+  done, vstart is zero. A CSR instruction that does not write vstart leaves it
   unchanged.
 - vmv.s.x and vfmv.s.f write element 0 whenever vstart is below vl.
 - Unordered indexed accesses are performed in element order.
