@@ -14,7 +14,6 @@ module pv_commit_fv
     input uop_t disp_uop_i,
     input logic enter_req_i,
     input uop_t enter_uop_i,
-    input logic queued_committed_i,
 
     // UNITS AND MEMORY PATH
     input logic [NUM_CPL-1:0] cpl_valid_i,
@@ -154,7 +153,10 @@ module pv_commit_fv
     end
   end
 
-  assign ictl.queued_committed = queued_committed_i;
+  // The fence is tied off, so the issue queue is shown empty
+  assign ictl.queue_tag = '0;
+  assign ictl.queue_head = '0;
+  assign ictl.queue_count = '0;
 
   // UNDO LOG, CSR AND MEMORY STATUS
   // No register write is logged, so the undo log stays empty in this proof.

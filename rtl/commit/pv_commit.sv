@@ -825,13 +825,19 @@ module pv_commit
       .rq_age_i       (entry_age),
       .rq_slotted_i   (rq_slotted),
       .rq_mid_i       (rq_mid),
+      .iq_tag_i       (ictl.queue_tag),
+      .iq_head_i      (ictl.queue_head),
+      .iq_count_i     (ictl.queue_count),
+      .disp_fire_i    (disp_fire),
+      .disp_slotted_i (!disp.uop.no_slot),
+      .disp_rq_index_i(rq_tail),
+      .disp_mid_i     (disp.alloc_mid),
       .mid_queued_i   (mid_queued),
       .enter_valid_i  (enter.valid),
       .enter_mid_i    (enter.mid),
       .enter_slot_i   (enter.uop.slot),
       .squash_mids_i  (ctl.squash_mids),
       .trap_busy_i    (state != ST_RUN),
-      .queued_i       (ictl.queued_committed),
       .wr_idle_i      (mctl.wr_idle)
   );
 

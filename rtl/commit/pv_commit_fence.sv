@@ -29,8 +29,17 @@ module pv_commit_fence
     input logic [RQ_DEPTH-1:0]            rq_slotted_i,
     input logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid_i,
 
+    // ISSUE QUEUE AND DISPATCH
+    input logic [IQ_DEPTH-1:0][TAG_W-1:0] iq_tag_i,
+    input logic [IQ_PTR_W-1:0]            iq_head_i,
+    input logic [IQ_CNT_W-1:0]            iq_count_i,
+    input logic                           disp_fire_i,
+    input logic                           disp_slotted_i,
+    input logic [    RQ_W-1:0]            disp_rq_index_i,
+    input logic [   MID_W-1:0]            disp_mid_i,
+
     // DISPATCH QUEUE
-    input logic [  MIDS-1:0] mid_queued_i,  // dispatched, no slot yet
+    input logic [  MIDS-1:0] mid_queued_i,   // dispatched, no slot yet
     input logic              enter_valid_i,
     input logic [ MID_W-1:0] enter_mid_i,
     input logic [SLOT_W-1:0] enter_slot_i,
@@ -38,7 +47,6 @@ module pv_commit_fence
 
     // TRAP FLOW AND MEMORY SIDE
     input logic trap_busy_i,
-    input logic queued_i,  // a committed instruction still waits in the issue queue
     input logic wr_idle_i
 );
 
@@ -49,20 +57,33 @@ module pv_commit_fence
   logic [   SLOTS-1:0] slot_wait;
   logic [RQ_DEPTH-1:0] rq_wait;
   logic [    MIDS-1:0] mid_wait;  // queued, waited for once it holds a slot
+  logic [IQ_CNT_W-1:0] iq_wait;  // oldest issue queue entries still to dispatch
 
   // LOCATE THE NAMED INSTRUCTION
   // A tag can sit in a slot whose response has gone and, reused, in a younger
-  // queue entry. The queue entry is the younger one and wins.
+  // entry of the response queue or the issue queue. The youngest place wins.
+  logic                found_iq;
   logic                found_rq;
   logic                found_slot;
+  logic [IQ_CNT_W-1:0] tag_iq_age;
   logic [    RQ_W-1:0] tag_rq_age;
   logic [  SLOT_W-1:0] tag_slot_age;
 
   always_comb begin
+    found_iq     = 1'b0;
     found_rq     = 1'b0;
     found_slot   = 1'b0;
+    tag_iq_age   = '0;
     tag_rq_age   = '0;
     tag_slot_age = '0;
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      logic [IQ_PTR_W-1:0] age;
+      age = IQ_PTR_W'(i) - iq_head_i;
+      if (fence_has_tag_i && IQ_CNT_W'(age) < iq_count_i && iq_tag_i[i] == fence_tag_i) begin
+        found_iq   = 1'b1;
+        tag_iq_age = IQ_CNT_W'(age);
+      end
+    end
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (fence_has_tag_i && rq_live_i[e] && rq_tag_i[e] == fence_tag_i) begin
         found_rq   = 1'b1;
@@ -78,20 +99,23 @@ module pv_commit_fence
   end
 
   // SNAPSHOT OF WHAT THE FENCE WAITS FOR
-  // Without a tag, or with a tag that is no longer in the window, everything
-  // in the window is older than the fence.
-  logic [SLOTS-1:0]    slot_older;
+  // Without a tag, with a tag still in the issue queue, or with a tag that is
+  // no longer held, everything dispatched is older than the fence.
+  logic [   SLOTS-1:0] slot_older;
   logic [RQ_DEPTH-1:0] rq_older;
-  logic [MIDS-1:0]     mid_older;
+  logic [    MIDS-1:0] mid_older;
 
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (found_rq) rq_older[e] = rq_live_i[e] && rq_age_i[e] <= tag_rq_age;
+      if (found_iq) rq_older[e] = rq_live_i[e];
+      else if (found_rq) rq_older[e] = rq_live_i[e] && rq_age_i[e] <= tag_rq_age;
       else if (found_slot) rq_older[e] = 1'b0;
       else rq_older[e] = rq_live_i[e];
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (found_rq) begin
+      if (found_iq) begin
+        slot_older[s] = slot_valid_i[s];
+      end else if (found_rq) begin
         slot_older[s] = slot_valid_i[s] &&
             (!slot_in_rq_i[s] || rq_age_i[slot_rq_index_i[s]] <= tag_rq_age);
       end else if (found_slot) begin
@@ -117,11 +141,29 @@ module pv_commit_fence
           rq_before = rq_age_i[e] <= tag_rq_age;
         end
       end
-      if (found_rq) mid_older[m] = mid_queued_i[m] && (!in_rq || rq_before);
+      if (found_iq) mid_older[m] = mid_queued_i[m];
+      else if (found_rq) mid_older[m] = mid_queued_i[m] && (!in_rq || rq_before);
       else if (found_slot) mid_older[m] = 1'b0;
       else mid_older[m] = mid_queued_i[m];
     end
   end
+
+  // ISSUE QUEUE
+  // The named instruction and the entries ahead of it are waited for as they
+  // dispatch, and from then on in the response queue and by memory id. A kill
+  // or a trap flush shortens the queue from the young end, which the count
+  // shows one cycle later, so the wait is clipped to it.
+  logic [IQ_CNT_W-1:0] iq_start;
+  logic [IQ_CNT_W-1:0] iq_left;
+  logic                disp_waited;
+  logic [RQ_DEPTH-1:0] disp_rq;
+  logic [    MIDS-1:0] disp_mid;
+
+  assign iq_start = found_iq ? tag_iq_age + 1'b1 : '0;
+  assign iq_left = !armed ? iq_start : (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
+  assign disp_waited = disp_fire_i && (iq_left != '0);
+  assign disp_rq = disp_waited ? RQ_DEPTH'(1) << disp_rq_index_i : '0;
+  assign disp_mid = (disp_waited && disp_slotted_i) ? MIDS'(1) << disp_mid_i : '0;
 
   // A waited id that enters the window hands its wait to its slot. A
   // squashed id never enters and is dropped.
@@ -133,11 +175,18 @@ module pv_commit_fence
 
   // WAIT MASKS
   // Bits only ever clear while armed, so a slot or queue entry that is freed
-  // and reused by a younger instruction is not waited for.
+  // and reused by a younger instruction is not waited for. An instruction can
+  // be dispatched and enter its slot in one cycle.
+  logic [MIDS-1:0] mid_snap;
+  logic [MIDS-1:0] mid_next;
+
+  assign mid_snap = armed ? mid_wait | disp_mid : mid_older | disp_mid;
+  assign mid_next = mid_snap & ~enter_mid & ~squash_mids_i;
+
   logic ready_to_ack;
 
   assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && (mid_wait == '0) &&
-      !trap_busy_i && !queued_i && wr_idle_i;
+      (iq_left == '0) && !trap_busy_i && wr_idle_i;
   assign fence_ack_o = ready_to_ack;
 
   always_ff @(posedge clk_i) begin
@@ -146,20 +195,22 @@ module pv_commit_fence
       slot_wait <= '0;
       rq_wait   <= '0;
       mid_wait  <= '0;
+      iq_wait   <= '0;
     end else if (!armed) begin
       if (fence_req_i) begin
-        armed     <= 1'b1;
-        slot_wait <= (slot_older & ~slot_settled_i) |
-            ((|(enter_mid & mid_older)) ? enter_slot : '0);
-        rq_wait   <= rq_older & ~rq_committed_i;
-        mid_wait  <= mid_older & ~enter_mid & ~squash_mids_i;
+        armed <= 1'b1;
+        slot_wait <= (slot_older & ~slot_settled_i) | ((|(enter_mid & mid_snap)) ? enter_slot : '0);
+        rq_wait <= (rq_older & ~rq_committed_i) | disp_rq;
+        mid_wait <= mid_next;
+        iq_wait <= iq_left - IQ_CNT_W'(disp_waited);
       end
     end else begin
       if (ready_to_ack) armed <= 1'b0;
       slot_wait <= (slot_wait & slot_valid_i & ~slot_settled_i) |
-          ((|(enter_mid & mid_wait)) ? enter_slot : '0);
-      rq_wait   <= rq_wait & rq_live_i & ~rq_committed_i;
-      mid_wait  <= mid_wait & ~enter_mid & ~squash_mids_i;
+          ((|(enter_mid & mid_snap)) ? enter_slot : '0);
+      rq_wait <= (rq_wait & rq_live_i & ~rq_committed_i) | disp_rq;
+      mid_wait <= mid_next;
+      iq_wait <= iq_left - IQ_CNT_W'(disp_waited);
     end
   end
 

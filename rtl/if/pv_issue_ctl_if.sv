@@ -2,17 +2,21 @@
 interface pv_issue_ctl_if;
   import pv_pkg::*;
 
-  logic                flush;  // drop every queued instruction
-  logic                hold;  // dispatch nothing this cycle
-  logic                irq_stop_next;  // dispatch the next instruction as stopped
-  logic                window_empty;  // no slot allocated and no response owed
-  logic                queued_committed;  // the queue holds a committed, undispatched instruction
+  logic                             flush;  // drop every queued instruction
+  logic                             hold;  // dispatch nothing this cycle
+  logic                             irq_stop_next;  // dispatch the next instruction as stopped
+  logic                             window_empty;  // no slot allocated and no response owed
+
+  // Issue queue occupancy for the fence, straight from the queue registers
+  logic   [IQ_DEPTH-1:0][TAG_W-1:0] queue_tag;  // by storage index
+  logic   [IQ_PTR_W-1:0]            queue_head;
+  logic   [IQ_CNT_W-1:0]            queue_count;
 
   // Architectural state loaded into the dispatch-time copies after a trap or stop
-  logic                restore;
-  vtype_t              arch_vtype;
-  logic   [  VL_W-1:0] arch_vl;
-  logic   [ELEM_W-1:0] arch_vstart;
+  logic                             restore;
+  vtype_t                           arch_vtype;
+  logic   [    VL_W-1:0]            arch_vl;
+  logic   [  ELEM_W-1:0]            arch_vstart;
 
   modport commit(
       output flush,
@@ -23,7 +27,9 @@ interface pv_issue_ctl_if;
       output arch_vtype,
       output arch_vl,
       output arch_vstart,
-      input queued_committed
+      input queue_tag,
+      input queue_head,
+      input queue_count
   );
   modport issue(
       input flush,
@@ -34,6 +40,8 @@ interface pv_issue_ctl_if;
       input arch_vtype,
       input arch_vl,
       input arch_vstart,
-      output queued_committed
+      output queue_tag,
+      output queue_head,
+      output queue_count
   );
 endinterface

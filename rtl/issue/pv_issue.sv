@@ -233,8 +233,14 @@ module pv_issue
   assign stop = ctl.irq_stop_next;
   assign head_legal = !check_q.illegal;
   assign head_state_change = stop || (head.pd.cls != CLS_VEC);
-  // The fence must not pass a committed instruction that has not dispatched yet
-  assign ctl.queued_committed = (committed_q != '0);
+
+  // QUEUE STATE FOR THE FENCE
+  always_comb begin
+    for (int i = 0; i < IQ_DEPTH; i++) ctl.queue_tag[i] = queue_q[i].tag;
+  end
+
+  assign ctl.queue_head = head_q;
+  assign ctl.queue_count = count_q;
 
   assign head_ready  = !rst_i && check_valid_q && (committed_q != '0) && !ctl.hold &&
       !ctl.flush && !ctl.restore && !ff_busy_q;

@@ -56,6 +56,8 @@ package pv_pkg;
   localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int IQ_DEPTH = 4;
+  localparam int IQ_PTR_W = $clog2(IQ_DEPTH);
+  localparam int IQ_CNT_W = $clog2(IQ_DEPTH + 1);
   localparam int UNDO_DEPTH = 8;
   localparam int NUM_FU = 6;
 

@@ -56,7 +56,9 @@ module pv_commit_flat
     output logic                                          hold_o,
     output logic                                          irq_stop_next_o,
     output logic                                          window_empty_o,
-    input  logic                                          queued_committed_i,
+    input  logic   [  IQ_DEPTH-1:0][ TAG_W-1:0]           queue_tag_i,
+    input  logic   [  IQ_PTR_W-1:0]                       queue_head_i,
+    input  logic   [  IQ_CNT_W-1:0]                       queue_count_i,
     output logic                                          restore_o,
     output vtype_t                                        arch_vtype_o,
     output logic   [      VL_W-1:0]                       arch_vl_o,
@@ -145,7 +147,9 @@ module pv_commit_flat
   assign hold_o = ictl.hold;
   assign irq_stop_next_o = ictl.irq_stop_next;
   assign window_empty_o = ictl.window_empty;
-  assign ictl.queued_committed = queued_committed_i;
+  assign ictl.queue_tag = queue_tag_i;
+  assign ictl.queue_head = queue_head_i;
+  assign ictl.queue_count = queue_count_i;
   assign restore_o = ictl.restore;
   assign arch_vtype_o = ictl.arch_vtype;
   assign arch_vl_o = ictl.arch_vl;
