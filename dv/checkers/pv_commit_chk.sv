@@ -54,8 +54,16 @@ module pv_commit_chk
     // QUEUE AND FENCE
     input logic [$clog2(RQ_DEPTH+1)-1:0]                       rq_count,
     input logic                                                fence_req_i,
+    input logic                                                fence_has_tag_i,
+    input logic [             TAG_W-1:0]                       fence_tag_i,
     input logic                                                fence_ack_o,
-    input logic [          RQ_DEPTH-1:0]                       commit_now,     // by age
+    input logic [          IQ_DEPTH-1:0][           TAG_W-1:0] iq_tag,
+    input logic [          IQ_PTR_W-1:0]                       iq_head,
+    input logic [          IQ_CNT_W-1:0]                       iq_count,
+    input logic [          RQ_DEPTH-1:0]                       rq_live,
+    input logic [          RQ_DEPTH-1:0]                       rq_committed,
+    input logic [          RQ_DEPTH-1:0][           TAG_W-1:0] rq_tag,
+    input logic [          RQ_DEPTH-1:0]                       commit_now,       // by age
     input logic [          RQ_DEPTH-1:0][$clog2(RQ_DEPTH)-1:0] order_index,
     input logic [          RQ_DEPTH-1:0]                       rq_slotted,
     input logic [          RQ_DEPTH-1:0]                       rq_store,
@@ -118,6 +126,44 @@ module pv_commit_chk
   a_fence_ack :
   assert property (@(posedge clk_i) disable iff (rst_i) fence_ack_o |-> fence_req_i)
   else $error("fence ack without request");
+
+  // FENCE ON AN UNCOMMITTED INSTRUCTION
+  // The named instruction is followed from the issue queue through the
+  // response queue until it commits. Tracking ends there, because the tag may
+  // be reused once the instruction has retired.
+  logic fence_open;
+  logic named_track;
+  logic named_held;
+
+  always_comb begin
+    named_held = 1'b0;
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      if (IQ_CNT_W'(IQ_PTR_W'(i) - iq_head) < iq_count && iq_tag[i] == fence_tag_i)
+        named_held = 1'b1;
+    end
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (rq_live[e] && !rq_committed[e] && rq_tag[e] == fence_tag_i) named_held = 1'b1;
+    end
+    named_held = named_held && fence_has_tag_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      fence_open  <= 1'b0;
+      named_track <= 1'b0;
+    end else if (!fence_open) begin
+      fence_open  <= fence_req_i && !fence_ack_o;
+      named_track <= named_held;
+    end else begin
+      if (fence_ack_o) fence_open <= 1'b0;
+      if (!named_held) named_track <= 1'b0;
+    end
+  end
+
+  a_fence_named_held :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      fence_ack_o |-> !(named_held && (!fence_open || named_track)))
+  else $error("fence ack before its named instruction committed");
 
   // RESPONSE QUEUE
   a_rq_room :
@@ -486,5 +532,13 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .restoring(state == ST_RESTORE),
     .rq_count(rq_count),
     .fence_req_i(fence_req_i),
-    .fence_ack_o(fence_ack_o)
+    .fence_has_tag_i(fence_has_tag_i),
+    .fence_tag_i(fence_tag_i),
+    .fence_ack_o(fence_ack_o),
+    .iq_tag(ictl.queue_tag),
+    .iq_head(ictl.queue_head),
+    .iq_count(ictl.queue_count),
+    .rq_live(entry_live),
+    .rq_committed(rq_committed),
+    .rq_tag(rq_tag)
 );
