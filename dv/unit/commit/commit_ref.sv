@@ -382,6 +382,8 @@ module commit_ref
 
   // FENCE CHECK
   function automatic void check_fence();
+    if (fence_limit >= next_seq)
+      fail($sformatf("fence acknowledged before seq %0d left the issue queue", fence_limit));
     // Committed means retired, or clean with every older instruction clean
     foreach (db[s]) begin
       if (s <= fence_limit && !db[s].dead) begin
@@ -625,6 +627,11 @@ module commit_ref
         if (fence_has_tag) begin
           fence_limit = -1;
           foreach (db[s]) if (db[s].tag == fence_tag) fence_limit = s;
+          // an issue queue entry is the youngest holder of its tag
+          for (int i = 0; i < int'(ictl.queue_count); i++) begin
+            if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_tag)
+              fence_limit = next_seq + i;
+          end
           if (fence_limit < 0) fail("fence names an unknown tag");
         end
         if (verbose)

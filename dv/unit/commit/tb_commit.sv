@@ -136,6 +136,7 @@ module tb_commit;
   int    p_csr;  // percent of instructions
   int    long_latency;  // upper latency bound of loads
   logic  allow_younger;  // dispatch continues while a fence waits
+  int    disp_hold_until;  // no dispatch before this cycle
   logic  stop_generating;
   int    test_errors;
 
@@ -322,7 +323,7 @@ module tb_commit;
       u.result     = '0;
     end
     if (!u.no_slot) u.slot = alloc_mid[SLOT_W-1:0];
-    blocked = ictl.hold || fof_block || (fence_req && !allow_younger) ||
+    blocked = ictl.hold || fof_block || (fence_req && !allow_younger) || cycle < disp_hold_until ||
               (cand.kind == K_CSR && !as_irq && csr_phase != 2);
     disp.uop = u;
     disp.valid = cand_valid && !blocked;
@@ -337,8 +338,11 @@ module tb_commit;
     enter.valid = (enter_head || enter_same) && slots_free && !ctl.squash_valid && !ctl.enter_hold;
     enter.uop = enter_head ? mid_uop[tail_out] : u;
     enter.mid = tail_out;
-    // A candidate held back by the fence is younger than it, so the core has not committed it
-    ictl.queued_committed = cand_valid && !(fence_req && !allow_younger);
+    // The offered instruction is the whole issue queue
+    ictl.queue_tag = '0;
+    ictl.queue_tag[0] = cand_tag;
+    ictl.queue_head = '0;
+    ictl.queue_count = IQ_CNT_W'(cand_valid);
   end
 
   // CANDIDATES
@@ -1814,6 +1818,59 @@ module tb_commit;
     wait_idle(3000);
   endtask
 
+  // A fence naming a store that is still in the issue queue when the fence
+  // arrives, or that left it a few cycles earlier. Shift is the dispatch
+  // cycle of the store relative to the fence request.
+  task automatic test_fence_issue_queue();
+    allow_younger = 1'b1;
+    for (int shift = -4; shift <= 8; shift++) begin
+      item_t vset;
+      item_t store;
+      int    vset_tag;
+      int    tag;
+      int    start;
+      vset       = default_item(K_VSET);
+      vset.vl    = 8;
+      store      = default_item(K_STORE);
+      store.vl   = 8;
+      store.rate = 2;
+      issue_one(vset, vset_tag);
+      disp_hold_until = cycle + 10000;
+      push(store);
+      while (!cand_valid || script.size() != 0) @(posedge clk);
+      tag = int'(cand_tag);
+      if (shift < 0) begin
+        disp_hold_until = 0;
+        wait_cycles(-shift);
+      end
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(tag);
+      fence_req     <= 1'b1;
+      @(posedge clk);
+      if (shift >= 0) begin
+        wait_cycles(shift);
+        disp_hold_until = 0;
+      end
+      start = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("shift %0d: fence not acknowledged", shift));
+      if (cpl_cycle_of_tag[tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[tag])
+        tb_fail(
+            $sformatf(
+            "shift %0d: fence ack in cycle %0d before the store completed", shift, fence_ack_cycle
+            ));
+      if (retire_cycle[tag] == 0 || fence_ack_cycle < retire_cycle[tag])
+        tb_fail($sformatf(
+                "shift %0d: fence ack in cycle %0d before the store retired", shift, fence_ack_cycle
+                ));
+      wait_idle(3000);
+      cpl_cycle_of_tag[tag] = 0;
+      retire_cycle[tag]     = 0;
+    end
+    if (u_ref.fence_count != 13)
+      tb_fail($sformatf("expected 13 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -1871,6 +1928,7 @@ module tb_commit;
     random_gen      = 1'b0;
     stop_generating = 1'b0;
     allow_younger   = 1'b0;
+    disp_hold_until = 0;
     p_dispatch      = 60;
     p_ready         = 100;
     p_irq           = 0;
@@ -1938,6 +1996,7 @@ module tb_commit;
       "queue_irq":                               test_queue_irq();
       "queue_two_trims":                         test_queue_two_trims();
       "queue_fence":                             test_queue_fence();
+      "fence_issue_queue":                       test_fence_issue_queue();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});
     endcase
