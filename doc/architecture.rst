@@ -115,6 +115,9 @@ pv_err_if                               each error source to the error log
   oldest uncommitted instruction, and releases every element of a slot that
   has committed in full. Store-buffer entries latch their release because a
   slot can be reused after it completes.
+- Issue queue state. The issue unit shows commit the tag of every queue
+  entry, the head pointer and the count, all straight from its registers,
+  for the fence.
 - Shootdown drain. Translation pulses ``req`` when it stops using old
   entries. The load-store unit and then the AXI interface answer once every
   access they held at the pulse has finished or been squashed.
@@ -522,6 +525,12 @@ side run ahead of the window instead of growing it.
   also waits for every older queued instruction by its memory id. The wait
   passes to the instruction's slot when it enters the window, and a squash
   that removes the id drops it.
+- A fence that names an instruction still in the issue queue counts the
+  queue entries up to it when it arrives, and waits for everything already
+  dispatched. Each counted entry joins the waits by its response-queue entry
+  and memory id as it dispatches. A kill or a trap flush shortens the issue
+  queue from the young end, and the count is clipped to the queue count,
+  which shows the change one cycle later.
 
 Multiply and divide
 -------------------

@@ -204,15 +204,21 @@ fence_ack_o      out  1      one cycle
 
 The ack comes when the named instruction and every older one have retired
 and completed, every read they issued has returned, and every write burst
-they issued has its B response. Younger instructions, which the core may have
-issued speculatively, are not waited for. Without a tag, the ack waits for
+they issued has its B response. These instructions are waited for wherever
+they are when the request arrives, in the issue queue too, whether the core
+has committed them yet or not. Younger instructions, which the core may have
+issued speculatively, are not waited for. The tag is looked up once, when the
+request arrives, so the core must not name a tag that it has already given to
+an instruction younger than the fence. Without a tag, the ack waits for
 every instruction held that is not in the issue queue. A fence that arrives
 while a trap is being taken is acknowledged after the trap response and once
 memory is idle. The core uses the fence before a scalar access that may touch
 memory written by vector stores, and before it changes the translation
 context. A fence that names a tag made dead by a trap is acknowledged once the
-instructions older than the trap are done. Neither the fence nor the
-shootdown ack waits for read data of squashed loads.
+instructions older than the trap are done. A fence whose named instruction is
+killed while it waits is acknowledged once the instructions older than the
+killed one are done. Neither the fence nor the shootdown ack waits for read
+data of squashed loads.
 
 Error interrupt
 ~~~~~~~~~~~~~~~
