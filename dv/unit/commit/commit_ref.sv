@@ -643,6 +643,9 @@ module commit_ref
               fence_limit
           );
       end
+      // a kill removes issue queue entries from the young end
+      if (fence_open && fence_limit >= next_seq && fence_limit >= next_seq + int'(ictl.queue_count))
+        fence_limit = next_seq + int'(ictl.queue_count) - 1;
       if (fence_ack) begin
         if (verbose) $display("[%0t] fence ack", $time);
         fence_count++;

@@ -1871,6 +1871,51 @@ module tb_commit;
       tb_fail($sformatf("expected 13 fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // A fence naming a store in the issue queue that the core kills before it
+  // dispatches. The ack waits only for the older store.
+  task automatic test_fence_kill();
+    allow_younger = 1'b1;
+    for (int delay = 0; delay <= 3; delay++) begin
+      item_t older;
+      item_t store;
+      int    older_tag;
+      int    tag;
+      int    start;
+      older      = default_item(K_STORE);
+      older.vl   = 32;
+      older.rate = 3;
+      store      = default_item(K_STORE);
+      store.vl   = 8;
+      issue_one(older, older_tag);
+      disp_hold_until = cycle + 10000;
+      push(store);
+      while (!cand_valid || script.size() != 0) @(posedge clk);
+      tag = int'(cand_tag);
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(tag);
+      fence_req     <= 1'b1;
+      @(posedge clk);
+      wait_cycles(delay);
+      // away from the clock edge, so that commit and the reference see the same queue
+      @(negedge clk);
+      cand_valid      = 1'b0;
+      tag_busy[tag]   = 1'b0;
+      disp_hold_until = 0;
+      start           = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("delay %0d: fence not acknowledged after the kill", delay));
+      if (cpl_cycle_of_tag[older_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[older_tag])
+        tb_fail($sformatf(
+                "delay %0d: fence ack in cycle %0d before the older store completed",
+                delay,
+                fence_ack_cycle
+                ));
+      wait_idle(3000);
+      cpl_cycle_of_tag[older_tag] = 0;
+    end
+    if (u_ref.fence_count != 4) tb_fail($sformatf("expected 4 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -1997,6 +2042,7 @@ module tb_commit;
       "queue_two_trims":                         test_queue_two_trims();
       "queue_fence":                             test_queue_fence();
       "fence_issue_queue":                       test_fence_issue_queue();
+      "fence_kill":                              test_fence_kill();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});
     endcase
