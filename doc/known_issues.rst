@@ -1199,6 +1199,13 @@ Weaknesses
        accesses touch a prefix of the addresses it planned, and a fault it
        placed at a later element may not be reached.
      - Fault campaign design.
+   * - The fence treats a named instruction that has committed and completed
+       as retired. While the core holds retirement responses back
+       (``rsp_ready_i`` low), the ack can therefore come before the named
+       instruction's retirement response, as soon as its writes have their
+       responses. The commit reference model accepts this, and no test
+       holds a response back on purpose while a fence waits on it.
+     - Review of the fence in the issue queue.
 
 Reference model and Spike
 -------------------------
