@@ -415,7 +415,6 @@ module pv_perm_fred
           if (head_valid && !head_dead && (issue || pop || fresh || (ordered_q && !element_present))) begin
             begun_q <= 1'b1;
             if (widen_q && !ordered_q && issue) second_q <= !second_q;
-            if (pop) second_q <= 1'b0;
             if (!ordered_q && issue) entry_q <= issue_tag + 1'b1;
             if (ordered_q && (issue || !element_present)) index_q <= index_q + 1'b1;
             poison_q <= poison_q || head.poison;
@@ -427,9 +426,12 @@ module pv_perm_fred
             poison_q <= head.poison;
             slot_q   <= head.slot;
           end
+          // Group state is cleared on every pop, because a group of a
+          // squashed reduction can be dropped after its first half issued.
           if (pop) begin
-            begun_q <= 1'b0;
-            index_q <= '0;
+            begun_q  <= 1'b0;
+            second_q <= 1'b0;
+            index_q  <= '0;
             if (head.final_step) begin
               if (head_dead) begin
                 slot_q  <= head.slot;

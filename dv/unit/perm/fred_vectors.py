@@ -140,8 +140,8 @@ def special(fmt, rng):
     return None
 
 
-def element(fmt, rng, base_exp):
-    value = special(fmt, rng) if rng.randrange(6) == 0 else None
+def element(fmt, rng, base_exp, plain=False):
+    value = special(fmt, rng) if not plain and rng.randrange(6) == 0 else None
     if value is not None:
         return value
     exp_max = (1 << fmt.exp_bits) - 2
@@ -149,7 +149,7 @@ def element(fmt, rng, base_exp):
     return rng.getrandbits(1) * fmt.sign | exponent << fmt.man_bits | rng.getrandbits(fmt.man_bits)
 
 
-def make_case(rng, build, measure=None):
+def make_case(rng, build, measure=None, plain=False):
     if measure:
         op, sew, lmul = measure
     else:
@@ -171,10 +171,10 @@ def make_case(rng, build, measure=None):
     base_exp = rng.randint(1, (1 << narrow.exp_bits) - 2)
     if rng.randrange(4) == 0:
         base_exp = rng.choice([1, 3, (1 << narrow.exp_bits) - 3])
-    elems = [element(narrow, rng, base_exp) for _ in range(vlmax)]
+    elems = [element(narrow, rng, base_exp, plain) for _ in range(vlmax)]
     density = rng.choice([0.0, 0.5, 0.9, 1.0])
     mask = [1 if rng.random() < density else 0 for _ in range(vlmax)]
-    init = element(wide, rng, base_exp if wide is narrow else base_exp + 896)
+    init = element(wide, rng, base_exp if wide is narrow else base_exp + 896, plain)
 
     flags = [0]
     leaves = [elems[i] if i < vl and (vm or mask[i]) else None for i in range(vlmax)]
@@ -202,12 +202,21 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=200)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--squash-pair", action="store_true")
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    lines = [make_case(rng, args.build) for _ in range(args.count)]
-    lines.append(make_case(rng, args.build, (USUM, 32, 3)))
-    lines.append(make_case(rng, args.build, (OSUM, 32, 3)))
-    if args.build == "a":
+    if args.squash_pair:
+        # The testbench squashes the first sum in mid-group and checks the second,
+        # which has no NaN or infinity to hide a wrong order.
+        lines = [
+            make_case(rng, "a", (WUSUM, 32, 3)),
+            make_case(rng, "a", (WUSUM, 32, 1), plain=True),
+        ]
+    else:
+        lines = [make_case(rng, args.build) for _ in range(args.count)]
+        lines.append(make_case(rng, args.build, (USUM, 32, 3)))
+        lines.append(make_case(rng, args.build, (OSUM, 32, 3)))
+    if args.build == "a" and not args.squash_pair:
         lines.append(make_case(rng, args.build, (USUM, 64, 3)))
         lines.append(make_case(rng, args.build, (OSUM, 64, 3)))
         lines.append(make_case(rng, args.build, (WUSUM, 32, 3)))

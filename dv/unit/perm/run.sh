@@ -47,7 +47,13 @@ for build in a e; do
     cases="$OUT/fred_${build}_$seed.txt"
     python3 "$ROOT/dv/unit/perm/fred_vectors.py" --build "$build" --seed "$seed" \
       --count "$FRED_COUNT" --out "$cases" || { echo "PV-$build seed $seed: FAIL (no FP cases)"; exit 1; }
-    "$mdir/sim" +seed="$seed" +count="$COUNT" +fred="$cases" +verilator+seed+"$seed" \
+    squash=()
+    if [ "$build" = a ]; then
+      python3 "$ROOT/dv/unit/perm/fred_vectors.py" --build a --seed "$seed" --squash-pair \
+        --out "$OUT/fred_squash_$seed.txt" || { echo "PV-a seed $seed: FAIL (no squash pair)"; exit 1; }
+      squash=(+fred_squash="$OUT/fred_squash_$seed.txt")
+    fi
+    "$mdir/sim" +seed="$seed" +count="$COUNT" +fred="$cases" "${squash[@]}" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 > "$log" 2>&1 || true
     if grep -q "^PASS" "$log"; then
       echo "PV-$build seed $seed: $(grep -E '^(PASS|total)' "$log" | tr '\n' ' ')"

@@ -742,7 +742,9 @@ module tb_pv_perm;
   localparam int FRED_STEP = 4;  // ordered sums, per element
   localparam int FRED_STEP_SLACK = 12;
 
-  task automatic run_fred(input string path);
+  // With squash_first set, the first case is squashed just after the first
+  // half of its second source group has entered the adders.
+  task automatic run_fred(input string path, input bit squash_first = 0);
     int fd;
     int cases;
     fd = $fopen(path, "r");
@@ -752,7 +754,9 @@ module tb_pv_perm;
     end
     if ($fscanf(fd, "%d", cases) != 1) fail("no case count in the FP reduction cases");
     for (int n = 0; n < cases && errors <= 20; n++) begin
-      int op_code, sew, lmul, vl, vm, rm, vlmax, width, s, cycles, hit_at;
+      int op_code, sew, lmul, vl, vm, rm, vlmax, width, s, cycles, hit_at, halves;
+      bit   half_q;
+      bit   mid_group;
       hit_e hit;
       logic [63:0] init, expect_value, flags, value, got;
       bit [31:0] fields_ok;
@@ -822,6 +826,10 @@ module tb_pv_perm;
         if (pick == 1) hit = HIT_RESET;
       end
       hit_at = $urandom_range(90, 1);
+      mid_group = squash_first && n == 0;
+      if (mid_group) hit = HIT_SQUASH;
+      halves = 0;
+      half_q = 0;
 
       // Just out of reset, ready is read after the reset has propagated.
       if (after_reset) #1;
@@ -843,6 +851,11 @@ module tb_pv_perm;
         end
         @(negedge clk);
         cycles++;
+        if (mid_group) begin
+          if (u_dut.u_fred.second_q && u_dut.u_fred.state_q == 0 && !half_q) halves++;
+          half_q = u_dut.u_fred.second_q;
+          hit_at = (halves == 2 && u_dut.u_fred.second_q) ? cycles : cycles + 1;
+        end
         if (cycles == hit_at && cpl_seen[s] == 0 && hit == HIT_SQUASH) begin
           ctl.squash_valid = 1'b1;
           ctl.squash_slot = SLOT_W'(s);
@@ -865,6 +878,7 @@ module tb_pv_perm;
         end
       end
       fred_slot = -1;
+      if (mid_group && hit != HIT_SQUASH) fail("the widening sum ended before its squash");
 
       // The squashed or reset reduction may have written vd or not, and
       // the next case follows at once.
@@ -1024,6 +1038,13 @@ module tb_pv_perm;
       run_fred(fred_path);
     end else begin
       fail("no FP reduction cases given");
+    end
+
+    // Widening sums exist only at ELEN 64
+    if ($value$plusargs("fred_squash=%s", fred_path)) begin
+      run_fred(fred_path, 1);
+    end else if (ELEN == 64) begin
+      fail("no squashed widening sum given");
     end
 
     $display("total %0d instructions, %0d FP reductions, %0d squashed, %0d resets, %0d errors",
