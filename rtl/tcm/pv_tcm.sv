@@ -76,6 +76,8 @@ module pv_tcm
   logic  [    PA_W-1:0]             rs_addr;
   logic  [         2:0]             rs_beats;
   logic  [   MID_W-1:0]             rs_mid;
+  logic  [    RE_W-1:0]             rs_elem;
+  logic                             rs_known;
   logic                             rs_dead;
   logic  [  BURSTS-1:0]             rs_wait;
   logic  [   BURST_W:0]             rs_older;
@@ -266,6 +268,8 @@ module pv_tcm
       rp_addr  <= rs_addr;
       rp_beats <= rs_beats;
       rp_mid   <= rs_mid;
+      rp_elem  <= rs_elem;
+      rp_known <= rs_known;
       rp_dead  <= rs_dead || mid_dead[rs_mid];
       rp_older <= rs_older - (BURST_W + 1)'(w_done && rs_older != '0);
     end else begin
@@ -279,6 +283,8 @@ module pv_tcm
       rs_addr  <= mem.rd_addr;
       rs_beats <= mem.rd_beats;
       rs_mid   <= mem.rd_mid;
+      rs_elem  <= mem.rd_elem;
+      rs_known <= mem.rd_elem_known;
       rs_dead  <= mid_dead[mem.rd_mid];
       rs_older <= rd_older;
     end else begin

@@ -60,6 +60,7 @@ module tb_pv_tcm;
   // ================================================================
 
   typedef logic [MEM_DW-1:0] beat_t;
+  typedef logic [AXI_MAX_BEATS-1:0][ELEM_W-1:0] elems_t;  // element of each beat of a read
 
   // Memory in program order, and the memory behind the TCM port
   beat_t ref_mem[MEM_BEATS];
@@ -97,13 +98,15 @@ module tb_pv_tcm;
   } store_t;
 
   typedef struct {
-    int    slot;
-    beat_t data;
-    bit    last;
-    bit    err;
-    bit    served;  // the TCM has performed it
-    bit    dead;  // its load was squashed
-    bit    delivered;
+    int                slot;
+    beat_t             data;
+    bit                last;
+    logic [ELEM_W-1:0] elem;       // element a read error of this beat names
+    bit                known;
+    bit                err;
+    bit                served;     // the TCM has performed it
+    bit                dead;       // its load was squashed
+    bit                delivered;
   } rbeat_t;
 
   typedef struct {
@@ -134,18 +137,23 @@ module tb_pv_tcm;
 
   // TCM model
   typedef struct {
-    int    ready_at;
-    bit    write;
-    beat_t data;
-    bit    err;
+    int                ready_at;
+    bit                write;
+    beat_t             data;
+    bit                err;
+    int                slot;
+    logic [ELEM_W-1:0] elem;
+    bit                known;
   } tcm_rsp_t;
-  tcm_rsp_t        tcm_pending                                              [$];
+  tcm_rsp_t        tcm_pending                                                  [$];
 
   // Offers
   bit              rd_offer;
   logic     [31:0] rd_offer_addr;
   int              rd_offer_beats;
   int              rd_offer_slot;
+  elems_t          rd_offer_elem;
+  bit              rd_offer_known;
   bit              rd_offer_squash;
   bit              sa_offer;
   store_t          sa_offer_store;
@@ -160,6 +168,10 @@ module tb_pv_tcm;
   int              squashed = 0;
   int              ready_pct = 70;
   int              err_pct = 3;
+  int              err_at = -1;  // beat index that always answers with an error
+  tcm_rsp_t        err_rsp_q;  // read error answered in the previous cycle
+  bit              err_rsp_valid_q;
+  int              err_reports = 0;
   bit              traffic_on = 1'b0;
   bit              stream = 1'b0;  // back-to-back reads of stream_len beats
   int              stream_len = AXI_MAX_BEATS;
@@ -201,6 +213,8 @@ module tb_pv_tcm;
         rd_offer_beats  = stream ? stream_len : $urandom_range(1, AXI_MAX_BEATS);
         rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, read_span - rd_offer_beats));
         rd_offer_slot   = s;
+        rd_offer_elem   = {$urandom, $urandom};
+        rd_offer_known  = 1'($urandom);
         rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
         slots[s].kind   = SLOT_READ;
         slots[s].squash = 1'b0;
@@ -285,8 +299,8 @@ module tb_pv_tcm;
     mem.rd_addr  = PA_W'(rd_offer_addr);
     mem.rd_beats = 3'(rd_offer_beats);
     mem.rd_mid   = MID_W'(rd_offer_slot);
-    mem.rd_elem  = '0;
-    mem.rd_elem_known = 1'b0;
+    mem.rd_elem  = rd_offer_elem;
+    mem.rd_elem_known = rd_offer_known;
     mem.sa_valid = sa_offer;
     mem.sa_addr  = PA_W'(sa_offer_store.addr);
     mem.sa_beats = 3'(sa_offer_store.beats);
@@ -322,6 +336,29 @@ module tb_pv_tcm;
     end
     if (tcm_req_valid && tcm_req_ready) tcm_serve();
     if (stream && tcm_req_valid && tcm_req_ready && !tcm_req_we) stream_beats++;
+
+    // READ ERROR REPORT
+    // The first error of an id is reported in the cycle after its response,
+    // and it must name that beat's own element.
+    if (mctl.rd_err_valid) begin
+      if (!err_rsp_valid_q) begin
+        fail("read error reported without a read error response");
+      end else if (int'(mctl.rd_err_mid) != err_rsp_q.slot || mctl.rd_err_elem !== err_rsp_q.elem
+                   || mctl.rd_err_known !== err_rsp_q.known) begin
+        fail($sformatf(
+             "read error reported for id %0d element %0d known %0d, want id %0d element %0d known %0d",
+             mctl.rd_err_mid,
+             mctl.rd_err_elem,
+             mctl.rd_err_known,
+             err_rsp_q.slot,
+             err_rsp_q.elem,
+             err_rsp_q.known
+             ));
+      end
+      err_reports++;
+    end
+    err_rsp_valid_q = rsp_now && !tcm_pending[0].write && tcm_pending[0].err;
+    if (rsp_now) err_rsp_q = tcm_pending[0];
     if (rsp_now) void'(tcm_pending.pop_front());
 
     // READ DATA
@@ -391,6 +428,8 @@ module tb_pv_tcm;
         rb.slot = rd_offer_slot;
         rb.data = ref_mem[beat_index(rd_offer_addr)+b];
         rb.last = b == rd_offer_beats - 1;
+        rb.elem = rd_offer_elem[b];
+        rb.known = rd_offer_known;
         rb.err = 1'b0;
         rb.served = 1'b0;
         rb.dead = 1'b0;
@@ -486,8 +525,11 @@ module tb_pv_tcm;
     rsp.ready_at = cycle + $urandom_range(1, max_latency);
     if (rsp.ready_at <= last_ready) rsp.ready_at = last_ready + 1;
     rsp.write = tcm_req_we;
-    rsp.err   = $urandom_range(0, 99) < err_pct;
+    rsp.err   = $urandom_range(0, 99) < err_pct || (!tcm_req_we && index == err_at);
     rsp.data  = tcm_mem[index];
+    rsp.slot  = -1;
+    rsp.elem  = '0;
+    rsp.known = 1'b0;
     if (tcm_req_we) begin
       store_t st;
       if (stores_live.size() == 0) begin
@@ -534,6 +576,9 @@ module tb_pv_tcm;
         end
         rd_beats[rd_serve_idx].err = rsp.err;
         rd_beats[rd_serve_idx].served = 1'b1;
+        rsp.slot = rd_beats[rd_serve_idx].slot;
+        rsp.elem = rd_beats[rd_serve_idx].elem;
+        rsp.known = rd_beats[rd_serve_idx].known;
         if (rsp.err && !rd_beats[rd_serve_idx].dead) read_errs++;
         rd_serve_idx++;
       end
@@ -556,6 +601,7 @@ module tb_pv_tcm;
     burst_err = 1'b0;
     rd_offer = 1'b0;
     sa_offer = 1'b0;
+    err_rsp_valid_q = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slots[s] = '{
           kind: SLOT_FREE,
@@ -781,6 +827,67 @@ module tb_pv_tcm;
     drain("store during a read stream");
   endtask
 
+  // READ ERROR BEHIND A HELD BURST
+  task automatic offer_read(input int beats, input int addr_beat, input elems_t elem,
+                            input bit known, output int slot);
+    slot               = free_slot();
+    rd_offer           = 1'b1;
+    rd_offer_beats     = beats;
+    rd_offer_addr      = MEM_BASE + 32'(8 * addr_beat);
+    rd_offer_slot      = slot;
+    rd_offer_elem      = elem;
+    rd_offer_known     = known;
+    rd_offer_squash    = 1'b0;
+    slots[slot].kind   = SLOT_READ;
+    slots[slot].squash = 1'b0;
+    slots[slot].due    = -1;
+    while (rd_offer) step();
+  endtask
+
+  // With the request port stalled, one load fills the send stage, a second
+  // holds the check entry and a third waits in the skid entry. Beat err_beat
+  // of the third load answers with an error, which must name that load's
+  // element and not the one of the burst ahead.
+  task automatic read_error_in_skid(input int beats, input int err_beat, input bit known);
+    int ahead;
+    int held;
+    int skid;
+    int reports_before;
+    elems_t elem;
+
+    // A reset clears the per-id error flags left by the random traffic
+    do_reset(1);
+    traffic_on = 1'b0;
+    ready_pct = 0;
+    err_pct = 0;
+    max_latency = 2;
+
+    for (int b = 0; b < AXI_MAX_BEATS; b++) elem[b] = ELEM_W'(b);
+    offer_read(AXI_MAX_BEATS, 0, elem, 1'b1, ahead);
+    elem = '0;
+    elem[0] = ELEM_W'(8);
+    offer_read(1, 16, elem, 1'b1, held);
+    for (int b = 0; b < AXI_MAX_BEATS; b++) elem[b] = ELEM_W'(20 + 4 * b);
+    err_at = 32 + err_beat;
+    offer_read(beats, 32, elem, known, skid);
+    step();
+    if (!u_dut.rs_valid || int'(u_dut.rs_mid) != skid)
+      fail("the erroring load is not in the skid entry");
+
+    reports_before = err_reports;
+    ready_pct = 100;
+    drain($sformatf("read error in beat %0d of a load in the skid entry", err_beat));
+    if (err_reports != reports_before + 1)
+      fail($sformatf(
+           "%0d read error reports for the load in the skid entry, want 1",
+           err_reports - reports_before
+           ));
+    err_at = -1;
+    err_pct = 3;
+    ready_pct = 70;
+    max_latency = MAX_LATENCY;
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   bit trace;
@@ -861,6 +968,10 @@ module tb_pv_tcm;
     run(1500);
     drain("traffic with errors");
     err_pct   = 3;
+
+    read_error_in_skid(1, 0, 1'b1);
+    read_error_in_skid(2, 1, 1'b1);
+    read_error_in_skid(1, 0, 1'b0);
 
     // Reset alone, then in mid-traffic, then an access right after it
     ready_pct = 70;
