@@ -54,8 +54,9 @@ Targets
        testbench's AXI slave takes it one cycle later.
    * - Trap report within 40 cycles when earlier elements still wait for
        read data (page-crossing case).
-     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 20
-       cycles of the later of the faulting response and the last read beat.
+     - Met. ``trap_latency_page`` in ``make test-directed`` reports within 19
+       cycles of the later of the faulting response and the last read beat
+       of the load's earlier elements.
    * - PV-E trap report within 40 cycles of the TCM read response that
        carries the error.
      - Met. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
@@ -70,13 +71,15 @@ Targets
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
        9 cycles. The segment stores of ``cq_seg_store_page`` and the
-       fault-only-first load of ``cq_fof_queue_trim``, which trap in the
-       dispatch queue, report within 17 cycles in the same target, and
-       those of ``cq_seg_store_straddle`` within 12 cycles on its line with
+       fault-only-first load of ``cq_fof_queue_trim`` trap in the dispatch
+       queue while older loads still wait for their beats, and miss (see
+       Failing tests). The segment stores of ``cq_seg_store_trap`` report
+       within 21 cycles, and those of ``cq_seg_store_straddle`` within 12
+       cycles on its line with
        AXI backpressure and random translation latency. The
        fault-only-first load of ``cq_fof_queue`` that traps in the queue on
        an R-channel error at element 0 reports 9 cycles after the error beat
-       there, and on a TCM read error at element 0 16 cycles after the error
+       there (its other traps within 13 cycles), and on a TCM read error at element 0 16 cycles after the error
        response in ``make test-top-e``. The unit-stride, segment and
        whole-register loads of ``cq_read_error_queued`` and
        ``cq_read_error_forms``, which trap in the queue on a read error,
@@ -524,6 +527,25 @@ passes is reported, so that its mark can be removed.
        with R-channel backpressure (``+r_valid=0.3``). The same loads pass
        their lines without the limit, and the strided load passes the
        backpressure line.
+   * - ``make test-top``, the ``known:trap_latency case trap_latency``
+       line.
+     - The load that faults at element 0 reports 86 cycles after its
+       faulting response. An older LMUL 8 vle32 is still waiting for its
+       beats at a fixed read latency of 60, and it can trap until its last
+       beat returns, so the younger trap waits for it and leaves 15 cycles
+       after that beat. The architecture note leaves a trap behind an older
+       uncommitted instruction outside the limit. The second load of the
+       program, which faults at element 64, reports within 15 cycles.
+   * - ``make test-directed``, the ``known:trap_latency`` lines of
+       ``cq_seg_store_page`` and ``cq_fof_queue_trim`` with a fixed read
+       latency of 60.
+     - The segment stores report 71 and 58 cycles after their faulting
+       responses and the fault-only-first load that traps at element 0 57
+       cycles after its own. Each faults during run-ahead while the two LMUL
+       8 loads that feed the divide ahead of it still wait for their beats,
+       and each trap leaves at most 17 cycles after the last of those beats,
+       once the loads can no longer trap. This is the older uncommitted
+       instruction that the architecture note leaves outside the limit.
 
 Weaknesses
 ----------

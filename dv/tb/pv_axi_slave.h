@@ -30,7 +30,6 @@ class AxiSlave {
   uint64_t read_beats_requested = 0;  // beats of accepted AR bursts
   uint64_t first_read_cycle = 0;  // first and last R beat, for channel use
   uint64_t last_read_cycle = 0;
-  uint64_t last_read_error_cycle = 0;  // last R beat answered SLVERR or DECERR
   uint64_t write_beats = 0;
   uint64_t last_write_cycle = 0;  // last W beat, for the chained store target
   uint64_t timed_low = 0;         // only W beats in [timed_low, timed_high) set last_write_cycle
@@ -98,10 +97,7 @@ class AxiSlave {
 
     if (r_offered_ && top_.m_axi_rready_o) {
       ++read_beats;
-      if (r_resp_) {
-        ++read_errors;
-        last_read_error_cycle = cycle_;
-      }
+      if (r_resp_) ++read_errors;
       if (!first_read_cycle) first_read_cycle = cycle_;
       last_read_cycle = cycle_;
       Burst &burst = reads_.front();

@@ -265,6 +265,13 @@ class CoreModel {
   std::function<void(unsigned tag, uint32_t insn, uint64_t pc, bool program)> on_accept;
   std::function<void(uint32_t insn, uint64_t retirement, const std::string &where)> on_retirement;
   uint64_t retirements = 0;
+  // The latest trap response, for timing it from its own faulting response
+  struct TrapRecord {
+    uint64_t cycle = 0;  // of the response
+    uint32_t insn = 0;
+    uint64_t accept_cycle = 0;
+    std::vector<uint64_t> reads;  // physical bytes of the completed elements
+  } last_trap;
 
   void reset() {
     window_.clear();
@@ -1043,6 +1050,7 @@ class CoreModel {
 
     if (status == 1) {
       ++traps;
+      last_trap = {cycle_, entry.insn, entry.accept_cycle, out.reads};
       if (trap_trace) print_trap(where, rsp_vstart);
       if (!out.trap)
         report_.error(cycle_, "unit trapped (cause " + std::to_string(top_.rsp_cause_o) + ") where the model did not at " +

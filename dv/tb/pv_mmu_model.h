@@ -20,7 +20,8 @@ class MmuModel {
   uint64_t requests = 0;
   uint64_t answered = 0;
   uint64_t faults = 0;
-  uint64_t last_fault_cycle = 0;
+  uint64_t slow_vpn = ~0ull;  // every request for this page is answered after slow_latency
+  unsigned slow_latency = 0;
 
   void reset() {
     pending_.clear();
@@ -48,7 +49,6 @@ class MmuModel {
 
   void sample() {
     if (responding_) {
-      if (pending_.front().fault) last_fault_cycle = cycle_;
       pending_.pop_front();
       ++answered;
     }
@@ -74,7 +74,10 @@ class MmuModel {
       }
       if (entry.fault) ++faults;
       const uint64_t ready =
-          cycle_ + 1 + random_.range(knobs_.mmu_latency_min, std::max(knobs_.mmu_latency_min, knobs_.mmu_latency_max));
+          cycle_ + 1 +
+          (top_.mmu_req_vpn_o == slow_vpn
+               ? slow_latency
+               : random_.range(knobs_.mmu_latency_min, std::max(knobs_.mmu_latency_min, knobs_.mmu_latency_max)));
       entry.ready_cycle = last_ready_ = std::max(ready, last_ready_ + 1);
       pending_.push_back(entry);
       if (pending_.size() > 4) report_.error(cycle_, "more than four MMU requests outstanding");

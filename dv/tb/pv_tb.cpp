@@ -28,6 +28,7 @@ using Vtop = Vpv_vpu_a;
 #include "pv_tcm_model.h"
 #include "pv_tcm_timing.h"
 #include "pv_trap_events.h"
+#include "pv_trap_timer.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -305,6 +306,7 @@ class Testbench {
     writes_.reset();
     soak_.reset();
     events.reset();
+    trap_timer_.reset();
     pv_vrf_mon_clear();
     top.rst_i = 1;
     quiet_inputs();
@@ -415,6 +417,8 @@ class Testbench {
   // read beat to the last write beat, checked when asked for.
   void check_targets(uint64_t latency_limit, double read_use_min, uint64_t chain_gap_max) {
     if (latency_limit && !traps_timed_) report.error(cycle, "no trap report to time against the latency limit");
+    if (latency_limit && traps_unmatched_)
+      report.error(cycle, std::to_string(traps_unmatched_) + " trap reports whose faulting response was not found");
 #ifdef PV_BUILD_E
     std::printf("INFO trap report latency max %llu cycles\n", (unsigned long long)trap_latency_max);
     if (latency_limit && trap_latency_max > latency_limit)
@@ -482,6 +486,17 @@ class Testbench {
 
   void trace_traps() { core_.trap_trace = true; }
 
+  void slow_page(uint64_t address, unsigned latency) {
+#ifdef PV_BUILD_E
+    (void)address;
+    (void)latency;
+    report.error(cycle, "+mmu_slow_page is taken on PV-A only");
+#else
+    mmu_.slow_vpn = address >> 12;
+    mmu_.slow_latency = latency;
+#endif
+  }
+
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
     const uint64_t beat = address & ~uint64_t(TCM_BEAT_BYTES - 1);
@@ -512,9 +527,14 @@ class Testbench {
   MmuModel<Vtop> mmu_;
 #endif
   CoreModel<Vtop> core_;
+#ifdef PV_BUILD_E
+  TrapTimer trap_timer_{TCM_BEAT_BYTES};
+#else
+  TrapTimer trap_timer_{BEAT_BYTES};
+#endif
   uint64_t reset_end_ = 0;
-  uint64_t last_trap_cycle_ = 0;
   uint64_t traps_timed_ = 0;
+  uint64_t traps_unmatched_ = 0;
   bool irq_forced_ = false;
   bool ready_seen_ = false;
   bool poison_planned_ = false;
@@ -598,6 +618,7 @@ class Testbench {
       core_.sample();
       tcm_.sample();
       tcm_timing_.sample();
+      record_trap_traffic();
       measure_trap();
       force_interrupt();
       if (core_.fence_acked_now && !writes_idle) report.error(cycle, "fence ack while a TCM write awaits its response");
@@ -611,6 +632,7 @@ class Testbench {
       core_.sample();
       axi_.sample();
       mmu_.sample();
+      record_trap_traffic();
       measure_trap();
       force_interrupt();
       events.sample(mmu_.requests, mmu_.answered, axi_.write_bursts);
@@ -625,43 +647,106 @@ class Testbench {
     ++cycle;
   }
 
-  // Trap report latency, from the later of the last faulting translation and
-  // the last read beat to the trap response, or from the R beat of a read
-  // error. PV-E has no translation, so there it runs from the TCM read
-  // response that carried the error. A limit with no trap to time fails.
+  // TRAP REPORT LATENCY
+  // A trap report is timed from the faulting response of its own access: the
+  // faulting translation response, or the R beat or TCM response that
+  // carries the read error. A load that faults in translation waits for the
+  // beats of its own earlier elements, so its clock starts at the later of
+  // its faulting response and the last of those beats. A range fault of PV-E
+  // shows on no port and is not timed.
+  void record_trap_traffic() {
+#ifdef PV_BUILD_E
+    if (top.tcm_rsp_valid_i) trap_timer_.on_response(cycle, top.tcm_rsp_err_i);
+    if (top.tcm_req_valid_o && top.tcm_req_ready_i)
+      trap_timer_.on_request(cycle, top.tcm_req_addr_o, 1, top.tcm_req_we_o);
+#else
+    if (top.mmu_rsp_valid_i) trap_timer_.on_translation_response(cycle, top.mmu_rsp_fault_i != 0);
+    if (top.mmu_req_valid_o && top.mmu_req_ready_i) trap_timer_.on_translation_request(cycle, top.mmu_req_vpn_o);
+    if (top.m_axi_rvalid_i && top.m_axi_rready_o) trap_timer_.on_response(cycle, top.m_axi_rresp_i != 0);
+    if (top.m_axi_arvalid_o && top.m_axi_arready_i)
+      trap_timer_.on_request(cycle, top.m_axi_araddr_o, (top.m_axi_arlen_o & 3) + 1, false);
+#endif
+  }
+
   void measure_trap() {
     if (!(top.rsp_valid_o && top.rsp_ready_i && top.rsp_kind_o == 1 && top.rsp_status_o == 1)) return;
     const unsigned cause = top.rsp_cause_o;
+    const CoreModel<Vtop>::TrapRecord &trap = core_.last_trap;
+    if (trap.cycle != cycle) return;
+    const uint64_t first_byte = top.rsp_tval_o;
+    const uint64_t last_byte = first_byte + element_bytes(trap.insn) - 1;
+    uint64_t start = 0;
+    std::string from;
 #ifdef PV_BUILD_E
-    if (cause != CAUSE_LD_ACCESS || tcm_timing_.last_error_cycle <= last_trap_cycle_) return;
-    const uint64_t start = tcm_timing_.last_error_cycle;
-    std::printf("INFO cycle %llu: trap report %llu cycles after the TCM read error response (cycle %llu), %llu of "
-                "%llu requested read beats in\n",
-                (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
-                (unsigned long long)tcm_timing_.read_responses, (unsigned long long)tcm_.read_beats);
+    // Only a TCM read error leaves a response to time from.
+    uint64_t pa = 0;
+    if (cause != CAUSE_LD_ACCESS || memory_.translate(first_byte, false, pa) != CAUSE_NONE ||
+        memory_.translate(last_byte, false, pa) != CAUSE_NONE)
+      return;
+    if (!first_error(first_byte, last_byte, ~0ull, trap.accept_cycle, start)) {
+      unmatched_trap("no TCM read response with an error in the faulting element");
+      return;
+    }
+    from = "the TCM read response with the error (cycle " + std::to_string(start) + ")";
 #else
-    uint64_t start;
-    if (cause == CAUSE_LD_ACCESS && axi_.last_read_error_cycle > last_trap_cycle_) {
-      // A read error ends the load at its beat, so later beats do not count.
-      start = axi_.last_read_error_cycle;
-      std::printf("INFO cycle %llu: trap report %llu cycles after the R beat with the error (cycle %llu), %llu of "
-                  "%llu requested read beats in\n",
-                  (unsigned long long)cycle, (unsigned long long)(cycle - start), (unsigned long long)start,
-                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+    if (cause != CAUSE_LD_ACCESS && cause != CAUSE_ST_ACCESS && cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE)
+      return;
+    // A straddling element faults on its second page when the first translates.
+    if (trap_timer_.first_fault(first_byte >> 12, trap.accept_cycle, start) ||
+        trap_timer_.first_fault(last_byte >> 12, trap.accept_cycle, start)) {
+      from = "the faulting response (cycle " + std::to_string(start) + ")";
+      uint64_t beat = 0;
+      if (!trap.reads.empty()) {
+        if (!trap_timer_.last_beat(trap.reads, trap.accept_cycle, beat)) {
+          unmatched_trap("a read beat of the earlier elements was never returned");
+          return;
+        }
+        from += " or the last read beat of its earlier elements (cycle " + std::to_string(beat) + ")";
+        start = std::max(start, beat);
+      }
     } else {
-      if (cause != CAUSE_LD_PAGE && cause != CAUSE_ST_PAGE) return;
-      if (mmu_.last_fault_cycle <= last_trap_cycle_) return;
-      start = std::max(mmu_.last_fault_cycle, axi_.last_read_cycle);
-      std::printf("INFO cycle %llu: trap report %llu cycles after the faulting response (cycle %llu) or the last "
-                  "read beat (cycle %llu), %llu of %llu requested read beats in\n",
-                  (unsigned long long)cycle, (unsigned long long)(cycle - start),
-                  (unsigned long long)mmu_.last_fault_cycle, (unsigned long long)axi_.last_read_cycle,
-                  (unsigned long long)axi_.read_beats, (unsigned long long)axi_.read_beats_requested);
+      // Beats are matched by page offset, which translation keeps.
+      if (cause != CAUSE_LD_ACCESS || !first_error(first_byte, last_byte, 0xfff, trap.accept_cycle, start)) {
+        unmatched_trap("no faulting translation response and no R beat with an error in the faulting element");
+        return;
+      }
+      from = "the R beat with the error (cycle " + std::to_string(start) + ")";
     }
 #endif
+    std::printf("INFO cycle %llu: trap report %llu cycles after %s\n", (unsigned long long)cycle,
+                (unsigned long long)(cycle - start), from.c_str());
     trap_latency_max = std::max(trap_latency_max, cycle - start);
     ++traps_timed_;
-    last_trap_cycle_ = cycle;
+  }
+
+  void unmatched_trap(const std::string &why) {
+    ++traps_unmatched_;
+    std::printf("INFO cycle %llu: trap report not timed, %s\n", (unsigned long long)cycle, why.c_str());
+  }
+
+  // Elements of indexed accesses have SEW, the others the EEW of the encoding.
+  unsigned element_bytes(uint32_t insn) const {
+    const unsigned mop = (insn >> 26) & 3;
+    if (mop == 1 || mop == 3) return unsigned(model_.sew() / 8);
+    switch ((insn >> 12) & 7) {
+      case 5: return 2;
+      case 6: return 4;
+      case 7: return 8;
+      default: return 1;
+    }
+  }
+
+  // The first error response that holds a byte of the element
+  bool first_error(uint64_t first_byte, uint64_t last_byte, uint64_t mask, uint64_t since, uint64_t &start) const {
+    bool found = false;
+    for (uint64_t byte = first_byte; byte <= last_byte; ++byte) {
+      uint64_t response = 0;
+      if (trap_timer_.first_error(byte, mask, since, response) && (!found || response < start)) {
+        start = response;
+        found = true;
+      }
+    }
+    return found;
   }
 
   // Read beats returned and requested so far
@@ -1006,6 +1091,10 @@ int main(int argc, char **argv) {
     else
       bench.report.error(0, "no data_base symbol to time the chained store or count bursts in");
   }
+  // +mmu_slow_page names a page whose every translation the MMU answers after
+  // +mmu_slow_latency cycles, and every later response waits behind it.
+  const uint64_t slow_page = plusarg_int("mmu_slow_page", 0);
+  if (slow_page) bench.slow_page(slow_page, unsigned(plusarg_int("mmu_slow_latency", 120)));
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
   // +trap_trace=1 prints every trap response with its cause, tval and vstart.

@@ -6,8 +6,8 @@
 namespace pv {
 
 // Read responses of the PV-E TCM port as the unit sees them, for the forced
-// interrupt and the trap report latency. Responses come in request order, so
-// a queue of request kinds tells reads from writes.
+// interrupt. Responses come in request order, so a queue of request kinds
+// tells reads from writes.
 template <class Top>
 class TcmTiming {
  public:
@@ -15,7 +15,6 @@ class TcmTiming {
 
   uint64_t read_responses = 0;
   uint64_t last_read_cycle = 0;
-  uint64_t last_error_cycle = 0;  // last read answered with an error
 
   void reset() { writes_.clear(); }
 
@@ -27,7 +26,6 @@ class TcmTiming {
       if (!write) {
         ++read_responses;
         last_read_cycle = cycle_;
-        if (top_.tcm_rsp_err_i) last_error_cycle = cycle_;
       }
     }
     if (top_.tcm_req_valid_o && top_.tcm_req_ready_i) writes_.push_back(top_.tcm_req_we_o);
