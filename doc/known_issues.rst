@@ -59,7 +59,8 @@ Targets
        of the load's earlier elements.
    * - PV-E trap report within 40 cycles of the TCM read response that
        carries the error.
-     - Met. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
+     - Missed by the segment load of ``cq_seg_error_window`` behind eight
+       committed divides, 110 cycles (see Failing tests). ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
        reports the trap of its negatively strided load (fault at element 5)
        13 cycles after the error response with the harness's default TCM
        readiness and latency, and 12 cycles with the TCM ready every cycle
@@ -546,6 +547,48 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
+   * - ``make test-directed``, the two ``known:trap_latency case
+       trap_latency_seg_store`` lines.
+     - Unit-stride segment stores alone in the unit, committed at once, with
+       the last segment on an unmapped page and a translation latency of 2
+       to 10 cycles. The trap of a store that holds its slot leaves from the
+       end of its store-data path, after the data of every earlier segment
+       has been gathered. vsseg2e8 at m4 (fault at segment 255) reports 98
+       and 90 cycles after its faulting response, vsseg4e8 at m2 69 and 70,
+       and vsseg8e8 at m1 60 and 62.
+   * - ``make test-directed``, the two ``known:trap_latency case
+       trap_latency_seg_load`` lines.
+     - Segment loads alone in the unit with segment 63 on an unmapped page.
+       vlsseg8e8 (vl 64, stride 8) reports 60 cycles after the later of its
+       faulting response and the last beat of segments 0 to 62 on both
+       lines, and vloxseg8ei16 71 and 59 cycles.
+   * - ``make test-directed``, the two ``known:trap_latency case
+       trap_latency_slow_page`` lines.
+     - vlse32 with a stride of 4 KiB, element k (2 to 7) on an unmapped page
+       and element k + 1 on a page that the MMU answers after 120 cycles
+       (``+mmu_slow_page``). The trap of the load, which holds its slot,
+       waits for its end token to pass the later translation (review row
+       QS1, see Weaknesses) and leaves 80 to 113 cycles after the faulting
+       response.
+   * - ``make test-directed``, the two ``known:trap_latency case
+       trap_latency_dense`` lines.
+     - Strided loads alone in the unit whose last element is the first byte
+       of an unmapped page. vlse8 with stride 1 at e8 and m4 (vl 83 to 88)
+       reports 44 to 73 cycles after the later of its faulting response and
+       the last beat of its earlier elements with no backpressure, and 42 to
+       80 with R-channel gaps (``+r_valid=0.5``). vlse16 with stride 2 at e16
+       reports 26 to 57 and 26 to 58 cycles. The walk issues about one
+       element per cycle, and the fault leaves with the end token only when
+       the walk has reached the faulting element.
+   * - ``make test-top-e``, the two ``known:trap_latency case
+       cq_seg_error_window`` lines.
+     - Eight committed LMUL 8 vfdiv.vv fill the window, and vlseg3e32.v (vl
+       16) from 0x801fff80 meets a TCM read error at 0x801ffff8 in the
+       dispatch queue. The trap (cause 5, tval 0x801ffff8, vstart 10) is
+       correct but leaves 110 cycles after the response with the error on
+       both lines. The same program on PV-A (line without a mark in
+       ``make test-directed``) reports 9 cycles after the R beat with the
+       error.
 
 Weaknesses
 ----------
@@ -560,7 +603,8 @@ Weaknesses
        of a later request is outstanding reports its trap only when its end
        token has passed that translation, so a slow later MMU response can
        push the report past 40 cycles after the faulting response (review
-       row QS1). No test holds that case to the limit yet.
+       row QS1). ``trap_latency_slow_page`` holds that case to the limit
+       (see Failing tests).
      - Design review of the queued stop and read-error changes.
    * - A load that meets a read error in the dispatch queue traps once its
        end token has left the issue stage, which can wait for the
