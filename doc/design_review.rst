@@ -355,7 +355,8 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - Not fixed yet. The end record that queued accesses use would have to
        reach an access in its slot, whose response comes from write-back or
        the store packer with descriptor fields that the record lacks.
-     - none yet, listed in the known issues
+     - top-level ``trap_latency_slow_page`` (a known failure, listed in the
+       known issues)
    * - QS2
      - A squashed load's AXI read burst returns SLVERR after its memory id
        has been handed to a new load, which would then trap or be trimmed
