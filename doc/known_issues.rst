@@ -86,22 +86,6 @@ Targets
        ``cq_read_error_forms``, which trap in the queue on a read error,
        report 9 to 11 cycles after the error beat in ``make test-directed``
        and 9 to 35 cycles after the TCM response in ``make test-top-e``.
-   * - PV-E trap report within 40 cycles of the TCM response with the error,
-       for a segment load behind committed work that writes its destination.
-     - Not met. In ``cq_seg_error_window`` (``make test-top-e``) a
-       vlseg3e32.v into v4 to v9 (vl 16) follows eight committed LMUL 8
-       vfdiv.vv that write v0 to v7, and the beat of segment 10 answers with
-       an error. The trap (cause 5, vstart 10) is correct, but it is reported
-       110 cycles after the error response on both lines. The divides leave
-       the window one at a time, so the load holds its slot before the error
-       returns and traps there, not in the dispatch queue. Load write-back
-       then sends the trap completion only once the writes of segments 0 to
-       9 are granted, and those wait for the last divide to write v4 to v7.
-       With a destination clear of the divides the same load reports 26
-       cycles after the response. Meeting the limit needs a load trapped in
-       its slot to leave those writes behind as committed work, as a load
-       trapped in the queue does. That changes the trap sequence and has not
-       been designed or reviewed.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -598,13 +582,20 @@ passes is reported, so that its mark can be removed.
        the walk has reached the faulting element.
    * - ``make test-top-e``, the two ``known:trap_latency case
        cq_seg_error_window`` lines.
-     - Eight committed LMUL 8 vfdiv.vv fill the window, and vlseg3e32.v (vl
-       16) from 0x801fff80 meets a TCM read error at 0x801ffff8 in the
-       dispatch queue. The trap (cause 5, tval 0x801ffff8, vstart 10) is
-       correct but leaves 110 cycles after the response with the error on
-       both lines. The same program on PV-A (line without a mark in
-       ``make test-directed``) reports 9 cycles after the R beat with the
-       error.
+     - Eight committed LMUL 8 vfdiv.vv that write v0 to v7 fill the window,
+       and vlseg3e32.v into v4 to v9 (vl 16) from 0x801fff80 meets a TCM
+       read error at 0x801ffff8. The trap (cause 5, tval 0x801ffff8, vstart
+       10) is correct but leaves 110 cycles after the response with the
+       error on both lines. The divides leave the window one at a time, so
+       the load holds its slot before the error returns and traps there, not
+       in the dispatch queue. Load write-back then sends the trap completion
+       only once the writes of segments 0 to 9 are granted, and those wait
+       for the last divide to write v4 to v7. With a destination clear of the
+       divides the same load reports 26 cycles after the response, and the
+       same program on PV-A (line without a mark in ``make test-directed``)
+       reports 9 cycles after the R beat with the error. Meeting the limit
+       needs a load trapped in its slot to leave those writes behind as
+       committed work, as a load trapped in the dispatch queue does.
 
 Weaknesses
 ----------

@@ -183,7 +183,6 @@ and is not timed.
 | trap report after the R beat or TCM response with the error, unit-stride, segment or whole-register load in the dispatch queue behind committed FP work | at most 40 cycles | 9 to 11 cycles, PV-E 9 to 35 cycles | `make test-directed`, `make test-top-e` (cq_read_error_queued, cq_read_error_forms) |
 | PV-E trap report after the TCM response with the error, segment load that holds its slot behind eight committed LMUL 8 vfdiv.vv writing its destination | at most 40 cycles | 110 cycles, missed | `make test-top-e` (cq_seg_error_window) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 13 cycles | `make test-top-e` (e_tcm_error) |
-| PV-E trap report after the TCM read response that carries the error, segment load in the dispatch queue behind eight committed LMUL 8 divides | at most 40 cycles | 110 cycles, missed | `make test-top-e` (cq_seg_error_window) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_fp32) |
