@@ -524,6 +524,18 @@ passes is reported, so that its mark can be removed.
        with R-channel backpressure (``+r_valid=0.3``). The same loads pass
        their lines without the limit, and the strided load passes the
        backpressure line.
+   * - ``make test-directed``, the six ``known:fwred_squash_sum case
+       squash_fwred`` lines, those with an odd MMU latency from 9 to 19.
+     - The store page fault at element 3 squashes the two younger
+       vfwredusum.vs (SEW 32, LMUL 8, vl 128) while the first is in the FP
+       adders. After the handler, the first is issued again and writes
+       0x40c3d0c000000000 to element 0 of v28, where the model gives
+       0x40c3d84000000000 (10160.5), and both stores of v28 carry the wrong
+       bytes. The same program passes with an even latency and with
+       latencies from 22 to 80. The squash most likely comes between the two
+       halves of a source group, after which the engine of the next widening
+       reduction starts on the wrong half and some elements never enter the
+       sum.
 
 Weaknesses
 ----------

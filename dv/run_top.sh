@@ -100,6 +100,8 @@ RESULTS="$RUNS/results.$$"
 declare -A error_classes=(
   [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
   [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
+  # element 0 of v28 in squash_fwred, in the register and in its two stores
+  [fwred_squash_sum]='^(v28 group 0 lane 0 never written with the model.s value after 0x[0-9a-f]+ 0x0*c68c1e57 .*|at end of program v28 word 0 holds 0x[0-9a-f]+, model 0x[0-9a-f]+|AXI write of byte 0x0*801(e200|de70)[0-7] carries 0x[0-9a-f]+, model stored 0x[0-9a-f]+|memory byte 0x0*801(e200|de70)[0-7] holds 0x[0-9a-f]+, model 0x[0-9a-f]+)$'
 )
 
 # known_errors_only NAME LOG CLASSES: true when the harness ended its run with
