@@ -682,17 +682,30 @@ Weaknesses
        store reads. Such bytes must still carry the model's value if they
        are written.
      - Bit-flip soak design.
-   * - The soak requires a log record for a double-bit flip in the v0 copy
-       only when a masked access met its word while it was poisoned from the
-       accept of that access to its retirement. For a double in any other
-       copy that is gone unlogged, it only requires that no poisoned register
-       write, and no drop record that names its register, was seen from the
-       flip to two intervals after it was gone, unless some uncorrectable
-       record came after the flip. A drop of that register merged into the
-       record of another register of the same store is not seen. Drops of
-       other registers are left out, because poison left by an older
-       uncorrectable error keeps dropping their elements (``gen mem 1`` and
-       ``gen mem 6`` with a flip every 1,000 cycles failed on them).
+   * - The soak matches every record to a flip of its own register, word,
+       lane and copy. It cannot see the unit read a word, so it requires a
+       record of a double-bit flip only where it sees that the unit found
+       the flip. The first case is a flip whose copy shows the poison bit,
+       although no poisoned register write reached the word and no other
+       double of that word was present, because only a read that meets the
+       error writes the word back as poison. The second is a double in the v0
+       copy that a masked access met while the word was poisoned from the
+       accept of that access to its retirement. The third is a double in
+       another copy that is gone unlogged while poison was fed in its window
+       and nothing else explains it. A poisoned register write, or a drop
+       record that names the register of the flip, counts as fed from the
+       flip to two intervals after the flip was gone. It is explained by a
+       logged double, a poisoned register word or a poisoned v0 word within
+       twice the flip interval before it, and at least 4,000 cycles. A
+       double that the unit found and overwrote within the 64 cycles between
+       two looks at the copies is therefore covered only by the third case,
+       which does not fail a run where other poison explains what it fed. A
+       drop of that
+       register merged into the record of another register of the same store
+       is not seen. Drops of other registers are left out, because poison
+       left by an older uncorrectable error keeps dropping their elements
+       (``gen mem 1`` and ``gen mem 6`` with a flip every 1,000 cycles failed
+       on them).
      - Bit-flip soak design.
    * - A store can read its data after it retires, so a data word that was
        clean up to the retirement is also excused when it never reaches AXI
@@ -746,16 +759,36 @@ Weaknesses
        bus after a younger load that reads the byte has retired fails the
        run at once.
      - Bit-flip soak, ``gen mem 1`` of ``top_soak.list``.
-   * - The soak lets error-log records be lost to a full log. Each masked
+   * - The soak lets records other than uncorrectable ones be lost to a full
+       log, and a lost drop record cannot count as poison fed. Each masked
        store that meets a poisoned v0 or data word logs a drop record, and
-       masked bursts run such stores faster than the harness drains the log
-       through the CSRs (``gen mix 3`` and ``gen mix 5`` of the soak list
-       lose 7 and 3). The soak still requires a record for every double-bit
-       flip that a mask read met, and for every one that fed poison, but a
-       lost drop record no longer counts as poison fed, so that second check
-       is weaker in a run that loses records. Outside the soak a lost record
-       fails the run.
+       masked bursts can run such stores faster than the harness drains the
+       log through the CSRs. In the soak list, ``gen mix 1`` with a flip
+       every 2,000 cycles and ``gen mix 4`` with flips in the v0 copy lose one
+       record each, none of them uncorrectable.
+       The log is read head first, and a record other than an uncorrectable
+       one is taken only while three places are free, so an uncorrectable
+       record can be lost only while eight records wait and the last two of
+       them are uncorrectable. The harness takes the records read from the
+       last pverrovf read before the loss up to the second pverrovf read
+       after it. Where no two uncorrectable records follow each other there
+       with at least six records before them, the losses are of other kinds.
+       Otherwise it fails the run. It counts the losses from the
+       value that the clearing write returns as well as from the read before
+       it, and relies on that write returning the old value, as the
+       interface specification says of every CSR instruction. Outside the
+       soak a lost record fails the run.
      - Bit-flip soak, masked-burst runs.
+   * - The milestone proof that every double-bit error is logged does not
+       hold in a run where the error log may have lost an uncorrectable
+       record. The interface specification (Error log) keeps only two places
+       for uncorrectable records, so one that arrives while all eight places
+       are taken is lost and only counted in pverrovf, and the count does not
+       say its kind. The soak fails such a
+       run. None of the soak lines of either build shows it now, because it
+       takes three uncorrectable errors found in the time the harness needs
+       to drain eight records.
+     - Error log specification, bit-flip soak.
    * - Indexed accesses send every element as its own single-beat burst (two
        for an element that crosses a beat), even when neighbouring elements
        fall in one beat, so an indexed stream moves at most one element per

@@ -296,11 +296,9 @@ class CoreModel {
   // Records are read and popped through the CSRs, one sequence at a time.
   std::function<void(uint64_t info, uint64_t address)> on_log_record;
   uint64_t log_reads = 0;
-  // The bit-flip soak lets records be lost to a full log, because its flip
-  // accounting already requires every uncorrectable error that a reader met
-  // to be logged. Elsewhere a lost record is an error.
-  bool log_loss_allowed = false;
-  uint64_t records_lost = 0;
+  // The bit-flip soak is given every pverrovf value, read or returned by the
+  // clear, and judges the losses itself. Elsewhere a lost record is an error.
+  std::function<void(uint64_t value, bool clear)> on_log_overflow;
 
   bool log_draining() const { return log_draining_; }
 
@@ -696,7 +694,10 @@ class CoreModel {
     check_csr_state(top_.rsp_vl_o, where);
     const uint64_t value = top_.rsp_scalar_o;
     ++log_reads;
-    if ((entry.insn >> 12 & 7) == 1) return;
+    if ((entry.insn >> 12 & 7) == 1) {
+      if (entry.log_csr == CSR_PVERROVF && on_log_overflow) on_log_overflow(value, true);
+      return;
+    }
     switch (entry.log_csr) {
       case CSR_PVERRINF:
         log_info_ = value;
@@ -707,16 +708,9 @@ class CoreModel {
         if (on_log_record) on_log_record(log_info_, value);
         break;
       case CSR_PVERROVF:
-        if (value) {
-          if (log_loss_allowed) {
-            records_lost += value;
-            std::printf("INFO cycle %llu: %llu error log records lost to a full log\n", (unsigned long long)cycle_,
-                        (unsigned long long)value);
-          } else {
-            report_.error(cycle_, std::to_string(value) + " error log records lost to a full log");
-          }
-          push_log({CSR_PVERROVF | LOG_WRITE});
-        }
+        if (on_log_overflow) on_log_overflow(value, false);
+        else if (value) report_.error(cycle_, std::to_string(value) + " error log records lost to a full log");
+        if (value) push_log({CSR_PVERROVF | LOG_WRITE});
         log_draining_ = false;
         break;
       default:

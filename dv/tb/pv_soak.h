@@ -75,6 +75,7 @@ class Soak {
   int only_copy = -1;         // flips in one copy only, for directed runs
   uint64_t singles = 0, doubles = 0, corrected = 0, uncorrectable = 0, dropped = 0, overwritten = 0, rewritten = 0;
   uint64_t v0_copy_matches = 0;  // words of the v0 copies found to hold their v0 word
+  uint64_t lost = 0;             // error log records lost to a full log
 
   bool directed = false;      // only the flips placed by poison_word, with every soak check on
 
@@ -120,7 +121,10 @@ class Soak {
     for (auto &history : v0_history_) history.clear();
     for (auto &history : word_history_) history.clear();
     poison_writes_.clear();
-    fatal_records_.clear();
+    record_fatal_.clear();
+    overflow_reads_.assign(1, 0);
+    overflow_read_value_ = 0;
+    losses_.clear();
     flips_.clear();
     count_ = 0;
   }
@@ -234,6 +238,7 @@ class Soak {
   // One record from the log: pverrinf and pverradr
   void on_record(uint64_t info, uint64_t address) {
     const unsigned kind = info & 7;
+    record_fatal_.push_back(kind == ERR_UNCORRECTABLE || kind == ERR_SCRUB_UNCORRECTABLE);
     if (kind == ERR_STORE_DROPPED) {
       poison_writes_.push_back({cycle_, unsigned((info >> 3) & 31)});
       ++dropped;
@@ -275,7 +280,6 @@ class Soak {
                                 ", where no bit was flipped");
       return;
     }
-    if (fatal) fatal_records_.push_back(cycle_);
     if (match->is_double != fatal)
       report_.error(cycle_, std::string(match->is_double ? "double" : "single") + "-bit flip of bit " +
                                 std::to_string(match->bits[0]) + " at cycle " + std::to_string(match->cycle) + " in " +
@@ -284,34 +288,63 @@ class Soak {
     match->logged = true;
   }
 
-  // Every flip must be logged or overwritten by the end of the run. Only
-  // mask reads and the scrubber read the v0 copy, so a double there that a
-  // masked access met while it was poisoned all along must be logged. A
-  // double in another copy that was overwritten unlogged must not have fed
-  // poison, which shows as a poisoned register write or a dropped element
-  // of its own register, with no uncorrectable record logged after the
-  // flip. A drop is logged late, so it counts until two intervals after the
-  // overwrite. Drops of other registers are left out, because poison that
-  // an older uncorrectable error left in a register keeps its stores
-  // dropping.
+  // pverrovf as read at the end of a drain, or as returned by the write that
+  // clears it. A record lost between the read and the clear shows only in
+  // the second value.
+  void on_log_overflow(uint64_t value, bool clear) {
+    if (!clear) {
+      overflow_reads_.push_back(record_fatal_.size());
+      overflow_read_value_ = value;
+      if (value) losses_.push_back({cycle_, value, overflow_reads_.size() - 2});
+    } else if (value > overflow_read_value_) {
+      losses_.push_back({cycle_, value - overflow_read_value_, overflow_reads_.size() - 1});
+    }
+  }
+
+  // Every flip must be logged or overwritten by the end of the run, and a
+  // double that was written back as poison must be logged. Only mask reads
+  // and the scrubber read the v0 copy, so a double there that a masked
+  // access met while it was poisoned all along must be logged. A double in
+  // another copy that was overwritten without a record of its own
+  // word and copy must not have fed poison. Poison counts as fed when a
+  // poisoned register write, or a drop record that names the register of the
+  // flip, comes between the flip and two intervals after the overwrite, and
+  // no other source explains it: a logged double, a poisoned register word
+  // or a poisoned v0 word within two intervals (at least 4,000 cycles) before
+  // it. A drop is logged late, which the two intervals cover. Drops of other
+  // registers are left out, because poison that an older uncorrectable error
+  // left in a register keeps its stores dropping.
   void finish() {
+    check_log_losses();
+    std::vector<int> explained(poison_writes_.size(), -1);
     for (const auto &flip : flips_) {
       if (flip.read_by_mask && !flip.logged)
         report_.error(cycle_, "double-bit flip at cycle " + std::to_string(flip.cycle) + " in the v0 copy of bank " +
                                   std::to_string(flip.bank) + " lane " + std::to_string(flip.lane) +
                                   " governed a masked access but was never logged");
-      if (flip.resolved && flip.is_double && !flip.logged && flip.copy != V0_COPY) {
-        const bool fed = std::any_of(poison_writes_.begin(), poison_writes_.end(), [&](const PoisonEvent &event) {
-          return event.cycle >= flip.cycle && event.cycle <= (flip.clean ? flip.clean_cycle : cycle_) + 2 * interval &&
-                 (event.reg == ANY_REG || event.reg == flip.row / REG_ROWS);
-        });
-        const bool logged = std::any_of(fatal_records_.begin(), fatal_records_.end(),
-                                        [&](uint64_t at) { return at >= flip.cycle; });
-        if (fed && !logged)
+      if (flip.found && !flip.logged)
+        report_.error(cycle_, "double-bit flip at cycle " + std::to_string(flip.cycle) + " in bank " +
+                                  std::to_string(flip.bank) + " copy " + std::to_string(flip.copy) + " lane " +
+                                  std::to_string(flip.lane) + " row " + std::to_string(flip.row) +
+                                  " was written back as poison by cycle " + std::to_string(flip.found_cycle) +
+                                  ", but no record of its word and copy came");
+      else if (flip.resolved && flip.is_double && !flip.logged && flip.copy != V0_COPY) {
+        const uint64_t end = (flip.clean ? flip.clean_cycle : cycle_) + 2 * interval;
+        for (size_t i = 0; i < poison_writes_.size(); ++i) {
+          const PoisonEvent &event = poison_writes_[i];
+          if (event.cycle < flip.cycle || event.cycle > end) continue;
+          if (event.reg != ANY_REG && event.reg != flip.row / REG_ROWS) continue;
+          if (explained[i] < 0) explained[i] = explains(event);
+          if (explained[i]) continue;
           report_.error(cycle_, "double-bit flip at cycle " + std::to_string(flip.cycle) + " in bank " +
                                     std::to_string(flip.bank) + " copy " + std::to_string(flip.copy) + " lane " +
-                                    std::to_string(flip.lane) + " row " + std::to_string(flip.row) +
-                                    " fed poison but was never logged");
+                                    std::to_string(flip.lane) + " row " + std::to_string(flip.row) + " fed the " +
+                                    (event.reg == ANY_REG ? std::string("poisoned register write")
+                                                          : "drop record of v" + std::to_string(event.reg)) +
+                                    " at cycle " + std::to_string(event.cycle) +
+                                    ", which no logged error explains, but no record of its word and copy came");
+          break;
+        }
       }
       if (flip.resolved) continue;
       report_.error(cycle_, std::string(flip.is_double ? "double" : "single") + "-bit flip at cycle " +
@@ -334,6 +367,8 @@ class Soak {
     uint64_t clean_cycle = 0;
     bool read_by_mask = false;
     bool touched = false;  // a register write has replaced some of its bytes
+    bool found = false;    // written back as a poisoned codeword, so the unit has read it
+    uint64_t found_cycle = 0;
   };
   using History = std::vector<std::pair<uint64_t, bool>>;  // cycles where the poison of a word changed
 
@@ -349,7 +384,14 @@ class Soak {
   };
   static constexpr unsigned ANY_REG = 32;
   std::vector<PoisonEvent> poison_writes_;  // poisoned register writes and store drops
-  std::vector<uint64_t> fatal_records_;  // cycles of uncorrectable records
+  std::vector<bool> record_fatal_;           // every record read, in order: uncorrectable or not
+  struct Loss {
+    uint64_t cycle, count;
+    size_t first_read;  // the pverrovf read after which the records were lost
+  };
+  std::vector<size_t> overflow_reads_{0};  // records read before each pverrovf read
+  uint64_t overflow_read_value_ = 0;
+  std::vector<Loss> losses_;
   History v0_history_[REG_WORDS];
   uint64_t v0_written_ = 0;
   bool v0_copy_failed_ = false;
@@ -362,6 +404,72 @@ class Soak {
       else if (change.first <= until) return WORD_MIXED;
     }
     return at_start ? WORD_POISONED : WORD_CLEAN;
+  }
+
+  // Register and lane word of a flip
+  static unsigned reg_of(const Flip &flip) { return flip.row / REG_ROWS; }
+  static unsigned word_of(const Flip &flip) {
+    const unsigned group = flip.row * BANKS + flip.bank;
+    return (group % (REG_WORDS / LANES)) * LANES + flip.lane;
+  }
+
+  // Only a read that meets an uncorrectable word writes it back to every copy
+  // as a poisoned codeword. The poison bit of a double therefore shows that
+  // the unit found it, unless a poisoned register write reached the word or
+  // another double of the same word in another copy was written back over it.
+  bool written_back_poisoned(const Flip &flip) const {
+    if (!flip.is_double || flip.logged || flip.found) return false;
+    if (flip.bits[0] == POISON_BIT || flip.bits[1] == POISON_BIT) return false;
+    if (peek_bit(flip.bank, flip.copy, flip.lane, address_of(flip), POISON_BIT) != 1) return false;
+    if (state_over(word_history_[reg_of(flip) * REG_WORDS + word_of(flip)], flip.cycle) != WORD_CLEAN) return false;
+    for (const auto &other : flips_)
+      if (&other != &flip && other.is_double && !other.clean && other.bank == flip.bank && other.row == flip.row &&
+          other.lane == flip.lane)
+        return false;
+    return true;
+  }
+
+  uint64_t lookback() const { return 2 * std::max<uint64_t>(interval, 2000); }
+
+  // Poison that a logged double, a poisoned register word or a poisoned v0
+  // word could have fed into the event
+  bool explains(const PoisonEvent &event) const {
+    const uint64_t since = event.cycle > lookback() ? event.cycle - lookback() : 0;
+    const uint64_t until = event.cycle - 1;
+    for (const auto &history : word_history_)
+      if (state_over(history, since, until) != WORD_CLEAN) return true;
+    for (const auto &history : v0_history_)
+      if (state_over(history, since, until) != WORD_CLEAN) return true;
+    for (const auto &flip : flips_)
+      if (flip.is_double && flip.logged && flip.cycle <= event.cycle &&
+          (!flip.clean || flip.clean_cycle + lookback() >= event.cycle))
+        return true;
+    return false;
+  }
+
+  // The log is read head first, and a record other than an uncorrectable one
+  // is taken only while three places are free. An uncorrectable record is
+  // lost only while eight records wait, and those are read after the loss,
+  // one after another, the last two of them uncorrectable. Losses whose
+  // reads hold no such run are of other kinds. Otherwise an uncorrectable
+  // record may be among them, which the log allows, and the run cannot show
+  // that every double-bit error was logged.
+  void check_log_losses() {
+    for (const auto &loss : losses_) {
+      lost += loss.count;
+      const size_t start = overflow_reads_[loss.first_read];
+      const size_t end =
+          loss.first_read + 2 < overflow_reads_.size() ? overflow_reads_[loss.first_read + 2] : record_fatal_.size();
+      bool full = false;
+      for (size_t i = start + 7; i < end && !full; ++i) full = record_fatal_[i] && record_fatal_[i - 1];
+      std::printf("INFO cycle %llu: %llu error log records lost to a full log%s\n", (unsigned long long)loss.cycle,
+                  (unsigned long long)loss.count, full ? "" : ", none of them uncorrectable");
+      if (full)
+        report_.error(cycle_, std::to_string(loss.count) + " error log records lost at cycle " +
+                                  std::to_string(loss.cycle) +
+                                  " while the log may have held eight records, so an uncorrectable one may be "
+                                  "among them");
+    }
   }
 
   // Lane word k of a register lies in group k / LANES of it, and the group
@@ -490,6 +598,10 @@ class Soak {
     for (auto &flip : flips_) {
       if (flip.clean) continue;
       const unsigned address = address_of(flip);
+      if (written_back_poisoned(flip)) {
+        flip.found = true;
+        flip.found_cycle = cycle_;
+      }
       bool changed = !flip.is_double || peek_bit(flip.bank, flip.copy, flip.lane, address, POISON_BIT) == 0;
       for (unsigned i = 0; i < 2; ++i)
         changed = changed && peek_bit(flip.bank, flip.copy, flip.lane, address, flip.bits[i]) != flip.flipped[i];

@@ -262,7 +262,7 @@ class Testbench {
     write_check.poison_matches = soak_.enabled();
     writes_.tolerant = soak_.enabled();
     if (!soak_.enabled()) return;
-    core_.log_loss_allowed = true;
+    core_.on_log_overflow = [this](uint64_t value, bool clear) { soak_.on_log_overflow(value, clear); };
     core_.v0_states = [this](uint64_t since) {
       std::vector<unsigned> states;
       for (unsigned word = 0; word < Soak::REG_WORDS; ++word) states.push_back(soak_.v0_state(word, since));
@@ -786,7 +786,7 @@ class Testbench {
                 (unsigned long long)soak_.corrected, (unsigned long long)soak_.uncorrectable,
                 (unsigned long long)soak_.dropped, (unsigned long long)soak_.overwritten,
                 (unsigned long long)soak_.rewritten, (unsigned long long)core_.log_reads,
-                (unsigned long long)core_.records_lost, (unsigned long long)soak_.v0_copy_matches);
+                (unsigned long long)soak_.lost, (unsigned long long)soak_.v0_copy_matches);
     return true;
   }
 
