@@ -75,6 +75,7 @@ module pv_commit_chk
     input logic [SLOT_W-1:0] ld_done_slot,
     input logic st_prog_done,
     input logic [SLOTS-1:0] squash_mask,
+    input logic [SLOT_W-1:0] squash_slot,
 
     // COMMIT POINT
     input logic [ SLOTS-1:0] slot_valid,
@@ -318,7 +319,7 @@ module pv_commit_chk
   // Once the oldest uncommitted slot can commit or trap (completed, or its
   // memory work is done, or it never waits), it commits, or the squash of
   // its trap or stop comes, within PROGRESS_BOUND cycles. Slots that a squash
-  // removed, its own included, no longer count.
+  // removed, and the trapping slot, no longer count.
   localparam int PROGRESS_BOUND = 8;
 
   logic [ SLOTS-1:0] pg_entered;
@@ -340,7 +341,11 @@ module pv_commit_chk
       end
       if (ld_done_valid) pg_ready[ld_done_slot] <= 1'b1;
       if (st_prog_valid && st_prog_done) pg_ready[st_prog_slot] <= 1'b1;
-      if (squash_valid) pg_gone <= pg_gone | squash_mask;
+      // A slot that traps ahead of its completion is not squashed, but it
+      // commits with its response.
+      if (squash_valid) begin
+        pg_gone <= pg_gone | squash_mask | (trap_queued ? '0 : SLOTS'(1) << squash_slot);
+      end
       if (enter_valid) begin
         pg_entered[enter_slot] <= 1'b1;
         pg_waits[enter_slot]   <= enter_waits && !enter_illegal;
@@ -431,6 +436,7 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .ld_done_slot(mctl.ld_done_slot),
     .st_prog_done(mctl.st_prog_done),
     .squash_mask(ctl.squash_mask),
+    .squash_slot(ctl.squash_slot),
     .slot_valid(slot_valid),
     .slot_dead(slot_dead),
     .uc_valid(uc_valid),

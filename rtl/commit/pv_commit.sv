@@ -138,6 +138,7 @@ module pv_commit
   logic [XLEN-1:0] trap_tval;
   logic [ELEM_W-1:0] trap_vstart;
   logic trap_keep_vstart;  // illegal instruction leaves vstart alone
+  logic trap_cut;  // in its slot, keeps the slot to write its earlier elements
   logic [SLOTS-1:0] restore_mask;
 
   // RESTORE OF THE DISPATCH STATE
@@ -186,6 +187,7 @@ module pv_commit
   logic                                 event_slotted;
   logic                                 event_queued;
   logic                                 event_drop;
+  logic                                 event_cut;
   logic        [  SLOT_W-1:0]           event_slot;
   logic        [    RQ_W-1:0]           event_index;
 
@@ -228,8 +230,9 @@ module pv_commit
       .irq_i              (irq_req_i),
       .q_started_i        (mctl.q_started),
       .q_done_i           (q_ready && (mctl.q_clean || mctl.q_trim)),
-      .q_trap_i           (q_ready && mctl.q_fault),
+      .q_trap_i           ((q_ready || mctl.q_err) && mctl.q_fault),
       .q_stop_i           (q_ready && mctl.q_stop),
+      .q_err_i            (mctl.q_err),
       .q_cause_i          (mctl.q_cause),
       .q_tval_i           (mctl.q_tval),
       .q_vstart_i         (mctl.q_vstart),
@@ -270,6 +273,7 @@ module pv_commit
       .event_slotted_o    (event_slotted),
       .event_queued_o     (event_queued),
       .event_drop_o       (event_drop),
+      .event_cut_o        (event_cut),
       .event_slot_o       (event_slot),
       .event_index_o      (event_index)
   );
@@ -279,8 +283,9 @@ module pv_commit
   logic             squash_sent;  // the same pulse from a register of its own
   logic [SLOTS-1:0] squash_mask;
 
-  assign squash_now  = (state == ST_SQUASH) && trap_slotted;
-  assign squash_mask = slot_valid & ~slot_committed & ~slot_dead;
+  assign squash_now = (state == ST_SQUASH) && trap_slotted;
+  assign squash_mask = slot_valid & ~slot_committed & ~slot_dead &
+      ~(trap_cut ? SLOTS'(1) << trap_slot : '0);
 
   // The broadcast gates the read requests of every unit, so it leaves a
   // register with no fanout inside the commit unit.
@@ -301,12 +306,23 @@ module pv_commit
   logic [MID_W-1:0] event_mid;
   logic [MID_W-1:0] event_age;  // id at the commit point from the window tail
   logic event_keep;
+  logic event_may_cut;  // an event at the commit point would keep its slot
   logic trap_queued;
   logic trap_keep;
 
   assign event_mid  = rq_mid[event_index];
   assign event_age  = event_mid - ctl.tail_ptr;
   assign event_keep = event_queued && !event_drop;
+
+  // Worked out from the slot state alone, so that the event does not reach
+  // the id register. A slot that has not completed traps only from the queue
+  // status, and then keeps running.
+  always_comb begin
+    logic [SLOT_W-1:0] s;
+    s = rq_slot[event_index];
+    event_may_cut = rq_windowed[event_index] && (slot_load[s] || slot_store[s]) &&
+        !slot_completed[s];
+  end
 
   // The ids are worked out at the commit point while the trap sequence is
   // idle and frozen when the event is taken, so the squash sends them from a
@@ -322,7 +338,8 @@ module pv_commit
         squash_mids_next[m] = mid_queued[m] &&
             (age > event_age || (age == event_age && !event_keep));
       end else begin
-        squash_mids_next[m] = mid_queued[m] || (mid_entered[m] && squash_mask[m%SLOTS]);
+        squash_mids_next[m] = mid_queued[m] || (mid_entered[m] && squash_mask[m%SLOTS] &&
+            !(event_may_cut && MID_W'(m) == event_mid));
       end
     end
     if (disp_fire && !disp.uop.no_slot) squash_mids_next[disp.alloc_mid] = 1'b1;
@@ -501,12 +518,14 @@ module pv_commit
       .trap_slotted_i    (trap_slotted),
       .trap_queued_i     (trap_queued),
       .trap_keep_i       (trap_keep),
+      .trap_cut_i        (trap_cut),
       .trap_slot_i       (trap_slot),
       .trap_mid_i        (trap_mid),
       .squash_now_i      (squash_now),
       .squash_mask_i     (squash_mask),
       .squash_mids_i     (squash_mids),
       .flags_full_i      (flags_full),
+      .late_hold_i       (state != ST_RUN),
       .release_now_o     (release_now),
       .flags_push_o      (flags_push),
       .flags_push_tag_o  (flags_push_tag),
@@ -554,7 +573,7 @@ module pv_commit
     if (trap_load) begin
       end_access <= trap_marks;
       end_store <= trap_queued ? rq_store[trap_index] : slot_store[trap_slot];
-      end_late <= trap_queued;
+      end_late <= trap_queued || trap_cut;
       end_tag <= rq_tag[trap_index];
     end
   end
@@ -641,6 +660,7 @@ module pv_commit
       trap_index   <= '0;
       trap_queued  <= 1'b0;
       trap_keep    <= 1'b0;
+      trap_cut     <= 1'b0;
       trap_mid     <= '0;
     end else begin
       if (disp_fire && disp_irq) irq_hold <= 1'b1;
@@ -654,6 +674,7 @@ module pv_commit
             trap_index   <= event_index;
             trap_queued  <= event_queued;
             trap_keep    <= event_keep;
+            trap_cut     <= event_cut;
             trap_mid     <= event_mid;
           end
         end
@@ -673,7 +694,10 @@ module pv_commit
           if (trap_load) state <= ST_DRAIN;
         end
         ST_DRAIN: begin
-          if (rsp_ready_i) state <= ST_RUN;
+          if (rsp_ready_i) begin
+            state    <= ST_RUN;
+            trap_cut <= 1'b0;
+          end
         end
         default: state <= ST_RUN;
       endcase

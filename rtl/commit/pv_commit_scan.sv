@@ -31,6 +31,7 @@ module pv_commit_scan
     input logic              q_done_i,     // every element translated, every beat back clean
     input logic              q_trap_i,     // a fault, with every earlier beat back clean
     input logic              q_stop_i,     // an interrupt stop, with every earlier beat back clean
+    input logic              q_err_i,      // the trap is a read error
     input logic [       5:0] q_cause_i,
     input logic [  VA_W-1:0] q_tval_i,
     input logic [ELEM_W-1:0] q_vstart_i,
@@ -77,6 +78,7 @@ module pv_commit_scan
     output logic                       event_slotted_o,
     output logic                       event_queued_o,       // still in the dispatch queue
     output logic                       event_drop_o,         // queued and removed by its own squash
+    output logic                       event_cut_o,          // in its slot, from the queue status
     output logic        [  SLOT_W-1:0] event_slot_o,
     output logic        [    RQ_W-1:0] event_index_o
 );
@@ -126,8 +128,10 @@ module pv_commit_scan
   // are full, because entry to the window is held during the trap sequence,
   // and the older kept accesses could then never release their own events.
   logic queue_cut;
+  logic status_trap;
 
-  assign queue_cut = (q_trap_i || q_stop_i) && !end_full_i;
+  assign queue_cut   = (q_trap_i || q_stop_i) && !end_full_i;
+  assign status_trap = q_trap_i && !q_err_i && !end_full_i;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -167,12 +171,18 @@ module pv_commit_scan
         entry_can[e]  = slot_completed_i[s] && !slot_trap_i[s];
         entry_trap[e] = slot_completed_i[s] && slot_trap_i[s];
       end else if (slot_load_i[s]) begin
-        entry_can[e]  = clean || load_returned[s];
-        entry_trap[e] = slot_completed_i[s] && (slot_trap_i[s] || slot_stopped_i[s]);
+        // A fault in the queue status is taken ahead of the completion, as
+        // for a queued access, and the load then writes its earlier elements
+        // behind the response. A read error is left to load write-back,
+        // which completes the load at the failing beat.
+        entry_can[e] = clean || load_returned[s];
+        entry_trap[e] = slot_completed_i[s] ? (slot_trap_i[s] || slot_stopped_i[s]) :
+            RQ_W'(e) == uc_index && status_trap;
       end else if (slot_store_i[s]) begin
         entry_can[e] = clean || (store_translated[s] && !slot_trap_i[s] && !slot_stopped_i[s]);
-        entry_trap[e] = slot_completed_i[s] && (slot_trap_i[s] || slot_stopped_i[s]) &&
-                        !store_translated[s];
+        entry_trap[e] = slot_completed_i[s] ?
+            (slot_trap_i[s] || slot_stopped_i[s]) && !store_translated[s] :
+            RQ_W'(e) == uc_index && status_trap;
       end else begin
         entry_can[e]  = 1'b1;
         entry_trap[e] = 1'b0;
@@ -233,6 +243,9 @@ module pv_commit_scan
 
   // EVENT DETAILS
   assign event_index_o = uc_index;
+  assign event_cut_o = rq_slotted_i[uc_index] && mid_entered[rq_mid_i[uc_index]] &&
+      (slot_load_i[rq_slot_i[uc_index]] || slot_store_i[rq_slot_i[uc_index]]) &&
+      !slot_completed_i[rq_slot_i[uc_index]];
 
   always_comb begin
     logic [SLOT_W-1:0] s;
@@ -262,7 +275,7 @@ module pv_commit_scan
       event_cause_o  = '0;
       event_tval_o   = '0;
       event_vstart_o = q_vstart_i;
-    end else if (event_queued_o) begin
+    end else if (event_queued_o || event_cut_o) begin
       event_cause_o  = q_cause_i;
       event_tval_o   = XLEN'(q_tval_i);
       event_vstart_o = q_vstart_i;

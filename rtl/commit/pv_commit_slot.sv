@@ -44,6 +44,7 @@ module pv_commit_slot
     input logic                  trap_slotted_i,
     input logic                  trap_queued_i,
     input logic                  trap_keep_i,
+    input logic                  trap_cut_i,     // in its slot, answered ahead of its completion
     input logic [  SLOT_W-1:0]   trap_slot_i,
     input logic [   MID_W-1:0]   trap_mid_i,
     input logic                  squash_now_i,
@@ -52,6 +53,7 @@ module pv_commit_slot
 
     // SLOT RELEASE AND FLAGS
     input  logic                flags_full_i,
+    input  logic                late_hold_i,    // the end event of a late slot is not yet marked
     output logic [   SLOTS-1:0] release_now_o,
     output logic                flags_push_o,
     output logic [   TAG_W-1:0] flags_push_tag_o,
@@ -108,7 +110,9 @@ module pv_commit_slot
   // The head slot leaves once it has committed, completed and answered, or
   // once it has trapped and answered. At most one FP slot leaves per cycle
   // because each pushes one flags update, and at most one slot of an access
-  // trimmed in the dispatch queue, because each ends one mark of the end events.
+  // answered ahead of its completion, because each ends one mark of the end
+  // events. Such a slot also waits for the trap sequence to end, because a
+  // slot that traps in the window is marked only when its response leaves.
   always_comb begin
     logic prefix;
     logic fp_taken;
@@ -131,7 +135,8 @@ module pv_commit_slot
           (slot_committed_o[s] && slot_completed_o[s] && slot_responded_o[s]);
       needs_flags = slot_fp_o[s] && !slot_dead_o[s];
       prefix      = prefix && slot_valid_o[s] && done &&
-          !(needs_flags && (fp_taken || flags_full_i)) && !(slot_late_o[s] && late_taken);
+          !(needs_flags && (fp_taken || flags_full_i)) &&
+          !(slot_late_o[s] && (late_taken || late_hold_i));
       if (prefix) begin
         release_now_o[s] = 1'b1;
         release_count    = release_count + 1'b1;
@@ -197,7 +202,15 @@ module pv_commit_slot
       slot_committed_o <= slot_committed_o | commit_slot;
 
       if (retire_i && rq_windowed_i[head_index_i]) slot_responded_o[head_slot_i] <= 1'b1;
-      if (trap_sent_i && trap_slotted_i && !trap_queued_i) slot_dead_o[trap_slot_i] <= 1'b1;
+      if (trap_sent_i && trap_slotted_i && !trap_queued_i) begin
+        if (trap_cut_i) begin
+          slot_committed_o[trap_slot_i] <= 1'b1;
+          slot_responded_o[trap_slot_i] <= 1'b1;
+          slot_late_o[trap_slot_i]      <= 1'b1;
+        end else begin
+          slot_dead_o[trap_slot_i] <= 1'b1;
+        end
+      end
 
       if (squash_now_i) slot_valid_o <= slot_valid_o & ~(squash_mask_i & ~(SLOTS'(1) << trap_slot_i));
       for (int s = 0; s < SLOTS; s++) begin

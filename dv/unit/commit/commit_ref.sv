@@ -52,6 +52,7 @@ module commit_ref
     int               mid;
     logic             entered;       // has taken its window slot
     logic             q_kept;        // trapped in the dispatch queue with elements to write
+    logic             w_kept;        // trapped in its slot ahead of its completion
     logic [31:0]      insn;
     logic             vset;
     logic             csr;
@@ -121,6 +122,7 @@ module commit_ref
   int errors;
   int retired_count;
   int trap_count;
+  int kept_count;  // traps in the slot ahead of the completion
   int irq_count;
   int early_count;
   int flags_count;
@@ -138,6 +140,7 @@ module commit_ref
     errors        = 0;
     retired_count = 0;
     trap_count    = 0;
+    kept_count    = 0;
     irq_count     = 0;
     early_count   = 0;
     flags_count   = 0;
@@ -164,6 +167,14 @@ module commit_ref
     m = ra[db[seq].mid];
     if (db[seq].store) return m.ended && m.clean;
     return m.ended && m.clean && m.data_back && !m.bus_error;
+  endfunction
+
+  // The fault that ended the requests, with every earlier read back clean
+  function automatic logic ahead_fault(int seq);
+    ra_t m;
+    m = ra[db[seq].mid];
+    if (!m.ended || !m.fault || m.stop) return 1'b0;
+    return db[seq].store || (m.data_back && !m.bus_error);
   endfunction
 
   // An instruction that may commit once everything older has
@@ -212,6 +223,8 @@ module commit_ref
     end
     if (db[seq].dead) return;  // squashed in this cycle
     if (db[seq].cpl_seen) fail($sformatf("second completion for slot %0d", c.slot));
+    if (db[seq].w_kept && !(c.trap && int'(c.vstart) == int'(ra[db[seq].mid].vstart)))
+      fail($sformatf("slot %0d kept after its trap completes without that trap", c.slot));
     db[seq].cpl_seen = 1'b1;
     db[seq].cpl      = c;
     note_vxsat(seq);
@@ -276,6 +289,11 @@ module commit_ref
       end else if (!ahead_clean(seq)) begin
         fail($sformatf("tag %0d retired from the queue before it could commit", r.tag));
       end
+    end else if (r.w_kept) begin
+      want_status = RET_TRAP;
+      want_cause  = ra[r.mid].cause;
+      want_tval   = ra[r.mid].tval;
+      want_vstart = int'(ra[r.mid].vstart);
     end else if ((r.load || r.sret || r.store) && !r.cpl_seen && !(r.store && r.prog_done) &&
                  !((r.load || r.store) && ahead_clean(
             seq
@@ -341,7 +359,8 @@ module commit_ref
       if (r.load && r.cpl.trim) check_restore(seq);
     end else begin
       ref_vstart = ELEM_W'(want_vstart);
-      if (r.store && r.entered && db[seq].rel_max != want_vstart)
+      if (r.store && r.entered &&
+          (r.w_kept ? db[seq].rel_max > want_vstart : db[seq].rel_max != want_vstart))
         fail($sformatf(
              "store tag %0d stopped at %0d released %0d elements",
              r.tag,
@@ -388,7 +407,7 @@ module commit_ref
         if (!db[s].retired && !clean(s))
           fail($sformatf("fence acknowledged before seq %0d committed", s));
         else if (db[s].slotted && !db[s].illegal && !db[s].cpl_seen &&
-                 (db[s].retired_done || !db[s].retired || db[s].q_kept))
+                 (db[s].retired_done || !db[s].retired || db[s].q_kept || db[s].w_kept))
           fail($sformatf("fence acknowledged before seq %0d completed", s));
       end
     end
@@ -456,9 +475,16 @@ module commit_ref
           fail($sformatf("squash of slot %0d without a live instruction", ctl.squash_slot));
         end else begin
           logic dropped;
+          logic kept;
           want_mask = '0;
           want_mids = '0;
-          if (!ctl.squash_queued) want_mask[db[x].slot] = 1'b1;
+          // An access in its slot may trap from its queued status before it
+          // completes, and then keeps its slot to write its earlier elements.
+          kept = db[x].entered && (db[x].load || db[x].store) && ahead_fault(x) &&
+              !ctl.squash_mask[db[x].slot];
+          db[x].w_kept = kept;
+          if (kept) kept_count++;
+          if (!ctl.squash_queued && !kept) want_mask[db[x].slot] = 1'b1;
           if (clean(x)) fail($sformatf("squash at seq %0d which has no trap or stop", x));
           if (ctl.squash_queued == db[x].entered)
             fail($sformatf(
@@ -476,7 +502,7 @@ module commit_ref
           // Only a started access keeps its queue entry to write its elements later
           dropped = !db[x].entered && !((db[x].load || db[x].store) && ra[db[x].mid].started);
           if (dropped) want_mids[db[x].mid] = 1'b1;
-          if (db[x].entered) want_mids[db[x].mid] = ctl.squash_mids[db[x].mid];
+          if (db[x].entered && !kept) want_mids[db[x].mid] = ctl.squash_mids[db[x].mid];
           db[x].q_kept = !db[x].entered && !dropped;
           if (ctl.squash_mask != want_mask)
             fail($sformatf("squash mask %b, expected %b", ctl.squash_mask, want_mask));
@@ -668,6 +694,7 @@ module commit_ref
         r.mid          = int'(disp.alloc_mid);
         r.entered      = 1'b0;
         r.q_kept       = 1'b0;
+        r.w_kept       = 1'b0;
         r.insn         = disp.uop.insn;
         r.irq          = disp.uop.no_slot && disp.uop.irq_stop;
         r.vset         = disp.uop.no_slot && !r.irq && disp.uop.insn[6:0] == OPC_OP_V;

@@ -1845,6 +1845,8 @@ module tb_commit;
     if (u_ref.retired_count < max_cycles / 20) tb_fail("too few instructions retired");
     if (u_ref.trap_count == 0 || u_ref.restore_count == 0)
       tb_fail("no trap with restore exercised");
+    $display("traps in the slot ahead of the completion %0d", u_ref.kept_count);
+    if (u_ref.kept_count == 0) tb_fail("no trap in the slot ahead of the completion");
     if (p_irq > 0 && u_ref.irq_count == 0) tb_fail("no interrupt exercised");
     if (p_fence > 0 && u_ref.fence_count == 0) tb_fail("no fence exercised");
     if (use_queue) begin
