@@ -324,14 +324,22 @@ cycle after the issue stage finds the fault or stop, ahead of its end token.
 Here and below, "its end token has left the issue stage" means that this end
 record or the end token has arrived, whichever is first.
 
+A load or store that holds its slot at the commit point and has not yet
+completed traps from the same queued status, on the same conditions as in
+the dispatch queue, except that a read error is left to load write-back,
+which completes the load at the failing beat. Its data path then finishes
+behind the response, as for an access trimmed in the dispatch queue (see
+Traps, interrupts and the undo log). A load or store that completes first
+traps from its completion.
+
 A queued instruction that has committed keeps that state under its memory
 id, and takes its slot later already committed and answered. Slots leave the
 window from the head once they have committed, completed and answered, or
 trapped and answered. At most one FP slot leaves per cycle, because each
 pushes one flags update, and at most one slot of an access trimmed in the
-dispatch queue, because the release of each ends one trapped or interrupted
-access. Several instructions commit in one cycle. Retirement responses leave
-in program order. FP instructions respond at commit and send their flags
+dispatch queue or answered ahead of its completion, because the release of
+each ends one trapped or interrupted access. Several instructions commit in
+one cycle. Retirement responses leave in program order. FP instructions respond at commit and send their flags
 later, in order, and ``flags_pending_o`` covers committed FP instructions in
 the dispatch queue as well as in the window.
 
@@ -374,6 +382,17 @@ already granted have landed, it restores the undo entries of squashed writers
 youngest first, reloads the dispatch-time vtype, vl and vstart from the
 architectural copies and sends the trap response.
 
+A load or store that traps from its queued status before it completes is
+kept. The squash leaves out its slot and its memory id, and the slot commits
+with the trap response and counts as answered, so it leaves the window at
+completion without a second response. Until then it keeps its pending-write
+and pending-read bits, so later instructions see its elements below vstart.
+Its read beats and writes below the cut go on, and the requests behind the
+cut are dropped by the issue stage as before. A store in this state has had
+its elements below the cut released by its translation progress, and the
+committed mask releases the rest of its bursts, whose strobes the packer
+clears past the cut.
+
 The oldest uncommitted instruction can also trap while it waits in the
 dispatch queue behind a window of committed instructions:
 
@@ -394,11 +413,13 @@ dispatch queue behind a window of committed instructions:
   trim taken from the window. Dispatch holds behind the load until then, so
   no second record is needed.
 - A load whose first read error is known with its element traps there with
-  cause 5 once its end token has left the issue stage. A fault-only-first
-  load is trimmed there instead, unless the element is element 0 (segment
-  0). The load does not wait for its later beats, which load write-back
-  drops once the load holds its slot, and that also returns their buffer
-  space.
+  cause 5 at once, without waiting for its end token. A fault-only-first
+  load is trimmed there instead, once its end token has left the issue
+  stage, unless the element is element 0 (segment 0). The load does not
+  wait for its later beats, which load write-back drops once the load holds
+  its slot, and that also returns their buffer space. Requests that address
+  generation still issues for the load after the trap are read and dropped
+  in the same way.
 - A segment store cut inside a segment keeps the burst of its cut field. The
   packer clears the strobes of the faulting field and of every later one,
   and the committed mask releases the burst once the store holds its slot.
@@ -413,8 +434,9 @@ entries, which are released by the committed mask once it holds its slot and
 its bursts are filled, so the memory side needs no release count per memory
 id. The issue stage records the end of the access for commit in the cycle
 after it finds the fault or stop. The end token itself leaves only after the
-translations of the dropped requests, and a trap taken in the dispatch queue
-would otherwise wait for them, up to a full MMU round trip.
+translations of the dropped requests, and a trap taken from the queued
+status, in the dispatch queue or in the slot, would otherwise wait for them,
+up to a full MMU round trip.
 
 Commit broadcasts the memory ids that such a squash removes, which are only
 those younger than the trapping instruction. The undo log is empty, because
@@ -425,7 +447,9 @@ interrupted, once its writes are out: at once for a load trapped in the
 window, when the write bursts allocated before the response have left for a
 store, at the slot release for a load trimmed in the dispatch queue, and for
 a store trimmed there when the bursts allocated before its slot release have
-left.
+left. A load or store kept in its slot after its trap counts as trimmed in
+the dispatch queue. Its end is marked when its response is transferred, so
+its slot is not released while the trap sequence runs.
 
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load or store stops issuing requests and waits for
@@ -1124,7 +1148,8 @@ store has been the oldest uncommitted instruction for three cycles, by which
 time every beat below the fault has been released by the live count. A
 segment store that trapped or stopped in the dispatch queue enters its slot
 committed, so its whole store is released and its completion goes out
-without the wait.
+without the wait. A segment store that traps in its slot from the queued
+status commits with its response, which also ends the wait.
 
 An interrupt stops a segment access at a segment boundary. The element path
 stops only at field 0. The contiguous path stops where a request ends on a
@@ -1301,7 +1326,9 @@ last of those beats, and the 40 cycles count from the later of the two.
 A load that traps in the dispatch queue on a read error counts from the R
 beat or TCM response that carries the error instead. The
 memory side registers the element at +1 and the queued status holds it at
-+2, and the trap then takes the steps above.
++2, and the trap then takes the steps above. A load or store that traps in
+its slot answers from the queued status as well, so neither its store data
+path nor the translations of requests behind the fault delay the report.
 
 A read error is reported from the response of its failing beat. Beats come
 back in element order, so every earlier element is in when load write-back

@@ -352,10 +352,15 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        translation, so with a slow second MMU response the report comes
        later than 40 cycles after the faulting response.
      - high
-     - Not fixed yet. The end record that queued accesses use would have to
-       reach an access in its slot, whose response comes from write-back or
-       the store packer with descriptor fields that the record lacks.
-     - none yet, listed in the known issues
+     - Commit takes the trap of a load or store in its slot from the queued
+       status, as for the dispatch queue, before the access completes. The
+       slot is not squashed. It commits with the response and writes or
+       sends its elements below vstart behind it, with its end event at its
+       slot release. Read errors in the slot are still taken by load
+       write-back.
+     - top-level ``trap_latency_slow_page``, ``trap_latency_seg_store`` and
+       ``trap_latency_seg_load``; the commit unit's random tests count these
+       traps
    * - QS2
      - A squashed load's AXI read burst returns SLVERR after its memory id
        has been handed to a new load, which would then trap or be trimmed
@@ -382,9 +387,11 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        translation of a later request, so the report is not bounded by 40
        cycles after the failing beat.
      - medium
-     - Not fixed yet. A read error of the issue stage's current access
-       should end it like a stop, with the end record made at once.
-     - none yet, listed in the known issues
+     - A queued load traps as soon as its read error is known with its
+       element, without waiting for its end token. Requests that it still
+       issues are read and dropped by load write-back once it holds its
+       slot.
+     - top-level ``cq_read_error_slow_page``
    * - QS5
      - A segment load stopped in the queue meets a read error in a beat past
        its cut. The documents leave open whether it traps with cause 5,

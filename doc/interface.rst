@@ -518,6 +518,12 @@ well. A fault-only-first load whose translation or read faults past element 0
 the trimmed vl, and its elements below that vl are written after the
 response.
 
+A load or store that traps while it holds its window slot may likewise
+answer before its data path has finished, once its fault is known and every
+earlier element is complete. Its elements 0 to vstart-1 (and the fields of
+segment vstart before the faulting field) are then written after the
+response, under the same rules of visibility and with the same end event.
+
 Fault-only-first loads trap only when the faulting element is element 0. A
 fault at any later element k, a read access fault from the bus included,
 trims vl to k, the load retires as done with vl
@@ -705,7 +711,8 @@ The end of a trapped or interrupted access is observed at the signals
 A load or store that retires with status trap or interrupted may still write
 its elements 0 to vstart-1 (and, for a segment access, the fields of segment
 vstart before the faulting field) after its response, when it trapped or
-stopped before it held a window slot. For each such response the unit raises
+stopped before it held a window slot, or when it trapped in its slot ahead
+of its completion. For each such response the unit raises
 ``trim_end_valid`` for one cycle with the instruction's tag once its last
 register write has been observed at ``vrf_wr`` (load), or once its last write
 beat has been transferred on W or on the TCM port (store). The event may come

@@ -525,19 +525,6 @@ Weaknesses
 
    * - weakness
      - found by
-   * - A load or store that holds its slot and faults while the translation
-       of a later request is outstanding reports its trap only when its end
-       token has passed that translation, so a slow later MMU response can
-       push the report past 40 cycles after the faulting response (review
-       row QS1). No test holds that case to the limit yet.
-     - Design review of the queued stop and read-error changes.
-   * - A load that meets a read error in the dispatch queue traps once its
-       end token has left the issue stage, which can wait for the
-       translation of a later request, so its report is bounded by 40
-       cycles after the failing beat only when no later translation is
-       outstanding (review row QS4). The ``cq_read_error_forms`` and
-       ``cq_fof_read_error`` lines have short MMU latencies.
-     - Design review of the queued stop and read-error changes.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
        (review row QS5), nor several ties that a verifier needs: a stop and
@@ -805,9 +792,9 @@ Weaknesses
        run to its end before the interrupt is taken. A segment access in its
        slot whose requests have all been generated is not stopped while one
        of them waits for a TLB miss. The completion of
-       a segment store that traps or stops in its slot is held until the
+       a segment store that is stopped in its slot is held until the
        store has been the oldest uncommitted instruction for three cycles,
-       which adds those cycles to its trap report.
+       which adds those cycles to its interrupted response.
      - Segment design.
    * - A load or store that holds its slot and is stopped at a request that
        waits for its translation answers only once its end token has passed
