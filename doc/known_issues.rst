@@ -473,14 +473,22 @@ the unit builds now take it (see Compile flags and mutant costs).
 Failing tests
 -------------
 
+A failing test stays in its list, and its line starts with ``known:`` and
+the classes of harness error that the row below names (``known:irq_latency
+case NAME ...``). ``dv/run_top.sh`` defines each class as a pattern of the
+harness's ERROR lines. It counts the line as a known failure only when every
+error of the run is of a listed class. Any other error, a hang, a time-out, a
+crash or a program that does not assemble fails the list. A marked line that
+passes is reported, so that its mark can be removed.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - test
      - reason
-   * - ``make test-directed``, the ``known case ra_irq_window_latency`` line
-       with a fixed read latency of 60 cycles.
+   * - ``make test-directed``, the ``known:irq_latency case
+       ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
        at that point the two LMUL 8 loads that feed the divide still wait for
        their data, so the window is not yet full of committed work. Both
@@ -491,8 +499,9 @@ Failing tests
        The line with random latencies passes (17 cycles), and
        ``ra_irq_committed_window`` measures the target with the loads
        retired first.
-   * - ``make test-directed``, the two ``known case cq_irq_queued_forms``
-       lines of the indexed store (``+irq_at_insn=queued_indexed_store``).
+   * - ``make test-directed``, the two ``known:irq_latency case
+       cq_irq_queued_forms`` lines of the indexed store
+       (``+irq_at_insn=queued_indexed_store``).
      - The interrupt is forced once the store has sent the MMU request of its
        second page, which answers 200 to 300 cycles later. The indexed store
        starts only in its slot, once the FP work ahead of it has ended, and a
@@ -503,8 +512,8 @@ Failing tests
        ``+irq_latency_max=40``. The unit-stride and strided stores of the same
        program, and the stores of ``cq_irq_queued_store``, are stopped in the
        dispatch queue and answer within 13 cycles.
-   * - ``make test-directed``, the three ``known case cq_irq_queued_seg_cut``
-       lines with ``+irq_latency_max=40``.
+   * - ``make test-directed``, the three ``known:irq_latency case
+       cq_irq_queued_seg_cut`` lines with ``+irq_latency_max=40``.
      - Each segment load is stopped in the dispatch queue at segment 5, the
        segment that the page boundary cuts, and writes no field of it. Its
        response waits, as the interface specification (Traps) requires, for

@@ -93,6 +93,41 @@ RESULTS="$RUNS/results.$$"
 [ "$target" = "${target#case:}" ] && [ "$target" = "${target#gen:}" ] && rm -f "$RUNS"/*.dat
 : > "$RESULTS"
 
+# ERROR CLASSES
+# A known list line names the classes of harness error that its run may show,
+# as in "known:irq_latency case NAME ...". Each class is an extended regular
+# expression for the text after "ERROR cycle N: ".
+declare -A error_classes=(
+  [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
+  [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
+)
+
+# known_errors_only NAME LOG CLASSES: true when the harness ended its run with
+# FAIL and every error it printed belongs to one of the comma-separated
+# classes. Suppressed errors, assertion messages and a count that differs from
+# the printed lines all count as other errors.
+known_errors_only() {
+  local name="$1" log="$2" class pattern text count printed=0
+  local classes=() patterns=()
+  IFS=, read -r -a classes <<< "$3"
+  for class in "${classes[@]}"; do patterns+=("${error_classes[$class]}"); done
+
+  count=$(sed -n "s/^FAIL $name (seed [0-9]*, \([0-9]*\) errors)\$/\1/p" "$log")
+  [ -n "$count" ] && [ "$count" -gt 0 ] || return 1
+  grep -q -E '^%(Error|Fatal)' "$log" && return 1
+
+  while IFS= read -r text; do
+    printed=$((printed + 1))
+    [[ $text =~ ^ERROR\ cycle\ [0-9]+:\ (.*)$ ]] || return 1
+    text="${BASH_REMATCH[1]}"
+    for pattern in "${patterns[@]}"; do
+      [[ $text =~ $pattern ]] && continue 2
+    done
+    return 1
+  done < <(grep '^ERROR' "$log")
+  [ "$printed" -eq "$count" ]
+}
+
 # Each run writes one result line, so runs can go in parallel.
 run_one() {
   local name="$1" source="$2"
@@ -117,13 +152,18 @@ run_one() {
   local rc=$?
   # Only passing runs count towards coverage
   if [ $rc -eq 0 ] && grep -q "^PASS $name\$" "$base.log"; then
-    echo "PASS $name" >> "$RESULTS"
-    echo "PASS $name $*"
-  elif [ "$expect_fail" -eq 1 ]; then
+    if [ -n "$known_classes" ]; then
+      echo "PASS $name marked" >> "$RESULTS"
+      echo "PASS $name $* (marked known:$known_classes, the mark can be removed)"
+    else
+      echo "PASS $name" >> "$RESULTS"
+      echo "PASS $name $*"
+    fi
+  elif [ -n "$known_classes" ] && [ $rc -eq 1 ] && known_errors_only "$name" "$base.log" "$known_classes"; then
     # A listed known failure: reported, not counted against the run
     rm -f "$base.dat"
     echo "KNOWN $name" >> "$RESULTS"
-    echo "KNOWN FAIL $name $* (see doc/known_issues.rst)"
+    echo "KNOWN FAIL $name $* (known:$known_classes, see doc/known_issues.rst)"
     grep -E '^(ERROR|INFO)' "$base.log" | head -4 | sed 's/^/    /'
   else
     rm -f "$base.dat"
@@ -134,16 +174,19 @@ run_one() {
         137 | 152) echo "FAIL $name: time-out after ${TIMEOUT} CPU-seconds" ;;
         *) echo "FAIL $name $* (exit $rc)" ;;
       esac
+      [ -n "$known_classes" ] && echo "    marked known:$known_classes, but failed in another way"
       grep -E '^(ERROR|INFO|%Error|%Warning)' "$base.log" | head -12 | sed 's/^/    /'
     } > "$base.report"
     cat "$base.report"
   fi
 }
 
-# A list line that starts with "known" is a failing test listed in the known issues.
-# One that starts with "regress" repeats what other lines cover, so it runs only
-# in the release regression (REGRESS=1).
-expect_fail=0
+# A list line that starts with "known:CLASS,..." is a failing test listed in the
+# known issues. It counts as a known failure only when every error of its run
+# is of a listed class, and as a failure otherwise. One that starts with
+# "regress" repeats what other lines cover, so it runs only in the release
+# regression (REGRESS=1).
+known_classes=""
 REGRESS="${REGRESS:-0}"
 
 launch() {
@@ -153,11 +196,16 @@ launch() {
 run_line() {
   local kind="$1" first="${2:-}" second="${3:-}"
   case "$kind" in
-    known)
+    known:?*)
+      local class classes=()
+      IFS=, read -r -a classes <<< "${kind#known:}"
+      for class in "${classes[@]}"; do
+        [ -n "${error_classes[$class]:-}" ] || { echo "run_top.sh: unknown error class '$class' in '$*'" >&2; exit 2; }
+      done
       shift
-      expect_fail=1
+      known_classes="${kind#known:}"
       run_line "$@"
-      expect_fail=0 ;;
+      known_classes="" ;;
     regress)
       shift
       [ "$REGRESS" = 1 ] && run_line "$@" ;;
@@ -210,6 +258,8 @@ pv_jobs_wait
 passed=$(grep -c '^PASS' "$RESULTS")
 failed=$(grep -c '^FAIL' "$RESULTS")
 known=$(grep -c '^KNOWN' "$RESULTS")
+marked=$(grep -c '^PASS .* marked$' "$RESULTS")
 rm -f "$RESULTS"
 echo "top: $passed passed, $failed failed, $known known failures"
+[ "$marked" -eq 0 ] || echo "top: $marked known lines passed, so their marks can be removed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
