@@ -524,6 +524,19 @@ passes is reported, so that its mark can be removed.
        with R-channel backpressure (``+r_valid=0.3``). The same loads pass
        their lines without the limit, and the strided load passes the
        backpressure line.
+   * - ``make test-directed`` and ``make test-top-e``, the three
+       ``known:fence_early case fence_tagged_store`` lines of each list with
+       ``+fence_at_insn=fenced_store``.
+     - A tagged fence that names a store still in the issue queue is
+       acknowledged before the store retires, so a scalar load after the ack
+       can read memory that the store has not written yet. On PV-A the ack is
+       early for every fence raised from 6 cycles before the commit to 1
+       cycle after it (8 of the 17 gaps of the sweep, with or without
+       B-channel backpressure), and in 16 of 17 rounds with the fence 1
+       cycle after the commit. On PV-E it is early for fences raised 2 to 5
+       cycles before the commit (in 16 of 17 rounds at 3 cycles before), and
+       with random TCM readiness also at 0 and 1 cycle after it. The stores behind an LMUL 8 load and behind a divide
+       (``fenced_load_store``, ``fenced_divide_store``) pass every gap.
 
 Weaknesses
 ----------

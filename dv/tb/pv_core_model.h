@@ -122,6 +122,13 @@ class WriteTracker {
   // because a dropped element never leaves, but its write must not come
   // after that event either.
   uint64_t owner = 0;
+  std::string owed_up_to(uint64_t retirement) const {
+    for (const auto &entry : bytes_)
+      for (size_t i = 0; i < entry.second.owners.size(); ++i)
+        if (entry.second.owners[i] <= retirement)
+          return "byte " + hex(entry.first) + " (" + hex(entry.second.expected[i]) + ") not yet written";
+    return "";
+  }
   std::string owed(uint64_t retirement) {
     std::string first;
     for (auto &entry : bytes_)
@@ -278,6 +285,7 @@ class CoreModel {
     fence_has_tag_ = false;
     fence_tag_ = 0;
     fence_holds_kill_ = false;
+    fence_forced_ = false;
     sfence_state_ = 0;
     remote_sfence_ = false;
     remote_seen_ = false;
@@ -329,6 +337,39 @@ class CoreModel {
     irq_since_ = cycle_;
     irq_forced_ = true;
   }
+
+  // FORCED FENCE
+  // A tagged fence raised by the testbench on one accepted instruction, after
+  // the core model has driven the ports of the cycle. Its ack must follow the
+  // retirement of that instruction and every store byte that the model
+  // expects from it and older stores. The ack does not stand for the hart's
+  // own fence.
+  bool force_fence(unsigned tag) {
+    if (fence_) return false;
+    Entry *named = live_entry(tag);
+    if (!named) return false;
+    named->fence_named = true;
+    fence_ = true;
+    fence_has_tag_ = true;
+    fence_tag_ = tag;
+    fence_forced_ = true;
+    forced_retirement_ = 0;
+    ++tagged_fences;
+    top_.fence_req_i = 1;
+    top_.fence_has_tag_i = 1;
+    top_.fence_tag_i = tag;
+    return true;
+  }
+
+  bool live(unsigned tag) { return live_entry(tag) != nullptr; }
+
+  void hold_commit(unsigned tag, uint64_t until) {
+    if (Entry *entry = live_entry(tag))
+      if (!entry->commit_sent) entry->commit_at = std::max(entry->commit_at, until);
+  }
+
+  // Interrupted loads and stores must name an element below vl
+  bool irq_below_vl = false;
 
   // DRIVE
   void drive() {
@@ -384,8 +425,13 @@ class CoreModel {
     if (top_.commit_valid_i) on_commit_sent();
     if (top_.kill_valid_i) on_kill_sent();
     if (fence_ && top_.fence_ack_o) {
+      if (fence_forced_) {
+        check_forced_fence();
+        fence_has_tag_ = false;
+      }
       fence_ = false;
-      fence_done_ = true;
+      if (!fence_forced_) fence_done_ = true;
+      fence_forced_ = false;
       fence_holds_kill_ = false;
       fence_acked_now = true;
       ++fences;
@@ -426,6 +472,7 @@ class CoreModel {
     uint64_t commit_at = 0;
     bool early_seen = false;
     uint64_t early_vl = 0;
+    bool fence_named = false;  // named by the forced fence
     bool waited = false;  // the hart waits for its scalar
     unsigned log_csr = 0;  // an error log access of the harness, not of the program
     uint64_t accept_cycle = 0;
@@ -460,6 +507,8 @@ class CoreModel {
   bool fence_has_tag_ = false;
   unsigned fence_tag_ = 0;
   bool fence_holds_kill_ = false;  // the speculative group behind the fence stays until the ack
+  bool fence_forced_ = false;
+  uint64_t forced_retirement_ = 0;  // retirement of the instruction that the forced fence names
   int sfence_state_ = 0;  // 0 idle, 1 fencing, 2 shootdown requested, 3 done
   bool remote_sfence_ = false;  // a shootdown not asked for by the program
   bool remote_seen_ = false;
@@ -495,6 +544,22 @@ class CoreModel {
       }
     }
     return NUM_TAGS;
+  }
+
+  Entry *live_entry(unsigned tag) {
+    for (auto &entry : window_)
+      if (entry.tag == tag && entry.accepted && !entry.wrong_path && !entry.zombie) return &entry;
+    return nullptr;
+  }
+
+  void check_forced_fence() {
+    const std::string named = "tag " + std::to_string(fence_tag_);
+    if (!forced_retirement_) {
+      report_.error(cycle_, "fence ack before the named instruction (" + named + ") retired");
+      return;
+    }
+    const std::string owed = writes_.owed_up_to(forced_retirement_);
+    if (!owed.empty()) report_.error(cycle_, "fence ack before the stores up to " + named + " were written: " + owed);
   }
 
   // The hart touches memory or system state only with nothing in flight, and
@@ -932,6 +997,7 @@ class CoreModel {
     ++retired;
     if (!entry.commit_sent) report_.error(cycle_, "retirement of tag " + std::to_string(tag) + " before its commit");
     writes_.owner = ++retirements;
+    if (entry.fence_named && fence_forced_) forced_retirement_ = retirements;
     if (on_retirement)
       on_retirement(entry.insn, retirements, hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(tag));
     retire(entry);
@@ -977,6 +1043,9 @@ class CoreModel {
                                     std::to_string(model_.vstart) + " at " + where);
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
+        if (irq_below_vl && rsp_vstart >= model_.vl)
+          report_.error(cycle_, "interrupted response with vstart " + std::to_string(rsp_vstart) + " not below vl " +
+                                    std::to_string(model_.vl) + " at " + where);
         const std::vector<uint8_t> before = model_.vreg;
         std::vector<ByteSource> may_drop;
         const Outcome out = soak_store ? run_store(entry, rsp_vstart, may_drop)

@@ -19,6 +19,7 @@ using Vtop = Vpv_vpu_a;
 #endif
 #include "pv_axi_slave.h"
 #include "pv_core_model.h"
+#include "pv_forced_points.h"
 #include "pv_hart.h"
 #include "pv_mmu_model.h"
 #include "pv_refmodel.h"
@@ -224,6 +225,7 @@ class Testbench {
       write_check.expect(before, model_.vreg, where, cycle);
     };
     attach_trap_events();
+    attach_forced_points();
   }
 
   ~Testbench() {
@@ -242,6 +244,9 @@ class Testbench {
   uint64_t poison_pc = 0;        // a register word is poisoned at the accept of this instruction
   unsigned poison_reg = 0, poison_word = 0;
   bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
+  FencePoint fence_point;
+  IrqSweep irq_sweep;
+  ReadyHold ready_hold;
 
   void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
@@ -481,6 +486,7 @@ class Testbench {
   }
 
   void trace_traps() { core_.trap_trace = true; }
+  void check_irq_below_vl() { core_.irq_below_vl = true; }
 
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
@@ -592,7 +598,9 @@ class Testbench {
     if (!in_reset) {
 #ifdef PV_BUILD_E
       core_.drive();
+      drive_forced_points();
       tcm_.drive();
+      if (ready_hold.holding(cycle)) top.tcm_req_ready_i = 0;
       top.eval();
       const bool writes_idle = tcm_.writes_idle();
       core_.sample();
@@ -603,6 +611,7 @@ class Testbench {
       if (core_.fence_acked_now && !writes_idle) report.error(cycle, "fence ack while a TCM write awaits its response");
 #else
       core_.drive();
+      drive_forced_points();
       axi_.drive();
       mmu_.drive();
       top.eval();
@@ -758,6 +767,27 @@ class Testbench {
     };
   }
 
+  // FORCED FENCE, INTERRUPT SWEEP AND READY HOLD
+  void attach_forced_points() {
+    fence_point.raise = [this](unsigned tag) { return core_.force_fence(tag); };
+    fence_point.live = [this](unsigned tag) { return core_.live(tag); };
+    fence_point.hold_commit = [this](unsigned tag, uint64_t until) { core_.hold_commit(tag, until); };
+    irq_sweep.raise = [this]() { core_.force_irq(); };
+    const auto accept = core_.on_accept;
+    core_.on_accept = [this, accept](unsigned tag, uint32_t insn, uint64_t pc, bool program) {
+      accept(tag, insn, pc, program);
+      if (fence_point.chosen()) fence_point.on_accept(tag, pc, program, cycle);
+      if (irq_sweep.chosen()) irq_sweep.on_accept(pc, program, cycle);
+      ready_hold.on_accept(pc, program, cycle);
+    };
+  }
+
+  void drive_forced_points() {
+    if (fence_point.chosen())
+      fence_point.after_drive(cycle, top.commit_valid_i, top.commit_tag_i);
+    if (irq_sweep.chosen()) irq_sweep.tick(cycle);
+  }
+
   // BIT-FLIP SOAK
   // The log is drained whenever a record needs service and, while a flip is
   // open, every half interval, so that corrected records never fill it.
@@ -871,6 +901,8 @@ class Testbench {
   void finish() {
     writes_.finish(report, cycle);
     events.finish();
+    if (fence_point.chosen()) fence_point.finish(report, cycle);
+    if (irq_sweep.chosen()) irq_sweep.finish(report, cycle);
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
                   "with a v0 word that changed, %llu bytes that may be poisoned never written, %llu masked loads "
@@ -1008,6 +1040,40 @@ int main(int argc, char **argv) {
   }
   const uint64_t bad_beat_at = plusarg_int("bad_beat_at", 0);
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
+  // +fence_at_insn (a label) raises a fence that names that instruction at
+  // each of its accepts, +fence_gap cycles after its commit (before it when
+  // negative), and +fence_gap_step moves the gap at each later accept.
+  const std::string fence_insn = plusarg("fence_at_insn", "");
+  if (!fence_insn.empty()) {
+    if (image.symbols.count(fence_insn)) bench.fence_point.pc = image.symbols.at(fence_insn);
+    else bench.report.error(0, "no label " + fence_insn + " in the program for +fence_at_insn");
+    bench.fence_point.first_gap = int64_t(plusarg_int("fence_gap", 0));
+    bench.fence_point.gap_step = int64_t(plusarg_int("fence_gap_step", 0));
+  }
+  // +irq_sweep_insn (a label) raises the interrupt request +irq_sweep_delay
+  // cycles after the first accept of that instruction, and +irq_sweep_step
+  // cycles later at each further accept. Interrupted loads and stores must
+  // then name an element below vl.
+  const std::string sweep_insn = plusarg("irq_sweep_insn", "");
+  if (!sweep_insn.empty()) {
+    if (image.symbols.count(sweep_insn)) bench.irq_sweep.pc = image.symbols.at(sweep_insn);
+    else bench.report.error(0, "no label " + sweep_insn + " in the program for +irq_sweep_insn");
+    bench.irq_sweep.first_delay = plusarg_int("irq_sweep_delay", 0);
+    bench.irq_sweep.step = plusarg_int("irq_sweep_step", 1);
+    bench.check_irq_below_vl();
+  }
+  // +tcm_hold_insn (a label) holds the TCM request ready low for
+  // +tcm_hold_cycles cycles from each accept of that instruction.
+  const std::string hold_insn = plusarg("tcm_hold_insn", "");
+  if (!hold_insn.empty()) {
+#ifdef PV_BUILD_E
+    if (image.symbols.count(hold_insn)) bench.ready_hold.pc = image.symbols.at(hold_insn);
+    else bench.report.error(0, "no label " + hold_insn + " in the program for +tcm_hold_insn");
+    bench.ready_hold.cycles = plusarg_int("tcm_hold_cycles", 20);
+#else
+    bench.report.error(0, "+tcm_hold_insn holds the TCM port of PV-E only");
+#endif
+  }
   // +trap_trace=1 prints every trap response with its cause, tval and vstart.
   if (trap_trace) bench.trace_traps();
 

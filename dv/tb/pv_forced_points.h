@@ -1,0 +1,147 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <string>
+
+#include "pv_tb_util.h"
+
+namespace pv {
+
+// TAGGED FENCE AT A CHOSEN INSTRUCTION
+// Each accept of the instruction at pc gets one fence that names it, and the
+// kth accept uses the gap first_gap + k * gap_step. A gap of zero or more
+// raises the fence that many cycles after the cycle that commits the
+// instruction. A negative gap raises the fence in the cycle after the accept
+// and holds the commit back until -gap cycles after the fence.
+class FencePoint {
+ public:
+  uint64_t pc = 0;
+  int64_t first_gap = 0;
+  int64_t gap_step = 0;
+  std::function<bool(unsigned tag)> raise;
+  std::function<bool(unsigned tag)> live;
+  std::function<void(unsigned tag, uint64_t until)> hold_commit;
+
+  uint64_t accepts = 0, raised = 0;
+
+  bool chosen() const { return pc != 0; }
+
+  void on_accept(unsigned tag, uint64_t accepted_pc, bool program, uint64_t cycle) {
+    if (!program || accepted_pc != pc) return;
+    if (waiting_) missed("the next accept came first");
+    tag_ = tag;
+    gap_ = first_gap + int64_t(accepts) * gap_step;
+    ++accepts;
+    waiting_ = true;
+    committed_ = gap_ < 0;
+    if (gap_ < 0) {
+      raise_at_ = cycle + 1;
+      hold_commit(tag, raise_at_ + uint64_t(-gap_));
+    }
+  }
+
+  // Called after the core model has driven the ports of the cycle
+  void after_drive(uint64_t cycle, bool commit_valid, unsigned commit_tag) {
+    if (!waiting_) return;
+    if (!committed_ && commit_valid && commit_tag == tag_) {
+      committed_ = true;
+      raise_at_ = cycle + uint64_t(gap_);
+    }
+    if (!committed_ || cycle < raise_at_) return;
+    if (!live(tag_)) {
+      missed("the instruction retired first");
+      return;
+    }
+    if (!raise(tag_)) return;
+    waiting_ = false;
+    ++raised;
+    std::printf("INFO cycle %llu: fence on tag %u raised with gap %lld\n", (unsigned long long)cycle, tag_,
+                (long long)gap_);
+  }
+
+  void finish(Report &report, uint64_t cycle) {
+    if (waiting_) missed("the run ended first");
+    std::printf("INFO fences raised at the chosen instruction: %llu of %llu accepts\n", (unsigned long long)raised,
+                (unsigned long long)accepts);
+    if (!accepts) report.error(cycle, "the instruction chosen for the fence was never accepted");
+    if (!misses_.empty()) report.error(cycle, "no fence raised with gap " + misses_);
+  }
+
+ private:
+  unsigned tag_ = 0;
+  int64_t gap_ = 0;
+  uint64_t raise_at_ = 0;
+  bool waiting_ = false;
+  bool committed_ = false;
+  std::string misses_;
+
+  void missed(const std::string &why) {
+    waiting_ = false;
+    if (misses_.empty()) misses_ = std::to_string(gap_) + " on tag " + std::to_string(tag_) + " (" + why + ")";
+  }
+};
+
+// INTERRUPT SWEEP
+// The kth accept of the instruction at pc raises the interrupt request
+// first_delay + k * step cycles later, so that one program that repeats an
+// access meets the request at every cycle of it.
+class IrqSweep {
+ public:
+  uint64_t pc = 0;
+  uint64_t first_delay = 0;
+  uint64_t step = 1;
+  std::function<void()> raise;
+
+  uint64_t accepts = 0, raised = 0;
+
+  bool chosen() const { return pc != 0; }
+
+  void on_accept(uint64_t accepted_pc, bool program, uint64_t cycle) {
+    if (!program || accepted_pc != pc) return;
+    raise_at_ = cycle + first_delay + accepts * step;
+    ++accepts;
+    waiting_ = true;
+  }
+
+  void tick(uint64_t cycle) {
+    if (!waiting_ || cycle < raise_at_) return;
+    waiting_ = false;
+    ++raised;
+    std::printf("INFO cycle %llu: interrupt request of sweep step %llu\n", (unsigned long long)cycle,
+                (unsigned long long)(accepts - 1));
+    raise();
+  }
+
+  void finish(Report &report, uint64_t cycle) {
+    std::printf("INFO sweep interrupts raised: %llu of %llu accepts\n", (unsigned long long)raised,
+                (unsigned long long)accepts);
+    if (!accepts) report.error(cycle, "the instruction chosen for the interrupt sweep was never accepted");
+  }
+
+ private:
+  uint64_t raise_at_ = 0;
+  bool waiting_ = false;
+};
+
+// TCM READY HOLD
+// Each accept of the instruction at pc holds the TCM request ready low for
+// the given number of cycles, so that the requests behind it queue up.
+struct ReadyHold {
+  uint64_t pc = 0;
+  uint64_t cycles = 0;
+  uint64_t until = 0;
+  uint64_t holds = 0;
+
+  void on_accept(uint64_t accepted_pc, bool program, uint64_t cycle) {
+    if (!program || !pc || accepted_pc != pc) return;
+    until = cycle + 1 + cycles;
+    ++holds;
+    std::printf("INFO cycle %llu: TCM ready held low for %llu cycles\n", (unsigned long long)cycle,
+                (unsigned long long)cycles);
+  }
+  bool holding(uint64_t cycle) const { return cycle < until; }
+};
+
+}  // namespace pv
