@@ -537,6 +537,21 @@ passes is reported, so that its mark can be removed.
        cycles before the commit (in 16 of 17 rounds at 3 cycles before), and
        with random TCM readiness also at 0 and 1 cycle after it. The stores behind an LMUL 8 load and behind a divide
        (``fenced_load_store``, ``fenced_divide_store``) pass every gap.
+   * - ``make test-directed``, the three ``known:irq_written_past case
+       seg_store_irq_sweep`` lines and the ``known:irq_past_vl`` line, and
+       ``make test-top-e``, the two ``known:irq_written_past`` and the
+       ``known:irq_past_vl`` lines of the same program.
+     - A segment store that meets the interrupt request as its walk ends
+       retires as interrupted instead of done. The eight-field strided store
+       then reports vstart 0 although every field was written (512 fields on
+       PV-A, 256 on PV-E), and its restart writes every element again. On
+       PV-A this happens for requests 515 to 523 cycles after the round's
+       vsetvli, on PV-E for 259 to 267 cycles after it, and at two points of
+       each line with random port readiness. The four-field indexed store
+       reports vstart equal to vl (32 on PV-A for requests 139 to 143 cycles
+       after the vsetvli, 16 on PV-E for 75 to 79 cycles after it). Earlier
+       requests stop the stores at the right segment, and the PV-E lines
+       that end before the strided walk does pass.
 
 Weaknesses
 ----------

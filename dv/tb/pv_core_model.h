@@ -122,6 +122,19 @@ class WriteTracker {
   // because a dropped element never leaves, but its write must not come
   // after that event either.
   uint64_t owner = 0;
+  // Written bytes that no store of the model has claimed yet. They are
+  // dropped once reported, so that the writes after them are still matched.
+  std::string take_unexpected() {
+    std::string first;
+    size_t count = 0;
+    for (auto &entry : bytes_) {
+      if (entry.second.observed.empty()) continue;
+      if (first.empty()) first = hex(entry.first) + " (" + hex(entry.second.observed.front()) + ")";
+      count += entry.second.observed.size();
+      entry.second.observed.clear();
+    }
+    return first.empty() ? "" : std::to_string(count) + " bytes that the model has not stored, first " + first;
+  }
   std::string owed_up_to(uint64_t retirement) const {
     for (const auto &entry : bytes_)
       for (size_t i = 0; i < entry.second.owners.size(); ++i)
@@ -368,8 +381,11 @@ class CoreModel {
       if (!entry->commit_sent) entry->commit_at = std::max(entry->commit_at, until);
   }
 
-  // Interrupted loads and stores must name an element below vl
-  bool irq_below_vl = false;
+  // Interrupted loads and stores other than whole-register ones must name an
+  // element below vl, and an
+  // interrupted store must have written nothing from its vstart on. Only for
+  // programs in which no younger store writes before its retirement.
+  bool irq_exact = false;
 
   // DRIVE
   void drive() {
@@ -1043,7 +1059,8 @@ class CoreModel {
                                     std::to_string(model_.vstart) + " at " + where);
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
-        if (irq_below_vl && rsp_vstart >= model_.vl)
+        const bool whole_register = ((entry.insn >> 26) & 3) == 0 && ((entry.insn >> 20) & 31) == 8;
+        if (irq_exact && !whole_register && rsp_vstart >= model_.vl)
           report_.error(cycle_, "interrupted response with vstart " + std::to_string(rsp_vstart) + " not below vl " +
                                     std::to_string(model_.vl) + " at " + where);
         const std::vector<uint8_t> before = model_.vreg;
@@ -1058,6 +1075,12 @@ class CoreModel {
         check_mask_words(mask_words, rsp_vstart, where);
         expect_writes(out, may_drop);
         model_.vstart = rsp_vstart;
+      }
+      if (irq_exact && is_store) {
+        const std::string past = writes_.take_unexpected();
+        if (!past.empty())
+          report_.error(cycle_, "interrupted store with vstart " + std::to_string(rsp_vstart) + " has written " + past +
+                                    " at " + where);
       }
       check_csr_state(rsp_vl, where);
       squash_after(entry);

@@ -486,7 +486,7 @@ class Testbench {
   }
 
   void trace_traps() { core_.trap_trace = true; }
-  void check_irq_below_vl() { core_.irq_below_vl = true; }
+  void check_interrupts_exactly() { core_.irq_exact = true; }
 
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
@@ -1053,14 +1053,16 @@ int main(int argc, char **argv) {
   // +irq_sweep_insn (a label) raises the interrupt request +irq_sweep_delay
   // cycles after the first accept of that instruction, and +irq_sweep_step
   // cycles later at each further accept. Interrupted loads and stores must
-  // then name an element below vl.
+  // then name an element below vl, and an interrupted store must not have
+  // written from its vstart on, so no younger store may write before the
+  // older one retires.
   const std::string sweep_insn = plusarg("irq_sweep_insn", "");
   if (!sweep_insn.empty()) {
     if (image.symbols.count(sweep_insn)) bench.irq_sweep.pc = image.symbols.at(sweep_insn);
     else bench.report.error(0, "no label " + sweep_insn + " in the program for +irq_sweep_insn");
     bench.irq_sweep.first_delay = plusarg_int("irq_sweep_delay", 0);
     bench.irq_sweep.step = plusarg_int("irq_sweep_step", 1);
-    bench.check_irq_below_vl();
+    bench.check_interrupts_exactly();
   }
   // +tcm_hold_insn (a label) holds the TCM request ready low for
   // +tcm_hold_cycles cycles from each accept of that instruction.
