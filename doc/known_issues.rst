@@ -562,6 +562,16 @@ Weaknesses
 
    * - weakness
      - found by
+   * - The ``e_read_error_skid`` lines in ``make test-top-e`` are meant to
+       make the burst of a load with a read error wait in the skid entry of
+       the TCM check stage while a burst of another load holds the first
+       entry, held there by an overlapping store, by TCM latency or by a
+       TCM ready held low (``+tcm_hold_insn``). They pass with the right
+       cause, tval, vstart and trimmed vl. The testbench cannot see the
+       check stage, so no test shows that such a burst reaches the skid
+       entry, and a burst that leaves it with the element list of the burst
+       ahead may go unseen.
+     - Top-level tests of read errors behind a held check stage.
    * - A load or store that holds its slot and faults while the translation
        of a later request is outstanding reports its trap only when its end
        token has passed that translation, so a slow later MMU response can

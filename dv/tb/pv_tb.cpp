@@ -487,6 +487,9 @@ class Testbench {
 
   void trace_traps() { core_.trap_trace = true; }
   void check_interrupts_exactly() { core_.irq_exact = true; }
+#ifdef PV_BUILD_E
+  void trace_tcm(bool on) { tcm_.trace = on; }
+#endif
 
   void add_bad_beat(uint64_t address) {
 #ifdef PV_BUILD_E
@@ -1076,6 +1079,10 @@ int main(int argc, char **argv) {
     bench.report.error(0, "+tcm_hold_insn holds the TCM port of PV-E only");
 #endif
   }
+#ifdef PV_BUILD_E
+  // +tcm_trace=1 prints every TCM request taken.
+  bench.trace_tcm(plusarg_int("tcm_trace", 0) != 0);
+#endif
   // +trap_trace=1 prints every trap response with its cause, tval and vstart.
   if (trap_trace) bench.trace_traps();
 

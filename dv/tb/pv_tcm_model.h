@@ -118,6 +118,7 @@ class TcmModel {
   uint64_t requests = 0;
   uint64_t responses = 0;
   unsigned most_pending = 0;
+  bool trace = false;  // print every request taken
 
   void reset() {
     pending_.clear();
@@ -196,6 +197,9 @@ class TcmModel {
     const uint64_t data = top_.tcm_req_wdata_o;
     ++requests;
     last_request_cycle_ = cycle_;
+    if (trace)
+      std::printf("INFO cycle %llu: TCM %s %s\n", (unsigned long long)cycle_, write ? "write" : "read",
+                  hex(address).c_str());
 
     if (address % TCM_BEAT_BYTES) report_.error(cycle_, "TCM address " + hex(address) + " not 8-byte aligned");
     if (!write && strobe) report_.error(cycle_, "TCM read at " + hex(address) + " with strobes " + hex(strobe));
