@@ -132,12 +132,10 @@ struct ReadyHold {
   uint64_t pc = 0;
   uint64_t cycles = 0;
   uint64_t until = 0;
-  uint64_t holds = 0;
 
   void on_accept(uint64_t accepted_pc, bool program, uint64_t cycle) {
     if (!program || !pc || accepted_pc != pc) return;
     until = cycle + 1 + cycles;
-    ++holds;
     std::printf("INFO cycle %llu: TCM ready held low for %llu cycles\n", (unsigned long long)cycle,
                 (unsigned long long)cycles);
   }
