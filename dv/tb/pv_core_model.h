@@ -122,6 +122,26 @@ class WriteTracker {
   // because a dropped element never leaves, but its write must not come
   // after that event either.
   uint64_t owner = 0;
+  // Written bytes that no store of the model has claimed yet. They are
+  // dropped once reported, so that the writes after them are still matched.
+  std::string take_unexpected() {
+    std::string first;
+    size_t count = 0;
+    for (auto &entry : bytes_) {
+      if (entry.second.observed.empty()) continue;
+      if (first.empty()) first = hex(entry.first) + " (" + hex(entry.second.observed.front()) + ")";
+      count += entry.second.observed.size();
+      entry.second.observed.clear();
+    }
+    return first.empty() ? "" : std::to_string(count) + " bytes that the model has not stored, first " + first;
+  }
+  std::string owed_up_to(uint64_t retirement) const {
+    for (const auto &entry : bytes_)
+      for (size_t i = 0; i < entry.second.owners.size(); ++i)
+        if (entry.second.owners[i] <= retirement)
+          return "byte " + hex(entry.first) + " (" + hex(entry.second.expected[i]) + ") not yet written";
+    return "";
+  }
   std::string owed(uint64_t retirement) {
     std::string first;
     for (auto &entry : bytes_)
@@ -285,6 +305,7 @@ class CoreModel {
     fence_has_tag_ = false;
     fence_tag_ = 0;
     fence_holds_kill_ = false;
+    fence_forced_ = false;
     sfence_state_ = 0;
     remote_sfence_ = false;
     remote_seen_ = false;
@@ -334,6 +355,42 @@ class CoreModel {
     irq_since_ = cycle_;
     irq_forced_ = true;
   }
+
+  // FORCED FENCE
+  // A tagged fence raised by the testbench on one accepted instruction, after
+  // the core model has driven the ports of the cycle. Its ack must follow the
+  // retirement of that instruction and every store byte that the model
+  // expects from it and older stores. The ack does not stand for the hart's
+  // own fence.
+  bool force_fence(unsigned tag) {
+    if (fence_) return false;
+    Entry *named = live_entry(tag);
+    if (!named) return false;
+    named->fence_named = true;
+    fence_ = true;
+    fence_has_tag_ = true;
+    fence_tag_ = tag;
+    fence_forced_ = true;
+    forced_retirement_ = 0;
+    ++tagged_fences;
+    top_.fence_req_i = 1;
+    top_.fence_has_tag_i = 1;
+    top_.fence_tag_i = tag;
+    return true;
+  }
+
+  bool live(unsigned tag) { return live_entry(tag) != nullptr; }
+
+  void hold_commit(unsigned tag, uint64_t until) {
+    if (Entry *entry = live_entry(tag))
+      if (!entry->commit_sent) entry->commit_at = std::max(entry->commit_at, until);
+  }
+
+  // Interrupted loads and stores other than whole-register ones must name an
+  // element below vl, and an
+  // interrupted store must have written nothing from its vstart on. Only for
+  // programs in which no younger store writes before its retirement.
+  bool irq_exact = false;
 
   // DRIVE
   void drive() {
@@ -389,8 +446,13 @@ class CoreModel {
     if (top_.commit_valid_i) on_commit_sent();
     if (top_.kill_valid_i) on_kill_sent();
     if (fence_ && top_.fence_ack_o) {
+      if (fence_forced_) {
+        check_forced_fence();
+        fence_has_tag_ = false;
+      }
       fence_ = false;
-      fence_done_ = true;
+      if (!fence_forced_) fence_done_ = true;
+      fence_forced_ = false;
       fence_holds_kill_ = false;
       fence_acked_now = true;
       ++fences;
@@ -431,6 +493,7 @@ class CoreModel {
     uint64_t commit_at = 0;
     bool early_seen = false;
     uint64_t early_vl = 0;
+    bool fence_named = false;  // named by the forced fence
     bool waited = false;  // the hart waits for its scalar
     unsigned log_csr = 0;  // an error log access of the harness, not of the program
     uint64_t accept_cycle = 0;
@@ -465,6 +528,8 @@ class CoreModel {
   bool fence_has_tag_ = false;
   unsigned fence_tag_ = 0;
   bool fence_holds_kill_ = false;  // the speculative group behind the fence stays until the ack
+  bool fence_forced_ = false;
+  uint64_t forced_retirement_ = 0;  // retirement of the instruction that the forced fence names
   int sfence_state_ = 0;  // 0 idle, 1 fencing, 2 shootdown requested, 3 done
   bool remote_sfence_ = false;  // a shootdown not asked for by the program
   bool remote_seen_ = false;
@@ -500,6 +565,22 @@ class CoreModel {
       }
     }
     return NUM_TAGS;
+  }
+
+  Entry *live_entry(unsigned tag) {
+    for (auto &entry : window_)
+      if (entry.tag == tag && entry.accepted && !entry.wrong_path && !entry.zombie) return &entry;
+    return nullptr;
+  }
+
+  void check_forced_fence() {
+    const std::string named = "tag " + std::to_string(fence_tag_);
+    if (!forced_retirement_) {
+      report_.error(cycle_, "fence ack before the named instruction (" + named + ") retired");
+      return;
+    }
+    const std::string owed = writes_.owed_up_to(forced_retirement_);
+    if (!owed.empty()) report_.error(cycle_, "fence ack before the stores up to " + named + " were written: " + owed);
   }
 
   // The hart touches memory or system state only with nothing in flight, and
@@ -933,6 +1014,7 @@ class CoreModel {
     ++retired;
     if (!entry.commit_sent) report_.error(cycle_, "retirement of tag " + std::to_string(tag) + " before its commit");
     writes_.owner = ++retirements;
+    if (entry.fence_named && fence_forced_) forced_retirement_ = retirements;
     if (on_retirement)
       on_retirement(entry.insn, retirements, hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(tag));
     retire(entry);
@@ -978,6 +1060,10 @@ class CoreModel {
                                     std::to_string(model_.vstart) + " at " + where);
       } else {
         if (rsp_vstart < model_.vstart) report_.error(cycle_, "interrupt moved vstart backwards at " + where);
+        const bool whole_register = ((entry.insn >> 26) & 3) == 0 && ((entry.insn >> 20) & 31) == 8;
+        if (irq_exact && !whole_register && rsp_vstart >= model_.vl)
+          report_.error(cycle_, "interrupted response with vstart " + std::to_string(rsp_vstart) + " not below vl " +
+                                    std::to_string(model_.vl) + " at " + where);
         const std::vector<uint8_t> before = model_.vreg;
         std::vector<ByteSource> may_drop;
         const Outcome out = soak_store ? run_store(entry, rsp_vstart, may_drop)
@@ -990,6 +1076,12 @@ class CoreModel {
         check_mask_words(mask_words, rsp_vstart, where);
         expect_writes(out, may_drop);
         model_.vstart = rsp_vstart;
+      }
+      if (irq_exact && is_store) {
+        const std::string past = writes_.take_unexpected();
+        if (!past.empty())
+          report_.error(cycle_, "interrupted store with vstart " + std::to_string(rsp_vstart) + " has written " + past +
+                                    " at " + where);
       }
       check_csr_state(rsp_vl, where);
       squash_after(entry);
