@@ -162,7 +162,9 @@ module pv_lsu_walk
     end_stopped = 1'b0;
     end_poison  = 1'b0;
     if (run_i) begin
-      if (stop_i && !part && seg_start) begin
+      // A stop that meets the end of the walk is not taken, because every
+      // request has been issued by then and the access retires as done.
+      if (stop_i && !part && seg_start && elem < evl_i) begin
         if (ov) begin
           req = 1'b1;
           e_close = room_i;
