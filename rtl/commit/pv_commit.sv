@@ -83,7 +83,7 @@ module pv_commit
   logic [SLOTS-1:0][31:0] slot_insn;
   logic [SLOTS-1:0][5:0] slot_cause;
   logic [SLOTS-1:0][XLEN-1:0] slot_tval;
-  logic [SLOTS-1:0][ELEM_W-1:0] slot_vstart;
+  logic [SLOTS-1:0][VL_W-1:0] slot_vstart;
   logic [SLOTS-1:0][XLEN-1:0] slot_scalar;
   logic [SLOT_W:0] head_ptr;
   logic [SLOTS-1:0][SLOT_W-1:0] head_age;
@@ -136,7 +136,7 @@ module pv_commit
   ret_status_e trap_status;
   logic [5:0] trap_cause;
   logic [XLEN-1:0] trap_tval;
-  logic [ELEM_W-1:0] trap_vstart;
+  logic [VL_W-1:0] trap_vstart;
   logic trap_keep_vstart;  // illegal instruction leaves vstart alone
   logic [SLOTS-1:0] restore_mask;
 
@@ -181,7 +181,7 @@ module pv_commit
   ret_status_e                          event_status;
   logic        [         5:0]           event_cause;
   logic        [    XLEN-1:0]           event_tval;
-  logic        [  ELEM_W-1:0]           event_vstart;
+  logic        [    VL_W-1:0]           event_vstart;
   logic                                 event_keep_vstart;
   logic                                 event_slotted;
   logic                                 event_queued;
@@ -352,7 +352,7 @@ module pv_commit
   always_ff @(posedge clk_i) begin
     if (qtrim_now) begin
       qtrim_index <= event_index;
-      qtrim_vl    <= VL_W'(mctl.q_vstart);
+      qtrim_vl    <= mctl.q_vstart;
     end
   end
 
@@ -375,7 +375,7 @@ module pv_commit
   logic [SLOT_W-1:0] head_slot;
   logic              retire_trim;
   logic [ELEM_W-1:0] retire_vstart;
-  logic [ELEM_W-1:0] trap_vstart_final;
+  logic [VL_W-1:0] trap_vstart_final;
   logic              flags_full;
   logic              flags_push;
   logic [ TAG_W-1:0] flags_push_tag;
@@ -387,7 +387,7 @@ module pv_commit
   logic              late_done;
   logic [ TAG_W-1:0] end_tag;
 
-  assign trap_vstart_final = trap_keep_vstart ? arch_vstart : trap_vstart;
+  assign trap_vstart_final = trap_keep_vstart ? VL_W'(arch_vstart) : trap_vstart;
 
   // Only a response that owes an end event waits for room. An interrupt or
   // illegal instruction must not wait, because queued accesses cut earlier
@@ -722,10 +722,10 @@ module pv_commit
       .retire_vl_i     (rq_vl[head_index]),
       .retire_vstart_i (retire_vstart),
       .retire_trim_i   (retire_trim || qtrim_head),
-      .trim_vl_i       (qtrim_head ? qtrim_vl : VL_W'(slot_vstart[head_slot])),
+      .trim_vl_i       (qtrim_head ? qtrim_vl : slot_vstart[head_slot]),
       .vxsat_set_i     (vxsat_set),
       .trap_load_i     (trap_load),
-      .trap_vstart_i   (trap_vstart_final),
+      .trap_vstart_i   (ELEM_W'(trap_vstart_final)),
       .arch_vl_o       (arch_vl),
       .arch_vstart_o   (arch_vstart),
       .restore_pulse_o (restore_pulse),
@@ -793,7 +793,7 @@ module pv_commit
   assign mctl.rel_valid = (state == ST_RUN) && uc_valid && slot_store[uc_slot];
   assign mctl.rel_slot = uc_slot;
   assign mctl.rel_count = (slot_completed[uc_slot] && (slot_trap[uc_slot] || slot_stopped[uc_slot])) ?
-                          VL_W'(slot_vstart[uc_slot]) : prog_now;
+                          slot_vstart[uc_slot] : prog_now;
 
   // FENCE
   logic [SLOTS-1:0][SLOT_W-1:0] slot_order;

@@ -22,13 +22,13 @@ module pv_commit_rsp
     output logic             flags_pending_o,
 
     // TRAP SEQUENCE
-    input logic                     early_enable_i,  // no squash this cycle
-    input logic                     respond_i,       // trap response may go
-    input logic        [  RQ_W-1:0] trap_index_i,
-    input ret_status_e              trap_status_i,
-    input logic        [       5:0] trap_cause_i,
-    input logic        [  XLEN-1:0] trap_tval_i,
-    input logic        [ELEM_W-1:0] trap_vstart_i,
+    input logic                   early_enable_i,  // no squash this cycle
+    input logic                   respond_i,       // trap response may go
+    input logic        [RQ_W-1:0] trap_index_i,
+    input ret_status_e            trap_status_i,
+    input logic        [     5:0] trap_cause_i,
+    input logic        [XLEN-1:0] trap_tval_i,
+    input logic        [VL_W-1:0] trap_vstart_i,
 
     // RESPONSE QUEUE
     input logic [    RQ_W-1:0]             rq_head_i,
@@ -45,13 +45,13 @@ module pv_commit_rsp
     input logic [RQ_DEPTH-1:0][  VL_W-1:0] rq_vl_i,
 
     // WINDOW AND ARCHITECTURAL STATE
-    input logic [ SLOTS-1:0]             slot_trim_i,
-    input logic [ SLOTS-1:0]             slot_scalar_ret_i,
-    input logic [ SLOTS-1:0][ELEM_W-1:0] slot_vstart_i,
-    input logic [ SLOTS-1:0][  XLEN-1:0] slot_scalar_i,
-    input logic                          fp_committed_i,     // a committed FP slot is still held
-    input logic [  VL_W-1:0]             arch_vl_i,
-    input logic [ELEM_W-1:0]             arch_vstart_i,
+    input logic [ SLOTS-1:0]           slot_trim_i,
+    input logic [ SLOTS-1:0]           slot_scalar_ret_i,
+    input logic [ SLOTS-1:0][VL_W-1:0] slot_vstart_i,
+    input logic [ SLOTS-1:0][XLEN-1:0] slot_scalar_i,
+    input logic                        fp_committed_i,     // a committed FP slot is still held
+    input logic [  VL_W-1:0]           arch_vl_i,
+    input logic [ELEM_W-1:0]           arch_vstart_i,
 
     // FLAGS UPDATES
     input  logic             flags_push_i,
@@ -79,7 +79,7 @@ module pv_commit_rsp
   logic        [  VL_W-1:0] rsp_vl;
   logic        [       5:0] rsp_cause;
   logic        [  XLEN-1:0] rsp_tval;
-  logic        [ELEM_W-1:0] rsp_vstart;
+  logic        [  VL_W-1:0] rsp_vstart;
   logic        [       4:0] rsp_fflags;
 
   // RESPONSE SELECTION
@@ -132,7 +132,7 @@ module pv_commit_rsp
   always_comb begin
     retire_vl = arch_vl_i;
     if (rq_vset_i[head_index]) retire_vl = rq_vl_i[head_index];
-    else if (retire_trim_o) retire_vl = VL_W'(slot_vstart_i[head_slot]);
+    else if (retire_trim_o) retire_vl = slot_vstart_i[head_slot];
   end
 
   // Retirement resets vstart, except for a CSR access, which may have written it
@@ -171,7 +171,7 @@ module pv_commit_rsp
         rsp_kind   <= RSP_RETIRE;
         rsp_tag    <= rq_tag_i[head_index];
         rsp_vl     <= retire_vl;
-        rsp_vstart <= retire_vstart_o;
+        rsp_vstart <= VL_W'(retire_vstart_o);
         if (!rq_slotted_i[head_index]) rsp_scalar <= rq_result_i[head_index];
         else if (slot_scalar_ret_i[head_slot]) rsp_scalar <= slot_scalar_i[head_slot];
       end else begin

@@ -26,37 +26,37 @@ module pv_commit_scan
     input logic [RQ_DEPTH-1:0][      31:0] rq_insn_i,
 
     // ACCESS AT THE COMMIT POINT, STILL QUEUED
-    input logic              irq_i,        // interrupt request while the trap sequence is idle
-    input logic              q_started_i,  // the address pipeline has taken it
-    input logic              q_done_i,     // every element translated, every beat back clean
-    input logic              q_trap_i,     // a fault, with every earlier beat back clean
-    input logic              q_stop_i,     // an interrupt stop, with every earlier beat back clean
-    input logic [       5:0] q_cause_i,
-    input logic [  VA_W-1:0] q_tval_i,
-    input logic [ELEM_W-1:0] q_vstart_i,
-    input logic              end_full_i,   // no room for the end event of a kept access
+    input logic            irq_i,        // interrupt request while the trap sequence is idle
+    input logic            q_started_i,  // the address pipeline has taken it
+    input logic            q_done_i,     // every element translated, every beat back clean
+    input logic            q_trap_i,     // a fault, with every earlier beat back clean
+    input logic            q_stop_i,     // an interrupt stop, with every earlier beat back clean
+    input logic [     5:0] q_cause_i,
+    input logic [VA_W-1:0] q_tval_i,
+    input logic [VL_W-1:0] q_vstart_i,
+    input logic            end_full_i,   // no room for the end event of a kept access
 
     // WINDOW
-    input logic [  SLOT_W:0]             head_ptr_i,
-    input logic [ MID_W-1:0]             tail_ptr_i,
-    input logic [ SLOTS-1:0]             slot_completed_i,
-    input logic [ SLOTS-1:0]             slot_prog_done_i,
-    input logic [ SLOTS-1:0]             slot_ld_done_i,
-    input logic [ SLOTS-1:0]             slot_load_i,
-    input logic [ SLOTS-1:0]             slot_store_i,
-    input logic [ SLOTS-1:0]             slot_scalar_ret_i,
-    input logic [ SLOTS-1:0]             slot_illegal_i,
-    input logic [ SLOTS-1:0]             slot_trap_i,
-    input logic [ SLOTS-1:0]             slot_stopped_i,
-    input logic [ SLOTS-1:0][      31:0] slot_insn_i,
-    input logic [ SLOTS-1:0][       5:0] slot_cause_i,
-    input logic [ SLOTS-1:0][  XLEN-1:0] slot_tval_i,
-    input logic [ SLOTS-1:0][ELEM_W-1:0] slot_vstart_i,
-    input logic                          st_prog_valid_i,
-    input logic                          st_prog_done_i,
-    input logic [SLOT_W-1:0]             st_prog_slot_i,
-    input logic                          ld_done_valid_i,
-    input logic [SLOT_W-1:0]             ld_done_slot_i,
+    input logic [  SLOT_W:0]           head_ptr_i,
+    input logic [ MID_W-1:0]           tail_ptr_i,
+    input logic [ SLOTS-1:0]           slot_completed_i,
+    input logic [ SLOTS-1:0]           slot_prog_done_i,
+    input logic [ SLOTS-1:0]           slot_ld_done_i,
+    input logic [ SLOTS-1:0]           slot_load_i,
+    input logic [ SLOTS-1:0]           slot_store_i,
+    input logic [ SLOTS-1:0]           slot_scalar_ret_i,
+    input logic [ SLOTS-1:0]           slot_illegal_i,
+    input logic [ SLOTS-1:0]           slot_trap_i,
+    input logic [ SLOTS-1:0]           slot_stopped_i,
+    input logic [ SLOTS-1:0][    31:0] slot_insn_i,
+    input logic [ SLOTS-1:0][     5:0] slot_cause_i,
+    input logic [ SLOTS-1:0][XLEN-1:0] slot_tval_i,
+    input logic [ SLOTS-1:0][VL_W-1:0] slot_vstart_i,
+    input logic                        st_prog_valid_i,
+    input logic                        st_prog_done_i,
+    input logic [SLOT_W-1:0]           st_prog_slot_i,
+    input logic                        ld_done_valid_i,
+    input logic [SLOT_W-1:0]           ld_done_slot_i,
 
     // PROGRAM ORDER
     output logic [RQ_DEPTH-1:0][RQ_W-1:0] order_index_o,  // queue entry at each age
@@ -72,7 +72,7 @@ module pv_commit_scan
     output ret_status_e                event_status_o,
     output logic        [         5:0] event_cause_o,
     output logic        [    XLEN-1:0] event_tval_o,
-    output logic        [  ELEM_W-1:0] event_vstart_o,
+    output logic        [    VL_W-1:0] event_vstart_o,
     output logic                       event_keep_vstart_o,
     output logic                       event_slotted_o,
     output logic                       event_queued_o,       // still in the dispatch queue
@@ -255,7 +255,7 @@ module pv_commit_scan
       event_status_o = RET_INTERRUPTED;
       event_cause_o  = '0;
       event_tval_o   = '0;
-      event_vstart_o = rq_vstart_i[uc_index];
+      event_vstart_o = VL_W'(rq_vstart_i[uc_index]);
       event_drop_o   = 1'b1;
     end else if (event_queued_o && q_stop_i) begin
       event_status_o = RET_INTERRUPTED;
@@ -270,7 +270,7 @@ module pv_commit_scan
       event_status_o = RET_INTERRUPTED;
       event_cause_o  = '0;
       event_tval_o   = '0;
-      event_vstart_o = rq_vstart_i[uc_index];
+      event_vstart_o = VL_W'(rq_vstart_i[uc_index]);
     end else if (slot_illegal_i[s]) begin
       event_cause_o       = CAUSE_ILLEGAL;
       event_tval_o        = XLEN'(slot_insn_i[s]);

@@ -86,7 +86,7 @@ module pv_commit_slot
     output logic [ SLOTS-1:0][        31:0]   slot_insn_o,
     output logic [ SLOTS-1:0][         5:0]   slot_cause_o,
     output logic [ SLOTS-1:0][    XLEN-1:0]   slot_tval_o,
-    output logic [ SLOTS-1:0][  ELEM_W-1:0]   slot_vstart_o,
+    output logic [ SLOTS-1:0][    VL_W-1:0]   slot_vstart_o,
     output logic [ SLOTS-1:0][    XLEN-1:0]   slot_scalar_o,
 
     // QUEUED STATE

@@ -37,7 +37,7 @@ interface pv_memctl_if;
   logic                q_stop;  // ended by an interrupt stop at q_vstart
   logic [         5:0] q_cause;
   logic [    VA_W-1:0] q_tval;
-  logic [  ELEM_W-1:0] q_vstart;
+  logic [    VL_W-1:0] q_vstart;
   logic [    MIDS-1:0] rd_open;
   logic [    MIDS-1:0] rd_fail;
 

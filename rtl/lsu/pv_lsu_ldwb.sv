@@ -382,7 +382,7 @@ module pv_lsu_ldwb
       cpl.cpl.stopped <= !err_seen && !end_desc.trap && end_desc.stopped;
       cpl.cpl.cause   <= err_seen ? CAUSE_LD_ACCESS : end_desc.cause;
       cpl.cpl.tval    <= err_seen ? err_tval : end_desc.tval;
-      cpl.cpl.vstart  <= ELEM_W'(end_limit);
+      cpl.cpl.vstart  <= end_limit;
     end
   end
 

@@ -375,11 +375,10 @@ module pv_lsu_seg
       end_clip   <= 1'b0;
     end
     if (end_state == END_DIV) begin
-      end_seg <= seg_index({1'b0, cq_head.vstart}, end_fields);
+      end_seg <= seg_index(cq_head.vstart, end_fields);
     end
     if (end_state == END_REM) begin
-      end_field <= (cq_head.trim && end_seg != '0) ? 3'd0
-                 : 3'(cq_head.vstart - ELEM_W'(times_fields(
+      end_field <= (cq_head.trim && end_seg != '0) ? 3'd0 : 3'(cq_head.vstart - VL_W'(times_fields(
           RO_W'(end_seg), end_fields
       )));
       end_clip <= cq_head.trap || cq_head.trim || cq_head.stopped;
@@ -388,7 +387,7 @@ module pv_lsu_seg
 
   always_comb begin
     end_cpl        = cq_head;
-    end_cpl.vstart = end_seg;
+    end_cpl.vstart = VL_W'(end_seg);
     if (cq_head.trim && end_seg == '0) begin
       end_cpl.trap = 1'b1;
       end_cpl.trim = 1'b0;

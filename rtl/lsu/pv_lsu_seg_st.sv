@@ -364,13 +364,13 @@ module pv_lsu_seg_st
       end_settle <= end_settle + 1'b1;
     end
     if (end_state == END_IDLE) begin
-      end_seg <= seg_index({1'b0, cq_head.vstart}, {1'b0, ctx_nf[cq_mid]} + 4'd1);
+      end_seg <= seg_index(cq_head.vstart, {1'b0, ctx_nf[cq_mid]} + 4'd1);
     end
   end
 
   always_comb begin
     end_cpl        = cq_head;
-    end_cpl.vstart = end_seg;
+    end_cpl.vstart = VL_W'(end_seg);
   end
 
   assign cpl_out.valid = (cpl_in.valid && !cpl_in_hold)

@@ -38,18 +38,18 @@ module pv_lsu_status
     output logic                        st_prog_done_o,
 
     // QUEUED ACCESS
-    output logic [  MIDS-1:0] stop_cut_o,   // a stop may end it at any element
-    input  logic [ MID_W-1:0] q_mid_i,
-    output logic              q_started_o,
-    output logic              q_end_o,
-    output logic              q_clean_o,
-    output logic              q_fault_o,
-    output logic              q_trim_o,
-    output logic              q_stop_o,
-    output logic [       5:0] q_cause_o,
-    output logic [  VA_W-1:0] q_tval_o,
-    output logic [ELEM_W-1:0] q_vstart_o,
-    output logic              q_err_o,
+    output logic [ MIDS-1:0] stop_cut_o,   // a stop may end it at any element
+    input  logic [MID_W-1:0] q_mid_i,
+    output logic             q_started_o,
+    output logic             q_end_o,
+    output logic             q_clean_o,
+    output logic             q_fault_o,
+    output logic             q_trim_o,
+    output logic             q_stop_o,
+    output logic [      5:0] q_cause_o,
+    output logic [ VA_W-1:0] q_tval_o,
+    output logic [ VL_W-1:0] q_vstart_o,
+    output logic             q_err_o,
 
     // STOP CUT
     output logic [MIDS-1:0]      stop_floor_o,  // a stop may cut into what it issued
@@ -297,7 +297,7 @@ module pv_lsu_status
   assign q_stop_o = ld_stopped[q_mid_i] && !q_err_o;
   assign q_cause_o = q_err_o ? CAUSE_LD_ACCESS : ld_cause[q_mid_i];
   assign q_tval_o = q_err_o ? err_tval[q_mid_i] : ld_tval[q_mid_i];
-  assign q_vstart_o = q_err_o ? err_limit[q_mid_i] : ELEM_W'(ld_limit[q_mid_i]);
+  assign q_vstart_o = q_err_o ? VL_W'(err_limit[q_mid_i]) : ld_limit[q_mid_i];
 
   logic unused_fields;
   assign unused_fields = ^{entry_i, walk_i};

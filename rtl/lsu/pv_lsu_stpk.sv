@@ -474,7 +474,7 @@ module pv_lsu_stpk
       cpl.cpl.stopped <= !desc_i.trap && desc_i.stopped;
       cpl.cpl.cause   <= desc_i.cause;
       cpl.cpl.tval    <= desc_i.tval;
-      cpl.cpl.vstart  <= ELEM_W'(desc_i.limit);
+      cpl.cpl.vstart  <= desc_i.limit;
     end
   end
 

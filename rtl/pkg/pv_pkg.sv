@@ -432,7 +432,7 @@ package pv_pkg;
     logic              trim;        // fault-only-first load trimmed vl to vstart
     logic [5:0]        cause;
     logic [XLEN-1:0]   tval;
-    logic [ELEM_W-1:0] vstart;      // trap or stop point, or new vl for a trim
+    logic [VL_W-1:0]   vstart;      // trap or stop point, or new vl for a trim
   } cpl_t;
 
   // ERROR LOG RECORDS
