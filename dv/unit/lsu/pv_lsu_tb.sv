@@ -624,7 +624,7 @@ module pv_lsu_tb;
       stops_seen++;
       if (int'(s.c.vstart) > int'(u.vstart) && int'(s.c.vstart) < evl_of(u)) inner_stops++;
       if (int'(s.c.vstart) < int'(u.vstart) || (k >= 0 && int'(s.c.vstart) > ks)
-          || int'(s.c.vstart) > evl_of(
+          || int'(s.c.vstart) >= evl_of(
               u
           )) begin
         fail($sformatf("id %0d: stopped at %0d outside [%0d, %0d]", s.p.id, s.c.vstart, u.vstart, ks
