@@ -37,6 +37,9 @@ module pv_lsu_ldwb
     pv_cpl_if.fu cpl
 );
 
+  localparam int PIECE_ELEMS = 4;  // strided elements of one beat written per cycle
+  localparam int PIECE_ELEM_W = $clog2(PIECE_ELEMS);
+
   typedef struct packed {
     logic [GRP_W-1:0]  grp;
     logic [DLEN-1:0]   data;
@@ -74,6 +77,8 @@ module pv_lsu_ldwb
   logic       [LGRP_W-1:0] piece_grp;
   logic       [BEAT_W-1:0] piece_pos;
   logic       [MEM_DW-1:0] rot;
+  logic       [BEAT_W-1:0] gap;  // stride less element size, modulo a beat
+  logic       [       2:0] piece_lo;  // first byte taken of the first element
   logic       [DLEN_B-1:0] en_lo;
   logic       [DLEN_B-1:0] en_hi;
   logic       [MEM_DB-1:0] beat_act;  // memory bytes of active elements
@@ -113,7 +118,9 @@ module pv_lsu_ldwb
   logic       [  RO_W+2:0] clip_limit;
   logic       [DLEN_B-1:0] clip_be;
 
-  pv_lsu_piece u_piece (
+  pv_lsu_piece #(
+      .ELEMS(PIECE_ELEMS)
+  ) u_piece (
       .clk_i       (clk_i),
       .rst_i       (rst_i),
       .desc_i      (desc_i),
@@ -138,7 +145,30 @@ module pv_lsu_ldwb
       live_i[desc_i.mid];
   assign piece_grp = LGRP_W'(piece.ro >> BEAT_W);
   assign piece_pos = piece.ro[BEAT_W-1:0];
-  assign rot = rotate_bytes(rdat_data_i, piece.bo - piece_pos);
+
+  // Each element of a strided piece lies a gap further into the beat than
+  // the one before, so it gets its own rotation. A register byte takes the
+  // rotation of the element that holds it.
+  assign gap = desc_i.contig ? '0 : BEAT_W'(ctx_stride_i[desc_i.mid]) - (BEAT_W'(1) << desc_i.eew);
+  assign piece_lo = piece.ro[2:0] & 3'((4'd1 << desc_i.eew) - 4'd1);
+
+  always_comb begin
+    logic [PIECE_ELEMS-1:0][MEM_DW-1:0] rot_elem;
+    for (int i = 0; i < PIECE_ELEMS; i++) begin
+      rot_elem[i] = rotate_bytes(rdat_data_i, piece.bo - piece_pos + BEAT_W'(i) * gap);
+    end
+    for (int j = 0; j < DLEN_B; j++) begin
+      rot[8*j+:8] = rot_elem[elem_of_byte(BEAT_W'(j))][8*j+:8];
+    end
+  end
+
+  // Element of the piece that holds a group byte, the last one for any byte past it
+  function automatic logic [PIECE_ELEM_W-1:0] elem_of_byte(input logic [BEAT_W-1:0] pos);
+    logic [BEAT_W:0] offset;
+    offset = ({1'b0, pos - piece_pos} + (BEAT_W + 1)'(piece_lo)) >> desc_i.eew;
+    if (offset >= (BEAT_W + 1)'(PIECE_ELEMS)) return PIECE_ELEM_W'(PIECE_ELEMS - 1);
+    return PIECE_ELEM_W'(offset);
+  endfunction
 
   // MASKED BURSTS
   // Bytes of inactive elements in a masked burst are read but not written.

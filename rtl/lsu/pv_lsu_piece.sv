@@ -2,7 +2,9 @@
 module pv_lsu_piece
   import pv_pkg::*;
   import pv_lsu_pkg::*;
-(
+#(
+    parameter int ELEMS = 1  // elements of one beat taken per piece
+) (
     input  logic                    clk_i,
     input  logic                    rst_i,
     input  lsu_desc_t               desc_i,
@@ -15,6 +17,8 @@ module pv_lsu_piece
     output logic       [       2:0] beat_o,       // beat of the piece within its request
     output logic                    beat_first_o  // first piece of its beat
 );
+
+  localparam int COUNT_W = $clog2(ELEMS + 1);
 
   logic              first;
   logic [       2:0] beat_q;
@@ -30,7 +34,15 @@ module pv_lsu_piece
   logic [  BEAT_W:0] stop;
   logic [       3:0] elem_bytes;
   logic [       2:0] lo;
-  logic [       3:0] hi;
+
+  // Elements of the piece
+  logic              dense;  // elements touch in memory, so any number fit one piece
+  logic [ELEM_W-1:0] left;  // elements after this one in the request
+  logic [ COUNT_W:0] cap;
+  logic              to_last;  // the piece ends with the last element of the request
+  logic [  BEAT_W:0] len_last;
+  logic [  BEAT_W:0] len_cap;
+  logic [  VA_W-1:0] step;
 
   assign beat       = first ? 3'd0 : beat_q;
   assign ro_contig  = first ? desc_i.ro_lo : ro_q;
@@ -38,7 +50,28 @@ module pv_lsu_piece
   assign va         = first ? desc_i.va : va_q;
   assign elem_bytes = 4'd1 << desc_i.eew;
   assign lo         = (elem == desc_i.e_first) ? desc_i.first_lo : 3'd0;
-  assign hi         = (elem == desc_i.e_last) ? desc_i.last_hi : elem_bytes;
+
+  // ELEMENTS OF THE PIECE
+  // A piece never holds more register bytes than a group, so that it spans
+  // at most two groups.
+  assign dense      = ELEMS > 1 && stride_i == VA_W'(elem_bytes);
+  assign left       = desc_i.e_last - elem;
+  assign cap        = piece_cap(desc_i.eew);
+  assign to_last    = dense || (ELEM_W + 1)'(left) < (ELEM_W + 1)'(cap);
+  assign len_last   = (BEAT_W + 1)'(desc_i.ro_hi - piece_o.ro);
+  assign len_cap    = (BEAT_W + 1)'((RO_W'(cap) << desc_i.eew) - RO_W'(lo));
+
+  always_comb begin
+    step = '0;
+    for (int n = 1; n <= ELEMS; n++) begin
+      if (int'(cap) == n) step = stride_i * VA_W'(n);
+    end
+  end
+
+  function automatic logic [COUNT_W:0] piece_cap(input logic [1:0] eew);
+    if ((DLEN_B >> eew) < ELEMS) return (COUNT_W + 1)'(DLEN_B >> eew);
+    return (COUNT_W + 1)'(ELEMS);
+  endfunction
 
   // CURRENT PIECE
   always_comb begin
@@ -56,9 +89,9 @@ module pv_lsu_piece
       stop             = '0;
       piece_o.bo       = va[BEAT_W-1:0] + BEAT_W'(lo);
       piece_o.ro       = (RO_W'(elem) << desc_i.eew) + RO_W'(lo);
-      piece_o.len      = (BEAT_W + 1)'(hi) - (BEAT_W + 1)'(lo);
-      piece_o.beat_end = (elem == desc_i.e_last);
-      piece_o.req_end  = (elem == desc_i.e_last);
+      piece_o.len      = to_last ? len_last : len_cap;
+      piece_o.beat_end = to_last;
+      piece_o.req_end  = to_last;
       beat_first_o     = (elem == desc_i.e_first);
     end
   end
@@ -84,8 +117,8 @@ module pv_lsu_piece
     if (advance_i) begin
       beat_q <= beat + 3'd1;
       ro_q   <= ro_contig + RO_W'(piece_o.len);
-      elem_q <= elem + 1'b1;
-      va_q   <= va + stride_i;
+      elem_q <= elem + ELEM_W'(cap);
+      va_q   <= va + step;
     end
   end
 
