@@ -905,7 +905,10 @@ store whose elements overlap (a stride smaller than the element, zero
 included) sends every element on its own, because each element is a separate
 write in program order. Load data is
 reassembled across misaligned beats in a two-beat window and written back
-group by group.
+group by group. Write-back takes all elements of a strided request in one
+cycle when the stride equals the element size, and otherwise up to four, so
+that a beat of many small elements does not delay the trap of a later
+element.
 
 The unit is built from these blocks, joined by queues that a squash empties
 by memory id:
