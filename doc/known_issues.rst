@@ -1044,7 +1044,13 @@ Weaknesses
        write-back queue 44 ps late (888 endpoints), the queued memory id
        reaches the oldest uncommitted slot 88 ps late, and the segment drain
        reaches the MUL and ALU write-back queues 37 ps and 19 ps late. The
-       best full figure is still the -349 ps of commit ebd2023. The load queue keeps its first
+       best full figure is -317 ps, from a run on commit ee863a8 (-158 ns),
+       whose paths are the AXI read valid input into the load buffer's read
+       pointer (-317 ps) and the load write-back queue (-156 ps, 903
+       endpoints), the queued memory id into the oldest uncommitted slot
+       (-190 ps), the commit scan's event index into the index-stage address
+       (-71 ps) and the segment drain into the MUL, load and ALU write-back
+       queues (-62 ps to -44 ps). The load queue keeps its first
        two entries and their dead bits in registers of their own, and the
        load write-back queue its head entry, which is the load write
        request. The sequencer forms the undo reservation from the winning

@@ -206,10 +206,38 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with the same blocks kept whole and its
 ports taken as registered, and prints the same report.
 
-The full run on the RTL of commit ebd2023, the best so far, took 1 h 8
-min of wall time at most 7 GB, on a shared machine with a light load. It
-gave these cell counts and slow-corner slacks (worst slack of paths ending
-in each unit):
+The full run on the RTL of commit ee863a8, the best so far, took 1 h 2
+min of wall time at most 4.6 GB, on a shared machine. It gave these cell
+counts and slow-corner slacks (worst slack of paths ending in each unit):
+
+| unit | cells | area (um2) | worst slack (ps) |
+|---|---|---|---|
+| `u_alu` | 63,318 | 7,471 | -44 |
+| `u_axi` | 57,739 | 8,806 | -317 |
+| `u_commit` | 79,493 | 9,595 | -190 |
+| `u_errlog` | 5,229 | 697 | met |
+| `u_fpu` | 339,346 | 40,931 | met |
+| `u_issue` | 8,639 | 1,095 | met |
+| `u_lsu` | 341,264 | 43,556 | -156 |
+| `u_mul` | 217,122 | 26,325 | -62 |
+| `u_perm` | 192,342 | 23,569 | met |
+| `u_seq` | 128,559 | 14,404 | met |
+| `u_vrf` | 78,891 | 16,798 | met |
+| `u_xlate` | 16,927 | 2,472 | met |
+| total | 1,528,869 and 69 macros | | -317 |
+
+The AXI read valid input, with its 1,000 ps input delay, reaches the load
+buffer's read pointer 317 ps late (16 endpoints) and the load write-back
+queue 156 ps late (903 endpoints). The commit unit's queued memory id
+reaches its oldest uncommitted slot 190 ps late, the commit scan's event
+index reaches the load-store unit's index-stage address 71 ps late, and the
+segment drain reaches the MUL, load and ALU write-back queues 62 ps, 52 ps
+and 44 ps late. The total negative slack is -158 ns. The RTL of the commit
+unit and the load-store unit has changed since that run, and the current
+RTL has not had a full synthesis.
+
+The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
+counts and slacks:
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
@@ -229,7 +257,7 @@ in each unit):
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -349 ps on ebd2023, -757 ps on a3e3302, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -317 ps on ee863a8, -349 ps on ebd2023, -757 ps on a3e3302, missed | `make synth` |
 
 The commit unit's squash register reaches the undo log's free count through
 the load-store unit's load write request and the sequencer's write grant
