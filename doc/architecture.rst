@@ -1447,6 +1447,14 @@ total             1,513,579                 -757
   (-88 ps), and the load-store unit's segment drain reaches the MUL and ALU
   write-back queues (-37 ps and -19 ps).
 
+A run on commit ee863a8, which holds the queued read-error traps, took
+1 h 2 min at most 4.6 GB and gives the best figure so far, -317 ps with a
+total negative slack of -158 ns over 1,528,869 cells. The index-stage path
+is down to -71 ps. The AXI read valid input reaches the load buffer's read
+pointer (-317 ps) and the load write-back queue (-156 ps, 903 endpoints),
+the queued memory id the oldest uncommitted slot (-190 ps), and the segment
+drain the MUL, load and ALU write-back queues (-62 ps to -44 ps).
+
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
 uncommitted slot, the load-store unit's requests and the sequencer's
