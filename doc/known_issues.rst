@@ -491,6 +491,20 @@ passes is reported, so that its mark can be removed.
 
    * - test
      - reason
+   * - ``make regress``, the line ``regress gen mix 4 +flip_interval=2000
+       +flip_double=1 +flip_copy=4 +wrong_path=0.05`` of ``top_soak.list``
+       (seed 4).
+     - The harness reports byte 0x801fce71 as stored by the model but never
+       written on AXI (one error). The line is not marked, so ``make
+       regress`` fails on it. It runs outside CI, and its cause has not been
+       found. It may be a lost store byte under bit flips in the v0 copy.
+   * - ``make regress``, the line ``regress gen fred 2 +units=1
+       +flip_interval=2000 +flip_double=4 +wrong_path=0.05 +irq=0.0005`` of
+       ``top_soak.list`` (seed 2).
+     - Bytes 0x801fe440 to 0x801fe443 are written on AXI but never stored by
+       the model (AXI has 0xcc at 0x801fe440, the model 0x01), eight errors.
+       The same program passes without flips. The line is not marked, so
+       ``make regress`` fails on it, and its cause has not been found.
    * - ``make test-directed``, the ``known:irq_latency case
        ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
