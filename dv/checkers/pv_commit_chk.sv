@@ -39,7 +39,7 @@ module pv_commit_chk
     input logic              cpl_st_valid,
     input logic [SLOT_W-1:0] cpl_st_slot,
     input logic              cpl_st_end,     // trap or stop
-    input logic [ELEM_W-1:0] cpl_st_vstart,
+    input logic [  VL_W-1:0] cpl_st_vstart,
 
     // UNDO LOG
     input logic [     BANKS-1:0]             undo_alloc,
