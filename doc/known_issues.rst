@@ -561,39 +561,6 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
-   * - ``make test-directed``, the two ``known:trap_latency case
-       trap_latency_seg_store`` lines.
-     - Unit-stride segment stores alone in the unit, committed at once, with
-       the last segment on an unmapped page and a translation latency of 2
-       to 10 cycles. The trap of a store that holds its slot leaves from the
-       end of its store-data path, after the data of every earlier segment
-       has been gathered. vsseg2e8 at m4 (fault at segment 255) reports 98
-       and 90 cycles after its faulting response, vsseg4e8 at m2 69 and 70,
-       and vsseg8e8 at m1 60 and 62.
-   * - ``make test-directed``, the two ``known:trap_latency case
-       trap_latency_seg_load`` lines.
-     - Segment loads alone in the unit with segment 63 on an unmapped page.
-       vlsseg8e8 (vl 64, stride 8) reports 60 cycles after the later of its
-       faulting response and the last beat of segments 0 to 62 on both
-       lines, and vloxseg8ei16 71 and 59 cycles.
-   * - ``make test-directed``, the two ``known:trap_latency case
-       trap_latency_slow_page`` lines.
-     - vlse32 with a stride of 4 KiB, element k (2 to 7) on an unmapped page
-       and element k + 1 on a page that the MMU answers after 120 cycles
-       (``+mmu_slow_page``). The trap of the load, which holds its slot,
-       waits for its end token to pass the later translation (review row
-       QS1, see Weaknesses) and leaves 80 to 113 cycles after the faulting
-       response.
-   * - ``make test-directed``, the two ``known:trap_latency case
-       trap_latency_dense`` lines.
-     - Strided loads alone in the unit whose last element is the first byte
-       of an unmapped page. vlse8 with stride 1 at e8 and m4 (vl 83 to 88)
-       reports 44 to 73 cycles after the later of its faulting response and
-       the last beat of its earlier elements with no backpressure, and 42 to
-       80 with R-channel gaps (``+r_valid=0.5``). vlse16 with stride 2 at e16
-       reports 26 to 57 and 26 to 58 cycles. The walk issues about one
-       element per cycle, and the fault leaves with the end token only when
-       the walk has reached the faulting element.
    * - ``make test-top-e``, the two ``known:trap_latency case
        cq_seg_error_window`` lines.
      - Eight committed LMUL 8 vfdiv.vv that write v0 to v7 fill the window,
@@ -610,34 +577,6 @@ passes is reported, so that its mark can be removed.
        reports 9 cycles after the R beat with the error. Meeting the limit
        needs a load trapped in its slot to leave those writes behind as
        committed work, as a load trapped in the dispatch queue does.
-   * - ``make test-directed`` and ``make test-top-e``, the three
-       ``known:fence_early case fence_tagged_store`` lines of each list with
-       ``+fence_at_insn=fenced_store``.
-     - A tagged fence that names a store still in the issue queue is
-       acknowledged before the store retires, so a scalar load after the ack
-       can read memory that the store has not written yet. On PV-A the ack is
-       early for every fence raised from 6 cycles before the commit to 1
-       cycle after it (8 of the 17 gaps of the sweep, with or without
-       B-channel backpressure), and in 16 of 17 rounds with the fence 1
-       cycle after the commit. On PV-E it is early for fences raised 2 to 5
-       cycles before the commit (in 16 of 17 rounds at 3 cycles before), and
-       with random TCM readiness also at 0 and 1 cycle after it. The stores behind an LMUL 8 load and behind a divide
-       (``fenced_load_store``, ``fenced_divide_store``) pass every gap.
-   * - ``make test-directed``, the three ``known:irq_written_past case
-       seg_store_irq_sweep`` lines and the ``known:irq_past_vl`` line, and
-       ``make test-top-e``, the two ``known:irq_written_past`` and the
-       ``known:irq_past_vl`` lines of the same program.
-     - A segment store that meets the interrupt request as its walk ends
-       retires as interrupted instead of done. The eight-field strided store
-       then reports vstart 0 although every field was written (512 fields on
-       PV-A, 256 on PV-E), and its restart writes every element again. On
-       PV-A this happens for requests 515 to 523 cycles after the round's
-       vsetvli, on PV-E for 259 to 267 cycles after it, and at two points of
-       each line with random port readiness. The four-field indexed store
-       reports vstart equal to vl (32 on PV-A for requests 139 to 143 cycles
-       after the vsetvli, 16 on PV-E for 75 to 79 cycles after it). Earlier
-       requests stop the stores at the right segment, and the PV-E lines
-       that end before the strided walk does pass.
 
 Weaknesses
 ----------
@@ -654,23 +593,10 @@ Weaknesses
        entry, held there by an overlapping store, by TCM latency or by a
        TCM ready held low (``+tcm_hold_insn``). They pass with the right
        cause, tval, vstart and trimmed vl. The testbench cannot see the
-       check stage, so no test shows that such a burst reaches the skid
-       entry, and a burst that leaves it with the element list of the burst
-       ahead may go unseen.
+       check stage, so no top-level test shows that such a burst reaches
+       the skid entry. The TCM unit testbench (``make test-tcm``) drives that
+       case directly and checks the element of every read-error report.
      - Top-level tests of read errors behind a held check stage.
-   * - A load or store that holds its slot and faults while the translation
-       of a later request is outstanding reports its trap only when its end
-       token has passed that translation, so a slow later MMU response can
-       push the report past 40 cycles after the faulting response (review
-       row QS1). No test holds that case to the limit yet.
-     - Design review of the queued stop and read-error changes.
-   * - A load that meets a read error in the dispatch queue traps once its
-       end token has left the issue stage, which can wait for the
-       translation of a later request, so its report is bounded by 40
-       cycles after the failing beat only when no later translation is
-       outstanding (review row QS4). The ``cq_read_error_forms`` and
-       ``cq_fof_read_error`` lines have short MMU latencies.
-     - Design review of the queued stop and read-error changes.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
        (review row QS5), nor several ties that a verifier needs: a stop and

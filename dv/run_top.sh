@@ -100,9 +100,6 @@ RESULTS="$RUNS/results.$$"
 declare -A error_classes=(
   [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
   [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
-  [fence_early]='^fence ack before the named instruction \(tag [0-9]+\) retired$'
-  [irq_past_vl]='^interrupted response with vstart [0-9]+ not below vl [0-9]+ at '
-  [irq_written_past]='^interrupted store with vstart [0-9]+ has written [0-9]+ bytes that the model has not stored, '
 )
 
 # known_errors_only NAME LOG CLASSES: true when the harness ended its run with

@@ -175,12 +175,12 @@ and is not timed.
 | trap report after a faulting translation response, first element, behind an older LMUL 8 load that still waits for its beats | at most 40 cycles | 86 cycles, missed | `make test-top` (trap_latency) |
 | the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 16 cycles | `make test-top` (trap_latency_fdiv) |
 | trap report after the later of the faulting response and the last read beat of the load's earlier elements, fault at an element that straddles or follows a page boundary | at most 40 cycles | 19 cycles | `make test-directed` (trap_latency_page) |
-| the same, segment and strided accesses alone in their slot: segment stores and loads, a strided load whose next page translates in 120 cycles, dense strided loads | at most 40 cycles | 26 to 113 cycles, missed | `make test-directed` (trap_latency_seg_store, trap_latency_seg_load, trap_latency_slow_page, trap_latency_dense) |
+| the same, segment and strided accesses alone in their slot: segment stores and loads, a strided load whose next page translates in 120 cycles, dense strided loads | at most 40 cycles | 8 to 37 cycles | `make test-directed` (trap_latency_seg_store, trap_latency_seg_load, trap_latency_slow_page, trap_latency_dense) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
 | the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 92 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | trap report after the faulting response, segment store or fault-only-first load faulting in the dispatch queue behind FP work, read latency 60 | at most 40 cycles | 11 to 71 cycles, missed while the loads that feed the FP work wait for their beats | `make test-directed` (cq_seg_store_page, cq_seg_store_trap, cq_seg_store_straddle, cq_fof_queue, cq_fof_queue_trim) |
-| trap report after the R beat or TCM response with the error, unit-stride, segment or whole-register load in the dispatch queue behind committed FP work | at most 40 cycles | 9 to 11 cycles, PV-E 9 to 35 cycles | `make test-directed`, `make test-top-e` (cq_read_error_queued, cq_read_error_forms) |
+| trap report after the R beat or TCM response with the error, unit-stride, segment or whole-register load in the dispatch queue behind committed FP work | at most 40 cycles | 9 to 14 cycles, PV-E 9 to 35 cycles | `make test-directed`, `make test-top-e` (cq_read_error_queued, cq_read_error_forms, cq_read_error_slow_page) |
 | PV-E trap report after the TCM response with the error, segment load that holds its slot behind eight committed LMUL 8 vfdiv.vv writing its destination | at most 40 cycles | 110 cycles, missed | `make test-top-e` (cq_seg_error_window) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 13 cycles | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
