@@ -525,7 +525,7 @@ module pv_commit
       .squash_mask_i     (squash_mask),
       .squash_mids_i     (squash_mids),
       .flags_full_i      (flags_full),
-      .late_hold_i       (state != ST_RUN),
+      .late_hold_i       (state == ST_DRAIN),
       .release_now_o     (release_now),
       .flags_push_o      (flags_push),
       .flags_push_tag_o  (flags_push_tag),

@@ -111,8 +111,9 @@ module pv_commit_slot
   // once it has trapped and answered. At most one FP slot leaves per cycle
   // because each pushes one flags update, and at most one slot of an access
   // answered ahead of its completion, because each ends one mark of the end
-  // events. Such a slot also waits for the trap sequence to end, because a
-  // slot that traps in the window is marked only when its response leaves.
+  // events. Such a slot also waits while a trap response is offered, because
+  // a slot that traps in the window is marked only when its response leaves.
+  // Late slots must still leave before that, to free room for the mark.
   always_comb begin
     logic prefix;
     logic fp_taken;
