@@ -216,7 +216,8 @@ they are when the request arrives, in the issue queue too, whether the core
 has committed them yet or not. Younger instructions, which the core may have
 issued speculatively, are not waited for. The tag is looked up once, when the
 request arrives, so the core must not name a tag that it has already given to
-an instruction younger than the fence. Without a tag, the set waited for is
+an instruction younger than the fence, and the named instruction must have
+been accepted on the issue port before the cycle in which the request rises. Without a tag, the set waited for is
 taken when the fence arrives: every instruction then held outside the issue
 queue. A core that has an older vector instruction not yet retired must
 therefore name the youngest one with the tag. A fence that arrives
@@ -707,9 +708,9 @@ two early results and retirements in one cycle    early results first, then
                                                   retirements in program order
 vector instruction, CSR access or fenced scalar   sees elements 0 to vstart-1
 access after a load or store that trapped or      of that access
-stopped before its slot
+stopped before it completed
 vector load of words written by a store that      waits for the store's elements
-trapped or stopped before its slot                0 to vstart-1 and sees them
+trapped or stopped before it completed            0 to vstart-1 and sees them
 interrupt request high when an arithmetic         retires as interrupted with
 instruction reaches the commit point before its   vstart unchanged, not executed
 slot
