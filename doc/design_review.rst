@@ -9,7 +9,10 @@ second reading of the plan, and row 20 from a measurement on the integrated
 design. Rows RA1 to RA3 come from the review of the fix for row 20, and rows
 CQ1 to CQ5 from the review of the fix for RA2, and rows QS1 to QS6 from the
 review of the stop of queued accesses at a translation miss and of read
-errors taken in the dispatch queue. Tests that do not run yet are listed in
+errors taken in the dispatch queue. Rows SR1 and SR2 come from the review of
+traps taken in the slot from the queued status, of the fence on an
+instruction still in the issue queue and of strided load write-back at
+several elements a cycle. Tests that do not run yet are listed in
 ``known_issues.rst``.
 
 .. list-table::
@@ -409,3 +412,27 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - The note now defines the end of an access as the end record or the
        end token, whichever comes first.
      - documents only
+   * - SR1
+     - A committed LMUL 8 vfdiv.vv holds the window head for several hundred
+       cycles. Four vle32.v behind it trap in their slots from the queued
+       status, so four end marks wait for slot releases that the divide
+       holds back. A fifth load then traps on a read error and waits in the
+       respond state for room in the end-event queue, while every late slot
+       was held for the whole trap sequence, so the sequence never ended.
+     - high
+     - Late slots are held only while a trap response is offered, which is
+       the only time the trapping slot is late before its mark is pushed.
+     - top-level ``late_mark_full`` runs the sequence, but the shared trap
+       handler reads vstart, which waits for each end event, so the four
+       marks are never open at once. The fix rests on reasoning, listed in
+       the known issues.
+   * - SR2
+     - The core issues a vse32.v and, in the same cycle, raises a fence that
+       names it. The fence looks for the tag in the issue queue registers,
+       which do not yet hold it, and acknowledges once older work drains,
+       before the store is written.
+     - medium
+     - The interface now requires the named instruction to be accepted
+       before the cycle in which the fence rises. No assertion checks the
+       rule.
+     - none, listed in the known issues

@@ -597,6 +597,18 @@ Weaknesses
        the skid entry. The TCM unit testbench (``make test-tcm``) drives that
        case directly and checks the element of every read-error report.
      - Top-level tests of read errors behind a held check stage.
+   * - A trap response that owes an end event waits while the end-event
+       queue (four marks) is full, and only late slot releases free it
+       (review row SR1). No program reaches four open marks, because the
+       shared trap handler reads vstart, which waits for each end event.
+       ``late_mark_full`` runs the sequence with one mark open at a time, so
+       the hold that is now limited to the offered response is untested at
+       the full queue.
+     - Design review of traps taken in the slot.
+   * - A tagged fence raised in the cycle in which its named instruction is
+       accepted is not waited for it. The interface forbids this, but no
+       assertion checks it (review row SR2).
+     - Design review of the fence on the issue queue.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
        (review row QS5), nor several ties that a verifier needs: a stop and
