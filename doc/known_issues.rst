@@ -606,7 +606,7 @@ Weaknesses
        the full queue.
      - Design review of traps taken in the slot.
    * - A tagged fence raised in the cycle in which its named instruction is
-       accepted is not waited for it. The interface forbids this, but no
+       accepted does not wait for it. The interface forbids this, but no
        assertion checks it (review row SR2).
      - Design review of the fence on the issue queue.
    * - The specification does not decide what a queued segment load that
