@@ -96,9 +96,9 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the eight-core ``.ci/run`` on commit 4db7c1f gave 98.41 % of lines and
-       98.44 % of branches over 311 PV-A runs, and 97.31 % and 96.37 % over
-       165 PV-E runs. PV-A hit 122 of 128 cover points and PV-E 108 of 120.
+       the eight-core ``.ci/run`` on commit 1ef2056 gave 98.33 % of lines and
+       98.40 % of branches over 343 PV-A runs, and 97.23 % and 96.16 % over
+       182 PV-E runs. PV-A hit 122 of 128 cover points and PV-E 107 of 120.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
        with the load buffer full, a trap without a slot and three
@@ -120,7 +120,8 @@ Targets
      - Met on eight cores. Met on two cores on commit 13f8335, and not
        measured on two cores since the 62 top-level runs that commit 4db7c1f
        added. ``.ci/run`` in a fresh clone with an empty ``HOME`` passed in
-       27 min 33 s with ``make -j8`` on commit 4db7c1f, while two
+       15 min 3 s with ``make -j8`` on commit 1ef2056 on a machine that ran
+       nothing else, and in 27 min 33 s on commit 4db7c1f, while two
        synthesis runs shared the eight cores. On commit f5bf91f, with 62
        fewer top-level runs, it had passed in 13 min 15 s on a machine that
        ran nothing else. With ``make -j2`` on two cores reserved for it
