@@ -830,7 +830,7 @@ Weaknesses
        interface specification says of every CSR instruction. Outside the
        soak a lost record fails the run.
      - Bit-flip soak, masked-burst runs.
-   * - The milestone proof that every double-bit error is logged does not
+   * - The release proof that every double-bit error is logged does not
        hold in a run where the error log may have lost an uncorrectable
        record. The interface specification (Error log) keeps only two places
        for uncorrectable records, so one that arrives while all eight places
