@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -238,7 +239,11 @@ class CoreModel {
       : top_(top), hart_(hart), model_(model), knobs_(knobs), random_(random), report_(report),
         writes_(writes), cycle_(cycle) {
     hart_.vector = [this](uint32_t insn, const Operands &ops) { return on_vector(insn, ops); };
-    hart_.scalar_access = [this](uint64_t, bool) { return knobs_.fence_early ? fenced_access() : quiet(true); };
+    hart_.scalar_access = [this](uint64_t pa, bool store) {
+      const bool go = knobs_.fence_early ? fenced_access() : quiet(true);
+      if (go && !store) check_fence_load(pa);
+      return go;
+    };
     hart_.system = [this](uint32_t insn) { return on_system(insn); };
     hart_.sfence = [this]() { return on_sfence(); };
     hart_.scalar_trap_ready = [this]() { return quiet(false); };
@@ -251,7 +256,8 @@ class CoreModel {
   uint64_t unsure_stores = 0;  // stores whose v0 poison changed while they ran
   uint64_t flags_excused = 0;  // flags updates that differ after a possibly poisoned operand
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
-           shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0;
+           shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0,
+           fence_loads = 0;
   uint64_t last_progress = 0;
   bool compare_pending = false;  // a probe retired: the register file is ready to compare
   bool trap_trace = false;       // print every trap response
@@ -295,6 +301,8 @@ class CoreModel {
 
   void reset() {
     window_.clear();
+    responses_held_until_ = 0;
+    fence_load_.armed = false;
     offering_ = false;
     kill_pending_ = false;
     wait_active_ = false;
@@ -319,6 +327,9 @@ class CoreModel {
   }
 
   bool window_empty() const { return window_.empty(); }
+
+  // Reads a byte of the memory behind the unit's ports
+  std::function<bool(uint64_t pa, uint8_t &value)> bus_byte;
 
   // ERROR LOG
   // Records are read and popped through the CSRs, one sequence at a time.
@@ -365,8 +376,11 @@ class CoreModel {
   bool force_fence(unsigned tag) {
     if (fence_) return false;
     Entry *named = live_entry(tag);
+    if (!named && offering_ && window_[offer_index_].tag == tag && !window_[offer_index_].wrong_path &&
+        !window_[offer_index_].zombie)
+      named = &window_[offer_index_];
     if (!named) return false;
-    named->fence_named = true;
+    name_for_fence(*named);
     fence_ = true;
     fence_has_tag_ = true;
     fence_tag_ = tag;
@@ -380,6 +394,22 @@ class CoreModel {
   }
 
   bool live(unsigned tag) { return live_entry(tag) != nullptr; }
+
+  // The program instruction on offer in this cycle
+  bool offered(unsigned &tag, uint64_t &pc) const {
+    if (!offering_) return false;
+    const Entry &entry = window_[offer_index_];
+    if (entry.probe || entry.log_csr || entry.wrong_path || entry.zombie) return false;
+    tag = entry.tag;
+    pc = entry.pc;
+    return true;
+  }
+
+  // Holds rsp_ready_i low up to the given cycle, from this cycle on
+  void hold_responses(uint64_t until) {
+    responses_held_until_ = std::max(responses_held_until_, until);
+    top_.rsp_ready_i = 0;
+  }
 
   void hold_commit(unsigned tag, uint64_t until) {
     if (Entry *entry = live_entry(tag))
@@ -411,7 +441,8 @@ class CoreModel {
 
     drive_issue();
     drive_commit_kill();
-    top_.rsp_ready_i = random_.chance(knobs_.rsp_ready);
+    const bool ready = random_.chance(knobs_.rsp_ready);
+    top_.rsp_ready_i = ready && cycle_ >= responses_held_until_;
 
     // Interrupt request
     if (!irq_ && knobs_.irq > 0 && random_.chance(knobs_.irq)) {
@@ -445,7 +476,10 @@ class CoreModel {
     if (offering_ && top_.issue_valid_i && top_.issue_ready_o) accept_issue();
     if (top_.commit_valid_i) on_commit_sent();
     if (top_.kill_valid_i) on_kill_sent();
+    // A retirement response transferred in the ack cycle counts as before the ack.
+    if (top_.rsp_valid_o && top_.rsp_ready_i) on_response();
     if (fence_ && top_.fence_ack_o) {
+      if (fence_has_tag_) check_fence_retired();
       if (fence_forced_) {
         check_forced_fence();
         fence_has_tag_ = false;
@@ -472,7 +506,6 @@ class CoreModel {
       report_.error(cycle_, "shootdown ack without a request");
     }
 #endif
-    if (top_.rsp_valid_o && top_.rsp_ready_i) on_response();
     if (!flags_expected_.empty() && !top_.flags_pending_o)
       report_.error(cycle_, "flags_pending_o low while tag " + std::to_string(flags_expected_.front().tag) +
                                 " owes its flags update");
@@ -493,7 +526,8 @@ class CoreModel {
     uint64_t commit_at = 0;
     bool early_seen = false;
     uint64_t early_vl = 0;
-    bool fence_named = false;  // named by the forced fence
+    bool fence_named = false;  // named by the fence that is up
+    uint64_t sequence = 0;     // program vector instructions issued up to this one
     bool waited = false;  // the hart waits for its scalar
     unsigned log_csr = 0;  // an error log access of the harness, not of the program
     uint64_t accept_cycle = 0;
@@ -530,6 +564,16 @@ class CoreModel {
   bool fence_holds_kill_ = false;  // the speculative group behind the fence stays until the ack
   bool fence_forced_ = false;
   uint64_t forced_retirement_ = 0;  // retirement of the instruction that the forced fence names
+  uint64_t fence_sequence_ = 0;     // sequence of the instruction that the fence names
+  uint64_t issued_ = 0;             // program vector instructions issued
+  uint64_t responses_held_until_ = 0;
+  // A scalar load that a core could send at a fence ack, with the bytes it
+  // would read from the memory behind the ports
+  struct FenceLoad {
+    bool armed = false;
+    uint64_t pc = 0, pa = 0, cycle = 0;
+    std::vector<uint8_t> bytes;
+  } fence_load_;
   int sfence_state_ = 0;  // 0 idle, 1 fencing, 2 shootdown requested, 3 done
   bool remote_sfence_ = false;  // a shootdown not asked for by the program
   bool remote_seen_ = false;
@@ -573,14 +617,89 @@ class CoreModel {
     return nullptr;
   }
 
+  void name_for_fence(Entry &entry) {
+    for (auto &other : window_) other.fence_named = false;
+    entry.fence_named = true;
+    fence_sequence_ = entry.sequence;
+  }
+
+  // FENCE ACK
+  // The retirement responses of the named instruction and of every older one
+  // must have been transferred, unless a trap has made the named one dead.
+  void check_fence_retired() {
+    size_t named = window_.size();
+    for (size_t i = 0; i < window_.size(); ++i)
+      if (window_[i].fence_named) named = i;
+    if (named < window_.size()) window_[named].fence_named = false;
+    if (named < window_.size() && !window_[named].wrong_path && !window_[named].zombie) {
+      const std::string name = "tag " + std::to_string(window_[named].tag) + " at " + hex(window_[named].pc);
+      if (!window_[named].accepted) {
+        report_.error(cycle_, "fence ack for " + name + ", which the unit has not accepted");
+      } else {
+        unsigned owed = 0;
+        const Entry *oldest = nullptr;
+        for (size_t i = 0; i <= named; ++i) {
+          const Entry &entry = window_[i];
+          if (!entry.accepted || entry.wrong_path || entry.zombie) continue;
+          if (!oldest) oldest = &entry;
+          ++owed;
+        }
+        const bool held =
+            top_.rsp_valid_o && !top_.rsp_ready_i && top_.rsp_kind_o == 1 && top_.rsp_tag_o == oldest->tag;
+        std::string what = owed == 1 ? "response of the named " + name + " was transferred"
+                                     : "responses of " + std::to_string(owed) + " instructions up to the named " +
+                                           name + " were transferred";
+        if (held) what += ", the response of tag " + std::to_string(oldest->tag) + " is offered and held";
+        report_.error(cycle_, "fence ack before the retirement " + what);
+      }
+    }
+    take_fence_load();
+  }
+
   void check_forced_fence() {
-    const std::string named = "tag " + std::to_string(fence_tag_);
-    if (!forced_retirement_) {
-      report_.error(cycle_, "fence ack before the named instruction (" + named + ") retired");
+    if (!forced_retirement_) return;
+    const std::string owed = writes_.owed_up_to(forced_retirement_);
+    if (!owed.empty())
+      report_.error(cycle_, "fence ack before the stores up to tag " + std::to_string(fence_tag_) +
+                                " were written: " + owed);
+  }
+
+  // LOAD BEHIND THE FENCE
+  // When the hart waits at a scalar load and the fence names the youngest
+  // vector instruction before it, a core may send the load at the ack. Its
+  // bytes are read from the memory behind the ports at the ack and compared,
+  // when the hart runs the load, with the model memory after every older store.
+  void take_fence_load() {
+    fence_load_.armed = false;
+    if (!bus_byte || writes_.tolerant || issued_ != fence_sequence_ || !hart_.mem.contains(hart_.pc)) return;
+    uint32_t insn = 0;
+    std::memcpy(&insn, &hart_.mem.bytes[hart_.pc - RAM_BASE], 4);
+    if ((insn & 0x7f) != 0x03) return;
+    const unsigned size = 1u << ((insn >> 12) & 3);
+    const uint64_t va = hart_.x[(insn >> 15) & 31] + uint64_t(int64_t(int32_t(insn) >> 20));
+    uint64_t pa = 0;
+    if (hart_.mem.translate(va, false, pa) != CAUSE_NONE) return;
+    fence_load_.bytes.assign(size, 0);
+    for (unsigned b = 0; b < size; ++b)
+      if (!bus_byte(pa + b, fence_load_.bytes[b])) return;
+    fence_load_.armed = true;
+    fence_load_.pc = hart_.pc;
+    fence_load_.pa = pa;
+    fence_load_.cycle = cycle_;
+  }
+
+  void check_fence_load(uint64_t pa) {
+    if (!fence_load_.armed || hart_.pc != fence_load_.pc || pa != fence_load_.pa) return;
+    fence_load_.armed = false;
+    ++fence_loads;
+    for (unsigned b = 0; b < fence_load_.bytes.size(); ++b) {
+      uint8_t expected = 0;
+      if (!hart_.mem.read(pa + b, expected) || expected == fence_load_.bytes[b]) continue;
+      report_.error(cycle_, "scalar load at " + hex(fence_load_.pc) + " sent at the fence ack of cycle " +
+                                std::to_string(fence_load_.cycle) + " reads " + hex(fence_load_.bytes[b]) +
+                                " from byte " + hex(pa + b) + ", the older stores leave " + hex(expected));
       return;
     }
-    const std::string owed = writes_.owed_up_to(forced_retirement_);
-    if (!owed.empty()) report_.error(cycle_, "fence ack before the stores up to " + named + " were written: " + owed);
   }
 
   // The hart touches memory or system state only with nothing in flight, and
@@ -608,7 +727,10 @@ class CoreModel {
     fence_ = true;
     fence_has_tag_ = youngest < window_.size();
     fence_tag_ = fence_has_tag_ ? window_[youngest].tag : 0;
-    if (fence_has_tag_) ++tagged_fences;
+    if (fence_has_tag_) {
+      name_for_fence(window_[youngest]);
+      ++tagged_fences;
+    }
     if (fence_has_tag_ && !kill_pending_ && random_.chance(knobs_.fence_speculative)) add_speculative_load();
     return false;
   }
@@ -704,6 +826,8 @@ class CoreModel {
   }
 
   void restore_hart(const Hart::Snapshot &snapshot) {
+    fence_load_.armed = false;
+    fence_sequence_ = 0;
     hart_.restore(snapshot);
     hart_.fcsr |= accrued_;
   }
@@ -833,6 +957,7 @@ class CoreModel {
       return reply;
     }
     entry.snapshot = hart_.save();
+    entry.sequence = ++issued_;
     fence_done_ = false;
     entry.waited = RefModel::writes_scalar(insn);
     window_.push_back(entry);

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -11,29 +12,69 @@ namespace pv {
 
 // TAGGED FENCE AT A CHOSEN INSTRUCTION
 // Each accept of the instruction at pc gets one fence that names it, and the
-// kth accept uses the gap first_gap + k * gap_step. A gap of zero or more
-// raises the fence that many cycles after the cycle that commits the
-// instruction. A negative gap raises the fence in the cycle after the accept
-// and holds the commit back until -gap cycles after the fence.
+// kth accept uses the gap first_gap + k * gap_step, with k taken modulo
+// gap_span when that is set. A gap of zero or more raises the fence that many
+// cycles after the cycle that commits the instruction. A negative gap raises
+// the fence in the cycle after the accept and holds the commit back until
+// -gap cycles after the fence.
+//
+// With from_accept the gap counts from the accept instead, and a gap of zero
+// raises the request in the cycle in which the issue handshake completes. The
+// commit is then held to the cycle after the accept plus a delay that steps
+// from 0 to commit_span - 1, once every gap_span accepts. A response hold
+// keeps rsp_ready_i low for that many cycles from the fence request.
 class FencePoint {
  public:
   uint64_t pc = 0;
   int64_t first_gap = 0;
   int64_t gap_step = 0;
+  uint64_t gap_span = 0;
+  bool from_accept = false;
+  uint64_t commit_span = 1;
+  uint64_t response_hold = 0;
   std::function<bool(unsigned tag)> raise;
   std::function<bool(unsigned tag)> live;
   std::function<void(unsigned tag, uint64_t until)> hold_commit;
+  std::function<void(uint64_t until)> hold_responses;
 
   uint64_t accepts = 0, raised = 0;
 
   bool chosen() const { return pc != 0; }
 
+  // Called with the instruction on offer, before the handshake of the cycle
+  void on_offer(uint64_t cycle, unsigned tag, uint64_t offered_pc, bool ready) {
+    if (!from_accept || waiting_ || offer_raised_ || offered_pc != pc || !ready || gap_of(accepts) != 0) return;
+    if (!raise(tag)) return;
+    offer_raised_ = true;
+    offer_tag_ = tag;
+    offer_cycle_ = cycle;
+  }
+
   void on_accept(unsigned tag, uint64_t accepted_pc, bool program, uint64_t cycle) {
     if (!program || accepted_pc != pc) return;
     if (waiting_) missed("the next accept came first");
     tag_ = tag;
-    gap_ = first_gap + int64_t(accepts) * gap_step;
+    gap_ = gap_of(accepts);
+    const uint64_t commit_delay = (gap_span ? accepts / gap_span : accepts) % std::max<uint64_t>(commit_span, 1);
     ++accepts;
+    if (from_accept) {
+      hold_commit(tag, cycle + 1 + commit_delay);
+      if (offer_raised_) {
+        offer_raised_ = false;
+        if (tag != offer_tag_ || cycle != offer_cycle_) missed("not accepted in the cycle of the request");
+        else raised_now(cycle, commit_delay);
+        return;
+      }
+      if (gap_ == 0) {
+        missed("the request could not rise in the accept cycle");
+        return;
+      }
+      waiting_ = true;
+      committed_ = true;
+      raise_at_ = cycle + uint64_t(gap_);
+      commit_delay_ = commit_delay;
+      return;
+    }
     waiting_ = true;
     committed_ = gap_ < 0;
     if (gap_ < 0) {
@@ -44,6 +85,10 @@ class FencePoint {
 
   // Called after the core model has driven the ports of the cycle
   void after_drive(uint64_t cycle, bool commit_valid, unsigned commit_tag) {
+    if (offer_raised_ && cycle > offer_cycle_) {
+      offer_raised_ = false;
+      missed("not accepted in the cycle of the request");
+    }
     if (!waiting_) return;
     if (!committed_ && commit_valid && commit_tag == tag_) {
       committed_ = true;
@@ -56,9 +101,7 @@ class FencePoint {
     }
     if (!raise(tag_)) return;
     waiting_ = false;
-    ++raised;
-    std::printf("INFO cycle %llu: fence on tag %u raised with gap %lld\n", (unsigned long long)cycle, tag_,
-                (long long)gap_);
+    raised_now(cycle, commit_delay_);
   }
 
   void finish(Report &report, uint64_t cycle) {
@@ -73,9 +116,28 @@ class FencePoint {
   unsigned tag_ = 0;
   int64_t gap_ = 0;
   uint64_t raise_at_ = 0;
+  uint64_t commit_delay_ = 0;
   bool waiting_ = false;
   bool committed_ = false;
+  bool offer_raised_ = false;
+  unsigned offer_tag_ = 0;
+  uint64_t offer_cycle_ = 0;
   std::string misses_;
+
+  int64_t gap_of(uint64_t accept) const {
+    return first_gap + int64_t(gap_span ? accept % gap_span : accept) * gap_step;
+  }
+
+  void raised_now(uint64_t cycle, uint64_t commit_delay) {
+    ++raised;
+    if (response_hold) hold_responses(cycle + response_hold);
+    if (from_accept)
+      std::printf("INFO cycle %llu: fence on tag %u raised %lld cycles after its accept, commit delay %llu\n",
+                  (unsigned long long)cycle, tag_, (long long)gap_, (unsigned long long)commit_delay);
+    else
+      std::printf("INFO cycle %llu: fence on tag %u raised with gap %lld\n", (unsigned long long)cycle, tag_,
+                  (long long)gap_);
+  }
 
   void missed(const std::string &why) {
     waiting_ = false;

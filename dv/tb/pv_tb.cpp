@@ -200,6 +200,11 @@ class Testbench {
     };
     core_.owns_csr = RangeRegions::owns;
     core_.csr_access = [this](uint32_t insn, uint64_t rs1_value) { return memory_.regions.access(insn, rs1_value); };
+    core_.bus_byte = [this](uint64_t pa, uint8_t &value) {
+      const uint8_t *source = tcm_.byte(pa);
+      if (source) value = *source;
+      return source != nullptr;
+    };
 #else
     axi_.on_write_byte = [this](uint64_t pa, uint8_t value) { writes_.observe(pa, value, report, cycle); };
     hart_.store_hook = [this](uint64_t pa, unsigned size, uint64_t value) {
@@ -207,6 +212,11 @@ class Testbench {
         if (pa + b >= RAM_BASE && pa + b < RAM_BASE + RAM_SIZE) axi_.memory[pa + b - RAM_BASE] = uint8_t(value >> (8 * b));
     };
     memory_.bad_read_beats = &axi_.bad_beats;
+    core_.bus_byte = [this](uint64_t pa, uint8_t &value) {
+      if (pa < RAM_BASE || pa >= RAM_BASE + RAM_SIZE) return false;
+      value = axi_.memory[pa - RAM_BASE];
+      return true;
+    };
     attach_backdoor(top, axi_.memory, memory_, axi_.bad_beats);
 #endif
     retire_check = &write_check;
@@ -390,27 +400,31 @@ class Testbench {
 #ifdef PV_BUILD_E
     std::printf(
         "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
-        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), TCM read beats %llu (errors %llu), "
-        "write beats %llu (errors %llu), most requests pending %u, register writes %llu, "
-        "retired group values checked %llu\n",
-        (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
-        (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
-        (unsigned long long)core_.wrong_path, (unsigned long long)core_.early, (unsigned long long)core_.fences,
-        (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
-        (unsigned long long)tcm_.read_beats, (unsigned long long)tcm_.read_errors,
-        (unsigned long long)tcm_.write_beats, (unsigned long long)tcm_.write_errors, tcm_.most_pending,
-        (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
-#else
-    std::printf(
-        "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
-        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu), shootdowns %llu (remote %llu), "
-        "MMU requests %llu (faults %llu), read beats %llu (errors %llu), write beats %llu (errors %llu), "
+        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu, scalar loads checked at the ack %llu), "
+        "TCM read beats %llu (errors %llu), write beats %llu (errors %llu), most requests pending %u, "
         "register writes %llu, "
         "retired group values checked %llu\n",
         (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
         (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
         (unsigned long long)core_.wrong_path, (unsigned long long)core_.early, (unsigned long long)core_.fences,
         (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
+        (unsigned long long)core_.fence_loads,
+        (unsigned long long)tcm_.read_beats, (unsigned long long)tcm_.read_errors,
+        (unsigned long long)tcm_.write_beats, (unsigned long long)tcm_.write_errors, tcm_.most_pending,
+        (unsigned long long)monitor_writes, (unsigned long long)write_check.checked);
+#else
+    std::printf(
+        "INFO cycles %llu, scalar %llu, retired %llu, traps %llu, interrupts %llu, kills %llu, wrong-path %llu, "
+        "early %llu, fences %llu (tagged %llu, speculative loads behind %llu, scalar loads checked at the ack %llu), "
+        "shootdowns %llu (remote %llu), MMU requests %llu (faults %llu), read beats %llu (errors %llu), "
+        "write beats %llu (errors %llu), "
+        "register writes %llu, "
+        "retired group values checked %llu\n",
+        (unsigned long long)cycle, (unsigned long long)hart_.retired, (unsigned long long)core_.retired,
+        (unsigned long long)core_.traps, (unsigned long long)core_.interrupts, (unsigned long long)core_.kills,
+        (unsigned long long)core_.wrong_path, (unsigned long long)core_.early, (unsigned long long)core_.fences,
+        (unsigned long long)core_.tagged_fences, (unsigned long long)core_.speculative_loads,
+        (unsigned long long)core_.fence_loads,
         (unsigned long long)core_.shootdowns, (unsigned long long)core_.remote_shootdowns,
         (unsigned long long)mmu_.requests, (unsigned long long)mmu_.faults, (unsigned long long)axi_.read_beats,
         (unsigned long long)axi_.read_errors, (unsigned long long)axi_.write_beats, (unsigned long long)axi_.write_errors,
@@ -860,6 +874,7 @@ class Testbench {
     fence_point.raise = [this](unsigned tag) { return core_.force_fence(tag); };
     fence_point.live = [this](unsigned tag) { return core_.live(tag); };
     fence_point.hold_commit = [this](unsigned tag, uint64_t until) { core_.hold_commit(tag, until); };
+    fence_point.hold_responses = [this](uint64_t until) { core_.hold_responses(until); };
     irq_sweep.raise = [this]() { core_.force_irq(); };
     const auto accept = core_.on_accept;
     core_.on_accept = [this, accept](unsigned tag, uint32_t insn, uint64_t pc, bool program) {
@@ -871,6 +886,12 @@ class Testbench {
   }
 
   void drive_forced_points() {
+    unsigned offered_tag = 0;
+    uint64_t offered_pc = 0;
+    if (fence_point.from_accept && core_.offered(offered_tag, offered_pc) && offered_pc == fence_point.pc) {
+      top.eval();
+      fence_point.on_offer(cycle, offered_tag, offered_pc, top.issue_ready_o);
+    }
     if (fence_point.chosen())
       fence_point.after_drive(cycle, top.commit_valid_i, top.commit_tag_i);
     if (irq_sweep.chosen()) irq_sweep.tick(cycle);
@@ -1134,13 +1155,24 @@ int main(int argc, char **argv) {
   if (bad_beat_at) bench.add_bad_beat(bad_beat_at);
   // +fence_at_insn (a label) raises a fence that names that instruction at
   // each of its accepts, +fence_gap cycles after its commit (before it when
-  // negative), and +fence_gap_step moves the gap at each later accept.
+  // negative), and +fence_gap_step moves the gap at each later accept, back
+  // to the first gap every +fence_gap_span accepts. With +fence_from_accept=1
+  // the gap counts from the accept, zero being the accept cycle itself, and
+  // the commit comes 0 to +fence_commit_span - 1 cycles after the earliest
+  // one, the next delay once per gap sweep. +fence_response_hold holds
+  // rsp_ready_i low for that many cycles from each such fence.
   const std::string fence_insn = plusarg("fence_at_insn", "");
   if (!fence_insn.empty()) {
     if (image.symbols.count(fence_insn)) bench.fence_point.pc = image.symbols.at(fence_insn);
     else bench.report.error(0, "no label " + fence_insn + " in the program for +fence_at_insn");
     bench.fence_point.first_gap = int64_t(plusarg_int("fence_gap", 0));
     bench.fence_point.gap_step = int64_t(plusarg_int("fence_gap_step", 0));
+    bench.fence_point.gap_span = plusarg_int("fence_gap_span", 0);
+    bench.fence_point.from_accept = plusarg_int("fence_from_accept", 0) != 0;
+    bench.fence_point.commit_span = plusarg_int("fence_commit_span", 1);
+    bench.fence_point.response_hold = plusarg_int("fence_response_hold", 0);
+    if (bench.fence_point.from_accept && bench.fence_point.first_gap < 0)
+      bench.report.error(0, "+fence_from_accept takes no negative gap");
   }
   // +irq_sweep_insn (a label) raises the interrupt request +irq_sweep_delay
   // cycles after the first accept of that instruction, and +irq_sweep_step
