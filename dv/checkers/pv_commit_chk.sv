@@ -61,7 +61,6 @@ module pv_commit_chk
     input logic [          IQ_PTR_W-1:0]                       iq_head,
     input logic [          IQ_CNT_W-1:0]                       iq_count,
     input logic [          RQ_DEPTH-1:0]                       rq_live,
-    input logic [          RQ_DEPTH-1:0]                       rq_committed,
     input logic [          RQ_DEPTH-1:0][           TAG_W-1:0] rq_tag,
     input logic [          RQ_DEPTH-1:0]                       commit_now,       // by age
     input logic [          RQ_DEPTH-1:0][$clog2(RQ_DEPTH)-1:0] order_index,
@@ -128,43 +127,52 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) fence_ack_o |-> fence_req_i)
   else $error("fence ack without request");
 
-  // FENCE ON AN UNCOMMITTED INSTRUCTION
+  // FENCE ON AN INSTRUCTION NOT YET RETIRED
   // The named instruction is followed from the issue queue through the
-  // response queue until it commits. Tracking ends there, because the tag may
-  // be reused once the instruction has retired.
+  // response queue until its retirement response is transferred, and the ack
+  // may come in that cycle. Tracking ends there, because the tag may be
+  // reused once the instruction has retired. The issue queue shows an
+  // instruction one cycle after it is accepted, so the named one is taken
+  // from the first two cycles of the request.
   logic fence_open;
+  logic fence_second;
   logic named_track;
-  logic named_held;
+  logic named_owed;
 
   always_comb begin
-    named_held = 1'b0;
+    named_owed = 1'b0;
     for (int i = 0; i < IQ_DEPTH; i++) begin
       if (IQ_CNT_W'(IQ_PTR_W'(i) - iq_head) < iq_count && iq_tag[i] == fence_tag_i)
-        named_held = 1'b1;
+        named_owed = 1'b1;
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (rq_live[e] && !rq_committed[e] && rq_tag[e] == fence_tag_i) named_held = 1'b1;
+      if (rq_live[e] && rq_tag[e] == fence_tag_i) named_owed = 1'b1;
     end
-    named_held = named_held && fence_has_tag_i;
+    if (rsp_valid_o && rsp_ready_i && rsp_kind_o == RSP_RETIRE && rsp_tag_o == fence_tag_i)
+      named_owed = 1'b0;
+    named_owed = named_owed && fence_has_tag_i;
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      fence_open  <= 1'b0;
-      named_track <= 1'b0;
+      fence_open   <= 1'b0;
+      fence_second <= 1'b0;
+      named_track  <= 1'b0;
     end else if (!fence_open) begin
-      fence_open  <= fence_req_i && !fence_ack_o;
-      named_track <= named_held;
+      fence_open   <= fence_req_i && !fence_ack_o;
+      fence_second <= fence_req_i && !fence_ack_o;
+      named_track  <= named_owed;
     end else begin
       if (fence_ack_o) fence_open <= 1'b0;
-      if (!named_held) named_track <= 1'b0;
+      fence_second <= 1'b0;
+      named_track  <= named_owed && (named_track || fence_second);
     end
   end
 
-  a_fence_named_held :
+  a_fence_named_retired :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      fence_ack_o |-> !(named_held && (!fence_open || named_track)))
-  else $error("fence ack before its named instruction committed");
+      fence_ack_o |-> !(named_owed && (!fence_open || fence_second || named_track)))
+  else $error("fence ack before the retirement response of its named instruction");
 
   // RESPONSE QUEUE
   a_rq_room :
@@ -545,6 +553,5 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .iq_head(ictl.queue_head),
     .iq_count(ictl.queue_count),
     .rq_live(entry_live),
-    .rq_committed(rq_committed),
     .rq_tag(rq_tag)
 );

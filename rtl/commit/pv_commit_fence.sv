@@ -16,18 +16,25 @@ module pv_commit_fence
     // WINDOW SLOTS
     input logic [SLOTS-1:0]             slot_valid_i,
     input logic [SLOTS-1:0]             slot_settled_i,  // committed and completed, or trapped
-    input logic [SLOTS-1:0]             slot_in_rq_i,    // retirement response not yet sent
+    input logic [SLOTS-1:0]             slot_in_rq_i,    // retirement response still queued
     input logic [SLOTS-1:0][ TAG_W-1:0] slot_tag_i,
     input logic [SLOTS-1:0][SLOT_W-1:0] slot_age_i,
     input logic [SLOTS-1:0][  RQ_W-1:0] slot_rq_index_i,
 
     // RESPONSE QUEUE
     input logic [RQ_DEPTH-1:0]            rq_live_i,
-    input logic [RQ_DEPTH-1:0]            rq_committed_i,
     input logic [RQ_DEPTH-1:0][TAG_W-1:0] rq_tag_i,
     input logic [RQ_DEPTH-1:0][ RQ_W-1:0] rq_age_i,
     input logic [RQ_DEPTH-1:0]            rq_slotted_i,
     input logic [RQ_DEPTH-1:0][MID_W-1:0] rq_mid_i,
+    input logic                           rq_pop_i,      // head loaded into the response register
+    input logic [    RQ_W-1:0]            rq_head_i,
+
+    // RESPONSE REGISTER
+    input logic             rsp_valid_i,
+    input logic             rsp_ready_i,
+    input logic             rsp_retire_i,
+    input logic [TAG_W-1:0] rsp_tag_i,
 
     // ISSUE QUEUE AND DISPATCH
     input logic [IQ_DEPTH-1:0][TAG_W-1:0] iq_tag_i,
@@ -54,14 +61,19 @@ module pv_commit_fence
   // once the writes have drained. Read data of squashed loads is not waited
   // for, and completed loads have all their data.
   logic                armed;
+  logic                fresh;  // second cycle of the request
   logic [   SLOTS-1:0] slot_wait;
   logic [RQ_DEPTH-1:0] rq_wait;
+  logic                rsp_wait;  // waited retirement response in the response register
   logic [    MIDS-1:0] mid_wait;  // queued, waited for once it holds a slot
   logic [IQ_CNT_W-1:0] iq_wait;  // oldest issue queue entries still to dispatch
 
   // LOCATE THE NAMED INSTRUCTION
   // A tag can sit in a slot whose response has gone and, reused, in a younger
   // entry of the response queue or the issue queue. The youngest place wins.
+  // The issue queue shows an instruction one cycle after it is accepted, and
+  // the named one may be accepted in the first cycle of the request, so the
+  // issue queue is searched again in the second cycle.
   logic                found_iq;
   logic                found_rq;
   logic                found_slot;
@@ -100,7 +112,12 @@ module pv_commit_fence
 
   // SNAPSHOT OF WHAT THE FENCE WAITS FOR
   // Without a tag, with a tag still in the issue queue, or with a tag that is
-  // no longer held, everything dispatched is older than the fence.
+  // no longer held, everything dispatched is older than the fence. A tag found
+  // in the issue queue in the second cycle adds everything dispatched then.
+  logic late_find;
+
+  assign late_find = fresh && found_iq;
+
   logic [   SLOTS-1:0] slot_older;
   logic [RQ_DEPTH-1:0] rq_older;
   logic [    MIDS-1:0] mid_older;
@@ -125,6 +142,14 @@ module pv_commit_fence
       end
     end
   end
+
+  // The response register holds the newest instruction to leave the response
+  // queue. With the named one answered already, it belongs to the fence only
+  // if it is the named one.
+  logic rsp_older;
+
+  assign rsp_older = rsp_valid_i && rsp_retire_i &&
+      (found_iq || found_rq || !found_slot || rsp_tag_i == fence_tag_i);
 
   // A queued instruction can commit and respond before it takes its slot,
   // and it completes only in the window. It is older than the named one when
@@ -160,7 +185,7 @@ module pv_commit_fence
   logic [    MIDS-1:0] disp_mid;
 
   assign iq_start = found_iq ? tag_iq_age + 1'b1 : '0;
-  assign iq_left = !armed ? iq_start : (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
+  assign iq_left = (!armed || late_find) ? iq_start : (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
   assign disp_waited = disp_fire_i && (iq_left != '0);
   assign disp_rq = disp_waited ? RQ_DEPTH'(1) << disp_rq_index_i : '0;
   assign disp_mid = (disp_waited && disp_slotted_i) ? MIDS'(1) << disp_mid_i : '0;
@@ -176,39 +201,55 @@ module pv_commit_fence
   // WAIT MASKS
   // Bits only ever clear while armed, so a slot or queue entry that is freed
   // and reused by a younger instruction is not waited for. An instruction can
-  // be dispatched and enter its slot in one cycle.
-  logic [MIDS-1:0] mid_snap;
-  logic [MIDS-1:0] mid_next;
+  // be dispatched and enter its slot in one cycle. A waited response queue
+  // entry passes its wait to the response register when it leaves the queue,
+  // and the wait ends only when the core takes the retirement response.
+  logic [    MIDS-1:0] mid_snap;
+  logic [    MIDS-1:0] mid_next;
+  logic [RQ_DEPTH-1:0] rq_snap;
+  logic                rsp_snap;
+  logic                rsp_next;
 
-  assign mid_snap = armed ? mid_wait | disp_mid : mid_older | disp_mid;
+  assign mid_snap = armed ? mid_wait | disp_mid | (late_find ? mid_older : '0) :
+      mid_older | disp_mid;
   assign mid_next = mid_snap & ~enter_mid & ~squash_mids_i;
+  assign rq_snap = armed ? rq_wait | (late_find ? rq_older : '0) : rq_older;
+  assign rsp_snap = armed ? rsp_wait || (late_find && rsp_older) : rsp_older;
+  assign rsp_next = (rsp_snap && !(rsp_valid_i && rsp_ready_i)) || (rq_pop_i && rq_snap[rq_head_i]);
 
   logic ready_to_ack;
 
-  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && (mid_wait == '0) &&
-      (iq_left == '0) && !trap_busy_i && wr_idle_i;
+  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
+      (mid_wait == '0) && (iq_left == '0) && !trap_busy_i && wr_idle_i;
   assign fence_ack_o = ready_to_ack;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       armed     <= 1'b0;
+      fresh     <= 1'b0;
       slot_wait <= '0;
       rq_wait   <= '0;
+      rsp_wait  <= 1'b0;
       mid_wait  <= '0;
       iq_wait   <= '0;
     end else if (!armed) begin
       if (fence_req_i) begin
         armed <= 1'b1;
+        fresh <= 1'b1;
         slot_wait <= (slot_older & ~slot_settled_i) | ((|(enter_mid & mid_snap)) ? enter_slot : '0);
-        rq_wait <= (rq_older & ~rq_committed_i) | disp_rq;
+        rq_wait <= rq_snap | disp_rq;
+        rsp_wait <= rsp_next;
         mid_wait <= mid_next;
         iq_wait <= iq_left - IQ_CNT_W'(disp_waited);
       end
     end else begin
       if (ready_to_ack) armed <= 1'b0;
+      fresh <= 1'b0;
       slot_wait <= (slot_wait & slot_valid_i & ~slot_settled_i) |
+          (late_find ? slot_older & ~slot_settled_i : '0) |
           ((|(enter_mid & mid_snap)) ? enter_slot : '0);
-      rq_wait <= (rq_wait & rq_live_i & ~rq_committed_i) | disp_rq;
+      rq_wait <= (rq_snap & rq_live_i) | disp_rq;
+      rsp_wait <= rsp_next;
       mid_wait <= mid_next;
       iq_wait <= iq_left - IQ_CNT_W'(disp_waited);
     end

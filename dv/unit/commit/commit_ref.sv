@@ -115,6 +115,9 @@ module commit_ref
 
   // FENCE
   logic fence_open;
+  logic fence_second;  // second cycle of the request
+  logic fence_first_ack;  // acknowledged in the first cycle of the request
+  logic [TAG_W-1:0] fence_first_tag;
   int fence_limit;
   logic fence_tagged;
 
@@ -403,11 +406,11 @@ module commit_ref
   function automatic void check_fence();
     if (fence_limit >= next_seq)
       fail($sformatf("fence acknowledged before seq %0d left the issue queue", fence_limit));
-    // Committed means retired, or clean with every older instruction clean
+    // Retired means its retirement response has been transferred, at the
+    // latest in the cycle of the ack
     foreach (db[s]) begin
       if (s <= fence_limit && !db[s].dead) begin
-        if (!db[s].retired && !clean(s))
-          fail($sformatf("fence acknowledged before seq %0d committed", s));
+        if (!db[s].retired) fail($sformatf("fence acknowledged before seq %0d retired", s));
         else if (db[s].slotted && !db[s].illegal && !db[s].cpl_seen &&
                  (db[s].retired_done || !db[s].retired || db[s].q_kept || db[s].w_kept))
           fail($sformatf("fence acknowledged before seq %0d completed", s));
@@ -443,6 +446,8 @@ module commit_ref
       ref_vstart      = '0;
       ref_vxsat       = 1'b0;
       fence_open      = 1'b0;
+      fence_second    = 1'b0;
+      fence_first_ack = 1'b0;
       last_retire_seq = -1;
       last_trap_seq   = -1;
     end else begin
@@ -646,8 +651,29 @@ module commit_ref
       end
 
       // fence
+      // The named instruction may be accepted in the first cycle of the
+      // request, and the issue queue shows it from the second.
+      if (fence_first_ack) begin
+        fence_first_ack = 1'b0;
+        for (int i = 0; i < int'(ictl.queue_count); i++) begin
+          if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_first_tag)
+            fail("fence acknowledged in the cycle in which its named instruction was accepted");
+        end
+      end
+      if (fence_open && fence_second) begin
+        fence_second = 1'b0;
+        if (fence_tagged) begin
+          for (int i = 0; i < int'(ictl.queue_count); i++) begin
+            if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_tag)
+              fence_limit = next_seq + i;
+          end
+          if (fence_limit < 0) fail("fence names an unknown tag");
+          if (verbose) $display("[%0t] fence limit seq %0d", $time, fence_limit);
+        end
+      end
       if (fence_req && !fence_open) begin
         fence_open   = 1'b1;
+        fence_second = 1'b1;
         fence_tagged = fence_has_tag;
         fence_limit  = next_seq - 1;
         if (fence_has_tag) begin
@@ -658,7 +684,6 @@ module commit_ref
             if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_tag)
               fence_limit = next_seq + i;
           end
-          if (fence_limit < 0) fail("fence names an unknown tag");
         end
         if (verbose)
           $display(
@@ -676,7 +701,10 @@ module commit_ref
         if (verbose) $display("[%0t] fence ack", $time);
         fence_count++;
         check_fence();
-        fence_open = 1'b0;
+        fence_first_ack = fence_second && fence_tagged;
+        fence_first_tag = fence_tag;
+        fence_open      = 1'b0;
+        fence_second    = 1'b0;
       end
 
       // CSR accesses

@@ -178,6 +178,8 @@ module tb_commit;
   assign ctl.tail_ptr = tail_out;
   int last_tag;  // youngest dispatched tag, -1 after a trap killed it
   int last_rsp_cycle;
+  int rsp_hold_tag;  // the core holds responses back once this tag has retired
+  int rsp_hold_until;
 
   // SLOTS AND UNITS
   item_t plan[SLOTS];
@@ -668,6 +670,8 @@ module tb_commit;
       wr_busy_until  = 0;
       rd_busy_until  = 0;
       last_rsp_cycle = 0;
+      rsp_hold_tag   = -1;
+      rsp_hold_until = 0;
       for (int s = 0; s < SLOTS; s++) begin
         live[s] = 1'b0;
         done[s] = 1'b1;
@@ -904,6 +908,7 @@ module tb_commit;
         if (rsp_kind == RSP_RETIRE) begin
           int pos;
           retire_cycle[rsp_tag] = cycle;
+          if (int'(rsp_tag) == rsp_hold_tag) rsp_hold_until = cycle + 40;
           pos = -1;
           foreach (tb_order[i]) if (tb_order[i] == int'(rsp_tag)) pos = i;
           if (pos != 0) tb_fail($sformatf("core sees tag %0d retire out of order", rsp_tag));
@@ -957,7 +962,7 @@ module tb_commit;
           void'(end_seq.pop_front());
         end
       end
-      rsp_ready <= (rnd(0, 99) < p_ready);
+      rsp_ready <= (rnd(0, 99) < p_ready) && cycle >= rsp_hold_until;
 
       // STORE RELEASE SEEN BY THE STORE BUFFER
       if (mctl.rel_valid) begin
@@ -1916,6 +1921,139 @@ module tb_commit;
     if (u_ref.fence_count != 4) tb_fail($sformatf("expected 4 fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // A fence raised in the cycle in which its named store is accepted, which
+  // the issue queue shows from the next cycle. The store dispatches 1 to 4
+  // cycles after the request, alone and then behind a short load that is
+  // still running.
+  task automatic test_fence_accept();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      item_t older;
+      item_t store;
+      int    older_tag;
+      int    tag;
+      int    start;
+      older_tag = -1;
+      if (round >= 4) begin
+        older = writer(K_LOAD, 12, 1, -1);
+        issue_one(older, older_tag);
+      end
+      store         = default_item(K_STORE);
+      store.vl      = 8;
+      store.rate    = 2;
+      store.latency = 20;
+
+      // away from the clock edge, so that commit and the reference see the same queue
+      @(negedge clk);
+      tag = int'(take_tag());
+      tag_busy[tag] = 1'b1;
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(tag);
+      fence_req     <= 1'b1;
+      @(negedge clk);
+      cand            = store;
+      cand_tag        = TAG_W'(tag);
+      cand_insn       = kind_insn(K_STORE, $urandom);
+      cand_valid      = 1'b1;
+      disp_hold_until = cycle + round % 4;
+
+      start = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("round %0d: fence not acknowledged", round));
+      if (cpl_cycle_of_tag[tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[tag])
+        tb_fail($sformatf(
+                "round %0d: fence ack in cycle %0d before the store completed", round,
+                fence_ack_cycle
+                ));
+      if (retire_cycle[tag] == 0 || fence_ack_cycle < retire_cycle[tag])
+        tb_fail($sformatf(
+                "round %0d: fence ack in cycle %0d before the store retired", round, fence_ack_cycle
+                ));
+      if (older_tag >= 0 &&
+          (cpl_cycle_of_tag[older_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[older_tag]))
+        tb_fail($sformatf(
+                "round %0d: fence ack in cycle %0d before the older load completed", round,
+                fence_ack_cycle
+                ));
+      wait_idle(3000);
+      cpl_cycle_of_tag[tag] = 0;
+      retire_cycle[tag]     = 0;
+      if (older_tag >= 0) cpl_cycle_of_tag[older_tag] = 0;
+    end
+    if (u_ref.fence_count != 8) tb_fail($sformatf("expected 8 fences, saw %0d", u_ref.fence_count));
+  endtask
+
+  // A fence naming an arithmetic instruction that completes long before the
+  // slow load ahead of it, raised 1 to 6 cycles after its dispatch. Its
+  // retirement response follows the load's. In hold mode 1 the core takes no
+  // response for 60 cycles once the load has completed, and in mode 2 for 40
+  // cycles once it has taken the load's, which leaves the named response
+  // offered.
+  task automatic fence_on_response(int hold);
+    allow_younger = 1'b1;
+    for (int gap = 1; gap <= 6; gap++) begin
+      item_t load;
+      item_t named;
+      int    load_tag;
+      int    named_tag;
+      int    start;
+      load  = writer(K_LOAD, 40, 1, -1);
+      named = writer(K_ALU, 2, 2, -1);
+      issue_one(load, load_tag);
+      issue_one(named, named_tag);
+      wait_cycles(gap - 1);
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(named_tag);
+      fence_req     <= 1'b1;
+      @(posedge clk);
+      if (hold == 1) begin
+        p_ready = 0;
+        start   = cycle;
+        while (cpl_cycle_of_tag[load_tag] == 0 && cycle - start < 500) @(posedge clk);
+        wait_cycles(60);
+        if (!fence_req || retire_cycle[named_tag] != 0)
+          tb_fail($sformatf("gap %0d: fence ack or retirement while responses are held", gap));
+        p_ready = 100;
+      end else if (hold == 2) begin
+        rsp_hold_tag = load_tag;
+        start        = cycle;
+        while (retire_cycle[load_tag] == 0 && cycle - start < 500) @(posedge clk);
+        wait_cycles(30);
+        if (!fence_req || retire_cycle[named_tag] != 0 || !rsp_valid)
+          tb_fail($sformatf(
+                  "gap %0d: fence ack or retirement while the named response is held", gap));
+        rsp_hold_tag = -1;
+      end
+      start = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("gap %0d: fence not acknowledged", gap));
+      if (retire_cycle[named_tag] == 0 || fence_ack_cycle < retire_cycle[named_tag])
+        tb_fail($sformatf(
+                "gap %0d: fence ack in cycle %0d before the named retirement in cycle %0d", gap,
+                fence_ack_cycle, retire_cycle[named_tag]
+                ));
+      if (retire_cycle[load_tag] == 0 || fence_ack_cycle < retire_cycle[load_tag])
+        tb_fail($sformatf("gap %0d: fence ack in cycle %0d before the load retired", gap,
+                          fence_ack_cycle));
+      wait_idle(3000);
+      cpl_cycle_of_tag[load_tag] = 0;
+      retire_cycle[load_tag]     = 0;
+      retire_cycle[named_tag]    = 0;
+    end
+  endtask
+
+  task automatic test_fence_rsp_ready();
+    fence_on_response(0);
+    if (u_ref.fence_count != 6) tb_fail($sformatf("expected 6 fences, saw %0d", u_ref.fence_count));
+  endtask
+
+  task automatic test_fence_rsp_held();
+    fence_on_response(1);
+    fence_on_response(2);
+    if (u_ref.fence_count != 12)
+      tb_fail($sformatf("expected 12 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -2045,6 +2183,9 @@ module tb_commit;
       "queue_fence":                             test_queue_fence();
       "fence_issue_queue":                       test_fence_issue_queue();
       "fence_kill":                              test_fence_kill();
+      "fence_accept":                            test_fence_accept();
+      "fence_rsp_ready":                         test_fence_rsp_ready();
+      "fence_rsp_held":                          test_fence_rsp_held();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});
     endcase
