@@ -555,6 +555,15 @@ side run ahead of the window instead of growing it.
   and memory id as it dispatches. A kill or a trap flush shortens the issue
   queue from the young end, and the count is clipped to the queue count,
   which shows the change one cycle later.
+- The issue queue also shows an instruction one cycle after it is accepted,
+  so the fence searches it again in the second cycle of the request. A named
+  instruction found only then is counted in the same way, and everything
+  dispatched by then joins the waits.
+- A fenced instruction stays in the fence waits until its retirement
+  response has been transferred, not only until it commits. Its
+  response-queue entry passes the wait on to the response register, where
+  the wait ends when the core takes the response, so the ack never comes
+  ahead of a retirement response that the core is still owed.
 
 Multiply and divide
 -------------------

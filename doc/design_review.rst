@@ -432,7 +432,9 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        which do not yet hold it, and acknowledges once older work drains,
        before the store is written.
      - medium
-     - The interface now requires the named instruction to be accepted
-       before the cycle in which the fence rises. No assertion checks the
-       rule.
-     - none, listed in the known issues
+     - The fence searches the issue queue again in the second cycle of the
+       request, so a named instruction accepted in the first cycle is waited
+       for like any other in the issue queue.
+     - commit unit test ``fence_accept`` and the checker assertion
+       ``a_fence_named_retired``; top-level fences raised in the accept
+       cycle of their named store on PV-A and PV-E

@@ -606,10 +606,6 @@ Weaknesses
        the hold that is now limited to the offered response is untested at
        the full queue.
      - Design review of traps taken in the slot.
-   * - A tagged fence raised in the cycle in which its named instruction is
-       accepted does not wait for it. The interface forbids this, but no
-       assertion checks it (review row SR2).
-     - Design review of the fence on the issue queue.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
        (review row QS5), nor several ties that a verifier needs: a stop and
@@ -1306,13 +1302,6 @@ Weaknesses
        accesses touch a prefix of the addresses it planned, and a fault it
        placed at a later element may not be reached.
      - Fault campaign design.
-   * - The fence treats a named instruction that has committed and completed
-       as retired. While the core holds retirement responses back
-       (``rsp_ready_i`` low), the ack can therefore come before the named
-       instruction's retirement response, as soon as its writes have their
-       responses. The commit reference model accepts this, and no test
-       holds a response back on purpose while a fence waits on it.
-     - Review of the fence in the issue queue.
 
 Reference model and Spike
 -------------------------
