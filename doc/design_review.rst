@@ -436,5 +436,6 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        request, so a named instruction accepted in the first cycle is waited
        for like any other in the issue queue.
      - commit unit test ``fence_accept`` and the checker assertion
-       ``a_fence_named_retired``; top-level fences raised in the accept
-       cycle of their named store on PV-A and PV-E
+       ``a_fence_named_retired``; ``fence_accept_store`` and
+       ``fence_owed_response`` in ``make test-directed`` and
+       ``make test-top-e``
