@@ -179,13 +179,15 @@ module pv_commit_fence
   // or a trap flush shortens the queue from the young end, which the count
   // shows one cycle later, so the wait is clipped to it.
   logic [IQ_CNT_W-1:0] iq_start;
+  logic [IQ_CNT_W-1:0] iq_held;
   logic [IQ_CNT_W-1:0] iq_left;
   logic                disp_waited;
   logic [RQ_DEPTH-1:0] disp_rq;
   logic [    MIDS-1:0] disp_mid;
 
   assign iq_start = found_iq ? tag_iq_age + 1'b1 : '0;
-  assign iq_left = (!armed || late_find) ? iq_start : (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
+  assign iq_held = (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
+  assign iq_left = (!armed || late_find) ? iq_start : iq_held;
   assign disp_waited = disp_fire_i && (iq_left != '0);
   assign disp_rq = disp_waited ? RQ_DEPTH'(1) << disp_rq_index_i : '0;
   assign disp_mid = (disp_waited && disp_slotted_i) ? MIDS'(1) << disp_mid_i : '0;
@@ -217,10 +219,12 @@ module pv_commit_fence
   assign rsp_snap = armed ? rsp_wait || (late_find && rsp_older) : rsp_older;
   assign rsp_next = (rsp_snap && !(rsp_valid_i && rsp_ready_i)) || (rq_pop_i && rq_snap[rq_head_i]);
 
+  // No ack in the second cycle, whose search may still add waits. This also
+  // keeps fence_tag_i off the path to fence_ack_o.
   logic ready_to_ack;
 
-  assign ready_to_ack = armed && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
-      (mid_wait == '0) && (iq_left == '0) && !trap_busy_i && wr_idle_i;
+  assign ready_to_ack = armed && !fresh && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
+      (mid_wait == '0) && (iq_held == '0) && !trap_busy_i && wr_idle_i;
   assign fence_ack_o = ready_to_ack;
 
   always_ff @(posedge clk_i) begin
