@@ -499,13 +499,6 @@ passes is reported, so that its mark can be removed.
        written on AXI (one error). The line is not marked, so ``make
        regress`` fails on it. It runs outside CI, and its cause has not been
        found. It may be a lost store byte under bit flips in the v0 copy.
-   * - ``make regress``, the line ``regress gen fred 2 +units=1
-       +flip_interval=2000 +flip_double=4 +wrong_path=0.05 +irq=0.0005`` of
-       ``top_soak.list`` (seed 2).
-     - Bytes 0x801fe440 to 0x801fe443 are written on AXI but never stored by
-       the model (AXI has 0xcc at 0x801fe440, the model 0x01), eight errors.
-       The same program passes without flips. The line is not marked, so
-       ``make regress`` fails on it, and its cause has not been found.
    * - ``make test-directed``, the ``known:irq_latency case
        ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
@@ -767,9 +760,13 @@ Weaknesses
        its bytes may be written or dropped, so a leak of such a byte is
        caught only if its value differs from the model. ``gen mix 1`` with
        ``+flip_copy=4`` has such a store, a ``vs8r.v`` whose data an older
-       ``vadc.vim`` writes clean after the store retires. An older writer
-       whose value equals the old one is not seen as pending.
-     - Bit-flip soak, ``gen memmasked 7`` and ``gen mix 1``.
+       ``vadc.vim`` writes clean after the store retires, and
+       ``poison_store_rewritten`` a ``vs1r.v`` whose poisoned word 0 an
+       older ``vfredosum.vs`` rewrites clean. A retired value that changes a
+       lane word poisoned in the register file stays pending until a write
+       carries it, although the poisoned word matches any value. An older
+       writer whose value equals the old one is not seen as pending.
+     - Bit-flip soak, ``gen memmasked 7``, ``gen mix 1`` and ``gen fred 2``.
    * - Every request descriptor carries the 128 active-byte bits of a masked
        burst, used or not, through the translation queue (8 entries), the
        issue stage and the walker queues (24 and 16). That is about 6,300

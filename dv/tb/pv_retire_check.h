@@ -17,6 +17,9 @@ namespace pv {
 // it (arithmetic), so each group keeps the writes seen since its last match
 // and looks for the model's values among them in program order. Values of
 // squashed instructions, and the undo restores that remove them, are skipped.
+// In the bit-flip soak a poisoned lane word matches any data. The contents at
+// the last match hold the lane words from before a retired value, so a value
+// that changes a lane word poisoned there is taken only from a later write.
 class RetireCheck {
  public:
   RetireCheck(unsigned vlenb, unsigned group_bytes, unsigned lane_bytes)
@@ -67,6 +70,9 @@ class RetireCheck {
       if (std::memcmp(&before[offset], &after[offset], group_bytes_) == 0) continue;
       Wanted wanted;
       wanted.bytes.assign(after.begin() + offset, after.begin() + offset + group_bytes_);
+      for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane)
+        if (std::memcmp(&before[offset + lane * lane_bytes_], &after[offset + lane * lane_bytes_], lane_bytes_) != 0)
+          wanted.changed |= 1u << lane;
       wanted.where = where;
       wanted.cycle = cycle;
       wanted.owner = owner;
@@ -122,6 +128,7 @@ class RetireCheck {
     std::string where;
     uint64_t cycle = 0;
     uint64_t owner = 0;
+    unsigned changed = 0;  // lane words that differ from the model's value before
   };
   struct Group {
     std::vector<uint8_t> base;  // contents at the last match
@@ -135,11 +142,11 @@ class RetireCheck {
   unsigned groups_per_reg_;
   std::vector<Group> groups_;
 
-  bool same(unsigned group, const std::vector<uint8_t> &data, unsigned poison,
-            const std::vector<uint8_t> &expected) const {
+  bool same(unsigned group, const std::vector<uint8_t> &data, unsigned poison, const std::vector<uint8_t> &expected,
+            unsigned changed = 0) const {
     for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane) {
       if ((poison >> lane) & 1) {
-        if (poison_matches) continue;
+        if (poison_matches && !((changed >> lane) & 1)) continue;
         return false;
       }
       uint64_t got = 0, wanted = 0;
@@ -154,7 +161,7 @@ class RetireCheck {
     Group &group = groups_[index];
     while (!group.wanted.empty()) {
       const Wanted &wanted = group.wanted.front();
-      if (same(index, group.base, group.base_poison, wanted.bytes)) {
+      if (same(index, group.base, group.base_poison, wanted.bytes, wanted.changed)) {
         group.wanted.pop_front();
         ++checked;
         continue;
