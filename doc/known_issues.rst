@@ -492,13 +492,6 @@ passes is reported, so that its mark can be removed.
 
    * - test
      - reason
-   * - ``make regress``, the line ``regress gen mix 4 +flip_interval=2000
-       +flip_double=1 +flip_copy=4 +wrong_path=0.05`` of ``top_soak.list``
-       (seed 4).
-     - The harness reports byte 0x801fce71 as stored by the model but never
-       written on AXI (one error). The line is not marked, so ``make
-       regress`` fails on it. It runs outside CI, and its cause has not been
-       found. It may be a lost store byte under bit flips in the v0 copy.
    * - ``make test-directed``, the ``known:irq_latency case
        ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
@@ -796,8 +789,15 @@ Weaknesses
        the comparison waits for that value. ``gen mix 6`` with
        ``+flip_copy=4`` and ``gen memmasked 7`` failed on this race before.
        In both, the unit had dropped the poisoned data element and the
-       younger store wrote the model's value.
-     - Bit-flip soak, masked-store mismatches.
+       younger store wrote the model's value. When that value equals the
+       value of the dropped byte, the only write of it is taken as the
+       younger store's, and so is a write that comes after the end event of
+       the older store or after a younger load of the byte has retired. A
+       younger store that loses such a byte while the older one writes it
+       therefore passes. ``poison_store_same_bytes`` in ``top_soak.list``
+       runs the first two cases.
+     - Bit-flip soak, masked-store mismatches, ``gen mix 4`` with
+       ``+flip_copy=4``.
    * - In the soak the model memory takes a byte of a vector store only when
        its write is seen on the bus, and keeps the old byte when the unit
        drops it, because any data word may be poisoned in the copy that the

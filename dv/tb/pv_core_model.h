@@ -62,8 +62,12 @@ class WriteTracker {
       }
       if (shown++ < 4) report.error(cycle, suspect.second);
     }
-    for (const auto &entry : bytes_) {
+    for (auto &entry : bytes_) {
       if (entry.second.expected.empty() && entry.second.observed.empty()) continue;
+      if (entry.second.observed.empty() && take_spare(entry.second, entry.second.expected.size())) {
+        ++excused_bytes;
+        if (entry.second.expected.empty()) continue;
+      }
       const bool droppable = entry.second.observed.empty() &&
                              std::all_of(entry.second.may_drop.begin(), entry.second.may_drop.end(),
                                          [&](const ByteSource &source) { return may_be_dropped(source); });
@@ -161,6 +165,11 @@ class WriteTracker {
     std::deque<ByteSource> may_drop;
     std::deque<uint64_t> owners;
     std::deque<uint8_t> observed;
+    // The last write given to a store that may have dropped the byte. A later
+    // store of the same value may own it instead.
+    bool spare = false;
+    uint8_t spare_value = 0;
+    ByteSource spare_source;
   };
 
   bool may_be_dropped(const ByteSource &source) const {
@@ -178,17 +187,45 @@ class WriteTracker {
   std::vector<std::pair<uint64_t, std::string>> suspects_;
   std::set<uint64_t> dropped_;  // bytes excused as stores of possibly poisoned data
 
+  // Gives the spare write to the first of the next count stores that expects
+  // its value, when every store before that one may have dropped the byte.
+  // The older store that had the write then counts as having dropped it.
+  bool take_spare(Track &track, size_t count) {
+    if (!track.spare || !may_be_dropped(track.spare_source)) return false;
+    for (size_t i = 0; i < count; ++i) {
+      if (track.expected[i] == track.spare_value && !may_be_dropped(track.may_drop[i])) {
+        track.expected.erase(track.expected.begin() + long(i));
+        track.may_drop.erase(track.may_drop.begin() + long(i));
+        track.owners.erase(track.owners.begin() + long(i));
+        track.spare = false;
+        return true;
+      }
+      if (!may_be_dropped(track.may_drop[i])) return false;
+    }
+    return false;
+  }
+
   // A store of this byte that never reached AXI is skipped when the written
   // value matches a later store. It is excused at once when its source could
-  // be poisoned, and otherwise held until the end as missing.
+  // be poisoned, and otherwise held until the end as missing, unless the
+  // spare write can be its own. A write of the oldest store's value goes to
+  // a later store of that value when the oldest may have dropped the byte and
+  // can no longer write it, after its end event or a younger load's read.
   bool skip_dropped(uint64_t pa, Track &track) {
-    if (track.expected.front() == track.observed.front()) return false;
+    const ByteSource &oldest = track.may_drop.front();
+    if (track.expected.front() == track.observed.front() &&
+        !((oldest.ended || oldest.read_before) && may_be_dropped(oldest)))
+      return false;
     for (size_t later = 1; later < track.expected.size(); ++later) {
       if (track.expected[later] != track.observed.front()) continue;
       for (size_t skipped = 0; skipped < later; ++skipped) {
         if (may_be_dropped(track.may_drop.front())) {
           ++excused_bytes;
           dropped_.insert(pa);
+        } else if (take_spare(track, 1)) {
+          ++excused_bytes;
+          dropped_.insert(pa);
+          continue;
         } else {
           suspects_.push_back({pa, "store of byte " + hex(pa) + " (" + hex(track.expected.front()) +
                                        ") never written on AXI before a later one"});
@@ -218,6 +255,9 @@ class WriteTracker {
         report.error(cycle, "AXI write of byte " + hex(pa) + " after the end event of its store");
       else if (source.on_bus && on_bus_write && last_direct(track))
         on_bus_write(pa, track.observed.front());
+      track.spare = tolerant && (source.may_drop || source.word >= 0);
+      track.spare_value = track.observed.front();
+      track.spare_source = source;
       track.expected.pop_front();
       track.may_drop.pop_front();
       track.owners.pop_front();
