@@ -492,20 +492,6 @@ passes is reported, so that its mark can be removed.
 
    * - test
      - reason
-   * - ``make regress``, the line ``regress gen mix 4 +flip_interval=2000
-       +flip_double=1 +flip_copy=4 +wrong_path=0.05`` of ``top_soak.list``
-       (seed 4).
-     - The harness reports byte 0x801fce71 as stored by the model but never
-       written on AXI (one error). The line is not marked, so ``make
-       regress`` fails on it. It runs outside CI, and its cause has not been
-       found. It may be a lost store byte under bit flips in the v0 copy.
-   * - ``make regress``, the line ``regress gen fred 2 +units=1
-       +flip_interval=2000 +flip_double=4 +wrong_path=0.05 +irq=0.0005`` of
-       ``top_soak.list`` (seed 2).
-     - Bytes 0x801fe440 to 0x801fe443 are written on AXI but never stored by
-       the model (AXI has 0xcc at 0x801fe440, the model 0x01), eight errors.
-       The same program passes without flips. The line is not marked, so
-       ``make regress`` fails on it, and its cause has not been found.
    * - ``make test-directed``, the ``known:irq_latency case
        ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but
@@ -763,9 +749,13 @@ Weaknesses
        its bytes may be written or dropped, so a leak of such a byte is
        caught only if its value differs from the model. ``gen mix 1`` with
        ``+flip_copy=4`` has such a store, a ``vs8r.v`` whose data an older
-       ``vadc.vim`` writes clean after the store retires. An older writer
-       whose value equals the old one is not seen as pending.
-     - Bit-flip soak, ``gen memmasked 7`` and ``gen mix 1``.
+       ``vadc.vim`` writes clean after the store retires, and
+       ``poison_store_rewritten`` a ``vs1r.v`` whose poisoned word 0 an
+       older ``vfredosum.vs`` rewrites clean. A retired value that changes a
+       lane word poisoned in the register file stays pending until a write
+       carries it, although the poisoned word matches any value. An older
+       writer whose value equals the old one is not seen as pending.
+     - Bit-flip soak, ``gen memmasked 7``, ``gen mix 1`` and ``gen fred 2``.
    * - Every request descriptor carries the 128 active-byte bits of a masked
        burst, used or not, through the translation queue (8 entries), the
        issue stage and the walker queues (24 and 16). That is about 6,300
@@ -795,8 +785,15 @@ Weaknesses
        the comparison waits for that value. ``gen mix 6`` with
        ``+flip_copy=4`` and ``gen memmasked 7`` failed on this race before.
        In both, the unit had dropped the poisoned data element and the
-       younger store wrote the model's value.
-     - Bit-flip soak, masked-store mismatches.
+       younger store wrote the model's value. When that value equals the
+       value of the dropped byte, the only write of it is taken as the
+       younger store's, and so is a write that comes after the end event of
+       the older store or after a younger load of the byte has retired. A
+       younger store that loses such a byte while the older one writes it
+       therefore passes. ``poison_store_same_bytes`` in ``top_soak.list``
+       runs the first two cases.
+     - Bit-flip soak, masked-store mismatches, ``gen mix 4`` with
+       ``+flip_copy=4``.
    * - In the soak the model memory takes a byte of a vector store only when
        its write is seen on the bus, and keeps the old byte when the unit
        drops it, because any data word may be poisoned in the copy that the
