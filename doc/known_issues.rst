@@ -808,8 +808,7 @@ Weaknesses
        store that meets a poisoned v0 or data word logs a drop record, and
        masked bursts can run such stores faster than the harness drains the
        log through the CSRs. In the soak list, ``gen mix 1`` with a flip
-       every 2,000 cycles and ``gen mix 4`` with flips in the v0 copy lose one
-       record each, none of them uncorrectable.
+       every 2,000 cycles loses one record, and it is not uncorrectable.
        The log is read head first, and a record other than an uncorrectable
        one is taken only while three places are free, so an uncorrectable
        record can be lost only while eight records wait and the last two of
@@ -823,6 +822,13 @@ Weaknesses
        interface specification says of every CSR instruction. Outside the
        soak a lost record fails the run.
      - Bit-flip soak, masked-burst runs.
+   * - The store data packer holds one drop record at a time. A poisoned
+       element that it drops while its previous record still waits for the
+       error log is neither logged nor counted in pverrovf, even for another
+       store, although the interface specification merges a drop only into a
+       record with the same tag. No test places two drops of different
+       stores that close together.
+     - Reading of ``pv_lsu_stpk``.
    * - The release proof that every double-bit error is logged does not
        hold in a run where the error log may have lost an uncorrectable
        record. The interface specification (Error log) keeps only two places
