@@ -329,8 +329,7 @@ record or the end token has arrived, whichever is first.
 
 A load or store that holds its slot at the commit point and has not yet
 completed traps from the same queued status, on the same conditions as in
-the dispatch queue, except that a read error is left to load write-back,
-which completes the load at the failing beat. Its data path then finishes
+the dispatch queue, read errors included. Its data path then finishes
 behind the response, as for an access trimmed in the dispatch queue (see
 Traps, interrupts and the undo log). A load or store that completes first
 traps from its completion.
@@ -390,8 +389,9 @@ kept. The squash leaves out its slot and its memory id, and the slot commits
 with the trap response and counts as answered, so it leaves the window at
 completion without a second response. Until then it keeps its pending-write
 and pending-read bits, so later instructions see its elements below vstart.
-Its read beats and writes below the cut go on, and the requests behind the
-cut are dropped by the issue stage as before. A store in this state has had
+Its read beats and writes below the cut go on. The requests behind a fault
+are dropped by the issue stage as before, and those behind a read error are
+read and dropped by load write-back. A store in this state has had
 its elements below the cut released by its translation progress, and the
 committed mask releases the rest of its bursts, whose strobes the packer
 clears past the cut.
@@ -984,21 +984,22 @@ vl. The queue status of the load-store unit reports a translation fault past
 element 0 of a fault-only-first load as a trim (``q_trim``), which commit
 takes in the dispatch queue.
 
-A read error is found in the dispatch queue in the same way. Each unmasked
-contiguous read request carries the element that holds the first body byte
-of each of its beats, worked out in the issue stage from the request's
-register offset. The AXI read tracker and the TCM pending queue keep these
-with each burst or beat, and the first failed beat of a memory id sends its
-element to the queue status, which turns it into a segment and a tval a
-cycle later. The AXI read tracker marks each burst dead when its memory id
+A read error is found in the dispatch queue in the same way. Each read
+request carries, for each of its beats, the element that a read error there
+traps or trims at, which is the first active element with a byte in that
+beat. The issue stage works it out from the request's register offset, and
+for a masked burst from its active bytes. A request of single elements
+(strided, indexed or masked segment accesses) has one beat and carries the
+address of its element as well, because the queue status would need the
+stride product or the index to work it out. The AXI read tracker and the TCM
+pending queue keep these with each burst or beat, and the first failed beat
+of a memory id sends them to the queue status, which turns the element into
+a segment, and the element of a contiguous request into a tval, a cycle
+later. The AXI read tracker marks each burst dead when its memory id
 is squashed and then drops its beats and its error, and dispatch clears the
 error state of a memory id it hands out, so an error of a squashed burst is
 never charged to the next owner of its id. Reads return in element order, so every earlier element is
-then back without error. Masked accesses start only in their slot, where
-load write-back takes the error, so their requests carry no elements.
-Strided requests carry none either, because the tval of a strided element
-would need the stride product in the queue status. A strided load therefore
-takes its read error only once it holds its slot.
+then back without error.
 
 vlm.v and vsm.v go through the contiguous path at EEW 8 with an effective
 length of ceil(vl / 8) bytes. They are never masked, so they read no mask
@@ -1335,22 +1336,23 @@ cycles: fault recorded at +2, trap selected at +3, squash and up to eight
 restores by about +12, response by about +15. When earlier elements of the
 same load still wait for read data, the trap cannot be reported before the
 last of those beats, and the 40 cycles count from the later of the two.
-A load that traps in the dispatch queue on a read error counts from the R
-beat or TCM response that carries the error instead. The
-memory side registers the element at +1 and the queued status holds it at
-+2, and the trap then takes the steps above. A load or store that traps in
-its slot answers from the queued status as well, so neither its store data
-path nor the translations of requests behind the fault delay the report.
+A load that traps on a read error counts from the R beat or TCM response
+that carries the error instead, in the dispatch queue and in its slot alike.
+The memory side registers the element at +1 and the queued status holds it
+at +2, and the trap then takes the steps above. A load or store that traps
+in its slot answers from the queued status, so neither its register writes,
+which can wait for an older writer of the same registers, nor its store
+data path nor the translations of requests behind the fault delay the
+report.
 
-A read error is reported from the response of its failing beat. Beats come
-back in element order, so every earlier element is in when load write-back
-takes that beat. Write-back clips and queues the partial group, sends the
-trap completion once those writes are granted, and skips the beats of later
-elements until the squash of the trap drops them. The end token then leaves
-without a second completion. A fault-only-first load still completes at its
-end token, because a read error past element 0 trims vl and the load is not
-squashed. So does a load that trapped in the dispatch queue, which holds a
-committed slot and is not squashed either.
+Beats come back in element order, so every earlier element is in when load
+write-back takes the failing beat. Write-back clips and queues the partial
+group, skips the beats of later elements and completes the load at its end
+token, with the trap or, past element 0 of a fault-only-first load, the
+trim. It never completes the load earlier, because a load that trapped
+before its completion keeps its slot or takes one later, and that slot must
+not leave the window while descriptors of the load still wait for
+write-back.
 
 Synthesis
 ~~~~~~~~~

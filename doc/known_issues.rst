@@ -59,15 +59,14 @@ Targets
        of the load's earlier elements.
    * - PV-E trap report within 40 cycles of the TCM read response that
        carries the error.
-     - Missed by the segment load of ``cq_seg_error_window`` behind eight
-       committed divides, 110 cycles (see Failing tests). ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
-       reports the trap of its negatively strided load (fault at element 5)
-       13 cycles after the error response with the harness's default TCM
-       readiness and latency, and 12 cycles with the TCM ready every cycle
-       at a latency of 1. Its unit-stride loads report within 13 cycles.
-       Load write-back completes the trap from the failing beat and no
-       longer waits for the beats of later elements, which took the figure
-       from 48 cycles.
+     - Met. ``e_tcm_error`` in ``top_e_soak.list`` (``make test-top-e``)
+       reports every trap of its program, the negatively strided load that
+       faults at element 5 included, within 10 cycles of the error response,
+       with the harness's default TCM readiness and latency and with the
+       TCM ready every cycle at a latency of 1. The segment load of
+       ``cq_seg_error_window``, which holds its slot behind eight committed
+       LMUL 8 vfdiv.vv that write its destination, reports 10 cycles after
+       the response on both of its lines.
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within
@@ -80,12 +79,12 @@ Targets
        AXI backpressure and random translation latency. The
        fault-only-first load of ``cq_fof_queue`` that traps in the queue on
        an R-channel error at element 0 reports 9 cycles after the error beat
-       there (its other traps within 13 cycles), and on a TCM read error at element 0 16 cycles after the error
-       response in ``make test-top-e``. The unit-stride, segment and
+       there (its other traps within 13 cycles), and on a TCM read error at element 0 9 cycles after the error
+       response in ``make test-top-e``. The unit-stride, strided, segment and
        whole-register loads of ``cq_read_error_queued`` and
        ``cq_read_error_forms``, which trap in the queue on a read error,
        report 9 to 11 cycles after the error beat in ``make test-directed``
-       and 9 to 35 cycles after the TCM response in ``make test-top-e``.
+       and 9 to 10 cycles after the TCM response in ``make test-top-e``.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -562,22 +561,6 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
-   * - ``make test-top-e``, the two ``known:trap_latency case
-       cq_seg_error_window`` lines.
-     - Eight committed LMUL 8 vfdiv.vv that write v0 to v7 fill the window,
-       and vlseg3e32.v into v4 to v9 (vl 16) from 0x801fff80 meets a TCM
-       read error at 0x801ffff8. The trap (cause 5, tval 0x801ffff8, vstart
-       10) is correct but leaves 110 cycles after the response with the
-       error on both lines. The divides leave the window one at a time, so
-       the load holds its slot before the error returns and traps there, not
-       in the dispatch queue. Load write-back then sends the trap completion
-       only once the writes of segments 0 to 9 are granted, and those wait
-       for the last divide to write v4 to v7. With a destination clear of the
-       divides the same load reports 26 cycles after the response, and the
-       same program on PV-A (line without a mark in ``make test-directed``)
-       reports 9 cycles after the R beat with the error. Meeting the limit
-       needs a load trapped in its slot to leave those writes behind as
-       committed work, as a load trapped in the dispatch queue does.
 
 Weaknesses
 ----------
@@ -619,16 +602,6 @@ Weaknesses
        covers them, and none checks that an error of a squashed read burst
        is never charged to the next owner of its memory id (review row QS2).
      - Design review of the queued stop and read-error changes.
-   * - A strided load takes a read error found in the dispatch queue only
-       once it holds its slot. Its requests go element by element and carry
-       no element for the error, and the tval of a strided element would
-       need the stride product in the queue status. The trap is precise, but
-       its report waits for the committed work ahead of the load, 574 and
-       576 cycles after the R beat on the strided lines of
-       ``cq_read_error_forms`` in ``make test-directed``. Unit-stride,
-       segment and whole-register loads trap in the queue, and masked and
-       indexed loads start only in their slot.
-     - Review of the commit conditions.
    * - The MMU model walks the page tables when it accepts a request, in the
        translation mode of the testbench hart at that moment, and the
        reference model translates a vector access when it retires. The hart

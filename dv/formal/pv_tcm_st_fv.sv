@@ -64,7 +64,7 @@ module pv_tcm_st_fv
   assign mem.rd_beats = rd_beats_i;
   assign mem.rd_mid = rd_mid_i;
   assign mem.rd_elem = '0;
-  assign mem.rd_elem_known = 1'b0;
+  assign mem.rd_elem_va = '0;
   assign mem.rdat_ready = rdat_ready_i;
   assign mem.sa_valid = sa_valid_i;
   assign mem.sa_addr = sa_addr_i;

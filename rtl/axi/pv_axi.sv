@@ -98,7 +98,7 @@ module pv_axi
   logic [BURSTS-1:0][MID_W-1:0] rt_mid;
   logic [BURSTS-1:0] rt_dead;
   logic [BURSTS-1:0][AXI_MAX_BEATS-1:0][ELEM_W-1:0] rt_elem;
-  logic [BURSTS-1:0] rt_known;
+  logic [BURSTS-1:0][VA_W-1:0] rt_elem_va;
   logic [$clog2(AXI_MAX_BEATS)-1:0] rt_beat;  // beat of the burst at rt_rd
   logic [BURST_W-1:0] rt_wr;
   logic [BURST_W-1:0] rt_rd;
@@ -265,9 +265,9 @@ module pv_axi
 
   always_ff @(posedge clk_i) begin
     if (rd_fire) begin
-      rt_mid[rt_wr]   <= mem.rd_mid;
-      rt_elem[rt_wr]  <= mem.rd_elem;
-      rt_known[rt_wr] <= mem.rd_elem_known;
+      rt_mid[rt_wr] <= mem.rd_mid;
+      rt_elem[rt_wr] <= mem.rd_elem;
+      rt_elem_va[rt_wr] <= mem.rd_elem_va;
     end
   end
 
@@ -327,9 +327,9 @@ module pv_axi
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      mctl.rd_err_mid   <= rt_mid[rt_rd];
-      mctl.rd_err_elem  <= rt_elem[rt_rd][rt_beat];
-      mctl.rd_err_known <= rt_known[rt_rd];
+      mctl.rd_err_mid  <= rt_mid[rt_rd];
+      mctl.rd_err_elem <= rt_elem[rt_rd][rt_beat];
+      mctl.rd_err_va   <= rt_elem_va[rt_rd];
     end
   end
 

@@ -232,7 +232,6 @@ module pv_commit
       .q_done_i           (q_ready && (mctl.q_clean || mctl.q_trim)),
       .q_trap_i           ((q_ready || mctl.q_err) && mctl.q_fault),
       .q_stop_i           (q_ready && mctl.q_stop),
-      .q_err_i            (mctl.q_err),
       .q_cause_i          (mctl.q_cause),
       .q_tval_i           (mctl.q_tval),
       .q_vstart_i         (mctl.q_vstart),

@@ -31,7 +31,6 @@ module pv_commit_scan
     input logic            q_done_i,     // every element translated, every beat back clean
     input logic            q_trap_i,     // a fault, with every earlier beat back clean
     input logic            q_stop_i,     // an interrupt stop, with every earlier beat back clean
-    input logic            q_err_i,      // the trap is a read error
     input logic [     5:0] q_cause_i,
     input logic [VA_W-1:0] q_tval_i,
     input logic [VL_W-1:0] q_vstart_i,
@@ -131,7 +130,7 @@ module pv_commit_scan
   logic status_trap;
 
   assign queue_cut   = (q_trap_i || q_stop_i) && !end_full_i;
-  assign status_trap = q_trap_i && !q_err_i && !end_full_i;
+  assign status_trap = q_trap_i && !end_full_i;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -171,10 +170,9 @@ module pv_commit_scan
         entry_can[e]  = slot_completed_i[s] && !slot_trap_i[s];
         entry_trap[e] = slot_completed_i[s] && slot_trap_i[s];
       end else if (slot_load_i[s]) begin
-        // A fault in the queue status is taken ahead of the completion, as
-        // for a queued access, and the load then writes its earlier elements
-        // behind the response. A read error is left to load write-back,
-        // which completes the load at the failing beat.
+        // A fault or read error in the queue status is taken ahead of the
+        // completion, as for a queued access, and the load then writes its
+        // earlier elements behind the response.
         entry_can[e] = clean || load_returned[s];
         entry_trap[e] = slot_completed_i[s] ? (slot_trap_i[s] || slot_stopped_i[s]) :
             RQ_W'(e) == uc_index && status_trap;

@@ -17,11 +17,13 @@ interface pv_mem_if;
   logic [  PA_W-1:0] rd_addr;  // beat aligned
   logic [       2:0] rd_beats;  // 1 to AXI_MAX_BEATS
   logic [ MID_W-1:0] rd_mid;
-  // Element of the first body byte of each beat, from beat 0 in the low
-  // bits, which a read error of that beat traps or trims at. Known only for
-  // unmasked contiguous requests.
+  // Element that a read error of each beat traps or trims at, from beat 0 in
+  // the low bits: the first active element with a byte in that beat.
+  // Requests of single elements (strided, indexed, masked segment) also
+  // carry the address of that element, which the queued status cannot work
+  // out for them.
   logic [ RDE_W-1:0] rd_elem;
-  logic              rd_elem_known;
+  logic [  VA_W-1:0] rd_elem_va;
 
   // READ DATA
   logic              rdat_valid;
@@ -55,7 +57,7 @@ interface pv_mem_if;
       output rd_beats,
       output rd_mid,
       output rd_elem,
-      output rd_elem_known,
+      output rd_elem_va,
       input rd_ready,
       input rdat_valid,
       input rdat_data,
@@ -84,7 +86,7 @@ interface pv_mem_if;
       input rd_beats,
       input rd_mid,
       input rd_elem,
-      input rd_elem_known,
+      input rd_elem_va,
       output rd_ready,
       output rdat_valid,
       output rdat_data,
@@ -113,7 +115,7 @@ interface pv_mem_if;
       input rd_beats,
       input rd_mid,
       input rd_elem,
-      input rd_elem_known,
+      input rd_elem_va,
       input rd_ready,
       input rdat_valid,
       input rdat_data,

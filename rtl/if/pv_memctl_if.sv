@@ -43,13 +43,14 @@ interface pv_memctl_if;
 
   // FIRST READ ERROR (memory path)
   // Pulsed when rd_fail of rd_err_mid is set, with the element of the failed
-  // beat from the read request. q_err is set once the load-store unit holds
-  // that element for q_mid, so that a fault-only-first load can be trimmed or
-  // trapped at it without waiting for its later beats.
+  // beat and, for a request of single elements, its address, both from the
+  // read request. q_err is set once the load-store unit holds that element
+  // for q_mid, so that the load can trap, or a fault-only-first load be
+  // trimmed, at it without waiting for its later beats or its write-back.
   logic                rd_err_valid;
   logic [   MID_W-1:0] rd_err_mid;
   logic [  ELEM_W-1:0] rd_err_elem;
-  logic                rd_err_known;
+  logic [    VA_W-1:0] rd_err_va;
   logic                q_err;
 
   // RELEASE (commit)
@@ -91,7 +92,7 @@ interface pv_memctl_if;
       input rd_err_valid,
       input rd_err_mid,
       input rd_err_elem,
-      input rd_err_known
+      input rd_err_va
   );
   modport mem(
       input rel_valid,
@@ -107,7 +108,7 @@ interface pv_memctl_if;
       output rd_err_valid,
       output rd_err_mid,
       output rd_err_elem,
-      output rd_err_known
+      output rd_err_va
   );
   modport commit(
       input st_prog_valid,

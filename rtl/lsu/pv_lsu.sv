@@ -50,7 +50,6 @@ module pv_lsu
   // Per-instruction context
   logic [MIDS-1:0][VA_W-1:0] ctx_base;
   logic [MIDS-1:0][VA_W-1:0] ctx_stride;
-  logic [MIDS-1:0] ctx_ff;
   logic [MIDS-1:0][VL_W-1:0] st_front;
   logic [MIDS-1:0] st_final;
 
@@ -423,7 +422,7 @@ module pv_lsu
       .rd_beats_o     (mem.rd_beats),
       .rd_mid_o       (mem.rd_mid),
       .rd_elem_o      (mem.rd_elem),
-      .rd_elem_known_o(mem.rd_elem_known),
+      .rd_elem_va_o   (mem.rd_elem_va),
       .sa_valid_o     (mem.sa_valid),
       .sa_ready_i     (mem.sa_ready),
       .sa_addr_o      (mem.sa_addr),
@@ -469,7 +468,7 @@ module pv_lsu
       .rd_err_valid_i (mctl.rd_err_valid),
       .rd_err_mid_i   (mctl.rd_err_mid),
       .rd_err_elem_i  (mctl.rd_err_elem),
-      .rd_err_known_i (mctl.rd_err_known),
+      .rd_err_va_i    (mctl.rd_err_va),
       .st_front_o     (st_front),
       .st_final_o     (st_final),
       .st_prog_valid_o(mctl.st_prog_valid),
@@ -567,7 +566,6 @@ module pv_lsu
       .squash_valid_i(ctl.squash_valid),
       .squash_mask_i (mid_dead),
       .live_i        (mid_live),
-      .committed_i   (mid_committed),
       .desc_valid_i  (!ldq_empty),
       .desc_dead_i   (ldq_dead),
       .desc_i        (ldq_head),
@@ -578,7 +576,6 @@ module pv_lsu
       .pop_two_o     (ldq_pop_two),
       .ctx_base_i    (ctx_base),
       .ctx_stride_i  (ctx_stride),
-      .ctx_ff_i      (ctx_ff),
       .rdat_valid_i  (mem.rdat_valid),
       .rdat_data_i   (mem.rdat_data),
       .rdat_err_i    (mem.rdat_err),
@@ -609,15 +606,6 @@ module pv_lsu
     else if (disp_nregs == disp_fields << 2) disp_flog = 2'd2;
     else if (disp_nregs == disp_fields << 1) disp_flog = 2'd1;
     else disp_flog = 2'd0;
-  end
-
-  // Fault-only-first loads by memory id
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ctx_ff <= '0;
-    end else if (disp_fire) begin
-      ctx_ff[mdisp.mid] <= disp_ff;
-    end
   end
 
   pv_lsu_seg u_seg (

@@ -52,7 +52,7 @@ module pv_lsu_issue
 
     // ELEMENT OF EACH READ BEAT
     output logic [AXI_MAX_BEATS-1:0][ELEM_W-1:0] rd_elem_o,
-    output logic                                 rd_elem_known_o,
+    output logic [         VA_W-1:0]             rd_elem_va_o,
 
     // WALKER QUEUES
     input  logic        ldq_full_i,
@@ -305,19 +305,26 @@ module pv_lsu_issue
   assign stq_push   = s3_issue && s3_leave && s3_desc.store;
 
   // ELEMENT OF EACH READ BEAT
-  // The element holding the first body byte of each beat is the one that a
-  // read error in that beat traps or trims at. Masked accesses start only
-  // in their slot, where load write-back finds it, so they carry none.
+  // The element holding the first active body byte of each beat is the one
+  // that a read error in that beat traps or trims at. Every beat of a masked
+  // burst holds an active byte. A request of single elements has one beat,
+  // and its address is that of its first element.
   always_comb begin
-    rd_elem_o[0] = ELEM_W'(s3_desc.ro_lo >> s3_desc.eew);
-    for (int b = 1; b < AXI_MAX_BEATS; b++) begin
-      logic [RO_W-1:0] ro;
-      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB);
+    for (int b = 0; b < AXI_MAX_BEATS; b++) begin
+      logic [BEAT_W-1:0] first;
+      logic [  RO_W-1:0] ro;
+      first = (b == 0) ? s3_desc.bo_first : '0;
+      if (s3_desc.masked) begin
+        for (int j = MEM_DB - 1; j >= 0; j--) begin
+          if (s3_desc.act[b*MEM_DB+j]) first = BEAT_W'(j);
+        end
+      end
+      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB) + RO_W'(first);
       rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
     end
   end
 
-  assign rd_elem_known_o = s3_desc.contig && !s3_desc.masked;
+  assign rd_elem_va_o = s3_desc.va;
 
   always_comb begin
     rgq_in        = '0;

@@ -8,7 +8,6 @@ module pv_lsu_ldwb
     input logic            squash_valid_i,
     input logic [MIDS-1:0] squash_mask_i,
     input logic [MIDS-1:0] live_i,          // id holds a window slot
-    input logic [MIDS-1:0] committed_i,     // id holds a committed slot
 
     // DESCRIPTORS
     input  logic                           desc_valid_i,
@@ -21,7 +20,6 @@ module pv_lsu_ldwb
     output logic                           pop_two_o,
     input  logic      [MIDS-1:0][VA_W-1:0] ctx_base_i,
     input  logic      [MIDS-1:0][VA_W-1:0] ctx_stride_i,
-    input  logic      [MIDS-1:0]           ctx_ff_i,
 
     // READ DATA
     input  logic              rdat_valid_i,
@@ -69,10 +67,6 @@ module pv_lsu_ldwb
   logic                    err_seen;
   logic       [ELEM_W-1:0] err_elem;
   logic       [  VA_W-1:0] err_tval;
-  logic                    err_sent;  // trap completion already queued
-  logic                    err_now;
-  logic                    err_flush;
-  logic                    err_cpl;
 
   logic       [LGRP_W-1:0] piece_grp;
   logic       [BEAT_W-1:0] piece_pos;
@@ -218,6 +212,10 @@ module pv_lsu_ldwb
   logic unused_end_desc;
   assign unused_end_desc = ^end_desc;
 
+  // A read error ends the load at its token as well, clipped at the failing
+  // element, and the beats of later elements are skipped until then. Commit
+  // takes the trap from the queued status and may keep the slot, which must
+  // not leave the window before the load's last descriptors have passed here.
   assign end_limit = (err_seen && (!end_desc.is_end || VL_W'(err_elem) < end_desc.limit)) ?
       VL_W'(err_elem) : end_desc.limit;
   assign clip_limit = (RO_W + 3)'(end_limit) << desc_i.eew;
@@ -235,18 +233,6 @@ module pv_lsu_ldwb
 
   assign desc_pop_o = (desc_valid_i && desc_dead_i) || (advance && piece.req_end) || end_cpl;
   assign pop_two_o = end_early;
-
-  // TRAP AHEAD OF THE END TOKEN
-  // Beats come back in element order, so every element below a failing beat
-  // is in once that beat is seen. The trap is completed from there, and the
-  // beats still due for later elements are skipped until the squash of the
-  // trap drops them. A fault-only-first load may trim instead, and a load
-  // that trapped in the dispatch queue holds a committed slot. Neither is
-  // squashed, so both still end at their token.
-  assign err_now = is_req && err_seen && !err_sent && !ctx_ff_i[desc_i.mid] &&
-      !committed_i[desc_i.mid];
-  assign err_flush = err_now && acc_valid && !wb_full;
-  assign err_cpl = err_now && !acc_valid && (!cpl_pend || cpl_ahead == '0);
 
   // DATA RETURNED
   // The end token follows the last beat, so a clean load may commit here,
@@ -269,7 +255,6 @@ module pv_lsu_ldwb
       ip_valid  <= 1'b0;
       acc_valid <= 1'b0;
       err_seen  <= 1'b0;
-      err_sent  <= 1'b0;
     end else begin
       if (advance) begin
         ip_valid <= !end_early;
@@ -282,10 +267,7 @@ module pv_lsu_ldwb
       end else if (end_cpl) begin
         ip_valid <= 1'b0;
         err_seen <= 1'b0;
-        err_sent <= 1'b0;
       end
-      if (err_flush) acc_valid <= 1'b0;
-      if (err_cpl) err_sent <= 1'b1;
     end
   end
 
@@ -332,7 +314,7 @@ module pv_lsu_ldwb
       end
     end else if (jump && is_req && rdat_valid_i) begin
       wb_push = !wb_full;
-    end else if (end_flush || err_flush) begin
+    end else if (end_flush) begin
       wb_push  = 1'b1;
       wb_in.be = acc_be & clip_be;
     end
@@ -382,7 +364,7 @@ module pv_lsu_ldwb
     if (rst_i) begin
       cpl_pend  <= 1'b0;
       cpl_ahead <= '0;
-    end else if ((end_cpl && !err_sent) || err_cpl) begin
+    end else if (end_cpl) begin
       cpl_pend  <= 1'b1;
       cpl_ahead <= wb_count + 2'(wb_push && (wb_in.be != '0)) - 2'(wb_pop);
     end else if (cpl_pend) begin
@@ -403,7 +385,7 @@ module pv_lsu_ldwb
   assign end_trim = end_desc.ff && end_fault && end_limit != '0 && !end_hw_error;
 
   always_ff @(posedge clk_i) begin
-    if ((end_cpl && !err_sent) || err_cpl) begin
+    if (end_cpl) begin
       cpl.cpl         <= '0;
       cpl.cpl.slot    <= SLOT_W'(desc_i.mid);
       cpl_mid         <= desc_i.mid;

@@ -27,7 +27,7 @@ module pv_lsu_status
     input logic rd_err_valid_i,
     input logic [MID_W-1:0] rd_err_mid_i,
     input logic [ELEM_W-1:0] rd_err_elem_i,
-    input logic rd_err_known_i,
+    input logic [VA_W-1:0] rd_err_va_i,
 
     // STORE PROGRESS
     output logic [  MIDS-1:0][VL_W-1:0] st_front_o,
@@ -190,6 +190,7 @@ module pv_lsu_status
   logic [MIDS-1:0] ld_stopped;
   logic [MIDS-1:0] ld_ff;
   logic [MIDS-1:0] ld_seg;
+  logic [MIDS-1:0] ld_single;  // requests of single elements
   logic [MIDS-1:0][3:0] ld_fields;
   logic [MIDS-1:0][5:0] ld_cause;
   logic [MIDS-1:0][VA_W-1:0] ld_tval;
@@ -200,10 +201,13 @@ module pv_lsu_status
   logic [MIDS-1:0][VA_W-1:0] err_tval;
   logic ld_end_push;
   logic entry_seg;
+  logic entry_single;
 
   assign ld_end_push = (ld_push_i || st_push_i) && walk_i.is_end;
   assign entry_seg = entry_i.nf != '0 &&
       !(entry_i.mop == MOP_UNIT && (entry_i.umop == LUMOP_WHOLE || entry_i.umop == LUMOP_MASK));
+  assign entry_single = !(entry_i.mop == MOP_UNIT && (entry_i.vm || entry_i.nf == '0 ||
+      entry_i.umop == LUMOP_WHOLE || entry_i.umop == LUMOP_MASK));
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -225,6 +229,7 @@ module pv_lsu_status
     if (accept_i) begin
       stop_cut_o[entry_i.mid] <= entry_i.nf == '0;
       ld_seg[entry_i.mid] <= entry_seg;
+      ld_single[entry_i.mid] <= entry_single;
       ld_ff[entry_i.mid] <= !entry_i.store && entry_i.mop == MOP_UNIT && entry_i.umop == LUMOP_FF;
       ld_fields[entry_i.mid] <= {1'b0, entry_i.nf} + 4'd1;
       ld_eew[entry_i.mid] <= entry_i.eew[1:0];
@@ -245,16 +250,15 @@ module pv_lsu_status
   // FIRST READ ERROR
   // Reads return in element order, so the first error of an id has every
   // earlier element back without error. Its element is converted to a
-  // segment and an address here, a cycle before commit can use it.
+  // segment and an address here, a cycle before commit can use it. A request
+  // of single elements brings the address with it.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       err_valid <= '0;
     end else begin
       err_valid <= err_valid & ~dead_i;
       if (disp_valid_i) err_valid[disp_mid_i] <= 1'b0;
-      if (rd_err_valid_i && rd_err_known_i && !dead_i[rd_err_mid_i]) begin
-        err_valid[rd_err_mid_i] <= 1'b1;
-      end
+      if (rd_err_valid_i && !dead_i[rd_err_mid_i]) err_valid[rd_err_mid_i] <= 1'b1;
     end
   end
 
@@ -263,8 +267,8 @@ module pv_lsu_status
       err_limit[rd_err_mid_i] <= ld_seg[rd_err_mid_i] ? seg_index(
           {1'b0, rd_err_elem_i}, ld_fields[rd_err_mid_i]
       ) : rd_err_elem_i;
-      err_tval[rd_err_mid_i] <= ctx_base_i[rd_err_mid_i] +
-          (VA_W'(rd_err_elem_i) << ld_eew[rd_err_mid_i]);
+      err_tval[rd_err_mid_i] <= ld_single[rd_err_mid_i] ? rd_err_va_i :
+          ctx_base_i[rd_err_mid_i] + (VA_W'(rd_err_elem_i) << ld_eew[rd_err_mid_i]);
     end
   end
 

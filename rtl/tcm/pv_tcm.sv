@@ -50,11 +50,11 @@ module pv_tcm
 
   typedef struct packed {
     logic               write;
-    logic               last;   // last beat of its burst
-    logic [MID_W-1:0]   mid;    // reads
-    logic [ELEM_W-1:0]  elem;   // reads, element that an error names
-    logic               known;
-    logic [BURST_W-1:0] burst;  // writes
+    logic               last;     // last beat of its burst
+    logic [MID_W-1:0]   mid;      // reads
+    logic [ELEM_W-1:0]  elem;     // reads, element that an error names
+    logic [VA_W-1:0]    elem_va;  // reads of single elements, its address
+    logic [BURST_W-1:0] burst;    // writes
   } pend_t;
 
   // READ BURST CHECK
@@ -66,7 +66,7 @@ module pv_tcm
   logic  [         2:0]             rp_beats;
   logic  [   MID_W-1:0]             rp_mid;
   logic  [    RE_W-1:0]             rp_elem;
-  logic                             rp_known;
+  logic  [    VA_W-1:0]             rp_elem_va;
   logic                             rp_dead;
   logic  [  BURSTS-1:0]             rp_wait;  // older overlapping store bursts still to finish
   logic  [   BURST_W:0]             rp_older;
@@ -77,7 +77,7 @@ module pv_tcm
   logic  [         2:0]             rs_beats;
   logic  [   MID_W-1:0]             rs_mid;
   logic  [    RE_W-1:0]             rs_elem;
-  logic                             rs_known;
+  logic  [    VA_W-1:0]             rs_elem_va;
   logic                             rs_dead;
   logic  [  BURSTS-1:0]             rs_wait;
   logic  [   BURST_W:0]             rs_older;
@@ -91,7 +91,7 @@ module pv_tcm
   logic  [         2:0]             rq_left;  // beats still to send
   logic  [   MID_W-1:0]             rq_mid;
   logic  [    RE_W-1:0]             rq_elem;  // from the beat to send
-  logic                             rq_known;
+  logic  [    VA_W-1:0]             rq_elem_va;
   logic                             rq_dead;  // squashed while its beats are sent
   logic  [   BURST_W:0]             rq_older;
   logic                             rq_send;
@@ -257,20 +257,20 @@ module pv_tcm
 
   always_ff @(posedge clk_i) begin
     if (rp_take) begin
-      rp_addr  <= mem.rd_addr;
+      rp_addr <= mem.rd_addr;
       rp_beats <= mem.rd_beats;
-      rp_mid   <= mem.rd_mid;
-      rp_elem  <= mem.rd_elem;
-      rp_known <= mem.rd_elem_known;
-      rp_dead  <= mid_dead[mem.rd_mid];
+      rp_mid <= mem.rd_mid;
+      rp_elem <= mem.rd_elem;
+      rp_elem_va <= mem.rd_elem_va;
+      rp_dead <= mid_dead[mem.rd_mid];
       rp_older <= rd_older;
     end else if (rp_move) begin
-      rp_addr  <= rs_addr;
+      rp_addr <= rs_addr;
       rp_beats <= rs_beats;
-      rp_mid   <= rs_mid;
-      rp_elem  <= rs_elem;
-      rp_known <= rs_known;
-      rp_dead  <= rs_dead || mid_dead[rs_mid];
+      rp_mid <= rs_mid;
+      rp_elem <= rs_elem;
+      rp_elem_va <= rs_elem_va;
+      rp_dead <= rs_dead || mid_dead[rs_mid];
       rp_older <= rs_older - (BURST_W + 1)'(w_done && rs_older != '0);
     end else begin
       if (mid_dead[rp_mid]) rp_dead <= 1'b1;
@@ -280,12 +280,12 @@ module pv_tcm
 
   always_ff @(posedge clk_i) begin
     if (rs_take) begin
-      rs_addr  <= mem.rd_addr;
+      rs_addr <= mem.rd_addr;
       rs_beats <= mem.rd_beats;
-      rs_mid   <= mem.rd_mid;
-      rs_elem  <= mem.rd_elem;
-      rs_known <= mem.rd_elem_known;
-      rs_dead  <= mid_dead[mem.rd_mid];
+      rs_mid <= mem.rd_mid;
+      rs_elem <= mem.rd_elem;
+      rs_elem_va <= mem.rd_elem_va;
+      rs_dead <= mid_dead[mem.rd_mid];
       rs_older <= rd_older;
     end else begin
       if (mid_dead[rs_mid]) rs_dead <= 1'b1;
@@ -315,11 +315,11 @@ module pv_tcm
 
   always_ff @(posedge clk_i) begin
     if (rp_move) begin
-      rq_addr  <= rp_addr;
-      rq_left  <= rp_beats;
-      rq_mid   <= rp_mid;
-      rq_elem  <= rp_elem;
-      rq_known <= rp_known;
+      rq_addr <= rp_addr;
+      rq_left <= rp_beats;
+      rq_mid <= rp_mid;
+      rq_elem <= rp_elem;
+      rq_elem_va <= rp_elem_va;
       rq_older <= rp_older - (BURST_W + 1)'(w_done && rp_older != '0);
     end else begin
       if (rq_send) begin
@@ -397,13 +397,13 @@ module pv_tcm
   // An entry is taken when the request register loads, so the queue also
   // counts the request that waits for ready.
   always_comb begin
-    pq_new       = '0;
-    pq_new.write = w_send;
-    pq_new.last  = w_send ? st_send_last : (rq_left == 3'd1);
-    pq_new.mid   = rq_mid;
-    pq_new.elem  = rq_elem[ELEM_W-1:0];
-    pq_new.known = rq_known;
-    pq_new.burst = st_send_burst;
+    pq_new         = '0;
+    pq_new.write   = w_send;
+    pq_new.last    = w_send ? st_send_last : (rq_left == 3'd1);
+    pq_new.mid     = rq_mid;
+    pq_new.elem    = rq_elem[ELEM_W-1:0];
+    pq_new.elem_va = rq_elem_va;
+    pq_new.burst   = st_send_burst;
   end
 
   assign pq_head   = pq_entry[pq_rd];
@@ -487,9 +487,9 @@ module pv_tcm
 
   always_ff @(posedge clk_i) begin
     if (rsp_read) begin
-      mctl.rd_err_mid   <= pq_head.mid;
-      mctl.rd_err_elem  <= pq_head.elem;
-      mctl.rd_err_known <= pq_head.known;
+      mctl.rd_err_mid  <= pq_head.mid;
+      mctl.rd_err_elem <= pq_head.elem;
+      mctl.rd_err_va   <= pq_head.elem_va;
     end
   end
 

@@ -98,6 +98,8 @@ module pv_commit_flat
     input  logic   [           5:0]                       q_cause_i,
     input  logic   [      VA_W-1:0]                       q_tval_i,
     input  logic   [    ELEM_W-1:0]                       q_vstart_i,
+    input  logic                                          q_trim_i,
+    input  logic                                          q_err_i,
     input  logic   [      MIDS-1:0]                       rd_open_i,
     input  logic   [      MIDS-1:0]                       rd_fail_i,
     input  logic                                          csr_valid_i,
@@ -191,6 +193,8 @@ module pv_commit_flat
   assign mctl.q_cause = q_cause_i;
   assign mctl.q_tval = q_tval_i;
   assign mctl.q_vstart = q_vstart_i;
+  assign mctl.q_trim = q_trim_i;
+  assign mctl.q_err = q_err_i;
   assign mctl.rd_open = rd_open_i;
   assign mctl.rd_fail = rd_fail_i;
   assign csr.valid = csr_valid_i;

@@ -4,7 +4,8 @@ module pv_lsu_flat
 #(
     localparam int NOPS     = 3,
     localparam int DQ_CNT_W = $clog2(DQ_DEPTH + 1),
-    localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1)
+    localparam int WR_CNT_W = $clog2(AXI_MAX_BURSTS + 1),
+    localparam int RDE_W    = AXI_MAX_BEATS * ELEM_W
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_i,
@@ -88,6 +89,12 @@ module pv_lsu_flat
     output logic       [         5:0]            mctl_q_cause_o,
     output logic       [    VA_W-1:0]            mctl_q_tval_o,
     output logic       [  ELEM_W-1:0]            mctl_q_vstart_o,
+    output logic                                 mctl_q_trim_o,
+    output logic                                 mctl_q_err_o,
+    input  logic                                 mctl_rd_err_valid_i,
+    input  logic       [   MID_W-1:0]            mctl_rd_err_mid_i,
+    input  logic       [  ELEM_W-1:0]            mctl_rd_err_elem_i,
+    input  logic       [    VA_W-1:0]            mctl_rd_err_va_i,
     // TRANSLATION
     output logic                                 xl_req_valid_o,
     output logic       [    VA_W-1:0]            xl_req_vaddr_o,
@@ -104,6 +111,8 @@ module pv_lsu_flat
     output logic       [    PA_W-1:0]            mem_rd_addr_o,
     output logic       [         2:0]            mem_rd_beats_o,
     output logic       [   MID_W-1:0]            mem_rd_mid_o,
+    output logic       [   RDE_W-1:0]            mem_rd_elem_o,
+    output logic       [    VA_W-1:0]            mem_rd_elem_va_o,
     input  logic                                 mem_rd_ready_i,
     input  logic                                 mem_rdat_valid_i,
     input  logic       [  MEM_DW-1:0]            mem_rdat_data_i,
@@ -221,6 +230,12 @@ module pv_lsu_flat
   assign mctl_q_cause_o = mctl.q_cause;
   assign mctl_q_tval_o = mctl.q_tval;
   assign mctl_q_vstart_o = mctl.q_vstart;
+  assign mctl_q_trim_o = mctl.q_trim;
+  assign mctl_q_err_o = mctl.q_err;
+  assign mctl.rd_err_valid = mctl_rd_err_valid_i;
+  assign mctl.rd_err_mid = mctl_rd_err_mid_i;
+  assign mctl.rd_err_elem = mctl_rd_err_elem_i;
+  assign mctl.rd_err_va = mctl_rd_err_va_i;
   assign xl_req_valid_o = xl.req_valid;
   assign xl_req_vaddr_o = xl.req_vaddr;
   assign xl_req_bytes_o = xl.req_bytes;
@@ -235,6 +250,8 @@ module pv_lsu_flat
   assign mem_rd_addr_o = mem.rd_addr;
   assign mem_rd_beats_o = mem.rd_beats;
   assign mem_rd_mid_o = mem.rd_mid;
+  assign mem_rd_elem_o = mem.rd_elem;
+  assign mem_rd_elem_va_o = mem.rd_elem_va;
   assign mem.rd_ready = mem_rd_ready_i;
   assign mem.rdat_valid = mem_rdat_valid_i;
   assign mem.rdat_data = mem_rdat_data_i;

@@ -102,7 +102,7 @@ module tb_pv_tcm;
     beat_t             data;
     bit                last;
     logic [ELEM_W-1:0] elem;       // element a read error of this beat names
-    bit                known;
+    logic [VA_W-1:0]   elem_va;    // address of a single-element request
     bit                err;
     bit                served;     // the TCM has performed it
     bit                dead;       // its load was squashed
@@ -143,7 +143,7 @@ module tb_pv_tcm;
     bit                err;
     int                slot;
     logic [ELEM_W-1:0] elem;
-    bit                known;
+    logic [VA_W-1:0]   elem_va;
   } tcm_rsp_t;
   tcm_rsp_t        tcm_pending                                                  [$];
 
@@ -153,7 +153,7 @@ module tb_pv_tcm;
   int              rd_offer_beats;
   int              rd_offer_slot;
   elems_t          rd_offer_elem;
-  bit              rd_offer_known;
+  logic     [63:0] rd_offer_va;
   bit              rd_offer_squash;
   bit              sa_offer;
   store_t          sa_offer_store;
@@ -214,7 +214,7 @@ module tb_pv_tcm;
         rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, read_span - rd_offer_beats));
         rd_offer_slot   = s;
         rd_offer_elem   = {$urandom, $urandom};
-        rd_offer_known  = 1'($urandom);
+        rd_offer_va     = {$urandom, $urandom};
         rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
         slots[s].kind   = SLOT_READ;
         slots[s].squash = 1'b0;
@@ -300,7 +300,7 @@ module tb_pv_tcm;
     mem.rd_beats = 3'(rd_offer_beats);
     mem.rd_mid   = MID_W'(rd_offer_slot);
     mem.rd_elem  = rd_offer_elem;
-    mem.rd_elem_known = rd_offer_known;
+    mem.rd_elem_va = rd_offer_va;
     mem.sa_valid = sa_offer;
     mem.sa_addr  = PA_W'(sa_offer_store.addr);
     mem.sa_beats = 3'(sa_offer_store.beats);
@@ -344,15 +344,15 @@ module tb_pv_tcm;
       if (!err_rsp_valid_q) begin
         fail("read error reported without a read error response");
       end else if (int'(mctl.rd_err_mid) != err_rsp_q.slot || mctl.rd_err_elem !== err_rsp_q.elem
-                   || mctl.rd_err_known !== err_rsp_q.known) begin
+                   || mctl.rd_err_va !== err_rsp_q.elem_va) begin
         fail($sformatf(
-             "read error reported for id %0d element %0d known %0d, want id %0d element %0d known %0d",
+             "read error reported for id %0d element %0d address %h, want id %0d element %0d address %h",
              mctl.rd_err_mid,
              mctl.rd_err_elem,
-             mctl.rd_err_known,
+             mctl.rd_err_va,
              err_rsp_q.slot,
              err_rsp_q.elem,
-             err_rsp_q.known
+             err_rsp_q.elem_va
              ));
       end
       err_reports++;
@@ -429,7 +429,7 @@ module tb_pv_tcm;
         rb.data = ref_mem[beat_index(rd_offer_addr)+b];
         rb.last = b == rd_offer_beats - 1;
         rb.elem = rd_offer_elem[b];
-        rb.known = rd_offer_known;
+        rb.elem_va = rd_offer_va;
         rb.err = 1'b0;
         rb.served = 1'b0;
         rb.dead = 1'b0;
@@ -529,7 +529,7 @@ module tb_pv_tcm;
     rsp.data  = tcm_mem[index];
     rsp.slot  = -1;
     rsp.elem  = '0;
-    rsp.known = 1'b0;
+    rsp.elem_va = '0;
     if (tcm_req_we) begin
       store_t st;
       if (stores_live.size() == 0) begin
@@ -578,7 +578,7 @@ module tb_pv_tcm;
         rd_beats[rd_serve_idx].served = 1'b1;
         rsp.slot = rd_beats[rd_serve_idx].slot;
         rsp.elem = rd_beats[rd_serve_idx].elem;
-        rsp.known = rd_beats[rd_serve_idx].known;
+        rsp.elem_va = rd_beats[rd_serve_idx].elem_va;
         if (rsp.err && !rd_beats[rd_serve_idx].dead) read_errs++;
         rd_serve_idx++;
       end
@@ -829,14 +829,14 @@ module tb_pv_tcm;
 
   // READ ERROR BEHIND A HELD BURST
   task automatic offer_read(input int beats, input int addr_beat, input elems_t elem,
-                            input bit known, output int slot);
+                            input logic [63:0] va, output int slot);
     slot               = free_slot();
     rd_offer           = 1'b1;
     rd_offer_beats     = beats;
     rd_offer_addr      = MEM_BASE + 32'(8 * addr_beat);
     rd_offer_slot      = slot;
     rd_offer_elem      = elem;
-    rd_offer_known     = known;
+    rd_offer_va        = va;
     rd_offer_squash    = 1'b0;
     slots[slot].kind   = SLOT_READ;
     slots[slot].squash = 1'b0;
@@ -847,8 +847,8 @@ module tb_pv_tcm;
   // With the request port stalled, one load fills the send stage, a second
   // holds the check entry and a third waits in the skid entry. Beat err_beat
   // of the third load answers with an error, which must name that load's
-  // element and not the one of the burst ahead.
-  task automatic read_error_in_skid(input int beats, input int err_beat, input bit known);
+  // element and address and not those of the burst ahead.
+  task automatic read_error_in_skid(input int beats, input int err_beat, input logic [63:0] va);
     int ahead;
     int held;
     int skid;
@@ -863,13 +863,13 @@ module tb_pv_tcm;
     max_latency = 2;
 
     for (int b = 0; b < AXI_MAX_BEATS; b++) elem[b] = ELEM_W'(b);
-    offer_read(AXI_MAX_BEATS, 0, elem, 1'b1, ahead);
+    offer_read(AXI_MAX_BEATS, 0, elem, 64'h8000_0000, ahead);
     elem = '0;
     elem[0] = ELEM_W'(8);
-    offer_read(1, 16, elem, 1'b1, held);
+    offer_read(1, 16, elem, 64'h8000_0084, held);
     for (int b = 0; b < AXI_MAX_BEATS; b++) elem[b] = ELEM_W'(20 + 4 * b);
     err_at = 32 + err_beat;
-    offer_read(beats, 32, elem, known, skid);
+    offer_read(beats, 32, elem, va, skid);
     step();
     if (!u_dut.rs_valid || int'(u_dut.rs_mid) != skid)
       fail("the erroring load is not in the skid entry");
@@ -969,9 +969,9 @@ module tb_pv_tcm;
     drain("traffic with errors");
     err_pct   = 3;
 
-    read_error_in_skid(1, 0, 1'b1);
-    read_error_in_skid(2, 1, 1'b1);
-    read_error_in_skid(1, 0, 1'b0);
+    read_error_in_skid(1, 0, 64'h8000_0104);
+    read_error_in_skid(2, 1, 64'h8000_0100);
+    read_error_in_skid(1, 0, 64'h8000_01f8);
 
     // Reset alone, then in mid-traffic, then an access right after it
     ready_pct = 70;
