@@ -106,7 +106,18 @@ module pv_commit_chk
 
     // FAULT-ONLY-FIRST TRIM IN THE DISPATCH QUEUE
     input logic qtrim_now,
-    input logic qtrim_valid
+    input logic qtrim_valid,
+
+    // LOADS ANSWERED AHEAD OF THEIR COMPLETION
+    input logic                       trap_sent,     // trap or stop response transferred
+    input logic                       trap_late,     // kept to finish behind the response
+    input logic                       trap_is_trap,
+    input logic [ VL_W-1:0]           trap_vstart,
+    input logic [SLOTS-1:0]           release_now,
+    input logic [SLOTS-1:0]           slot_late,
+    input logic [SLOTS-1:0]           slot_load,
+    input logic [SLOTS-1:0]           slot_trap,
+    input logic [SLOTS-1:0][VL_W-1:0] slot_vstart
 );
 
   // RESPONSE HANDSHAKE
@@ -454,6 +465,40 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) head_age_ok)
   else $error("slot age differs from the head pointer");
 
+  // LOADS ANSWERED AHEAD OF THEIR COMPLETION
+  // A load that traps before it completes, in the dispatch queue or in its
+  // slot, later writes its elements behind the response. Its completion must
+  // end those writes where the response put vstart.
+  logic [ MIDS-1:0]            late_trap;
+  logic [ MIDS-1:0][ VL_W-1:0] late_vstart;
+  logic [SLOTS-1:0][MID_W-1:0] slot_mids;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) slot_mids[s] = slot_mid(SLOT_W'(s), head_ptr);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      late_trap <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (release_now[s] && slot_late[s]) late_trap[slot_mids[s]] <= 1'b0;
+      end
+      if (trap_sent && trap_late && trap_is_trap) late_trap[trap_mid] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trap_sent) late_vstart[trap_mid] <= trap_vstart;
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_late_end
+    late_load_end :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+        release_now[s] && slot_late[s] && slot_load[s] && late_trap[slot_mids[s]] |->
+        slot_trap[s] && slot_vstart[s] == late_vstart[slot_mids[s]]);
+  end
+
 endmodule
 
 bind pv_commit pv_commit_chk u_commit_chk (
@@ -498,6 +543,15 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .squash_now(squash_now),
     .qtrim_now(qtrim_now),
     .qtrim_valid(qtrim_valid),
+    .trap_sent(trap_load),
+    .trap_late(trap_queued ? trap_keep : trap_cut),
+    .trap_is_trap(trap_status == RET_TRAP),
+    .trap_vstart(trap_vstart_final),
+    .release_now(release_now),
+    .slot_late(slot_late),
+    .slot_load(slot_load),
+    .slot_trap(slot_trap),
+    .slot_vstart(slot_vstart),
     .clk_i(clk_i),
     .rst_i(rst_i),
     .rsp_valid_o(rsp_valid_o),

@@ -169,10 +169,19 @@ module commit_ref
     return m.ended && m.clean && m.data_back && !m.bus_error;
   endfunction
 
-  // The fault that ended the requests, with every earlier read back clean
+  // An R-channel error known with its element, every earlier read back clean
+  function automatic logic ahead_error(int seq);
+    ra_t m;
+    m = ra[db[seq].mid];
+    return db[seq].load && m.bus_error && m.data_back && !m.stop && !m.killed;
+  endfunction
+
+  // The fault that ended the requests, or a read error, with every earlier
+  // read back clean
   function automatic logic ahead_fault(int seq);
     ra_t m;
     m = ra[db[seq].mid];
+    if (ahead_error(seq)) return 1'b1;
     if (!m.ended || !m.fault || m.stop) return 1'b0;
     return db[seq].store || (m.data_back && !m.bus_error);
   endfunction
@@ -278,12 +287,12 @@ module commit_ref
       if (!m.started) begin
         want_status = RET_INTERRUPTED;
         want_vstart = r.uop_vstart;
-      end else if (m.ended && (m.stop || m.fault)) begin
+      end else if (m.ended && (m.stop || m.fault || ahead_error(seq))) begin
         want_status = m.stop ? RET_INTERRUPTED : RET_TRAP;
         want_cause  = m.stop ? '0 : m.cause;
         want_tval   = m.stop ? '0 : m.tval;
         want_vstart = int'(m.vstart);
-        if (r.load && (!m.data_back || m.bus_error))
+        if (r.load && (!m.data_back || (m.bus_error && !ahead_error(seq))))
           fail($sformatf(
                "tag %0d ended in the queue before its earlier reads were back clean", r.tag));
       end else if (!ahead_clean(seq)) begin

@@ -26,14 +26,15 @@ package commit_tb_pkg;
   // What the testbench intends an instruction to do
   typedef struct {
     kind_e       kind;
-    int          latency;     // dispatch to completion, before ordering
+    int          latency;      // dispatch to completion, before ordering
     fate_e       fate;
-    int          k;           // trap element or trimmed vl
+    int          k;            // trap element or trimmed vl
     int          vl;
-    int          rate;        // store translation: one element every rate cycles
-    int          issue_len;   // load run-ahead: cycles to issue every read, 0 for the latency
-    int          queue_wait;  // cycles in the dispatch queue before a slot may be taken
-    logic        bus_error;   // load fault from the R channel, reported from the slot
+    int          rate;         // store translation: one element every rate cycles
+    int          issue_len;    // load run-ahead: cycles to issue every read, 0 for the latency
+    int          queue_wait;   // cycles in the dispatch queue before a slot may be taken
+    logic        bus_error;    // load fault from the R channel, in the queued status once back
+    int          write_delay;  // cycles from the start to the first register write
     int          nwrites;
     int          grps[3];
     logic [5:0]  cause;
@@ -47,24 +48,25 @@ package commit_tb_pkg;
 
   function automatic item_t default_item(kind_e kind);
     item_t it;
-    it.kind       = kind;
-    it.latency    = 4;
-    it.fate       = F_OK;
-    it.k          = 0;
-    it.vl         = 16;
-    it.rate       = 1;
-    it.issue_len  = 0;
-    it.queue_wait = 0;
-    it.bus_error  = 1'b0;
-    it.nwrites    = 0;
-    it.grps       = '{0, 0, 0};
-    it.cause      = CAUSE_LD_PAGE;
-    it.scalar     = 64'h0;
-    it.fflags     = 5'h0;
-    it.vxsat      = 1'b0;
-    it.csr_addr   = CSR_VXSAT;
-    it.csr_wen    = 1'b0;
-    it.csr_wdata  = 64'h0;
+    it.kind        = kind;
+    it.latency     = 4;
+    it.fate        = F_OK;
+    it.k           = 0;
+    it.vl          = 16;
+    it.rate        = 1;
+    it.issue_len   = 0;
+    it.queue_wait  = 0;
+    it.bus_error   = 1'b0;
+    it.write_delay = 0;
+    it.nwrites     = 0;
+    it.grps        = '{0, 0, 0};
+    it.cause       = CAUSE_LD_PAGE;
+    it.scalar      = 64'h0;
+    it.fflags      = 5'h0;
+    it.vxsat       = 1'b0;
+    it.csr_addr    = CSR_VXSAT;
+    it.csr_wen     = 1'b0;
+    it.csr_wdata   = 64'h0;
     return it;
   endfunction
 

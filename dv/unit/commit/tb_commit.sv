@@ -161,7 +161,7 @@ module tb_commit;
   int tag_seq[32];  // dispatch sequence number per tag
   logic tag_mem[32];  // load or store that executes
   int end_expect[$];  // trapped or stopped accesses owing an end event
-  logic end_late[$];  // trapped in the dispatch queue, writes after its response
+  logic end_late[$];  // not yet completed at its response, writes after it
   int end_seq[$];
   logic seq_completed[int];  // by dispatch sequence number
   int seq_count;
@@ -540,6 +540,11 @@ module tb_commit;
       ra_work[m].vstart = ELEM_W'(it.k);
     end else begin
       ra_work[m].clean = 1'b1;
+      if (it.fate == F_TRAP && it.bus_error) begin
+        ra_work[m].cause  = CAUSE_LD_ACCESS;
+        ra_work[m].tval   = 64'h1000 + 64'(it.k);
+        ra_work[m].vstart = ELEM_W'(it.k);
+      end
     end
     // reads still out come back one read latency after the last was issued
     if (it.kind != K_STORE) begin
@@ -857,6 +862,7 @@ module tb_commit;
           mid_wait[m]          = cand.queue_wait;
           mid_disp_cycle[m]    = cycle;
           tag_mid[t]           = m;
+          enter_cycle[t]       = 0;
           ra_work[m]           = '0;
           ra_work[m].mem       = cand.kind inside {K_LOAD, K_FOF, K_STORE};
           ra_work[m].data_back = cand.kind == K_STORE;
@@ -933,8 +939,11 @@ module tb_commit;
               int m;
               m = tag_mid[rsp_tag];
               if (ra_work[m].entered || ra_work[m].started) begin
+                int s;
+                s = m % SLOTS;
                 end_expect.push_back(int'(rsp_tag));
-                end_late.push_back(!ra_work[m].entered);
+                end_late.push_back(
+                    !ra_work[m].entered || (live[s] && !done[s] && slot_mid_of[s] == m));
                 end_seq.push_back(mid_seq[m]);
               end
             end
@@ -984,7 +993,8 @@ module tb_commit;
         for (int s = 0; s < SLOTS; s++) begin
           int g;
           g = next_write_grp(s);
-          if (g >= 0 && g % 2 == b && cycle - start_cycle[s] >= 1 && rnd(
+          if (g >= 0 && g % 2 == b && cycle - start_cycle[s] >= 1 &&
+              cycle - start_cycle[s] >= plan[s].write_delay && rnd(
                   0, 2
               ) != 0 && waw_clear(
                   s, g
@@ -1043,16 +1053,20 @@ module tb_commit;
   end
 
   // QUEUED ACCESS STATUS
+  // An R-channel error is known with its element once the load's reads are
+  // back, unless a stop ended the load first.
   always_comb begin
-    ra_t q;
+    ra_t  q;
+    logic err;
     q              = ra[mctl.q_mid];
+    err            = q.bus_error && q.data_back && !q.stop && !q.killed;
     mctl.q_started = q.started && !q.killed;
     mctl.q_end     = q.ended && !q.killed;
-    mctl.q_clean   = q.clean;
-    mctl.q_fault   = q.fault;
+    mctl.q_clean   = q.clean && !err;
+    mctl.q_fault   = q.fault || err;
     mctl.q_stop    = q.stop;
     mctl.q_trim    = 1'b0;
-    mctl.q_err     = 1'b0;
+    mctl.q_err     = err;
     mctl.q_cause   = q.cause;
     mctl.q_tval    = VA_W'(q.tval);
     mctl.q_vstart  = q.vstart;
@@ -1267,6 +1281,13 @@ module tb_commit;
             fence_req || csr_phase != 0) && cycle - start < limit)
       @(posedge clk);
     if (cycle - start >= limit) tb_fail("window did not drain");
+  endtask
+
+  // An access kept after its trap sends its end event once its writes are done
+  task automatic wait_ends(int limit);
+    int start;
+    start = cycle;
+    while (end_expect.size() != 0 && cycle - start < limit) @(posedge clk);
   endtask
 
   function automatic void push(item_t it);
@@ -1688,7 +1709,7 @@ module tb_commit;
     if (!retired_queued(tag)) tb_fail("illegal instruction not trapped in the dispatch queue");
     expect_trap(tag, RET_TRAP, CAUSE_ILLEGAL, 0);
 
-    // an R-channel error is reported from the slot
+    // an R-channel error found ahead of the window
     fill_window(150);
     wait_cycles(12);
     it           = writer(K_LOAD, 30, 14, -1);
@@ -1698,9 +1719,61 @@ module tb_commit;
     it.bus_error = 1'b1;
     issue_one(it, tag);
     wait_idle(3000);
-    if (retired_queued(tag)) tb_fail("bus error trapped in the dispatch queue");
+    if (!retired_queued(tag)) tb_fail("bus error not taken in the dispatch queue");
     expect_trap(tag, RET_TRAP, CAUSE_LD_ACCESS, 7);
+    wait_ends(3000);
     if (u_ref.trap_count != 4) tb_fail($sformatf("expected four traps, saw %0d", u_ref.trap_count));
+  endtask
+
+  // A load at the commit point holds its slot behind a committed FP
+  // instruction that writes the load's destination only at its end. The
+  // load's R-channel error is answered from the queued status, ahead of the
+  // writes it owes, and the load keeps its slot to finish them.
+  task automatic test_slot_read_error();
+    item_t fp;
+    item_t load;
+    int    fp_tag;
+    int    tag;
+    int    young;
+    int    m;
+    int    start;
+    int    err_cycle;
+    fp             = writer(K_FP, 300, 6, -1);
+    fp.write_delay = 290;
+    issue_one(fp, fp_tag);
+    load           = writer(K_LOAD, 30, 6, 7);
+    load.issue_len = 5;
+    load.fate      = F_TRAP;
+    load.k         = 5;
+    load.cause     = CAUSE_LD_ACCESS;
+    load.bus_error = 1'b1;
+    issue_one(load, tag);
+    issue_one(writer(K_ALU, 2, 8, -1), young);
+    m     = tag_mid[tag];
+    start = cycle;
+    while (!ra[m].data_back && cycle - start < 1000) @(posedge clk);
+    err_cycle = cycle;
+    while (retire_cycle[tag] == 0 && cycle - start < 1000) @(posedge clk);
+    $display("trap response %0d cycles after the read error is known",
+             retire_cycle[tag] - err_cycle);
+    if (retire_cycle[tag] == 0 || retire_cycle[tag] - err_cycle > 20)
+      tb_fail("read error in the slot not answered within 20 cycles");
+    if (cpl_cycle_of_tag[tag] != 0) tb_fail("the load completed before its trap response");
+
+    // the fence waits for the writes the load still owes
+    fence_has_tag <= 1'b1;
+    fence_tag     <= TAG_W'(tag);
+    fence_req     <= 1'b1;
+    @(posedge clk);
+    start = cycle;
+    while (fence_req && cycle - start < 3000) @(posedge clk);
+    if (fence_req) tb_fail("fence not acknowledged");
+    if (cpl_cycle_of_tag[tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[tag])
+      tb_fail($sformatf("fence ack in cycle %0d before the load completed", fence_ack_cycle));
+    wait_idle(3000);
+    expect_trap(tag, RET_TRAP, CAUSE_LD_ACCESS, 5);
+    if (u_ref.trap_count != 1) tb_fail($sformatf("expected one trap, saw %0d", u_ref.trap_count));
+    if (u_ref.kept_count != 1) tb_fail("the load did not keep its slot");
   endtask
 
   task automatic test_queue_irq();
@@ -2041,6 +2114,7 @@ module tb_commit;
       "queue_commit":                            test_queue_commit();
       "queue_trap":                              test_queue_trap();
       "queue_irq":                               test_queue_irq();
+      "slot_read_error":                         test_slot_read_error();
       "queue_two_trims":                         test_queue_two_trims();
       "queue_fence":                             test_queue_fence();
       "fence_issue_queue":                       test_fence_issue_queue();

@@ -107,7 +107,9 @@ module pv_lsu_tb;
   assign ctl.squash_mids = mid_squash(
       ctl.squash_valid, ctl.squash_mask, ctl.head_ptr, ctl.tail_ptr
   );
-  assign mctl.q_mid = '0;
+  // The queued status is read for the load that completes, which must hold
+  // its read error by then.
+  assign mctl.q_mid = slot_mid(cpl_ld.cpl.slot, ctl.head_ptr);
   assign ctl.stop_mid = slot_mid(ctl.stop_slot, ctl.head_ptr);
 
   pv_lsu u_lsu (
@@ -510,12 +512,13 @@ module pv_lsu_tb;
   // ================================================================
 
   // First element from vstart that faults: page or access fault on either half, a read bus
-  // error, or a poisoned mask word of a masked load.
-  function automatic int ref_fault(uop_t u, output int cause, output longint tval);
+  // error (bus set), or a poisoned mask word of a masked load.
+  function automatic int ref_fault(uop_t u, output int cause, output longint tval, output bit bus);
     longint pa;
     int kind;
     cause = 0;
     tval  = 0;
+    bus   = 0;
     for (int e = mem_start(u); e < mem_evl(u); e++) begin
       if (!u.is_store && !u.vm && poison_word[seg_of(
               u, e
@@ -538,6 +541,7 @@ module pv_lsu_tb;
         if (!u.is_store && rd_err_beat.exists(pa & ~64'd31)) begin
           cause = 5;
           tval  = va_of(u, e);
+          bus   = 1;
           return e;
         end
       end
@@ -583,10 +587,11 @@ module pv_lsu_tb;
     int fields;
     int cause;
     longint tval;
+    bit bus;
     uop_t u;
     u = s.p.u;
     fields = fields_of(u);
-    k = ref_fault(u, cause, tval);
+    k = ref_fault(u, cause, tval, bus);
     ks = k < 0 ? k : k / fields;
     checks++;
     if (s.c.trap) begin
@@ -649,6 +654,47 @@ module pv_lsu_tb;
       st_expect_err++;
     end
     retired++;
+  endtask
+
+  // The first read error of a load is in the queued status with its element
+  // (segment) and address by the time the load completes, so that commit can
+  // trap or trim there ahead of the load's writes. A stop can end a load
+  // before the read of its faulting element.
+  bit status_err_ids[int];  // loads whose read error was checked there
+
+  task automatic check_read_error_status(int s);
+    int k;
+    int ks;
+    int cause;
+    longint tval;
+    bit bus;
+    uop_t u;
+    u = sl[s].p.u;
+    if (sl[s].c.stopped) return;
+    k = ref_fault(u, cause, tval, bus);
+    checks++;
+    if (k >= 0 && bus) begin
+      ks = k / fields_of(u);
+      status_err_ids[sl[s].p.id] = 1;
+      if (!mctl.q_err) begin
+        fail($sformatf("id %0d: read error at %0d missing from the queued status", sl[s].p.id, ks));
+      end else if (int'(mctl.q_vstart) != ks || mctl.q_tval != tval ||
+                   mctl.q_cause != CAUSE_LD_ACCESS ||
+                   (is_ff(u) && ks > 0 ? !mctl.q_trim || mctl.q_fault : !mctl.q_fault)) begin
+        fail($sformatf(
+             "id %0d: queued status %0d tval %h fault %0d trim %0d, expected %0d tval %h",
+             sl[s].p.id,
+             mctl.q_vstart,
+             mctl.q_tval,
+             mctl.q_fault,
+             mctl.q_trim,
+             ks,
+             tval
+             ));
+      end
+    end else if (mctl.q_err) begin
+      fail($sformatf("id %0d: read error in the queued status, none expected", sl[s].p.id));
+    end
   endtask
 
   // ================================================================
@@ -941,6 +987,7 @@ module pv_lsu_tb;
         end
         sl[s].completed = 1;
         sl[s].c = cpl_ld.cpl;
+        check_read_error_status(s);
       end
       if (cpl_st.valid) begin
         int s;
@@ -1758,6 +1805,16 @@ module pv_lsu_tb;
     add(mk_seg(store, mop, eew, fields - 1, fregs, vm, vd, base, stride, vl, 0));
   endtask
 
+  // Adds a load with a read error on the beat of field element e, or of
+  // the first active one from e on
+  task automatic add_read_error(uop_t u, int e);
+    longint pa;
+    while (e < mem_evl(u) - 1 && !active_of(u, e)) e++;
+    void'(ref_xlate(va_of(u, e), 0, pa));
+    rd_err_beat[pa&~64'd31] = 1;
+    add(u);
+  endtask
+
   task automatic setup_region(int pages);
     map_range(BASE, pages);
   endtask
@@ -2003,6 +2060,38 @@ module pv_lsu_tb;
         run_until_idle(40000);
         checks++;
         if (sfence_acks != 4) fail("missing shootdown acknowledgement");
+      end
+
+      // A read error in the middle of every load form, each found in the
+      // queued status with its element and address
+      "read_error_forms": begin
+        setup_region(16);
+        fill_index_regs();
+        add_read_error(mk(0, MOP_UNIT, LUMOP_UNIT, 2, 0, 1, 8, BASE + 8, 0, 64, 0), 20);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 1, 10, BASE + 4096 + 4, 40, 32, 0), 9);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 1, 0, 1, 12, BASE + 4096 + 2050, 6, 40, 0),
+                       25);
+        add_read_error(mk_ix(0, 1, 0, 2, 1, 14, 24, BASE + 2 * 4096, 16, 0), 11);
+        add_read_error(mk_ix(0, 0, 0, 1, 1, 16, 24, BASE + 3 * 4096 + 1, 20, 0), 13);
+        add_read_error(mk_seg(0, MOP_UNIT, 2, 2, 1, 1, 18, BASE + 4 * 4096 + 12, 0, 16, 0), 23);
+        add_read_error(mk_seg(0, MOP_STRIDE, 1, 1, 1, 1, 22, BASE + 5 * 4096 + 6, 40, 30, 0), 23);
+        add_read_error(mk_ixseg(0, 1, 0, 2, 1, 1, 1, 4, 24, BASE + 6 * 4096, 12, 0), 11);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_WHOLE, 3, 1, 1, 6, BASE + 7 * 4096 + 64, 0, 0, 0), 10);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_MASK, 0, 0, 1, 2, BASE + 7 * 4096 + 1000, 0, 400, 0),
+                       40);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 0, 8, BASE + 8 * 4096 + 3, 0, 200, 0), 100);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 0, 12, BASE + 9 * 4096 + 4, 24, 40, 0),
+                       15);
+        add_read_error(mk_seg(0, MOP_UNIT, 1, 1, 1, 0, 20, BASE + 10 * 4096 + 2000, 0, 20, 0), 13);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_FF, 2, 0, 1, 14, BASE + 11 * 4096 + 16, 0, 32, 0), 0);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_FF, 2, 0, 1, 16, BASE + 11 * 4096 + 512, 0, 32, 0), 12);
+        add_read_error(mk(0, MOP_UNIT, LUMOP_FF, 0, 0, 0, 18, BASE + 12 * 4096 + 100, 0, 100, 0),
+                       30);
+        run_until_idle(80000);
+        checks++;
+        if (status_err_ids.size() != 16)
+          fail($sformatf("%0d loads with a read error checked in the queued status, expected 16",
+                         status_err_ids.size()));
       end
 
       // Read bus errors, write bus errors and poisoned store data
