@@ -1466,6 +1466,17 @@ pointer (-317 ps) and the load write-back queue (-156 ps, 903 endpoints),
 the queued memory id the oldest uncommitted slot (-190 ps), and the segment
 drain the MUL, load and ALU write-back queues (-62 ps to -44 ps).
 
+A run on commit db05130, which holds the traps taken in the slot and the
+fence on the issue queue, took 56 min at most 4.9 GB and missed by 539 ps
+(-80 ns, 1,547,168 cells). The response-queue head reaches the index-stage
+address again (-539 ps, 31 endpoints). The AXI read valid input reaches the
+load buffer's read pointer (-219 ps) and the load write-back queue (-82 ps,
+900 endpoints), and the queued memory id the oldest uncommitted slot (-161
+ps). The fence tag input reached the fence ack through the fence's issue
+queue search (192 ps over the port-to-port budget). The fence now searches
+with a registered copy of the tag after the first cycle of its request, so
+the tag input ends at registers.
+
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
 uncommitted slot, the load-store unit's requests and the sequencer's
@@ -1957,6 +1968,20 @@ The first path runs from the response-queue head through the commit scan
 into address generation, whose step enables the index stage's address
 register and its carry chain. The TCM's read ready and the sequencer's read
 grant no longer appear.
+
+The third run, on commit db05130, took 32 min with at most 2.0 GB and
+missed by 180 ps (-3.3 ns, 622,219 cells and 16 macros). The index-stage
+path no longer fails.
+
+==========  ==========  ==========  =========  ================================================
+start       end         slack (ps)  endpoints  worst path
+==========  ==========  ==========  =========  ================================================
+u_commit    u_commit    -180        22         response-queue ``mid_o`` to ``uc_slot_o``
+port        port        -152        1          ``fence_tag_i`` to ``fence_ack_o``
+u_lsu       u_lsu       -142        9          read-group queue ``rd_ptr`` to its count
+==========  ==========  ==========  =========  ================================================
+
+The fence path has since been cut by the fence's registered tag.
 
 Clock
 -----

@@ -975,7 +975,12 @@ Weaknesses
        endpoints), the queued memory id into the oldest uncommitted slot
        (-190 ps), the commit scan's event index into the index-stage address
        (-71 ps) and the segment drain into the MUL, load and ALU write-back
-       queues (-62 ps to -44 ps). The load queue keeps its first
+       queues (-62 ps to -44 ps). The latest run, on commit db05130,
+       misses by 539 ps (-80 ns): the response-queue head reaches the
+       index-stage address again, 539 ps late (31 endpoints), the AXI read
+       valid input reaches the load buffer's read pointer 219 ps late and the
+       load write-back queue 82 ps late (900 endpoints), and the queued
+       memory id reaches the oldest uncommitted slot 161 ps late. The load queue keeps its first
        two entries and their dead bits in registers of their own, and the
        load write-back queue its head entry, which is the load write
        request. The sequencer forms the undo reservation from the winning
@@ -998,15 +1003,18 @@ Weaknesses
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
        ``pv_seq_wr``.
-   * - The latest ``make synth-e``, on the RTL of commit d229673, misses
-       2,500 ps by 547 ps, with a total negative slack of -7.8 ns over 38
-       endpoints. The commit unit's response-queue head reaches the
-       load-store unit's index-stage address register through the commit
-       scan and address generation 547 ps late (25 endpoints). The commit
-       unit's queued memory id (``q_mid``) reaches its oldest uncommitted
-       slot 155 ps late (12 endpoints), through the load-store unit's
-       queued-access end. The load-store unit's store-data request reaches
-       its read-group queue count 19 ps late. The first run, on commit
+   * - The latest ``make synth-e``, on the RTL of commit db05130, misses
+       2,500 ps by 180 ps, with a total negative slack of -3.3 ns. The
+       commit unit's queued memory id (``q_mid``) reaches its oldest
+       uncommitted slot 180 ps late (22 endpoints), through the load-store
+       unit's queued-access end. The load-store unit's read-group queue
+       pointer reaches its count 142 ps late (9 endpoints). The fence tag
+       input reached the fence ack output 152 ps over the port-to-port
+       budget, a path that the fence's registered tag has since removed
+       (timed only with ``make synth-unit`` of ``pv_commit_fence``). The run
+       on commit d229673 missed by 547 ps, worst the commit unit's
+       response-queue head through the commit scan and address generation
+       into the load-store unit's index-stage address register. The first run, on commit
        13f8335, missed by 1,212 ps (-283 ns over 4,665 endpoints), mostly
        through the TCM's read ready, which now comes from a skid entry of
        the TCM's read check stage, as the range checker's request ready does
