@@ -85,10 +85,12 @@ module pv_commit_chk
     input logic [SLOT_W-1:0] squash_slot,
 
     // COMMIT POINT
-    input logic [ SLOTS-1:0] slot_valid,
-    input logic [ SLOTS-1:0] slot_dead,
-    input logic              uc_valid,
-    input logic [SLOT_W-1:0] uc_slot,
+    input logic [ SLOTS-1:0]            slot_valid,
+    input logic [ SLOTS-1:0][TAG_W-1:0] slot_tag,
+    input logic [ SLOTS-1:0]            slot_reused,  // its tag is held by a younger instruction
+    input logic [ SLOTS-1:0]            slot_dead,
+    input logic                         uc_valid,
+    input logic [SLOT_W-1:0]            uc_slot,
 
     // SQUASHED IDS
     input logic [ MIDS-1:0] squash_mids,
@@ -127,13 +129,18 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) fence_ack_o |-> fence_req_i)
   else $error("fence ack without request");
 
+  // QUIET OUTPUTS IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk_i) rst_i |-> !fence_ack_o && !rsp_valid_o)
+  else $error("fence ack or response valid while reset is high");
+
   // FENCE ON AN INSTRUCTION NOT YET RETIRED
   // The named instruction is followed from the issue queue through the
-  // response queue until its retirement response is transferred, and the ack
-  // may come in that cycle. Tracking ends there, because the tag may be
-  // reused once the instruction has retired. The issue queue shows an
-  // instruction one cycle after it is accepted, so the named one is taken
-  // from the first two cycles of the request.
+  // response queue and the response register until its retirement response
+  // is transferred, and the ack may come in that cycle. Tracking ends there,
+  // because the tag may be reused once the instruction has retired. The issue
+  // queue shows an instruction one cycle after it is accepted, so the named
+  // one is taken from the first two cycles of the request.
   logic fence_open;
   logic fence_second;
   logic named_track;
@@ -148,8 +155,8 @@ module pv_commit_chk
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (rq_live[e] && rq_tag[e] == fence_tag_i) named_owed = 1'b1;
     end
-    if (rsp_valid_o && rsp_ready_i && rsp_kind_o == RSP_RETIRE && rsp_tag_o == fence_tag_i)
-      named_owed = 1'b0;
+    if (rsp_valid_o && rsp_kind_o == RSP_RETIRE && rsp_tag_o == fence_tag_i)
+      named_owed = !rsp_ready_i;
     named_owed = named_owed && fence_has_tag_i;
   end
 
@@ -173,6 +180,28 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       fence_ack_o |-> !(named_owed && (!fence_open || fence_second || named_track)))
   else $error("fence ack before the retirement response of its named instruction");
+
+  // REUSED TAGS
+  // The core gives a tag again only once its holder has retired, and the
+  // dispatch of the new holder marks the old one in the fence. Unmarked slots
+  // therefore never share a tag, which the fence relies on when it looks for
+  // the named slot.
+  logic slot_tags_unique;
+
+  always_comb begin
+    slot_tags_unique = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int t = s + 1; t < SLOTS; t++) begin
+        if (slot_valid[s] && slot_valid[t] && !slot_reused[s] && !slot_reused[t] &&
+            slot_tag[s] == slot_tag[t])
+          slot_tags_unique = 1'b0;
+      end
+    end
+  end
+
+  a_slot_tag_unique :
+  assert property (@(posedge clk_i) disable iff (rst_i) slot_tags_unique)
+  else $error("two unmarked slots hold one tag");
 
   // RESPONSE QUEUE
   a_rq_room :
@@ -492,6 +521,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .squash_mask(ctl.squash_mask),
     .squash_slot(ctl.squash_slot),
     .slot_valid(slot_valid),
+    .slot_tag(slot_tag),
+    .slot_reused(u_fence.slot_reused),
     .slot_dead(slot_dead),
     .uc_valid(uc_valid),
     .uc_slot(uc_slot),

@@ -858,6 +858,7 @@ module pv_commit
       .iq_head_i      (ictl.queue_head),
       .iq_count_i     (ictl.queue_count),
       .disp_fire_i    (disp_fire),
+      .disp_tag_i     (disp.uop.tag),
       .disp_slotted_i (!disp.uop.no_slot),
       .disp_rq_index_i(rq_tail),
       .disp_mid_i     (disp.alloc_mid),

@@ -41,6 +41,7 @@ module pv_commit_fence
     input logic [IQ_PTR_W-1:0]            iq_head_i,
     input logic [IQ_CNT_W-1:0]            iq_count_i,
     input logic                           disp_fire_i,
+    input logic [   TAG_W-1:0]            disp_tag_i,
     input logic                           disp_slotted_i,
     input logic [    RQ_W-1:0]            disp_rq_index_i,
     input logic [   MID_W-1:0]            disp_mid_i,
@@ -60,13 +61,52 @@ module pv_commit_fence
   // A fence that meets a trap is acknowledged after the trap response and
   // once the writes have drained. Read data of squashed loads is not waited
   // for, and completed loads have all their data.
-  logic                armed;
-  logic                fresh;  // second cycle of the request
-  logic [   SLOTS-1:0] slot_wait;
-  logic [RQ_DEPTH-1:0] rq_wait;
-  logic                rsp_wait;  // waited retirement response in the response register
-  logic [    MIDS-1:0] mid_wait;  // queued, waited for once it holds a slot
-  logic [IQ_CNT_W-1:0] iq_wait;  // oldest issue queue entries still to dispatch
+  logic                           armed;
+  logic                           fresh;  // second cycle of the request
+  logic [   SLOTS-1:0]            slot_wait;
+  logic [RQ_DEPTH-1:0]            rq_wait;
+  logic                           rsp_wait;  // waited retirement response in the response register
+  logic [    MIDS-1:0]            mid_wait;  // queued, waited for once it holds a slot
+  logic [IQ_CNT_W-1:0]            iq_wait;  // oldest issue queue entries still to dispatch
+
+  // TAG REUSE
+  // The core may give a tag to a new instruction once the earlier holder has
+  // retired, while that holder still runs in its slot or waits in the
+  // dispatch queue. The dispatch of the new holder marks the earlier one,
+  // which is then never taken for the named instruction, so at most one
+  // unmarked slot holds a tag. Until that dispatch the new holder is found in
+  // the issue queue, which wins anyway.
+  logic [    MIDS-1:0][TAG_W-1:0] mid_tag;
+  logic [    MIDS-1:0]            mid_reused;
+  logic [    MIDS-1:0]            mid_reused_next;
+  logic [   SLOTS-1:0]            slot_reused;
+  logic [   SLOTS-1:0]            slot_reused_next;
+
+  always_comb begin
+    for (int m = 0; m < MIDS; m++) begin
+      mid_reused_next[m] = mid_queued_i[m] &&
+          (mid_reused[m] || (disp_fire_i && mid_tag[m] == disp_tag_i));
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_reused_next[s] = slot_valid_i[s] &&
+          (slot_reused[s] || (disp_fire_i && slot_tag_i[s] == disp_tag_i));
+    end
+    if (enter_valid_i) slot_reused_next[enter_slot_i] = mid_reused_next[enter_mid_i];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mid_reused  <= '0;
+      slot_reused <= '0;
+    end else begin
+      mid_reused  <= mid_reused_next;
+      slot_reused <= slot_reused_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_fire_i && disp_slotted_i) mid_tag[disp_mid_i] <= disp_tag_i;
+  end
 
   // LOCATE THE NAMED INSTRUCTION
   // A tag can sit in a slot whose response has gone and, reused, in a younger
@@ -103,7 +143,8 @@ module pv_commit_fence
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (fence_has_tag_i && slot_valid_i[s] && !slot_in_rq_i[s] && slot_tag_i[s] == fence_tag_i) begin
+      if (fence_has_tag_i && slot_valid_i[s] && !slot_in_rq_i[s] && !slot_reused[s] &&
+          slot_tag_i[s] == fence_tag_i) begin
         found_slot   = 1'b1;
         tag_slot_age = slot_age_i[s];
       end
@@ -111,9 +152,12 @@ module pv_commit_fence
   end
 
   // SNAPSHOT OF WHAT THE FENCE WAITS FOR
-  // Without a tag, with a tag still in the issue queue, or with a tag that is
-  // no longer held, everything dispatched is older than the fence. A tag found
-  // in the issue queue in the second cycle adds everything dispatched then.
+  // Without a tag, or with a tag still in the issue queue, everything
+  // dispatched is older than the fence. A tag found in the issue queue in the
+  // second cycle adds everything dispatched then. A tag that is no longer held
+  // has retired, so every retirement response still owed is younger and is
+  // not waited for, because the core may hold it back until the ack. Slots and
+  // queued ids are all waited for, as older ones may still be running.
   logic late_find;
 
   assign late_find = fresh && found_iq;
@@ -126,7 +170,7 @@ module pv_commit_fence
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (found_iq) rq_older[e] = rq_live_i[e];
       else if (found_rq) rq_older[e] = rq_live_i[e] && rq_age_i[e] <= tag_rq_age;
-      else if (found_slot) rq_older[e] = 1'b0;
+      else if (fence_has_tag_i) rq_older[e] = 1'b0;
       else rq_older[e] = rq_live_i[e];
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -149,7 +193,7 @@ module pv_commit_fence
   logic rsp_older;
 
   assign rsp_older = rsp_valid_i && rsp_retire_i &&
-      (found_iq || found_rq || !found_slot || rsp_tag_i == fence_tag_i);
+      (found_iq || found_rq || !fence_has_tag_i || rsp_tag_i == fence_tag_i);
 
   // A queued instruction can commit and respond before it takes its slot,
   // and it completes only in the window. It is older than the named one when
@@ -220,12 +264,13 @@ module pv_commit_fence
   assign rsp_next = (rsp_snap && !(rsp_valid_i && rsp_ready_i)) || (rq_pop_i && rq_snap[rq_head_i]);
 
   // No ack in the second cycle, whose search may still add waits. This also
-  // keeps fence_tag_i off the path to fence_ack_o.
+  // keeps fence_tag_i off the path to fence_ack_o. The registers clear only
+  // at the first edge of a reset, so the ack is gated with the reset itself.
   logic ready_to_ack;
 
   assign ready_to_ack = armed && !fresh && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
       (mid_wait == '0) && (iq_held == '0) && !trap_busy_i && wr_idle_i;
-  assign fence_ack_o = ready_to_ack;
+  assign fence_ack_o = ready_to_ack && !rst_i;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

@@ -182,7 +182,9 @@ module pv_commit_rsp
     end
   end
 
-  assign rsp_valid_o  = rsp_valid;
+  // The register clears only at the first edge of a reset, so valid is gated
+  // with the reset itself to be low in its first cycle.
+  assign rsp_valid_o  = rsp_valid && !rst_i;
   assign rsp_kind_o   = rsp_kind;
   assign rsp_tag_o    = rsp_tag;
   assign rsp_status_o = rsp_status;

@@ -2054,6 +2054,174 @@ module tb_commit;
       tb_fail($sformatf("expected 12 fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // A fence naming an instruction that has retired while the core holds back
+  // the retirement responses of younger ones. In rounds 0 and 1 the named
+  // instruction has left its slot, with one and then two younger responses
+  // held. In round 2 it still runs in its slot, and the ack follows its
+  // completion.
+  task automatic test_fence_young_rsp();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      int named_tag;
+      int young_tags[$];
+      int start;
+      young_tags.delete();
+      if (round < 2) begin
+        issue_one(writer(K_ALU, 2, 1, -1), named_tag);
+        wait_idle(3000);
+      end else begin
+        issue_one(writer(K_MUL, 80, 1, -1), named_tag);
+        start = cycle;
+        while (retire_cycle[named_tag] == 0 && cycle - start < 500) @(posedge clk);
+      end
+      p_ready = 0;
+      for (int i = 0; i < ((round == 0) ? 1 : 2); i++) begin
+        int tag;
+        issue_one(writer(K_ALU, 2, 2 + i, -1), tag);
+        young_tags.push_back(tag);
+      end
+      wait_cycles(10);
+      if (!rsp_valid) tb_fail($sformatf("round %0d: no younger response held", round));
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(named_tag);
+      fence_req     <= 1'b1;
+      @(posedge clk);
+      start = cycle;
+      while (fence_req && cycle - start < 300) @(posedge clk);
+      if (fence_req)
+        tb_fail($sformatf("round %0d: fence waits for younger retirement responses", round));
+      else if (cpl_cycle_of_tag[named_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[named_tag])
+        tb_fail($sformatf(
+                "round %0d: fence ack in cycle %0d before the named instruction completed",
+                round,
+                fence_ack_cycle
+                ));
+      foreach (young_tags[i])
+      if (retire_cycle[young_tags[i]] != 0)
+        tb_fail($sformatf("round %0d: younger tag %0d retired while responses were held", round,
+                          young_tags[i]));
+      p_ready = 100;
+      wait_idle(3000);
+      retire_cycle[named_tag]     = 0;
+      cpl_cycle_of_tag[named_tag] = 0;
+      foreach (young_tags[i]) retire_cycle[young_tags[i]] = 0;
+    end
+    if (u_ref.fence_count != 3) tb_fail($sformatf("expected 3 fences, saw %0d", u_ref.fence_count));
+  endtask
+
+  // A fence naming a tag that the core has given again while the earlier
+  // holder, a slow multiply that has retired, still runs. A slow add X is
+  // dispatched between the two holders, and the ack must follow it. In round 0
+  // the new holder is a vsetvl, in round 1 an add in a lower slot than the
+  // multiply, and in round 2 a vsetvl dispatched while the multiply still
+  // waits in the dispatch queue, with the fence raised once it has its slot.
+  task automatic test_fence_tag_reuse();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      item_t named;
+      int    old_tag;
+      int    x_tag;
+      int    named_tag;
+      int    start;
+      if (round == 1) begin
+        // the multiply takes the last slot and the add wraps to a lower one
+        while (tail[SLOT_W-1:0] != SLOT_W'(SLOTS - 1)) begin
+          int tag;
+          issue_one(writer(K_ALU, 1, 9, -1), tag);
+        end
+        wait_idle(3000);
+      end
+      if (round == 2) begin
+        use_queue = 1'b1;
+        fill_window(300);
+        wait_cycles(12);
+      end
+      issue_one(writer(K_MUL, 200, 1, -1), old_tag);
+      if (round == 2) enter_cycle[old_tag] = 0;
+      start = cycle;
+      while (retire_cycle[old_tag] == 0 && cycle - start < 500) @(posedge clk);
+      issue_one(writer(K_ALU, 400, 2, -1), x_tag);
+      retire_cycle[old_tag] = 0;
+      next_tag              = TAG_W'(old_tag);
+      named                 = (round == 1) ? writer(K_ALU, 2, 3, -1) : default_item(K_VSET);
+      issue_one(named, named_tag);
+      if (named_tag != old_tag) tb_fail($sformatf("round %0d: tag %0d not reused", round, old_tag));
+      start = cycle;
+      while (retire_cycle[named_tag] == 0 && cycle - start < 500) @(posedge clk);
+      if (round == 2) begin
+        if (enter_cycle[old_tag] != 0)
+          tb_fail("round 2: the multiply took its slot before the tag was given again");
+        while (enter_cycle[old_tag] == 0 && cycle - start < 1000) @(posedge clk);
+      end
+      wait_cycles(5);
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(named_tag);
+      fence_req     <= 1'b1;
+      @(posedge clk);
+      start = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("round %0d: fence not acknowledged", round));
+      if (cpl_cycle_of_tag[x_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[x_tag])
+        tb_fail($sformatf(
+                "round %0d: fence ack in cycle %0d before the add between the holders completed",
+                round,
+                fence_ack_cycle
+                ));
+      wait_idle(3000);
+      use_queue = 1'b0;
+      cpl_cycle_of_tag[x_tag]     = 0;
+      cpl_cycle_of_tag[named_tag] = 0;
+      retire_cycle[x_tag]         = 0;
+      retire_cycle[named_tag]     = 0;
+    end
+    if (u_ref.fence_count != 3) tb_fail($sformatf("expected 3 fences, saw %0d", u_ref.fence_count));
+  endtask
+
+  // Reset raised in a cycle in which the fence would be acknowledged (round
+  // 0) and in one in which a retirement response is offered (round 1). A
+  // fence and instructions follow from the first cycle after each reset.
+  task automatic test_reset_ack();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      int tag;
+      issue_one(writer(K_ALU, 2, 1, -1), tag);
+      wait_idle(3000);
+      if (round == 0) begin
+        wr_busy_until = cycle + 100000;
+        wait_cycles(2);
+        fence_has_tag <= 1'b0;
+        fence_req     <= 1'b1;
+        wait_cycles(10);
+        if (!fence_req) tb_fail("fence acknowledged with writes outstanding");
+        // memory turns idle at the edge that raises the reset
+        @(negedge clk);
+        wr_busy_until = 0;
+      end else begin
+        p_ready = 0;
+        issue_one(writer(K_ALU, 2, 2, -1), tag);
+        wait_cycles(10);
+        if (!rsp_valid) tb_fail("no retirement response offered");
+      end
+      @(posedge clk);
+      rst <= 1'b1;
+      @(negedge clk);
+      if (fence_ack) tb_fail($sformatf("round %0d: fence ack in the first cycle of reset", round));
+      if (rsp_valid)
+        tb_fail($sformatf("round %0d: response valid in the first cycle of reset", round));
+      wait_cycles(2);
+      p_ready = 100;
+      push(writer(K_ALU, 3, 4, -1));
+      push(default_item(K_STORE));
+      push(writer(K_MUL, 5, 5, -1));
+      rst <= 1'b0;
+      @(negedge clk);
+      fence_has_tag <= 1'b0;
+      fence_req     <= 1'b1;
+      wait_idle(3000);
+    end
+    if (u_ref.fence_count != 2) tb_fail($sformatf("expected 2 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset_mid();
     random_gen = 1'b1;
@@ -2186,6 +2354,9 @@ module tb_commit;
       "fence_accept":                            test_fence_accept();
       "fence_rsp_ready":                         test_fence_rsp_ready();
       "fence_rsp_held":                          test_fence_rsp_held();
+      "fence_young_rsp":                         test_fence_young_rsp();
+      "fence_tag_reuse":                         test_fence_tag_reuse();
+      "reset_ack":                               test_reset_ack();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});
     endcase
