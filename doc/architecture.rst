@@ -564,6 +564,19 @@ side run ahead of the window instead of growing it.
   response-queue entry passes the wait on to the response register, where
   the wait ends when the core takes the response, so the ack never comes
   ahead of a retirement response that the core is still owed.
+- A named instruction that is held nowhere has already retired. Every
+  retirement response still owed then belongs to a younger instruction, so
+  the fence waits for none of them, and the core can hold those responses
+  back until the ack. A younger trap or interrupt is the exception, because
+  no ack is given during a trap sequence. The fence still waits for every
+  slot and every queued memory id, because older instructions may still be
+  running.
+- The core can give a tag again once its holder has retired, while that
+  holder still runs in its slot or waits in the dispatch queue. The
+  dispatch of the new holder marks every earlier holder of the tag, by slot
+  and by queued memory id, and a marked slot is never taken for the named
+  instruction. The fence keeps the tag of each memory id for this, and a
+  memory id passes its mark to its slot when it enters the window.
 
 Multiply and divide
 -------------------

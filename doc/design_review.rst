@@ -12,7 +12,9 @@ review of the stop of queued accesses at a translation miss and of read
 errors taken in the dispatch queue. Rows SR1 and SR2 come from the review of
 traps taken in the slot from the queued status, of the fence on an
 instruction still in the issue queue and of strided load write-back at
-several elements a cycle. Tests that do not run yet are listed in
+several elements a cycle. Rows SR3 to SR6 come from the review of the fence
+change that waits for a named instruction accepted with the request and for
+owed retirement responses. Tests that do not run yet are listed in
 ``known_issues.rst``.
 
 .. list-table::
@@ -438,3 +440,54 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - commit unit test ``fence_accept`` and the checker assertion
        ``a_fence_named_retired``; top-level fences raised in the accept
        cycle of their named store on PV-A and PV-E
+   * - SR3
+     - A vmul.vv with tag 0 responds and keeps running in its slot, and the
+       core gives tag 0 to a vsetvli issued after a slow vadd.vv. A fence
+       naming tag 0 once the vsetvli has retired finds the multiply's slot,
+       waits only for slots no younger than it and is acknowledged while the
+       vadd.vv still runs. With a vadd.vv as the new holder in a lower slot
+       than the multiply, the search keeps the higher slot and misses the new
+       holder itself.
+     - medium
+     - The dispatch of an instruction marks every earlier holder of its tag,
+       by slot in the window and by memory id in the dispatch queue, and the
+       id passes its mark to its slot when it enters. A marked slot is never
+       taken for the named instruction, so at most one slot matches. The mark
+       is set at dispatch, not at acceptance, because until dispatch the new
+       holder is found in the issue queue, which wins.
+     - commit unit test ``fence_tag_reuse`` (vsetvli, lower slot, multiply
+       still in the dispatch queue) and the checker assertion
+       ``a_slot_tag_unique``
+   * - SR4
+     - A fence naming an instruction that has retired and left its slot
+       waits for every retirement response still owed, all of them younger,
+       in the response register and in the response queue. A core that holds
+       younger responses back until the ack deadlocks.
+     - medium
+     - With the tag found nowhere, the fence waits for no response-queue
+       entry, and in the response register only for the named tag. Slots and
+       queued ids are still all waited for. Waiting on the response register
+       alone was not enough, because a second younger response sits in the
+       queue behind the held one. A younger trap or interrupt still holds the
+       ack until its response is taken, which the interface now states.
+     - commit unit test ``fence_young_rsp`` (one and two younger responses
+       held, named instruction gone or still in its slot)
+   * - SR5
+     - The checker assertion ``a_fence_named_retired`` follows the named tag
+       through the issue queue and the response queue only, so an ack while
+       the named response waits in the response register is not reported.
+     - low
+     - The assertion follows the response register too, until the response
+       is transferred.
+     - ``fence_rsp_held`` with the response-register wait taken out of the
+       ack, which the assertion now reports
+   * - SR6
+     - ``fence_ack_o`` and ``rsp_valid_o`` are decoded from registers with a
+       synchronous reset, so they stay high in the first cycle of a reset
+       raised while a fence is ready or a response is offered. The interface
+       requires every ack and valid to be low while ``rst_i`` is high.
+     - low
+     - Both outputs are gated with ``rst_i``. The checker asserts the rule
+       with no disable.
+     - commit unit test ``reset_ack`` and the checker assertion
+       ``a_reset_quiet``
