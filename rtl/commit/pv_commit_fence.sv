@@ -62,7 +62,7 @@ module pv_commit_fence
   // once the writes have drained. Read data of squashed loads is not waited
   // for, and completed loads have all their data.
   logic                           armed;
-  logic                           fresh;  // second cycle of the request
+  logic                           fresh;  // second cycle of a tagged request
   logic [   SLOTS-1:0]            slot_wait;
   logic [RQ_DEPTH-1:0]            rq_wait;
   logic                           rsp_wait;  // waited retirement response in the response register
@@ -263,9 +263,10 @@ module pv_commit_fence
   assign rsp_snap = armed ? rsp_wait || (late_find && rsp_older) : rsp_older;
   assign rsp_next = (rsp_snap && !(rsp_valid_i && rsp_ready_i)) || (rq_pop_i && rq_snap[rq_head_i]);
 
-  // No ack in the second cycle, whose search may still add waits. This also
-  // keeps fence_tag_i off the path to fence_ack_o. The registers clear only
-  // at the first edge of a reset, so the ack is gated with the reset itself.
+  // No ack in the second cycle of a tagged fence, whose search may still add
+  // waits. This also keeps fence_tag_i off the path to fence_ack_o. The
+  // registers clear only at the first edge of a reset, so the ack is gated
+  // with the reset itself.
   logic ready_to_ack;
 
   assign ready_to_ack = armed && !fresh && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
@@ -284,7 +285,7 @@ module pv_commit_fence
     end else if (!armed) begin
       if (fence_req_i) begin
         armed <= 1'b1;
-        fresh <= 1'b1;
+        fresh <= fence_has_tag_i;
         slot_wait <= (slot_older & ~slot_settled_i) | ((|(enter_mid & mid_snap)) ? enter_slot : '0);
         rq_wait <= rq_snap | disp_rq;
         rsp_wait <= rsp_next;
