@@ -1486,9 +1486,9 @@ address again (-539 ps, 31 endpoints). The AXI read valid input reaches the
 load buffer's read pointer (-219 ps) and the load write-back queue (-82 ps,
 900 endpoints), and the queued memory id the oldest uncommitted slot (-161
 ps). The fence tag input reached the fence ack through the fence's issue
-queue search (192 ps over the port-to-port budget). The fence now searches
-with a registered copy of the tag after the first cycle of its request, so
-the tag input ends at registers.
+queue search (192 ps over the port-to-port budget). A tagged fence is no
+longer acknowledged in the second cycle of its request, in which it searches
+the issue queue again, so the tag input now ends at registers.
 
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
@@ -1994,7 +1994,7 @@ port        port        -152        1          ``fence_tag_i`` to ``fence_ack_o`
 u_lsu       u_lsu       -142        9          read-group queue ``rd_ptr`` to its count
 ==========  ==========  ==========  =========  ================================================
 
-The fence path has since been cut by the fence's registered tag.
+The fence path now ends at registers, as in PV-A.
 
 Clock
 -----

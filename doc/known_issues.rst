@@ -1010,8 +1010,9 @@ Weaknesses
        unit's queued-access end. The load-store unit's read-group queue
        pointer reaches its count 142 ps late (9 endpoints). The fence tag
        input reached the fence ack output 152 ps over the port-to-port
-       budget, a path that the fence's registered tag has since removed
-       (timed only with ``make synth-unit`` of ``pv_commit_fence``). The run
+       budget. A tagged fence is no longer acknowledged in the second cycle
+       of its request, so that path now ends at registers (timed only with
+       ``make synth-unit`` of ``pv_commit_fence``). The run
        on commit d229673 missed by 547 ps, worst the commit unit's
        response-queue head through the commit scan and address generation
        into the load-store unit's index-stage address register. The first run, on commit

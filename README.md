@@ -242,9 +242,11 @@ endpoints). The AXI read valid input reaches the load buffer's read pointer
 219 ps late and the load write-back queue 82 ps late (900 endpoints), and
 the queued memory id reaches the oldest uncommitted slot 161 ps late. The
 fence tag input reached the fence ack output through the fence's issue
-queue search, 192 ps over the port-to-port budget. The fence now acts on a
-registered copy of the tag after the first cycle of the request, and the
-fence and read-error changes since that run have not had a full synthesis.
+queue search, 192 ps over the port-to-port budget. A tagged fence is no
+longer acknowledged in the second cycle of its request, in which it
+searches the issue queue again, so the tag input now ends at registers
+(`make synth-unit UNIT=pv_commit_fence`). The fence and read-error changes
+since that run have not had a full synthesis.
 
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
