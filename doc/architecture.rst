@@ -558,7 +558,9 @@ side run ahead of the window instead of growing it.
 - The issue queue also shows an instruction one cycle after it is accepted,
   so the fence searches it again in the second cycle of the request. A named
   instruction found only then is counted in the same way, and everything
-  dispatched by then joins the waits.
+  dispatched by then joins the waits. A tagged fence is therefore not
+  acknowledged before the third cycle of its request, and an untagged one
+  not before the second.
 - A fenced instruction stays in the fence waits until its retirement
   response has been transferred, not only until it commits. Its
   response-queue entry passes the wait on to the response register, where
