@@ -389,9 +389,13 @@ kept. The squash leaves out its slot and its memory id, and the slot commits
 with the trap response and counts as answered, so it leaves the window at
 completion without a second response. Until then it keeps its pending-write
 and pending-read bits, so later instructions see its elements below vstart.
-Its read beats and writes below the cut go on. The requests behind a fault
-are dropped by the issue stage as before, and those behind a read error are
-read and dropped by load write-back. A store in this state has had
+Its read beats and writes below the cut go on. The issue stage drops the
+requests behind a fault as before, and it drops those behind a read error
+from the cycle in which the queued status holds the error, several
+cycles before the trap response. Address generation ends the access there
+too, so no translation or read of the load is asked for in the trap
+handler's context. Beats of reads already sent past the error are dropped by
+load write-back. A store in this state has had
 its elements below the cut released by its translation progress, and the
 committed mask releases the rest of its bursts, whose strobes the packer
 clears past the cut.
@@ -420,16 +424,15 @@ dispatch queue behind a window of committed instructions:
   load is trimmed there instead, once its end token has left the issue
   stage, unless the element is element 0 (segment 0). The load does not
   wait for its later beats, which load write-back drops once the load holds
-  its slot, and that also returns their buffer space. Requests that address
-  generation still issues for the load after the trap are read and dropped
-  in the same way.
+  its slot, and that also returns their buffer space. Requests behind the
+  error are dropped by the issue stage, as behind a fault.
 - A segment store cut inside a segment keeps the burst of its cut field. The
   packer clears the strobes of the faulting field and of every later one,
   and the committed mask releases the burst once the store holds its slot.
 
 Nothing needs to be cut at the trap point, because the issue stage drops
-every request of an instruction behind its first fault or stop, up to the
-end token. The requests that reached memory, the store address entries and
+every request of an instruction behind its first fault, stop or read error,
+up to the end token. The requests that reached memory, the store address entries and
 the buffer reservation therefore all belong to elements below the cut, apart
 from the first half of a cut element that straddles a page, whose strobes
 the store packer clears. A store trimmed in the queue keeps its store address

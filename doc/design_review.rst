@@ -9,7 +9,7 @@ second reading of the plan, and row 20 from a measurement on the integrated
 design. Rows RA1 to RA3 come from the review of the fix for row 20, and rows
 CQ1 to CQ5 from the review of the fix for RA2, and rows QS1 to QS6 from the
 review of the stop of queued accesses at a translation miss and of read
-errors taken in the dispatch queue. Rows SR1 and SR2 come from the review of
+errors taken in the dispatch queue. Rows SR1 to SR3 come from the review of
 traps taken in the slot from the queued status, of the fence on an
 instruction still in the issue queue and of strided load write-back at
 several elements a cycle. Tests that do not run yet are listed in
@@ -391,9 +391,8 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        cycles after the failing beat.
      - medium
      - A queued load traps as soon as its read error is known with its
-       element, without waiting for its end token. Requests that it still
-       issues are read and dropped by load write-back once it holds its
-       slot.
+       element, without waiting for its end token. The issue stage drops
+       the requests behind the error, as behind a fault.
      - top-level ``cq_read_error_slow_page``
    * - QS5
      - A segment load stopped in the queue meets a read error in a beat past
@@ -436,3 +435,19 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        before the cycle in which the fence rises. No assertion checks the
        rule.
      - none, listed in the known issues
+   * - SR3
+     - A vle8.v at LMUL 8 across a page, with slow MMU answers, is the
+       oldest uncommitted instruction in its slot and meets SLVERR on its
+       first beat. It traps from the queued status about 9 cycles later and
+       keeps its slot, but it goes on asking for translations and reads of
+       elements 1 to 511 in the trap handler's context, and its slot
+       release and end event wait for them. A good answer for a page that
+       the program has unmapped is then cached, and a later load of that
+       page retires without its page fault.
+     - medium
+     - Address generation and the issue stage end the access at a read
+       error as at a fault, from the cycle in which the queued status holds
+       the error. Requests that the micro-TLB has already taken are listed
+       in the known issues.
+     - memory path test ``read_error_drop``; top-level
+       ``memsegmentcorner`` seed 3 in ``make test-top-mem_segment``

@@ -581,6 +581,16 @@ Weaknesses
        the skid entry. The TCM unit testbench (``make test-tcm``) drives that
        case directly and checks the element of every read-error report.
      - Top-level tests of read errors behind a held check stage.
+   * - A load that meets a read error, or one that is squashed, sends no
+       translation request after the error or the squash, but up to two of
+       its requests that the micro-TLB has already taken can still go to the
+       MMU while four MMU requests are outstanding, and so after the trap
+       response. The host MMU then answers them in the trap handler's
+       context, and a good answer is cached. The micro-TLB does not know the
+       memory id of a request, so it cannot drop them. ``read_error_drop``
+       in ``make test-lsu`` checks only the requests that leave the
+       load-store unit.
+     - Reasoning and a count of MMU requests in the memory path testbench.
    * - A trap response that owes an end event waits while the end-event
        queue (four marks) is full, and only late slot releases free it
        (review row SR1). No program reaches four open marks, because the

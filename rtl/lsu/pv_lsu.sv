@@ -169,6 +169,7 @@ module pv_lsu
   logic [MIDS-1:0] ld_stop_floor;  // a stop may cut into what it issued
   logic [MIDS-1:0][3:0] ld_fields;
   logic cut_valid;  // end record of a fault or stop
+  logic [MIDS-1:0] rd_err_held;  // first read error known
   lsu_desc_t cut_desc;
   lsu_desc_t status_desc;
 
@@ -276,6 +277,7 @@ module pv_lsu
       .ix_pop_o         (ix_pop),
       .fault_valid_i    (fault_valid),
       .fault_mid_i      (fault_mid),
+      .rd_err_i         (rd_err_held),
       .xl_req_valid_o   (xl.req_valid),
       .xl_req_ready_i   (xl.req_ready),
       .xl_req_vaddr_o   (xl.req_vaddr),
@@ -414,6 +416,7 @@ module pv_lsu
       .xl_rsp_fault_i (xl.rsp_fault),
       .fault_valid_o  (fault_valid),
       .fault_mid_o    (fault_mid),
+      .rd_err_i       (rd_err_held),
       .cut_valid_o    (cut_valid),
       .cut_desc_o     (cut_desc),
       .rd_valid_o     (mem.rd_valid),
@@ -487,6 +490,7 @@ module pv_lsu
       .q_tval_o       (mctl.q_tval),
       .q_vstart_o     (mctl.q_vstart),
       .q_err_o        (mctl.q_err),
+      .rd_err_o       (rd_err_held),
       .stop_floor_o   (ld_stop_floor),
       .fields_o       (ld_fields)
   );

@@ -40,6 +40,7 @@ module pv_lsu_agen
     // FIRST FAULT
     input logic             fault_valid_i,
     input logic [MID_W-1:0] fault_mid_i,
+    input logic [ MIDS-1:0] rd_err_i,       // first read error known
 
     // TRANSLATION REQUESTS
     output logic                   xl_req_valid_o,
@@ -196,6 +197,7 @@ module pv_lsu_agen
   logic go_end_stopped;
   logic go_end_poison;
   logic ag_abort;
+  logic err_abort;  // a read error ends the access
 
   // Mask poison record
   logic mp_valid;
@@ -253,7 +255,9 @@ module pv_lsu_agen
 
   assign stop_hit = stop_valid_i && stop_mid_i == cur_mid;
   assign cur_kill = squash_mask_i[cur_mid] && ag_state != AG_IDLE;
-  assign ag_abort = fault_valid_i && fault_mid_i == cur_mid && (ag_state == AG_MASK || ag_state == AG_GEN);
+  assign err_abort = rd_err_i[cur_mid] && (ag_state == AG_MASK || ag_state == AG_GEN);
+  assign ag_abort = (fault_valid_i && fault_mid_i == cur_mid &&
+      (ag_state == AG_MASK || ag_state == AG_GEN)) || err_abort;
 
   // A stride below the element size in magnitude (zero included) makes
   // elements share bytes. Such a store keeps one request per element, because
@@ -329,6 +333,9 @@ module pv_lsu_agen
       end_limit   <= go_end_limit;
       end_stopped <= go_end_stopped;
       end_poison  <= go_end_poison;
+    end else if (err_abort) begin
+      // Load write-back clips the access at its read error
+      end_limit <= cur_evl;
     end
   end
 

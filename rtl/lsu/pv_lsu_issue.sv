@@ -31,6 +31,7 @@ module pv_lsu_issue
     // FIRST FAULT
     output logic             fault_valid_o,
     output logic [MID_W-1:0] fault_mid_o,
+    input  logic [ MIDS-1:0] rd_err_i,       // first read error known
 
     // END RECORD AHEAD OF THE END TOKEN
     output logic      cut_valid_o,
@@ -82,6 +83,7 @@ module pv_lsu_issue
   logic s3_faults;
   logic s3_stops;
   logic s3_stop_q;  // taken from the queue after the stop
+  logic s3_err_q;  // taken from the queue after a read error
   logic tq_whole;  // starts on an element boundary
   logic tq_cut;  // a stop may end the access at the queue head
   logic [ELEM_W-1:0] tq_floor;
@@ -124,7 +126,7 @@ module pv_lsu_issue
   assign tq_pop_o = tq_valid_i && (tq_dead_i ? (tq_head_i.is_end || xl_rsp_valid_i) : s3_load);
 
   assign s3_dead = squash_mask_i[s3_desc.mid];
-  assign s3_dropped = drop_valid && drop_mid == s3_desc.mid && !s3_desc.is_end;
+  assign s3_dropped = (s3_err_q || (drop_valid && drop_mid == s3_desc.mid)) && !s3_desc.is_end;
   assign s3_faults = !s3_desc.is_end && s3_fault != MMU_OK;
   // A request whose translation comes back while the interrupt stop is asked
   // is not sent, so the stop does not wait for the requests queued behind a
@@ -145,6 +147,18 @@ module pv_lsu_issue
       s3_stop_q <= 1'b0;
     end else if (s3_load) begin
       s3_stop_q <= tq_cut;
+    end
+  end
+
+  // A read error ends the access like a fault, so the requests that enter
+  // behind it are dropped. Commit sends the trap some cycles later, and a
+  // translation asked for after that would be answered in the trap
+  // handler's context.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s3_err_q <= 1'b0;
+    end else if (s3_load) begin
+      s3_err_q <= rd_err_i[tq_head_i.mid];
     end
   end
 

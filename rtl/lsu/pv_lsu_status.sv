@@ -50,6 +50,7 @@ module pv_lsu_status
     output logic [ VA_W-1:0] q_tval_o,
     output logic [ VL_W-1:0] q_vstart_o,
     output logic             q_err_o,
+    output logic [ MIDS-1:0] rd_err_o,     // first read error held
 
     // STOP CUT
     output logic [MIDS-1:0]      stop_floor_o,  // a stop may cut into what it issued
@@ -275,6 +276,7 @@ module pv_lsu_status
   // A read error comes before any fault or stop that the end token carries,
   // because no read is sent past those.
   assign q_err_o = err_valid[q_mid_i];
+  assign rd_err_o = err_valid;
 
   // A fault-only-first load trims vl at a fault past its first element or
   // segment, unless the fault is poison.

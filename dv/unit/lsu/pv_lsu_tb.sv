@@ -1423,6 +1423,28 @@ module pv_lsu_tb;
     end
   end
 
+  // Requests of a load sent after its first read error is known. Commit
+  // sends the trap a few cycles later, and a translation asked for after
+  // that would be answered in the trap handler's context. The one read
+  // request that the issue stage already holds may still go.
+  int err_cycle = -1;
+  int err_mid = -1;
+  int late_xl = 0;
+  int late_rd = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (mctl.rd_err_valid && err_cycle < 0) begin
+        err_cycle = int'(cycle);
+        err_mid   = int'(mctl.rd_err_mid);
+      end
+      if (err_cycle >= 0 && int'(cycle) > err_cycle) begin
+        if (xl.req_valid && xl.req_ready && int'(xl.req_slot) == err_mid % SLOTS) late_xl++;
+        if (mem.rd_valid && mem.rd_ready && int'(mem.rd_mid) == err_mid) late_rd++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (trace && !rst) begin
       if (xl.req_valid && xl.req_ready)
@@ -2091,6 +2113,57 @@ module pv_lsu_tb;
         checks++;
         if (status_err_ids.size() != 16)
           fail($sformatf("%0d loads with a read error checked in the queued status, expected 16",
+                         status_err_ids.size()));
+      end
+
+      // Read errors of strided loads with negative, zero and small strides,
+      // and of an element that straddles a page with the error in its second half
+      "read_error_strides": begin
+        longint pa;
+        setup_region(16);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 3, 0, 1, 8, BASE + 13 * 4096 + 2000, -40, 20, 0), 7);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 1, 12, BASE + 14 * 4096 + 8, 0, 16, 0), 0);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 1, 16, BASE + 13 * 4096 + 3000, -4, 24, 0), 9);
+        add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 0, 20, BASE + 12 * 4096 + 3000, -4, 24, 0), 9);
+        void'(ref_xlate(BASE + 15 * 4096, 0, pa));
+        rd_err_beat[pa] = 1;
+        add(mk(0, MOP_STRIDE, LUMOP_UNIT, 3, 0, 1, 24, BASE + 15 * 4096 - 4 - 3 * 72, 72, 8, 0));
+        run_until_idle(80000);
+        checks++;
+        if (status_err_ids.size() != 5)
+          fail($sformatf("%0d loads with a read error checked in the queued status, expected 5",
+                         status_err_ids.size()));
+      end
+
+      // A load with a read error on an early beat sends no further
+      // translation or read request once the error is known
+      "read_error_drop": begin
+        reissue = 0;
+        setup_region(16);
+        mmu_lat_max = 60;
+        for (int i = 0; i < 2; i++) begin
+          err_cycle = -1;
+          late_xl   = 0;
+          late_rd   = 0;
+          if (i == 0) begin
+            add_read_error(mk(0, MOP_UNIT, LUMOP_UNIT, 0, 0, 1, 8, BASE + 4096 - 128, 0, 512, 0), 0);
+          end else begin
+            add_read_error(mk(0, MOP_STRIDE, LUMOP_UNIT, 2, 0, 1, 16, BASE + 2 * 4096 + 8, 4100, 12,
+                              0), 1);
+          end
+          run_until_idle(40000);
+          checks++;
+          if (err_cycle < 0 || late_xl != 0 || late_rd > 1)
+            fail($sformatf(
+                 "load %0d: after the read error %0d translation and %0d read requests were sent",
+                 i,
+                 late_xl,
+                 late_rd
+                 ));
+        end
+        checks++;
+        if (status_err_ids.size() != 2)
+          fail($sformatf("%0d loads with a read error checked in the queued status, expected 2",
                          status_err_ids.size()));
       end
 

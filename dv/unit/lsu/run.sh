@@ -44,7 +44,7 @@ SRC=(
   --top-module pv_lsu_tb -Mdir "$OBJ" -o pv_lsu_tb "${SRC[@]#"$ROOT"/}") > "$BUILD/lsu_build.log" 2>&1 \
   || { tail -30 "$BUILD/lsu_build.log"; echo "FAIL build"; exit 1; }
 
-TESTS=${TESTS:-"stride_store_128 fault_elem64 slot_reuse free_at_w load_after_store strides overlap_store straddle shootdown bus_errors read_error_forms stops reset_mid big_page mask_poison mask_poison_load masked_burst stream stream_st fof seg_nf seg_fault_field3 seg_restart seg_fof seg_random:1 seg_random:2 seg_random:3 fof_random:1 fof_random:2 fof_random:3 random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 indexed:1 indexed:2 indexed_repeat index_poison indexed_random:1 indexed_random:2 indexed_random:3 idxseg:1 idxseg:2 idxseg_fault_field2 idxseg_irq idxseg_rate idxseg_poison_index idxseg_random:1 idxseg_random:2 idxseg_random:3"}
+TESTS=${TESTS:-"stride_store_128 fault_elem64 slot_reuse free_at_w load_after_store strides overlap_store straddle shootdown bus_errors read_error_forms read_error_strides read_error_drop stops reset_mid big_page mask_poison mask_poison_load masked_burst stream stream_st fof seg_nf seg_fault_field3 seg_restart seg_fof seg_random:1 seg_random:2 seg_random:3 fof_random:1 fof_random:2 fof_random:3 random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 indexed:1 indexed:2 indexed_repeat index_poison indexed_random:1 indexed_random:2 indexed_random:3 idxseg:1 idxseg:2 idxseg_fault_field2 idxseg_irq idxseg_rate idxseg_poison_index idxseg_random:1 idxseg_random:2 idxseg_random:3"}
 fails=0
 for t in $TESTS; do
   name=${t%%:*}
