@@ -322,19 +322,23 @@ module pv_lsu_issue
   // The element holding the first active body byte of each beat is the one
   // that a read error in that beat traps or trims at. Every beat of a masked
   // burst holds an active byte. A request of single elements has one beat,
-  // and its address is that of its first element.
-  always_comb begin
-    for (int b = 0; b < AXI_MAX_BEATS; b++) begin
-      logic [BEAT_W-1:0] first;
-      logic [  RO_W-1:0] ro;
-      first = (b == 0) ? s3_desc.bo_first : '0;
-      if (s3_desc.masked) begin
-        for (int j = MEM_DB - 1; j >= 0; j--) begin
-          if (s3_desc.act[b*MEM_DB+j]) first = BEAT_W'(j);
+  // and its address is that of its first element. The elements are worked
+  // out as the request enters this stage, so the memory side takes them
+  // from flops.
+  always_ff @(posedge clk_i) begin
+    if (s3_load) begin
+      for (int b = 0; b < AXI_MAX_BEATS; b++) begin
+        logic [BEAT_W-1:0] first;
+        logic [  RO_W-1:0] ro;
+        first = (b == 0) ? tq_head_i.bo_first : '0;
+        if (tq_head_i.masked) begin
+          for (int j = MEM_DB - 1; j >= 0; j--) begin
+            if (tq_head_i.act[b*MEM_DB+j]) first = BEAT_W'(j);
+          end
         end
+        ro = tq_head_i.ro_lo - RO_W'(tq_head_i.bo_first) + RO_W'(b * MEM_DB) + RO_W'(first);
+        rd_elem_o[b] <= ELEM_W'(ro >> tq_head_i.eew);
       end
-      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB) + RO_W'(first);
-      rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
     end
   end
 
