@@ -48,12 +48,14 @@ module pv_tcm
     return addr_a[PA_W-1:PAGE_OFS_W] == addr_b[PA_W-1:PAGE_OFS_W] && lo_a < hi_b && lo_b < hi_a;
   endfunction
 
+  // The range checks fault every request with an address bit set above the
+  // TCM port, so an element address is kept in the port's width.
   typedef struct packed {
     logic               write;
     logic               last;     // last beat of its burst
     logic [MID_W-1:0]   mid;      // reads
     logic [ELEM_W-1:0]  elem;     // reads, element that an error names
-    logic [VA_W-1:0]    elem_va;  // reads of single elements, its address
+    logic [TCM_AW-1:0]  elem_va;  // reads of single elements, its address
     logic [BURST_W-1:0] burst;    // writes
   } pend_t;
 
@@ -66,7 +68,7 @@ module pv_tcm
   logic  [         2:0]             rp_beats;
   logic  [   MID_W-1:0]             rp_mid;
   logic  [    RE_W-1:0]             rp_elem;
-  logic  [    VA_W-1:0]             rp_elem_va;
+  logic  [  TCM_AW-1:0]             rp_elem_va;
   logic                             rp_dead;
   logic  [  BURSTS-1:0]             rp_wait;  // older overlapping store bursts still to finish
   logic  [   BURST_W:0]             rp_older;
@@ -77,7 +79,7 @@ module pv_tcm
   logic  [         2:0]             rs_beats;
   logic  [   MID_W-1:0]             rs_mid;
   logic  [    RE_W-1:0]             rs_elem;
-  logic  [    VA_W-1:0]             rs_elem_va;
+  logic  [  TCM_AW-1:0]             rs_elem_va;
   logic                             rs_dead;
   logic  [  BURSTS-1:0]             rs_wait;
   logic  [   BURST_W:0]             rs_older;
@@ -91,7 +93,7 @@ module pv_tcm
   logic  [         2:0]             rq_left;  // beats still to send
   logic  [   MID_W-1:0]             rq_mid;
   logic  [    RE_W-1:0]             rq_elem;  // from the beat to send
-  logic  [    VA_W-1:0]             rq_elem_va;
+  logic  [  TCM_AW-1:0]             rq_elem_va;
   logic                             rq_dead;  // squashed while its beats are sent
   logic  [   BURST_W:0]             rq_older;
   logic                             rq_send;
@@ -261,7 +263,7 @@ module pv_tcm
       rp_beats <= mem.rd_beats;
       rp_mid <= mem.rd_mid;
       rp_elem <= mem.rd_elem;
-      rp_elem_va <= mem.rd_elem_va;
+      rp_elem_va <= mem.rd_elem_va[TCM_AW-1:0];
       rp_dead <= mid_dead[mem.rd_mid];
       rp_older <= rd_older;
     end else if (rp_move) begin
@@ -284,7 +286,7 @@ module pv_tcm
       rs_beats <= mem.rd_beats;
       rs_mid <= mem.rd_mid;
       rs_elem <= mem.rd_elem;
-      rs_elem_va <= mem.rd_elem_va;
+      rs_elem_va <= mem.rd_elem_va[TCM_AW-1:0];
       rs_dead <= mid_dead[mem.rd_mid];
       rs_older <= rd_older;
     end else begin
@@ -489,7 +491,7 @@ module pv_tcm
     if (rsp_read) begin
       mctl.rd_err_mid  <= pq_head.mid;
       mctl.rd_err_elem <= pq_head.elem;
-      mctl.rd_err_va   <= pq_head.elem_va;
+      mctl.rd_err_va   <= VA_W'(pq_head.elem_va);
     end
   end
 
@@ -632,6 +634,7 @@ module pv_tcm
   assign sdrain.mem_done = (old_rd_count == '0) && (old_wr_count == '0);
 
   logic unused_bits;
-  assign unused_bits = ^{st_send_addr[PA_W-1:TCM_AW], rq_addr[PA_W-1:TCM_AW]};
+  assign unused_bits = ^{st_send_addr[PA_W-1:TCM_AW], rq_addr[PA_W-1:TCM_AW],
+                         mem.rd_elem_va[VA_W-1:TCM_AW]};
 
 endmodule

@@ -214,7 +214,7 @@ module tb_pv_tcm;
         rd_offer_addr   = MEM_BASE + 32'(8 * $urandom_range(0, read_span - rd_offer_beats));
         rd_offer_slot   = s;
         rd_offer_elem   = {$urandom, $urandom};
-        rd_offer_va     = {$urandom, $urandom};
+        rd_offer_va     = {32'h0, $urandom};  // the range checks pass nothing above 4 GiB
         rd_offer_squash = !stream && $urandom_range(0, 9) == 0;
         slots[s].kind   = SLOT_READ;
         slots[s].squash = 1'b0;
