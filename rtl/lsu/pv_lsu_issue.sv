@@ -31,6 +31,7 @@ module pv_lsu_issue
     // FIRST FAULT
     output logic             fault_valid_o,
     output logic [MID_W-1:0] fault_mid_o,
+    input  logic [ MIDS-1:0] rd_err_i,       // first read error known
 
     // END RECORD AHEAD OF THE END TOKEN
     output logic      cut_valid_o,
@@ -82,6 +83,7 @@ module pv_lsu_issue
   logic s3_faults;
   logic s3_stops;
   logic s3_stop_q;  // taken from the queue after the stop
+  logic s3_err_q;  // taken from the queue after a read error
   logic tq_whole;  // starts on an element boundary
   logic tq_cut;  // a stop may end the access at the queue head
   logic [ELEM_W-1:0] tq_floor;
@@ -124,7 +126,7 @@ module pv_lsu_issue
   assign tq_pop_o = tq_valid_i && (tq_dead_i ? (tq_head_i.is_end || xl_rsp_valid_i) : s3_load);
 
   assign s3_dead = squash_mask_i[s3_desc.mid];
-  assign s3_dropped = drop_valid && drop_mid == s3_desc.mid && !s3_desc.is_end;
+  assign s3_dropped = (s3_err_q || (drop_valid && drop_mid == s3_desc.mid)) && !s3_desc.is_end;
   assign s3_faults = !s3_desc.is_end && s3_fault != MMU_OK;
   // A request whose translation comes back while the interrupt stop is asked
   // is not sent, so the stop does not wait for the requests queued behind a
@@ -145,6 +147,18 @@ module pv_lsu_issue
       s3_stop_q <= 1'b0;
     end else if (s3_load) begin
       s3_stop_q <= tq_cut;
+    end
+  end
+
+  // A read error ends the access like a fault, so the requests that enter
+  // behind it are dropped. Commit sends the trap some cycles later, and a
+  // translation asked for after that would be answered in the trap
+  // handler's context.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s3_err_q <= 1'b0;
+    end else if (s3_load) begin
+      s3_err_q <= rd_err_i[tq_head_i.mid];
     end
   end
 
@@ -308,19 +322,23 @@ module pv_lsu_issue
   // The element holding the first active body byte of each beat is the one
   // that a read error in that beat traps or trims at. Every beat of a masked
   // burst holds an active byte. A request of single elements has one beat,
-  // and its address is that of its first element.
-  always_comb begin
-    for (int b = 0; b < AXI_MAX_BEATS; b++) begin
-      logic [BEAT_W-1:0] first;
-      logic [  RO_W-1:0] ro;
-      first = (b == 0) ? s3_desc.bo_first : '0;
-      if (s3_desc.masked) begin
-        for (int j = MEM_DB - 1; j >= 0; j--) begin
-          if (s3_desc.act[b*MEM_DB+j]) first = BEAT_W'(j);
+  // and its address is that of its first element. The elements are worked
+  // out as the request enters this stage, so the memory side takes them
+  // from flops.
+  always_ff @(posedge clk_i) begin
+    if (s3_load) begin
+      for (int b = 0; b < AXI_MAX_BEATS; b++) begin
+        logic [BEAT_W-1:0] first;
+        logic [  RO_W-1:0] ro;
+        first = (b == 0) ? tq_head_i.bo_first : '0;
+        if (tq_head_i.masked) begin
+          for (int j = MEM_DB - 1; j >= 0; j--) begin
+            if (tq_head_i.act[b*MEM_DB+j]) first = BEAT_W'(j);
+          end
         end
+        ro = tq_head_i.ro_lo - RO_W'(tq_head_i.bo_first) + RO_W'(b * MEM_DB) + RO_W'(first);
+        rd_elem_o[b] <= ELEM_W'(ro >> tq_head_i.eew);
       end
-      ro = s3_desc.ro_lo - RO_W'(s3_desc.bo_first) + RO_W'(b * MEM_DB) + RO_W'(first);
-      rd_elem_o[b] = ELEM_W'(ro >> s3_desc.eew);
     end
   end
 
