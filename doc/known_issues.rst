@@ -587,7 +587,11 @@ Weaknesses
      - Design review of traps taken in the slot.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
-       (review row QS5), nor several ties that a verifier needs: a stop and
+       (review row QS5). Strided segment loads now also take read errors
+       in the queue, so a vlsseg3 stopped at segment S that meets an error
+       on field 1 of S traps with vstart S and leaves field 0 of S
+       unwritten, which is none of the outcomes that row lists. Nor does it
+       decide several ties that a verifier needs: a stop and
        a translation fault found on the same request in one cycle, a store
        or segment load cut in the cycle it takes its slot, and whether W
        beats or TCM writes with every strobe low are sent. No directed test
