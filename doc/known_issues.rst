@@ -590,7 +590,8 @@ Weaknesses
        (review row QS5). Strided segment loads now also take read errors
        in the queue, so a vlsseg3 stopped at segment S that meets an error
        on field 1 of S traps with vstart S and leaves field 0 of S
-       unwritten, which is none of the outcomes that row lists. Nor does it
+       unwritten, which is none of the outcomes that row lists (found by
+       reading the RTL, not run). Nor does it
        decide several ties that a verifier needs: a stop and
        a translation fault found on the same request in one cycle, a store
        or segment load cut in the cycle it takes its slot, and whether W
