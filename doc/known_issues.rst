@@ -585,6 +585,25 @@ Weaknesses
        the hold that is now limited to the offered response is untested at
        the full queue.
      - Design review of traps taken in the slot.
+   * - Outside the commit unit, some valid and ack outputs are decoded
+       from registers with a synchronous reset, so they can stay high in the
+       first cycle of a reset raised while they are asserted:
+       ``m_axi_arvalid_o``, ``m_axi_awvalid_o`` and ``m_axi_wvalid_o`` of
+       ``pv_axi``, and ``mmu_req_valid_o`` and ``sfence_ack_o`` of
+       ``pv_xlate``. The interface requires them low while ``rst_i`` is
+       high. Only ``fence_ack_o`` and ``rsp_valid_o`` are gated and asserted
+       (``a_reset_quiet``). Found by reading the RTL, not run.
+     - Review of the fence's reset behaviour.
+   * - A fence whose named instruction is accepted and killed in the first
+       cycle of the request waits for every slot and queued memory id but
+       not for older retirement responses. A core raises such a fence only
+       on a path it squashes.
+     - Review of the fence on reused tags.
+   * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
+       parameter of ``pv_vpu_e``, while the testbench, the reference model
+       and the test programs place memory at a fixed base, so the fence and
+       read-error tests run with the default window only.
+     - Fence and read-error tests.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
        (review row QS5). Strided segment loads now also take read errors
