@@ -389,13 +389,12 @@ kept. The squash leaves out its slot and its memory id, and the slot commits
 with the trap response and counts as answered, so it leaves the window at
 completion without a second response. Until then it keeps its pending-write
 and pending-read bits, so later instructions see its elements below vstart.
-Its read beats and writes below the cut go on. The issue stage drops the
-requests behind a fault as before, and it drops those behind a read error
-from the cycle in which the queued status holds the error, several
-cycles before the trap response. Address generation ends the access there
-too, so no translation or read of the load is asked for in the trap
-handler's context. Beats of reads already sent past the error are dropped by
-load write-back. A store in this state has had
+Its read beats and writes below the cut go on. Address generation and the
+issue stage end the access at a read error from the cycle in which the
+queued status holds it, several cycles before the trap response, so the
+load-store unit sends no later translation or read. Requests that the
+micro-TLB has already taken can still reach the MMU (see Known issues).
+Beats of reads already sent past the error are dropped by load write-back. A store in this state has had
 its elements below the cut released by its translation progress, and the
 committed mask releases the rest of its bursts, whose strobes the packer
 clears past the cut.
@@ -424,8 +423,7 @@ dispatch queue behind a window of committed instructions:
   load is trimmed there instead, once its end token has left the issue
   stage, unless the element is element 0 (segment 0). The load does not
   wait for its later beats, which load write-back drops once the load holds
-  its slot, and that also returns their buffer space. Requests behind the
-  error are dropped by the issue stage, as behind a fault.
+  its slot, and that also returns their buffer space.
 - A segment store cut inside a segment keeps the burst of its cut field. The
   packer clears the strobes of the faulting field and of every later one,
   and the committed mask releases the burst once the store holds its slot.
@@ -1011,7 +1009,8 @@ vl. The queue status of the load-store unit reports a translation fault past
 element 0 of a fault-only-first load as a trim (``q_trim``), which commit
 takes in the dispatch queue.
 
-A read error is found in the dispatch queue in the same way. Each read
+A read error reaches the queued status in the same way, whether the load
+waits in the dispatch queue or holds its slot. Each read
 request carries, for each of its beats, the element that a read error there
 traps or trims at, which is the first active element with a byte in that
 beat. The issue stage works it out from the request's register offset, and
@@ -1367,10 +1366,9 @@ A load that traps on a read error counts from the R beat or TCM response
 that carries the error instead, in the dispatch queue and in its slot alike.
 The memory side registers the element at +1 and the queued status holds it
 at +2, and the trap then takes the steps above. A load or store that traps
-in its slot answers from the queued status, so neither its register writes,
-which can wait for an older writer of the same registers, nor its store
-data path nor the translations of requests behind the fault delay the
-report.
+in its slot answers from the queued status. Its register writes, which can
+wait for an older writer of the same registers, its store data and the
+translations behind the fault do not delay the report.
 
 Beats come back in element order, so every earlier element is in when load
 write-back takes the failing beat. Write-back clips and queues the partial

@@ -79,12 +79,14 @@ Targets
        AXI backpressure and random translation latency. The
        fault-only-first load of ``cq_fof_queue`` that traps in the queue on
        an R-channel error at element 0 reports 9 cycles after the error beat
-       there (its other traps within 13 cycles), and on a TCM read error at element 0 9 cycles after the error
-       response in ``make test-top-e``. The unit-stride, strided, segment and
-       whole-register loads of ``cq_read_error_queued`` and
-       ``cq_read_error_forms``, which trap in the queue on a read error,
-       report 9 to 11 cycles after the error beat in ``make test-directed``
-       and 9 to 10 cycles after the TCM response in ``make test-top-e``.
+       there (its other traps within 13 cycles). On a TCM read error at
+       element 0 it reports 9 cycles after the error response in ``make
+       test-top-e``. The unit-stride, strided, segment and whole-register
+       loads of ``cq_read_error_queued`` and ``cq_read_error_forms`` trap on
+       a read error 9 to 11 cycles after the error beat in ``make
+       test-directed``, in the dispatch queue, and 9 to 10 cycles after the
+       TCM response in ``make test-top-e``, where most of them already hold
+       their slot.
    * - Interrupted response within 40 cycles of the request, with the window
        full of committed instructions that still run and an arithmetic
        instruction queued.
@@ -606,7 +608,7 @@ Weaknesses
      - Fence and read-error tests.
    * - The specification does not decide what a queued segment load that
        has been stopped does with a read error in a beat past its cut
-       (review row QS5). Strided segment loads now also take read errors
+       (review row QS5). Strided segment loads also take read errors
        in the queue, so a vlsseg3 stopped at segment S that meets an error
        on field 1 of S traps with vstart S and leaves field 0 of S
        unwritten, which is none of the outcomes that row lists (found by

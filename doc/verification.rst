@@ -202,8 +202,9 @@ commits, or the squash of its own trap or stop comes, within 8 cycles. An
 instruction can commit or trap once it has completed, once its memory work is
 done (``st_prog_done`` for a store, ``ld_done`` for a load), or at once if it
 is illegal or never waits (arithmetic, permute). The completions and these
-two reports are where memory's answers reach commit, so the bound runs from
-the last answer. The response that follows a trap can wait for older
+two reports start the bound. A load or store can also trap from the queued
+status (``q_fault``, ``q_err``) before it completes, and the bound does not
+cover those traps. The response that follows a trap can wait for older
 responses and for the undo log, and it is not part of the bound.
 
 The environment is bounded:

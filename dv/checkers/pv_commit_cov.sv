@@ -16,7 +16,7 @@ module pv_commit_cov
     input logic              undo_full,
     input logic              response_queue_full,
     input logic              fence_ack_o,
-    input logic              read_error_trap,  // a fault-only-first load in the queue
+    input logic              read_error_trap,  // a load in the queue
     input logic              read_error_trim
 );
 

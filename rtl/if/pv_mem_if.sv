@@ -17,11 +17,11 @@ interface pv_mem_if;
   logic [  PA_W-1:0] rd_addr;  // beat aligned
   logic [       2:0] rd_beats;  // 1 to AXI_MAX_BEATS
   logic [ MID_W-1:0] rd_mid;
-  // Element that a read error of each beat traps or trims at, from beat 0 in
-  // the low bits: the first active element with a byte in that beat.
+  // Element that a read error of each beat traps or trims at, beat 0 in the
+  // low bits. It is the first active element with a byte in that beat.
   // Requests of single elements (strided, indexed, masked segment) also
-  // carry the address of that element, which the queued status cannot work
-  // out for them.
+  // carry that element's address, which the queued status cannot work out
+  // for them.
   logic [ RDE_W-1:0] rd_elem;
   logic [  VA_W-1:0] rd_elem_va;
 

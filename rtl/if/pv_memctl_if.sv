@@ -23,11 +23,11 @@ interface pv_memctl_if;
 
   // QUEUED ACCESS (memory path, for q_mid from commit)
   // The load's or store's requests have all been issued (q_end), either in
-  // full (q_clean), up to a fault at q_vstart that the dispatch queue may
-  // report (q_fault), or up to a fault that trims the vl of a fault-only-first
-  // load to q_vstart (q_trim). q_started is set once the address pipeline has
-  // taken the access. rd_open and rd_fail are per memory id: a read burst still
-  // awaits its last beat, and a read beat has returned with an error.
+  // full (q_clean), up to a fault or first read error at q_vstart that commit
+  // takes in the queue or the slot (q_fault), or up to a fault that trims the
+  // vl of a fault-only-first load to q_vstart (q_trim). q_started is set once
+  // the address pipeline has taken the access. Per memory id, rd_open marks a
+  // read burst that awaits its last beat and rd_fail a beat with an error.
   logic [   MID_W-1:0] q_mid;
   logic                q_started;
   logic                q_end;

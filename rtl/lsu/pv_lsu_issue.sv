@@ -319,12 +319,10 @@ module pv_lsu_issue
   assign stq_push   = s3_issue && s3_leave && s3_desc.store;
 
   // ELEMENT OF EACH READ BEAT
-  // The element holding the first active body byte of each beat is the one
-  // that a read error in that beat traps or trims at. Every beat of a masked
-  // burst holds an active byte. A request of single elements has one beat,
-  // and its address is that of its first element. The elements are worked
-  // out as the request enters this stage, so the memory side takes them
-  // from flops.
+  // A read error traps or trims at the first active element with a body byte
+  // in its beat. Every beat of a masked burst holds an active byte, and a
+  // single-element request has one beat at its element's address. These are
+  // registered here so that the memory side takes them from flops.
   always_ff @(posedge clk_i) begin
     if (s3_load) begin
       for (int b = 0; b < AXI_MAX_BEATS; b++) begin

@@ -273,8 +273,8 @@ module pv_lsu_status
     end
   end
 
-  // A read error comes before any fault or stop that the end token carries,
-  // because no read is sent past those.
+  // A read error comes before any fault that the end token carries, because
+  // no read is sent past a fault. Reads already sent can lie past a stop.
   assign q_err_o = err_valid[q_mid_i];
   assign rd_err_o = err_valid;
 
