@@ -366,10 +366,10 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        status in the same way, since every read request carries the element
        that an error of each beat traps at.
      - top-level ``trap_latency_slow_page``, ``trap_latency_seg_store``,
-       ``trap_latency_seg_load``, ``cq_seg_error_waw`` and
-       ``slot_read_error_forms``; commit unit test ``slot_read_error`` and
-       load-store unit test ``read_error_forms``; the commit unit's random
-       tests count these traps
+       ``trap_latency_seg_load``, ``cq_seg_error_waw``,
+       ``slot_read_error_forms`` and ``slot_read_error_mask_e64``; commit
+       unit test ``slot_read_error`` and load-store unit test
+       ``read_error_forms``; the commit unit's random tests count these traps
    * - QS2
      - A squashed load's AXI read burst returns SLVERR after its memory id
        has been handed to a new load, which would then trap or be trimmed
