@@ -38,10 +38,10 @@ PV_PROLOGUE 0x510e527fade682d1
   vle8.v v24, (t1)
 
   # UNIT-STRIDE LOAD
-  # With the beat at DATA_BASE + 0x3040 bad, the load traps in the dispatch
-  # queue while the FP work still runs, with cause 5 at element 16. Elements
-  # 0 to 15 are written after the response. The handler skips the load, and
-  # the add behind it runs again.
+  # With the beat at DATA_BASE + 0x3040 bad, the load traps with cause 5 at
+  # element 16 while the FP work runs, on PV-A in the dispatch queue and on
+  # PV-E in its slot. Elements 0 to 15 are written after the response. The
+  # handler skips the load, and the add behind it runs again.
   MARK
   FP_WINDOW
   li a1, 32
@@ -54,7 +54,7 @@ PV_PROLOGUE 0x510e527fade682d1
   # With the beat at DATA_BASE + 0x4020 bad, the three-field load traps in
   # the queue at field 2 of segment 2 (vstart 2), with fields 0 and 1 of
   # segment 2 written. With DATA_BASE + 0x4040 bad it traps at field 1 of
-  # segment 5.
+  # segment 5, in the queue on PV-A and in its slot on PV-E.
   MARK
   FP_WINDOW
   li a1, 8
@@ -77,8 +77,8 @@ PV_PROLOGUE 0x510e527fade682d1
   AFTER_LOAD
 
   # STRIDED LOAD
-  # With the beat at DATA_BASE + 0x7040 bad, it traps at element 8. Its
-  # requests carry no element, so it takes the error only in its slot.
+  # With the beat at DATA_BASE + 0x7040 bad, it traps at element 8, in the
+  # queue on PV-A and in its slot on PV-E.
   MARK
   FP_WINDOW
   li a1, 16

@@ -16,9 +16,9 @@ PV_PROLOGUE 0x510e527fade682d1
   vfdiv.vv v0, v16, v24
   .endr
 
-  # The segment load traps in the dispatch queue on the read error. With
-  # 0x801ffff8 bad that is segment 10 on PV-E and segment 8 on PV-A, whose
-  # beat is 32 bytes wide.
+  # With 0x801ffff8 bad, the segment load traps at segment 10 on PV-E and at
+  # segment 8 on PV-A, whose beat is 32 bytes wide. It traps in the dispatch
+  # queue on PV-A and holds its slot on PV-E.
   li a1, 16
   vsetvli a2, a1, e32, m2, ta, ma
   li s1, 0x801fff80
