@@ -63,10 +63,9 @@ Targets
        reports every trap of its program, the negatively strided load that
        faults at element 5 included, within 10 cycles of the error response,
        with the harness's default TCM readiness and latency and with the
-       TCM ready every cycle at a latency of 1. The segment load of
-       ``cq_seg_error_window``, which holds its slot behind eight committed
-       LMUL 8 vfdiv.vv that write its destination, reports 10 cycles after
-       the response on both of its lines.
+       TCM ready every cycle at a latency of 1. The loads that hold their
+       slot when the error returns report within 10 cycles (README, Measured
+       results).
    * - Trap report within 40 cycles of a fault found during run-ahead, with
        the window full of committed instructions that still run.
      - Met. ``ra_window_latency`` in ``make test-directed`` reports within

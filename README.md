@@ -179,9 +179,8 @@ and is not timed.
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
 | the same with the request raised while the two LMUL 8 loads that feed the divide still wait for their data, read latency 60 | at most 40 cycles | 92 cycles, missed | `make test-directed` (ra_irq_window_latency) |
 | trap report after the faulting response, segment store or fault-only-first load faulting in the dispatch queue behind FP work, read latency 60 | at most 40 cycles | 11 to 71 cycles, missed while the loads that feed the FP work wait for their beats | `make test-directed` (cq_seg_store_page, cq_seg_store_trap, cq_seg_store_straddle, cq_fof_queue, cq_fof_queue_trim) |
-| trap report after the R beat or TCM response with the error, unit-stride, strided, segment or whole-register load in the dispatch queue behind committed FP work | at most 40 cycles | 9 to 14 cycles, PV-E 9 to 10 cycles | `make test-directed`, `make test-top-e` (cq_read_error_queued, cq_read_error_forms, cq_read_error_slow_page) |
-| PV-E trap report after the TCM response with the error, segment load that holds its slot behind eight committed LMUL 8 vfdiv.vv writing its destination | at most 40 cycles | 10 cycles | `make test-top-e` (cq_seg_error_window) |
-| trap report after the R beat or TCM response with the error, load of every form that holds its slot while an older committed LMUL 8 divide writes its destination | at most 40 cycles | 9 cycles, PV-E 9 to 10 cycles | `make test-directed`, `make test-top-e` (slot_read_error_forms, slot_read_error_mask_e64, cq_seg_error_waw) |
+| trap report after the R beat or TCM response with the error, unit-stride, strided, segment or whole-register load behind committed FP work, in the dispatch queue (on PV-E several of them in their slot) | at most 40 cycles | 9 to 14 cycles, PV-E 9 to 10 cycles | `make test-directed`, `make test-top-e` (cq_read_error_queued, cq_read_error_forms, cq_read_error_slow_page) |
+| trap report after the R beat or TCM response with the error, load of every form that holds its slot while older committed divides write its destination (one LMUL 8 divide, or on PV-E also eight LMUL 8 vfdiv.vv before a segment load) | at most 40 cycles | 9 cycles, PV-E 9 to 10 cycles | `make test-directed`, `make test-top-e` (slot_read_error_forms, slot_read_error_mask_e64, cq_seg_error_waw, cq_seg_error_window) |
 | PV-E trap report after the TCM read response that carries the error, strided load faulting at element 5 | at most 40 cycles | 10 cycles | `make test-top-e` (e_tcm_error) |
 | read channel use, integer AXPY stand-in, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_int) |
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
