@@ -564,6 +564,13 @@ side run ahead of the window instead of growing it.
   dispatched by then joins the waits. A tagged fence is therefore not
   acknowledged before the third cycle of its request, and an untagged one
   not before the second.
+- A named instruction that is accepted and killed in the first cycle of the
+  request never reaches the issue queue. The issue unit reports such a kill
+  with its tag, and the fence registers whether the tag is the named one. If
+  it is, everything held in the second cycle is older than the killed
+  instruction, so the whole issue queue, every live response-queue entry,
+  the response register, every slot and every queued memory id join the
+  waits then.
 - A fenced instruction stays in the fence waits until its retirement
   response has been transferred, not only until it commits. Its
   response-queue entry passes the wait on to the response register, where

@@ -15,7 +15,8 @@ instruction still in the issue queue and of strided load write-back at
 several elements a cycle. Rows SR3 to SR6 come from the review of the fence
 change that waits for a named instruction accepted with the request and for
 owed retirement responses, and row SR7 from the review of read errors
-taken in the slot from the queued status. Tests that do not run yet are listed in
+taken in the slot from the queued status. Row SR8 comes from the review of
+the fence on reused tags. Tests that do not run yet are listed in
 ``known_issues.rst``.
 
 .. list-table::
@@ -511,3 +512,18 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        in the known issues.
      - memory path test ``read_error_drop``; top-level
        ``memsegmentcorner`` seed 3 in ``make test-top-mem_segment``
+   * - SR8
+     - A committed vse32.v waits in the issue queue and the core holds back
+       the retirement response of an older vadd.vv. The core raises a fence
+       naming the vle32.v it issues in the same cycle, and a kill removes
+       that load as it is accepted. The fence finds the tag nowhere, takes
+       it as retired and waits neither for the store nor for the held
+       response, so the ack comes before the store is dispatched.
+     - medium
+     - The issue unit reports an instruction that is accepted and killed in
+       one cycle, with its tag. The fence registers whether that tag is the
+       named one and, if so, waits in the second cycle for the whole issue
+       queue and every owed retirement response, slot and queued id.
+     - commit unit test ``fence_kill_accept`` (the kill names the accepted
+       instruction or an older uncommitted one) and the checker assertion
+       ``a_fence_killed_older``

@@ -594,11 +594,6 @@ Weaknesses
        high. Only ``fence_ack_o`` and ``rsp_valid_o`` are gated and asserted
        (``a_reset_quiet``). Found by reading the RTL, not run.
      - Review of the fence's reset behaviour.
-   * - A fence whose named instruction is accepted and killed in the first
-       cycle of the request waits for every slot and queued memory id but
-       not for older retirement responses. A core raises such a fence only
-       on a path it squashes.
-     - Review of the fence on reused tags.
    * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
        parameter of ``pv_vpu_e``, while the testbench, the reference model
        and the test programs place memory at a fixed base, so the fence and

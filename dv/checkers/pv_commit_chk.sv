@@ -60,6 +60,8 @@ module pv_commit_chk
     input logic [          IQ_DEPTH-1:0][           TAG_W-1:0] iq_tag,
     input logic [          IQ_PTR_W-1:0]                       iq_head,
     input logic [          IQ_CNT_W-1:0]                       iq_count,
+    input logic                                                accept_killed,
+    input logic [             TAG_W-1:0]                       accept_killed_tag,
     input logic [          RQ_DEPTH-1:0]                       rq_live,
     input logic [          RQ_DEPTH-1:0][           TAG_W-1:0] rq_tag,
     input logic [          RQ_DEPTH-1:0]                       commit_now,       // by age
@@ -191,6 +193,66 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       fence_ack_o |-> !(named_owed && (!fence_open || fence_second || named_track)))
   else $error("fence ack before the retirement response of its named instruction");
+
+  // FENCE ON A NAMED INSTRUCTION KILLED AS IT IS ACCEPTED
+  // The killed instruction was the youngest held, so every instruction in the
+  // issue queue or owing a retirement response in the second cycle of the
+  // request is older. They are followed by tag until they retire or leave the
+  // issue queue without dispatch. A trap response ends every one still owed.
+  localparam int NUM_TAGS = 1 << TAG_W;
+
+  logic                killed_first;  // named instruction accepted and killed in the first cycle
+  logic                killed_track;
+  logic [NUM_TAGS-1:0] older_queued;
+  logic [NUM_TAGS-1:0] older_owed;
+  logic [NUM_TAGS-1:0] iq_present;
+  logic [NUM_TAGS-1:0] owed_now;
+  logic [NUM_TAGS-1:0] retired_now;
+  logic [NUM_TAGS-1:0] disp_bit;
+  logic [NUM_TAGS-1:0] queued_base;
+  logic [NUM_TAGS-1:0] owed_base;
+  logic                killed_check;
+
+  always_comb begin
+    iq_present = '0;
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      if (IQ_CNT_W'(IQ_PTR_W'(i) - iq_head) < iq_count) iq_present[iq_tag[i]] = 1'b1;
+    end
+    owed_now = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (rq_live[e]) owed_now[rq_tag[e]] = 1'b1;
+    end
+    if (rsp_valid_o && rsp_kind_o == RSP_RETIRE) owed_now[rsp_tag_o] = 1'b1;
+    retired_now = '0;
+    if (rsp_valid_o && rsp_ready_i && rsp_kind_o == RSP_RETIRE)
+      retired_now = (rsp_status_o == RET_DONE) ? NUM_TAGS'(1) << rsp_tag_o : '1;
+    disp_bit = disp_fire ? NUM_TAGS'(1) << disp_tag : '0;
+    queued_base = (killed_track ? older_queued : '1) & iq_present & ~retired_now;
+    owed_base = (killed_track ? older_owed : owed_now) & ~retired_now;
+    killed_check = killed_track || (fence_second && killed_first);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      killed_first <= 1'b0;
+      killed_track <= 1'b0;
+      older_queued <= '0;
+      older_owed   <= '0;
+    end else if (!fence_open) begin
+      killed_first <= fence_req_i && fence_has_tag_i && accept_killed &&
+          accept_killed_tag == fence_tag_i;
+      killed_track <= 1'b0;
+    end else begin
+      killed_track <= killed_check && !fence_ack_o;
+      older_queued <= queued_base & ~disp_bit;
+      older_owed   <= owed_base | (queued_base & disp_bit);
+    end
+  end
+
+  a_fence_killed_older :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      fence_ack_o && killed_check |-> queued_base == '0 && owed_base == '0)
+  else $error("fence on a killed named instruction acknowledged before an older one retired");
 
   // REUSED TAGS
   // The core gives a tag again only once its holder has retired, and the
@@ -637,6 +699,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .iq_tag(ictl.queue_tag),
     .iq_head(ictl.queue_head),
     .iq_count(ictl.queue_count),
+    .accept_killed(ictl.accept_killed),
+    .accept_killed_tag(ictl.accept_killed_tag),
     .rq_live(entry_live),
     .rq_tag(rq_tag)
 );

@@ -157,6 +157,8 @@ module pv_commit_fv
   assign ictl.queue_tag = '0;
   assign ictl.queue_head = '0;
   assign ictl.queue_count = '0;
+  assign ictl.accept_killed = 1'b0;
+  assign ictl.accept_killed_tag = '0;
 
   // UNDO LOG, CSR AND MEMORY STATUS
   // No register write is logged, so the undo log stays empty in this proof.

@@ -861,6 +861,8 @@ module pv_commit
       .disp_slotted_i (!disp.uop.no_slot),
       .disp_rq_index_i(rq_tail),
       .disp_mid_i     (disp.alloc_mid),
+      .killed_i       (ictl.accept_killed),
+      .killed_tag_i   (ictl.accept_killed_tag),
       .mid_queued_i   (mid_queued),
       .enter_valid_i  (enter.valid),
       .enter_mid_i    (enter.mid),

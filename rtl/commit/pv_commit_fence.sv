@@ -45,6 +45,8 @@ module pv_commit_fence
     input logic                           disp_slotted_i,
     input logic [    RQ_W-1:0]            disp_rq_index_i,
     input logic [   MID_W-1:0]            disp_mid_i,
+    input logic                           killed_i,         // accepted and killed at once
+    input logic [   TAG_W-1:0]            killed_tag_i,
 
     // DISPATCH QUEUE
     input logic [  MIDS-1:0] mid_queued_i,   // dispatched, no slot yet
@@ -151,16 +153,35 @@ module pv_commit_fence
     end
   end
 
+  // A named instruction that is accepted and killed in the first cycle never
+  // reaches the issue queue. It was the youngest instruction accepted, so in
+  // the second cycle everything held, the whole issue queue included, is
+  // older. The tag compare is registered to keep fence_tag_i off the ack path.
+  logic named_killed;
+  logic late_kill;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) named_killed <= 1'b0;
+    else named_killed <= killed_i && killed_tag_i == fence_tag_i;
+  end
+
+  assign late_kill = fresh && named_killed;
+
   // SNAPSHOT OF WHAT THE FENCE WAITS FOR
   // Without a tag, or with a tag still in the issue queue, everything
   // dispatched is older than the fence. A tag found in the issue queue in the
-  // second cycle adds everything dispatched then. A tag that is no longer held
-  // has retired, so every retirement response still owed is younger and is
-  // not waited for, because the core may hold it back until the ack. Slots and
-  // queued ids are all waited for, as older ones may still be running.
+  // second cycle, or killed as it was accepted, adds everything dispatched
+  // then. A tag that is no longer held has retired, so every retirement
+  // response still owed is younger and is not waited for, because the core
+  // may hold it back until the ack. Slots and queued ids are all waited for,
+  // as older ones may still be running.
   logic late_find;
+  logic late_add;
+  logic take_all;
 
   assign late_find = fresh && found_iq;
+  assign late_add  = late_find || late_kill;
+  assign take_all  = found_iq || late_kill;
 
   logic [   SLOTS-1:0] slot_older;
   logic [RQ_DEPTH-1:0] rq_older;
@@ -168,13 +189,13 @@ module pv_commit_fence
 
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (found_iq) rq_older[e] = rq_live_i[e];
+      if (take_all) rq_older[e] = rq_live_i[e];
       else if (found_rq) rq_older[e] = rq_live_i[e] && rq_age_i[e] <= tag_rq_age;
       else if (fence_has_tag_i) rq_older[e] = 1'b0;
       else rq_older[e] = rq_live_i[e];
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (found_iq) begin
+      if (take_all) begin
         slot_older[s] = slot_valid_i[s];
       end else if (found_rq) begin
         slot_older[s] = slot_valid_i[s] &&
@@ -193,7 +214,7 @@ module pv_commit_fence
   logic rsp_older;
 
   assign rsp_older = rsp_valid_i && rsp_retire_i &&
-      (found_iq || found_rq || !fence_has_tag_i || rsp_tag_i == fence_tag_i);
+      (take_all || found_rq || !fence_has_tag_i || rsp_tag_i == fence_tag_i);
 
   // A queued instruction can commit and respond before it takes its slot,
   // and it completes only in the window. It is older than the named one when
@@ -210,7 +231,7 @@ module pv_commit_fence
           rq_before = rq_age_i[e] <= tag_rq_age;
         end
       end
-      if (found_iq) mid_older[m] = mid_queued_i[m];
+      if (take_all) mid_older[m] = mid_queued_i[m];
       else if (found_rq) mid_older[m] = mid_queued_i[m] && (!in_rq || rq_before);
       else if (found_slot) mid_older[m] = 1'b0;
       else mid_older[m] = mid_queued_i[m];
@@ -229,9 +250,14 @@ module pv_commit_fence
   logic [RQ_DEPTH-1:0] disp_rq;
   logic [    MIDS-1:0] disp_mid;
 
-  assign iq_start = found_iq ? tag_iq_age + 1'b1 : '0;
+  always_comb begin
+    if (late_kill) iq_start = iq_count_i;
+    else if (found_iq) iq_start = tag_iq_age + 1'b1;
+    else iq_start = '0;
+  end
+
   assign iq_held = (iq_wait < iq_count_i) ? iq_wait : iq_count_i;
-  assign iq_left = (!armed || late_find) ? iq_start : iq_held;
+  assign iq_left = (!armed || late_add) ? iq_start : iq_held;
   assign disp_waited = disp_fire_i && (iq_left != '0);
   assign disp_rq = disp_waited ? RQ_DEPTH'(1) << disp_rq_index_i : '0;
   assign disp_mid = (disp_waited && disp_slotted_i) ? MIDS'(1) << disp_mid_i : '0;
@@ -256,11 +282,11 @@ module pv_commit_fence
   logic                rsp_snap;
   logic                rsp_next;
 
-  assign mid_snap = armed ? mid_wait | disp_mid | (late_find ? mid_older : '0) :
+  assign mid_snap = armed ? mid_wait | disp_mid | (late_add ? mid_older : '0) :
       mid_older | disp_mid;
   assign mid_next = mid_snap & ~enter_mid & ~squash_mids_i;
-  assign rq_snap = armed ? rq_wait | (late_find ? rq_older : '0) : rq_older;
-  assign rsp_snap = armed ? rsp_wait || (late_find && rsp_older) : rsp_older;
+  assign rq_snap = armed ? rq_wait | (late_add ? rq_older : '0) : rq_older;
+  assign rsp_snap = armed ? rsp_wait || (late_add && rsp_older) : rsp_older;
   assign rsp_next = (rsp_snap && !(rsp_valid_i && rsp_ready_i)) || (rq_pop_i && rq_snap[rq_head_i]);
 
   // No ack in the second cycle of a tagged fence, whose search may still add
@@ -296,7 +322,7 @@ module pv_commit_fence
       if (ready_to_ack) armed <= 1'b0;
       fresh <= 1'b0;
       slot_wait <= (slot_wait & slot_valid_i & ~slot_settled_i) |
-          (late_find ? slot_older & ~slot_settled_i : '0) |
+          (late_add ? slot_older & ~slot_settled_i : '0) |
           ((|(enter_mid & mid_snap)) ? enter_slot : '0);
       rq_wait <= (rq_snap & rq_live_i) | disp_rq;
       rsp_wait <= rsp_next;

@@ -12,6 +12,10 @@ interface pv_issue_ctl_if;
   logic   [IQ_PTR_W-1:0]            queue_head;
   logic   [IQ_CNT_W-1:0]            queue_count;
 
+  // Instruction accepted this cycle and removed by a kill, from the issue port
+  logic                             accept_killed;
+  logic   [   TAG_W-1:0]            accept_killed_tag;
+
   // Architectural state loaded into the dispatch-time copies after a trap or stop
   logic                             restore;
   vtype_t                           arch_vtype;
@@ -29,7 +33,9 @@ interface pv_issue_ctl_if;
       output arch_vstart,
       input queue_tag,
       input queue_head,
-      input queue_count
+      input queue_count,
+      input accept_killed,
+      input accept_killed_tag
   );
   modport issue(
       input flush,
@@ -42,6 +48,8 @@ interface pv_issue_ctl_if;
       input arch_vstart,
       output queue_tag,
       output queue_head,
-      output queue_count
+      output queue_count,
+      output accept_killed,
+      output accept_killed_tag
   );
 endinterface

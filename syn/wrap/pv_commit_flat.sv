@@ -59,6 +59,8 @@ module pv_commit_flat
     input  logic   [  IQ_DEPTH-1:0][ TAG_W-1:0]           queue_tag_i,
     input  logic   [  IQ_PTR_W-1:0]                       queue_head_i,
     input  logic   [  IQ_CNT_W-1:0]                       queue_count_i,
+    input  logic                                          accept_killed_i,
+    input  logic   [     TAG_W-1:0]                       accept_killed_tag_i,
     output logic                                          restore_o,
     output vtype_t                                        arch_vtype_o,
     output logic   [      VL_W-1:0]                       arch_vl_o,
@@ -152,6 +154,8 @@ module pv_commit_flat
   assign ictl.queue_tag = queue_tag_i;
   assign ictl.queue_head = queue_head_i;
   assign ictl.queue_count = queue_count_i;
+  assign ictl.accept_killed = accept_killed_i;
+  assign ictl.accept_killed_tag = accept_killed_tag_i;
   assign restore_o = ictl.restore;
   assign arch_vtype_o = ictl.arch_vtype;
   assign arch_vl_o = ictl.arch_vl;

@@ -27,6 +27,8 @@ module pv_issue_flat
     output logic   [IQ_DEPTH-1:0][TAG_W-1:0] queue_tag_o,
     output logic   [IQ_PTR_W-1:0]            queue_head_o,
     output logic   [IQ_CNT_W-1:0]            queue_count_o,
+    output logic                             accept_killed_o,
+    output logic   [   TAG_W-1:0]            accept_killed_tag_o,
     input  logic                             restore_i,
     input  vtype_t                           arch_vtype_i,
     input  logic   [    VL_W-1:0]            arch_vl_i,
@@ -69,6 +71,8 @@ module pv_issue_flat
   assign queue_tag_o = ctl.queue_tag;
   assign queue_head_o = ctl.queue_head;
   assign queue_count_o = ctl.queue_count;
+  assign accept_killed_o = ctl.accept_killed;
+  assign accept_killed_tag_o = ctl.accept_killed_tag;
   assign ctl.restore = restore_i;
   assign ctl.arch_vtype = arch_vtype_i;
   assign ctl.arch_vl = arch_vl_i;

@@ -120,6 +120,7 @@ module commit_ref
   logic [TAG_W-1:0] fence_first_tag;
   int fence_limit;
   logic fence_tagged;
+  logic fence_killed;  // named instruction accepted and killed in the first cycle
 
   // RESULTS
   int errors;
@@ -671,19 +672,24 @@ module commit_ref
       end
       if (fence_open && fence_second) begin
         fence_second = 1'b0;
-        if (fence_tagged) begin
+        // A named instruction killed as it was accepted was the youngest
+        // held, so everything still held is older than it.
+        if (fence_tagged && fence_killed) begin
+          fence_limit = next_seq + int'(ictl.queue_count) - 1;
+        end else if (fence_tagged) begin
           for (int i = 0; i < int'(ictl.queue_count); i++) begin
             if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_tag)
               fence_limit = next_seq + i;
           end
           if (fence_limit < 0) fail("fence names an unknown tag");
-          if (verbose) $display("[%0t] fence limit seq %0d", $time, fence_limit);
         end
+        if (fence_tagged && verbose) $display("[%0t] fence limit seq %0d", $time, fence_limit);
       end
       if (fence_req && !fence_open) begin
         fence_open   = 1'b1;
         fence_second = 1'b1;
         fence_tagged = fence_has_tag;
+        fence_killed = fence_has_tag && ictl.accept_killed && ictl.accept_killed_tag == fence_tag;
         fence_limit  = next_seq - 1;
         if (fence_has_tag) begin
           fence_limit = -1;

@@ -35,8 +35,8 @@ fi
 
 tests=(trap_restore irq_load irq_store early_vset fence_young multi_commit irq_idle fof_sret_illegal
   reset_mid csr_vxsat fence_settle queue_commit queue_trap queue_irq queue_two_trims queue_fence
-  fence_issue_queue fence_kill fence_accept fence_rsp_ready fence_rsp_held fence_young_rsp
-  fence_tag_reuse reset_ack slot_read_error)
+  fence_issue_queue fence_kill fence_accept fence_kill_accept fence_rsp_ready fence_rsp_held
+  fence_young_rsp fence_tag_reuse reset_ack slot_read_error)
 runs=()
 for t in "${tests[@]}"; do runs+=("+test=$t +seed=1"); done
 for s in 1 2 3 4 5 6 7 8; do runs+=("+test=random +seed=$s +cycles=50000"); done

@@ -174,6 +174,10 @@ module tb_commit;
   logic [63:0] csr_result;
   logic [SLOT_W:0] tail;
   logic [SLOT_W:0] tail_out;
+  logic accept_kill;  // an instruction accepted and killed in this cycle
+  logic [TAG_W-1:0] accept_kill_tag;
+  logic iq_extra_valid;  // an uncommitted entry behind the offered one
+  logic [TAG_W-1:0] iq_extra_tag;
 
   assign ctl.tail_ptr = tail_out;
   int last_tag;  // youngest dispatched tag, -1 after a trap killed it
@@ -345,6 +349,12 @@ module tb_commit;
     ictl.queue_tag[0] = cand_tag;
     ictl.queue_head = '0;
     ictl.queue_count = IQ_CNT_W'(cand_valid);
+    if (iq_extra_valid) begin
+      ictl.queue_tag[1] = iq_extra_tag;
+      ictl.queue_count  = ictl.queue_count + 1'b1;
+    end
+    ictl.accept_killed = accept_kill;
+    ictl.accept_killed_tag = accept_kill_tag;
   end
 
   // CANDIDATES
@@ -2056,6 +2066,81 @@ module tb_commit;
     if (u_ref.fence_count != 8) tb_fail($sformatf("expected 8 fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // A fence raised in the cycle in which its named instruction is accepted
+  // and removed by a kill, so that it never shows in the issue queue. An older
+  // add has retired but the core holds its response back, and a committed
+  // store waits in the issue queue. In rounds 0 to 3 the kill names the
+  // accepted instruction, in rounds 4 to 7 an uncommitted entry behind the
+  // store. The store dispatches 0 to 3 cycles after the first cycle of the
+  // request.
+  task automatic test_fence_kill_accept();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      item_t store;
+      int    held_tag;
+      int    store_tag;
+      int    extra_tag;
+      int    tag;
+      int    start;
+      p_ready = 0;
+      issue_one(writer(K_ALU, 2, 1, -1), held_tag);
+      store         = default_item(K_STORE);
+      store.vl      = 8;
+      store.rate    = 2;
+      store.latency = 20;
+      disp_hold_until = cycle + 10000;
+      push(store);
+      while (!cand_valid || script.size() != 0) @(posedge clk);
+      store_tag = int'(cand_tag);
+      wait_cycles(4);
+
+      // away from the clock edge, so that commit and the reference see the same queue
+      @(negedge clk);
+      if (round >= 4) begin
+        extra_tag           = int'(take_tag());
+        tag_busy[extra_tag] = 1'b1;
+        iq_extra_tag        = TAG_W'(extra_tag);
+        iq_extra_valid      = 1'b1;
+        @(negedge clk);
+      end
+      tag = int'(take_tag());
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(tag);
+      fence_req     <= 1'b1;
+      accept_kill     = 1'b1;
+      accept_kill_tag = TAG_W'(tag);
+      disp_hold_until = cycle + round % 4;
+      @(negedge clk);
+      accept_kill    = 1'b0;
+      iq_extra_valid = 1'b0;
+      if (round >= 4) tag_busy[extra_tag] = 1'b0;
+
+      wait_cycles(40);
+      if (!fence_req)
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d while an older response is held",
+                          round, fence_ack_cycle));
+      p_ready = 100;
+      start   = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("round %0d: fence not acknowledged", round));
+      if (retire_cycle[held_tag] == 0 || fence_ack_cycle < retire_cycle[held_tag])
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d before the held add retired", round,
+                          fence_ack_cycle));
+      if (retire_cycle[store_tag] == 0 || fence_ack_cycle < retire_cycle[store_tag])
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d before the older store retired",
+                          round, fence_ack_cycle));
+      if (cpl_cycle_of_tag[store_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[store_tag])
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d before the older store completed",
+                          round, fence_ack_cycle));
+      wait_idle(3000);
+      retire_cycle[held_tag]      = 0;
+      retire_cycle[store_tag]     = 0;
+      cpl_cycle_of_tag[held_tag]  = 0;
+      cpl_cycle_of_tag[store_tag] = 0;
+    end
+    if (u_ref.fence_count != 8) tb_fail($sformatf("expected 8 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // A fence naming an arithmetic instruction that completes long before the
   // slow load ahead of it, raised 1 to 6 cycles after its dispatch. Its
   // retirement response follows the load's. In hold mode 1 the core takes no
@@ -2355,6 +2440,10 @@ module tb_commit;
     stop_generating = 1'b0;
     allow_younger   = 1'b0;
     disp_hold_until = 0;
+    accept_kill     = 1'b0;
+    accept_kill_tag = '0;
+    iq_extra_valid  = 1'b0;
+    iq_extra_tag    = '0;
     p_dispatch      = 60;
     p_ready         = 100;
     p_irq           = 0;
@@ -2426,6 +2515,7 @@ module tb_commit;
       "fence_issue_queue":                       test_fence_issue_queue();
       "fence_kill":                              test_fence_kill();
       "fence_accept":                            test_fence_accept();
+      "fence_kill_accept":                       test_fence_kill_accept();
       "fence_rsp_ready":                         test_fence_rsp_ready();
       "fence_rsp_held":                          test_fence_rsp_held();
       "fence_young_rsp":                         test_fence_young_rsp();
