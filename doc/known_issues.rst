@@ -753,12 +753,16 @@ Weaknesses
        retirement (``LATE_WRITE_CYCLES``). A word poisoned up to the
        retirement is taken as poisoned, and its bytes dropped, only when no
        older retired instruction still has a value to write to it. Otherwise
-       its bytes may be written or dropped, so a leak of such a byte is
-       caught only if its value differs from the model. ``gen mix 1`` with
-       ``+flip_copy=4`` has such a store, a ``vs8r.v`` whose data an older
-       ``vadc.vim`` writes clean after the store retires, and
-       ``poison_store_rewritten`` a ``vs1r.v`` whose poisoned word 0 an
-       older ``vfredosum.vs`` rewrites clean. A retired value that changes a
+       the store reads the word as the last of those values leaves it. When
+       that write is clean, the bytes must be written with the model's value,
+       unless the harness placed a new double-bit flip in the word after the
+       write and up to 2,000 cycles after the later of the write and the
+       retirement. When it is poisoned, the bytes may be written or dropped,
+       and a leak of such a byte is caught only if its value differs from
+       the model. In the soak list ``gen fred 2`` has two such data words.
+       In ``poison_store_rewritten`` an older ``vfredosum.vs`` rewrites the
+       poisoned word 0 of a ``vs1r.v`` clean, and the line fails if any byte
+       is excused (``+no_excused_bytes=1``). A retired value that changes a
        lane word poisoned in the register file stays pending until a write
        carries it, although the poisoned word matches any value. An older
        writer whose value equals the old one is not seen as pending.
@@ -789,16 +793,20 @@ Weaknesses
        the unit may have dropped for poison is reported at the end of the
        run, not in its cycle. A younger store's write leaves on commit and
        can reach AXI before the retirement that gives the model's value, so
-       the comparison waits for that value. ``gen mix 6`` with
-       ``+flip_copy=4`` and ``gen memmasked 7`` failed on this race before.
-       In both, the unit had dropped the poisoned data element and the
-       younger store wrote the model's value. When that value equals the
-       value of the dropped byte, the only write of it is taken as the
-       younger store's, and so is a write that comes after the end event of
-       the older store or after a younger load of the byte has retired. A
-       younger store that loses such a byte while the older one writes it
-       therefore passes. ``poison_store_same_bytes`` in ``top_soak.list``
-       runs the first two cases.
+       the comparison waits for that value. When the younger store puts the
+       same value into the byte, its write is first taken as the older
+       store's and handed to the younger one when that one would otherwise
+       be missing. The handover needs a write after the commit of the
+       younger store and a drop record with the tag of the older store read
+       after its accept, or a record lost to a full log since then. Drops
+       with one tag are merged into one record that holds the address of the
+       first, so a younger store that loses such a byte while the older one
+       writes it passes when the older store, or an earlier holder of its
+       tag whose record was still in the log, dropped another element. A
+       write that comes after the end event of the older store or after a
+       younger load of the byte has retired is taken as the younger store's
+       without a record. ``poison_store_same_bytes`` in ``top_soak.list``
+       runs the handover and the case with a load.
      - Bit-flip soak, masked-store mismatches, ``gen mix 4`` with
        ``+flip_copy=4``.
    * - In the soak the model memory takes a byte of a vector store only when

@@ -28,21 +28,29 @@ constexpr uint64_t LATE_WRITE_CYCLES = 2000;
 // byte whose data or mask word may have been poisoned, which the unit drops.
 // A byte from a data word that was clean up to the retirement of its store
 // names that word, because a store can read its data after it retires and an
-// older instruction can still write poison there. The model memory takes a
-// byte that the unit may drop only when its write reaches the bus.
+// older instruction can still write poison there. A byte from a data word
+// that was poisoned at the retirement while an older instruction still owed
+// it a value names that word and a watch on that value. The model memory
+// takes a byte that the unit may drop only when its write reaches the bus.
 struct ByteSource {
   bool may_drop = false;
   int word = -1;  // register-file word, 8 per 64 bytes of register
   uint64_t since = 0, until = 0;
+  int rewrite = -1;  // watch on the older value owed to its data word
   bool on_bus = false;
   bool read_before = false;  // a younger load that reads it has retired
   bool ended = false;        // the end event of its trapped or interrupted store has come
+  unsigned tag = 0;          // of its store, with the cycles of its accept and commit
+  uint64_t accepted = 0, committed = 0;
 };
 
 // Byte-by-byte comparison of AXI write data with the stores of the model.
 class WriteTracker {
  public:
   void expect(uint64_t pa, uint8_t value, Report &report, uint64_t cycle, ByteSource source = {}) {
+    source.tag = tag;
+    source.accepted = accepted;
+    source.committed = committed;
     Track &track = bytes_[pa];
     track.expected.push_back(value);
     track.may_drop.push_back(source);
@@ -52,6 +60,7 @@ class WriteTracker {
   void observe(uint64_t pa, uint8_t value, Report &report, uint64_t cycle) {
     Track &track = bytes_[pa];
     track.observed.push_back(value);
+    track.observed_at.push_back(cycle);
     match(pa, track, report, cycle);
   }
   void finish(Report &report, uint64_t cycle) {
@@ -65,7 +74,7 @@ class WriteTracker {
     }
     for (auto &entry : bytes_) {
       if (entry.second.expected.empty() && entry.second.observed.empty()) continue;
-      if (entry.second.observed.empty() && take_spare(entry.second, entry.second.expected.size())) {
+      if (entry.second.observed.empty() && take_spare(entry.first, entry.second, entry.second.expected.size())) {
         ++excused_bytes;
         if (entry.second.expected.empty()) continue;
       }
@@ -89,20 +98,38 @@ class WriteTracker {
                                 (entry.second.expected.empty() ? " written on AXI but never stored by the model"
                                                                : " stored by the model but never written on AXI"));
     }
+    for (const auto &handover : handovers_) {
+      if (drop_logged && drop_logged(handover.from_tag, handover.since)) continue;
+      if (shown++ < 4)
+        report.error(cycle, "AXI write of byte " + hex(handover.pa) + " (" + hex(handover.value) + ") at cycle " +
+                                std::to_string(handover.cycle) + " was taken as the store of tag " +
+                                std::to_string(handover.to_tag) + " in place of the older store of tag " +
+                                std::to_string(handover.from_tag) + ", which logged no drop");
+    }
   }
   void reset() {
     bytes_.clear();
     suspects_.clear();
     dropped_.clear();
+    handovers_.clear();
   }
 
-  // In the bit-flip soak a store byte whose data word may or may not have
-  // been poisoned when the store read it is held until the end, and excused
-  // only if it never arrives.
+  // In the bit-flip soak a store byte whose data word may have been poisoned
+  // when the store read it is held until the end. It is excused when it
+  // never arrives, and its write may go to a younger store of the same value
+  // when that store had committed and the older one logged a drop.
   bool tolerant = false;
   uint64_t excused_bytes = 0;
   // Whether a data word may have been poisoned between two cycles
   std::function<bool(unsigned word, uint64_t since, uint64_t until)> word_may_be_poisoned;
+  // Cycle at which a watched older value was written, false while it is
+  // owed or when it left the lane word poisoned
+  std::function<bool(int watch, uint64_t &cycle)> rewritten_clean;
+  // Whether the harness placed a double-bit flip in a data word after one
+  // cycle and up to another
+  std::function<bool(unsigned word, uint64_t after, uint64_t until)> word_flipped;
+  // Whether a drop record of the tag was read, or a record lost, since a cycle
+  std::function<bool(unsigned tag, uint64_t since)> drop_logged;
 
   bool excused_at(uint64_t pa) const { return dropped_.count(pa) != 0; }
 
@@ -111,7 +138,7 @@ class WriteTracker {
 
   // A younger load has read these bytes from the model memory. A load is
   // read only after the write responses of older stores to its bytes, so a
-  // held-back byte that reaches the bus after this broke that order.
+  // held-back byte that reaches the bus after this is a younger store's.
   void on_model_read(const std::vector<uint64_t> &reads) {
     for (uint64_t pa : reads) {
       const auto found = bytes_.find(pa);
@@ -124,9 +151,11 @@ class WriteTracker {
   // Retirement that the next expected bytes belong to, and the first byte of
   // one retirement still waiting for its write. A byte that the unit may
   // have dropped for poison is not owed at the end event of its store,
-  // because a dropped element never leaves, but its write must not come
-  // after that event either.
+  // because a dropped element never leaves, and a write of it after that
+  // event is a younger store's.
   uint64_t owner = 0;
+  unsigned tag = 0;  // of that retirement, with its accept and commit cycles
+  uint64_t accepted = 0, committed = 0;
   // Written bytes that no store of the model has claimed yet. They are
   // dropped once reported, so that the writes after them are still matched.
   std::string take_unexpected() {
@@ -137,6 +166,7 @@ class WriteTracker {
       if (first.empty()) first = hex(entry.first) + " (" + hex(entry.second.observed.front()) + ")";
       count += entry.second.observed.size();
       entry.second.observed.clear();
+      entry.second.observed_at.clear();
     }
     return first.empty() ? "" : std::to_string(count) + " bytes that the model has not stored, first " + first;
   }
@@ -166,17 +196,35 @@ class WriteTracker {
     std::deque<ByteSource> may_drop;
     std::deque<uint64_t> owners;
     std::deque<uint8_t> observed;
+    std::deque<uint64_t> observed_at;
     // The last write given to a store that may have dropped the byte. A later
     // store of the same value may own it instead.
     bool spare = false;
     uint8_t spare_value = 0;
+    uint64_t spare_cycle = 0;
     ByteSource spare_source;
   };
+  struct Handover {
+    uint64_t pa, cycle;
+    uint8_t value;
+    unsigned from_tag, to_tag;
+    uint64_t since;  // accept of the older store
+  };
 
+  // A word that an older value rewrites clean must be written from then on,
+  // unless a new double-bit flip reaches it before the store reads it. The
+  // store reads it within LATE_WRITE_CYCLES of its retirement or of the
+  // rewrite, whichever is later.
   bool may_be_dropped(const ByteSource &source) const {
-    return source.may_drop ||
-           (source.word >= 0 && word_may_be_poisoned &&
-            word_may_be_poisoned(unsigned(source.word), source.since, source.until));
+    if (source.may_drop) return true;
+    if (source.word < 0) return false;
+    if (source.rewrite >= 0) {
+      uint64_t clean = 0;
+      if (!rewritten_clean || !word_flipped) return false;
+      if (!rewritten_clean(source.rewrite, clean)) return true;
+      return word_flipped(unsigned(source.word), clean, std::max(source.until, clean + LATE_WRITE_CYCLES));
+    }
+    return word_may_be_poisoned && word_may_be_poisoned(unsigned(source.word), source.since, source.until);
   }
   // A later store that the model wrote to memory at once has the last word
   static bool last_direct(const Track &track) {
@@ -187,14 +235,20 @@ class WriteTracker {
   std::map<uint64_t, Track> bytes_;
   std::vector<std::pair<uint64_t, std::string>> suspects_;
   std::set<uint64_t> dropped_;  // bytes excused as stores of possibly poisoned data
+  std::vector<Handover> handovers_;
 
   // Gives the spare write to the first of the next count stores that expects
-  // its value, when every store before that one may have dropped the byte.
-  // The older store that had the write then counts as having dropped it.
-  bool take_spare(Track &track, size_t count) {
+  // its value, when every store before that one may have dropped the byte
+  // and the write came after that store's commit. The older store that had
+  // the write then counts as having dropped it, which a drop record of its
+  // tag must show by the end of the run.
+  bool take_spare(uint64_t pa, Track &track, size_t count) {
     if (!track.spare || !may_be_dropped(track.spare_source)) return false;
     for (size_t i = 0; i < count; ++i) {
       if (track.expected[i] == track.spare_value && !may_be_dropped(track.may_drop[i])) {
+        if (track.spare_cycle <= track.may_drop[i].committed) return false;
+        handovers_.push_back({pa, track.spare_cycle, track.spare_value, track.spare_source.tag, track.may_drop[i].tag,
+                              track.spare_source.accepted});
         track.expected.erase(track.expected.begin() + long(i));
         track.may_drop.erase(track.may_drop.begin() + long(i));
         track.owners.erase(track.owners.begin() + long(i));
@@ -223,7 +277,7 @@ class WriteTracker {
         if (may_be_dropped(track.may_drop.front())) {
           ++excused_bytes;
           dropped_.insert(pa);
-        } else if (take_spare(track, 1)) {
+        } else if (take_spare(pa, track, 1)) {
           ++excused_bytes;
           dropped_.insert(pa);
           continue;
@@ -258,11 +312,13 @@ class WriteTracker {
         on_bus_write(pa, track.observed.front());
       track.spare = tolerant && (source.may_drop || source.word >= 0);
       track.spare_value = track.observed.front();
+      track.spare_cycle = track.observed_at.front();
       track.spare_source = source;
       track.expected.pop_front();
       track.may_drop.pop_front();
       track.owners.pop_front();
       track.observed.pop_front();
+      track.observed_at.pop_front();
     }
   }
 };
@@ -294,6 +350,7 @@ class CoreModel {
   uint64_t mask_drops = 0;     // poisoned v0 words whose store elements the model dropped
   uint64_t data_drops = 0;     // store bytes the model dropped for poisoned data
   uint64_t unsure_stores = 0;  // stores whose v0 poison changed while they ran
+  uint64_t owed_words = 0;     // poisoned store data words that an older instruction still owed a value
   uint64_t flags_excused = 0;  // flags updates that differ after a possibly poisoned operand
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0,
@@ -312,8 +369,8 @@ class CoreModel {
   std::function<unsigned(unsigned reg, unsigned word, uint64_t since)> data_state;
   // Whether one of a set of registers may have held poison since a cycle
   std::function<bool(uint32_t regs, uint64_t since)> regs_may_be_poisoned;
-  // Whether an older retired instruction still has to write the word
-  std::function<bool(unsigned reg, unsigned word)> data_pending;
+  // Watch on the values that older retired instructions still owe a word, -1 when none is owed
+  std::function<int(unsigned reg, unsigned word)> watch_rewrite;
   std::function<void(unsigned word, uint64_t since)> on_v0_read;
   // Whether the index group of an indexed load or store could have been poisoned since it was accepted
   std::function<bool(uint32_t insn, uint64_t since)> index_may_be_poisoned;
@@ -564,6 +621,7 @@ class CoreModel {
     bool committed = false;
     bool commit_sent = false;
     uint64_t commit_at = 0;
+    uint64_t commit_cycle = 0;
     bool early_seen = false;
     uint64_t early_vl = 0;
     bool fence_named = false;  // named by the fence that is up
@@ -1101,6 +1159,7 @@ class CoreModel {
     for (auto &entry : window_)
       if (entry.tag == top_.commit_tag_i && entry.accepted && !entry.commit_sent) {
         entry.commit_sent = true;
+        entry.commit_cycle = cycle_;
         return;
       }
   }
@@ -1179,6 +1238,9 @@ class CoreModel {
     ++retired;
     if (!entry.commit_sent) report_.error(cycle_, "retirement of tag " + std::to_string(tag) + " before its commit");
     writes_.owner = ++retirements;
+    writes_.tag = entry.tag;
+    writes_.accepted = entry.accept_cycle;
+    writes_.committed = entry.commit_cycle;
     if (entry.fence_named && fence_forced_) forced_retirement_ = retirements;
     if (on_retirement)
       on_retirement(entry.insn, retirements, hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(tag));
@@ -1500,14 +1562,20 @@ class CoreModel {
     const unsigned data = (entry.insn >> 7) & 31;
     const unsigned regs = data_regs(entry.insn);
     std::vector<unsigned> states;
+    std::vector<int> rewrites;
     // A store reads its data only after the older writers of that data, so a
     // word poisoned up to the retirement that an older retired instruction
-    // has yet to write may be read poisoned or clean.
+    // has yet to write is read as that instruction leaves it.
     for (unsigned reg = data; reg < data + regs; ++reg)
       for (unsigned word = 0; word < words_per_reg; ++word) {
         unsigned state = data_state(reg, word, entry.accept_cycle);
-        if (state == Soak::WORD_POISONED && data_pending && data_pending(reg, word)) state = Soak::WORD_MIXED;
+        const int rewrite = state == Soak::WORD_POISONED && watch_rewrite ? watch_rewrite(reg, word) : -1;
+        if (rewrite >= 0) {
+          state = Soak::WORD_MIXED;
+          ++owed_words;
+        }
         states.push_back(state);
+        rewrites.push_back(rewrite);
       }
 
     const std::vector<MaskWord> mask_words = poisoned_mask_words(entry);
@@ -1564,12 +1632,13 @@ class CoreModel {
         const unsigned word = tagged[i].value - 1;
         if (states[word] == Soak::WORD_POISONED) {
           dropped[i] = true;
-        } else if (states[word] == Soak::WORD_MIXED) {
+        } else if (states[word] == Soak::WORD_MIXED && rewrites[word] < 0) {
           sources[i].may_drop = true;
         } else {
           sources[i].word = int(data * words_per_reg + word);
           sources[i].since = entry.accept_cycle;
           sources[i].until = cycle_ + LATE_WRITE_CYCLES;
+          sources[i].rewrite = rewrites[word];
         }
       }
     }

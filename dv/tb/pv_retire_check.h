@@ -34,6 +34,7 @@ class RetireCheck {
   uint64_t owner = 0;          // retirement that the next expected values belong to
   uint64_t limit = 10000;      // cycles a retired value may wait for its write
   bool poison_matches = false;  // a poisoned lane word matches any data (bit-flip soak)
+  const uint64_t *clock = nullptr;  // cycle of the monitor writes
 
   void reset() {
     for (auto &group : groups_) {
@@ -42,6 +43,8 @@ class RetireCheck {
       group.seen.clear();
       group.wanted.clear();
     }
+    watches_.clear();
+    open_.clear();
   }
 
   // MONITOR SIDE
@@ -58,8 +61,27 @@ class RetireCheck {
     match(index);
   }
 
-  // A retired value of the group not yet seen on the monitor
-  bool pending(unsigned index) const { return index < groups_.size() && !groups_[index].wanted.empty(); }
+  // REWRITE WATCH
+  // A watch follows the values of a group owed at its start, which are all
+  // older than the store that takes it. It keeps the cycle at which the last
+  // of them was taken and whether one lane word was poisoned after it. Its
+  // number is -1 when nothing is owed.
+  int watch(unsigned index, unsigned lane) {
+    if (index >= groups_.size() || groups_[index].wanted.empty()) return -1;
+    Watch watch;
+    watch.index = index;
+    watch.lane = lane;
+    watch.owed = groups_[index].wanted.size();
+    watches_.push_back(watch);
+    open_.push_back(watches_.size() - 1);
+    return int(watches_.size() - 1);
+  }
+
+  bool rewritten_clean(int number, uint64_t &cycle) const {
+    if (number < 0 || size_t(number) >= watches_.size() || watches_[size_t(number)].owed) return false;
+    cycle = watches_[size_t(number)].cycle;
+    return !watches_[size_t(number)].poisoned;
+  }
 
   // MODEL SIDE
   void expect(const std::vector<uint8_t> &before, const std::vector<uint8_t> &after, const std::string &where,
@@ -97,6 +119,7 @@ class RetireCheck {
       if (group.wanted.empty() || cycle - group.wanted.front().cycle <= limit) continue;
       mismatch(index, group, cycle, report, "not written within " + std::to_string(limit) + " cycles of retirement");
       group.wanted.pop_front();
+      taken(index, ~0u);
       match(index);
     }
   }
@@ -114,7 +137,10 @@ class RetireCheck {
       for (unsigned lane = 0; lane < group_bytes_ / lane_bytes_; ++lane)
         group.base_poison |= unsigned(shadow_poison[offset / lane_bytes_ + lane] != 0) << lane;
       group.seen.clear();
-      group.wanted.clear();
+      while (!group.wanted.empty()) {
+        group.wanted.pop_front();
+        taken(index, group.base_poison);
+      }
     }
   }
 
@@ -136,11 +162,33 @@ class RetireCheck {
     std::deque<Value> seen;     // writes since the last match
     std::deque<Wanted> wanted;  // model values not yet matched, in program order
   };
+  struct Watch {
+    unsigned index = 0, lane = 0;
+    size_t owed = 0;
+    uint64_t cycle = 0;
+    bool poisoned = false;
+  };
 
   unsigned group_bytes_;
   unsigned lane_bytes_;
   unsigned groups_per_reg_;
   std::vector<Group> groups_;
+  std::vector<Watch> watches_;
+  std::vector<size_t> open_;
+
+  // A value of the group was taken, leaving the lane words poisoned as given
+  void taken(unsigned index, unsigned poison) {
+    for (size_t i = 0; i < open_.size();) {
+      Watch &watch = watches_[open_[i]];
+      if (watch.index != index || --watch.owed) {
+        ++i;
+        continue;
+      }
+      watch.cycle = clock ? *clock : 0;
+      watch.poisoned = (poison >> watch.lane) & 1;
+      open_.erase(open_.begin() + long(i));
+    }
+  }
 
   bool same(unsigned group, const std::vector<uint8_t> &data, unsigned poison, const std::vector<uint8_t> &expected,
             unsigned changed = 0) const {
@@ -163,6 +211,7 @@ class RetireCheck {
       const Wanted &wanted = group.wanted.front();
       if (same(index, group.base, group.base_poison, wanted.bytes, wanted.changed)) {
         group.wanted.pop_front();
+        taken(index, group.base_poison);
         ++checked;
         continue;
       }
@@ -175,6 +224,7 @@ class RetireCheck {
       group.base_poison = group.seen[found].poison;
       group.seen.erase(group.seen.begin(), group.seen.begin() + found + 1);
       group.wanted.pop_front();
+      taken(index, group.base_poison);
       ++checked;
     }
   }

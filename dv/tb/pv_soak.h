@@ -121,6 +121,7 @@ class Soak {
     for (auto &history : v0_history_) history.clear();
     for (auto &history : word_history_) history.clear();
     poison_writes_.clear();
+    drop_records_.clear();
     record_fatal_.clear();
     overflow_reads_.assign(1, 0);
     overflow_read_value_ = 0;
@@ -235,12 +236,30 @@ class Soak {
     return WORD_CLEAN;
   }
 
+  // A double-bit flip placed in a data word after one cycle and up to
+  // another, in a copy that can reach a store's data read. The write-merge
+  // copy reaches it through the write-back of a partial write to the row.
+  bool flipped(unsigned reg, unsigned word, uint64_t after, uint64_t until) const {
+    return std::any_of(flips_.begin(), flips_.end(), [&](const Flip &flip) {
+      return flip.is_double && flip.copy != V0_COPY && holds(flip, reg, word) && flip.cycle > after &&
+             flip.cycle <= until;
+    });
+  }
+
+  // A drop record of the tag read since a cycle, or a record lost since then
+  bool drop_logged(unsigned tag, uint64_t since) const {
+    for (const auto &record : drop_records_)
+      if (record.tag == tag && record.cycle >= since) return true;
+    return std::any_of(losses_.begin(), losses_.end(), [&](const Loss &loss) { return loss.cycle >= since; });
+  }
+
   // One record from the log: pverrinf and pverradr
   void on_record(uint64_t info, uint64_t address) {
     const unsigned kind = info & 7;
     record_fatal_.push_back(kind == ERR_UNCORRECTABLE || kind == ERR_SCRUB_UNCORRECTABLE);
     if (kind == ERR_STORE_DROPPED) {
       poison_writes_.push_back({cycle_, unsigned((info >> 3) & 31)});
+      drop_records_.push_back({cycle_, unsigned((info >> 24) & 31)});
       ++dropped;
       return;
     }
@@ -384,6 +403,11 @@ class Soak {
   };
   static constexpr unsigned ANY_REG = 32;
   std::vector<PoisonEvent> poison_writes_;  // poisoned register writes and store drops
+  struct DropRecord {
+    uint64_t cycle;
+    unsigned tag;
+  };
+  std::vector<DropRecord> drop_records_;
   std::vector<bool> record_fatal_;           // every record read, in order: uncorrectable or not
   struct Loss {
     uint64_t cycle, count;

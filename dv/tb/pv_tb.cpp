@@ -220,6 +220,7 @@ class Testbench {
     attach_backdoor(top, axi_.memory, memory_, axi_.bad_beats);
 #endif
     retire_check = &write_check;
+    write_check.clock = &cycle;
     soak = &soak_;
     soak_.flip_bit = flip_register_bit;
     soak_.peek_bit = peek_register_bit;
@@ -255,6 +256,7 @@ class Testbench {
   uint64_t poison_pc = 0;        // a register word is poisoned at the accept of this instruction
   unsigned poison_reg = 0, poison_word = 0;
   bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
+  bool no_excused_bytes = false;  // a store byte excused as possibly poisoned fails the run
   FencePoint fence_point;
   IrqSweep irq_sweep;
   ReadyHold ready_hold;
@@ -285,9 +287,15 @@ class Testbench {
       return states;
     };
     core_.on_v0_read = [this](unsigned word, uint64_t since) { soak_.on_v0_read(word, since); };
-    core_.data_pending = [this](unsigned reg, unsigned word) {
-      return write_check.pending((reg * VLENB + word * LANE_BYTES) / DLEN_BYTES);
+    core_.watch_rewrite = [this](unsigned reg, unsigned word) {
+      const unsigned byte = reg * VLENB + word * LANE_BYTES;
+      return write_check.watch(byte / DLEN_BYTES, (byte % DLEN_BYTES) / LANE_BYTES);
     };
+    writes_.rewritten_clean = [this](int watch, uint64_t &clean) { return write_check.rewritten_clean(watch, clean); };
+    writes_.word_flipped = [this](unsigned word, uint64_t after, uint64_t until) {
+      return soak_.flipped(word / Soak::REG_WORDS, word % Soak::REG_WORDS, after, until);
+    };
+    writes_.drop_logged = [this](unsigned tag, uint64_t since) { return soak_.drop_logged(tag, since); };
     core_.scalar_may_be_poisoned = [this](uint32_t insn, uint64_t since) {
       return scalar_may_be_poisoned(insn, since);
     };
@@ -1014,11 +1022,16 @@ class Testbench {
     if (irq_sweep.chosen()) irq_sweep.finish(report, cycle);
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
-                  "with a v0 word that changed, %llu bytes that may be poisoned never written, %llu masked loads "
-                  "trapped on a poisoned v0 word, %llu flags updates that differ after a possibly poisoned operand\n",
+                  "with a v0 word that changed, %llu poisoned store data words that an older instruction still "
+                  "owed, %llu bytes that may be poisoned never written, %llu masked loads trapped on a poisoned v0 "
+                  "word, %llu flags updates that differ after a possibly poisoned operand\n",
                   (unsigned long long)core_.data_drops, (unsigned long long)core_.mask_drops,
-                  (unsigned long long)core_.unsure_stores, (unsigned long long)writes_.excused_bytes,
-                  (unsigned long long)core_.poison_traps, (unsigned long long)core_.flags_excused);
+                  (unsigned long long)core_.unsure_stores, (unsigned long long)core_.owed_words,
+                  (unsigned long long)writes_.excused_bytes, (unsigned long long)core_.poison_traps,
+                  (unsigned long long)core_.flags_excused);
+    if (no_excused_bytes && writes_.excused_bytes)
+      report.error(cycle, std::to_string(writes_.excused_bytes) + " store bytes excused as possibly poisoned, where "
+                                                                  "every byte must be written");
 #ifdef PV_BUILD_E
     if (!tcm_.idle()) report.error(cycle, "TCM requests outstanding at the end");
     const std::vector<uint8_t> &unit_memory = tcm_.memory;
@@ -1139,6 +1152,7 @@ int main(int argc, char **argv) {
   bench.start_soak(flip_interval ? flip_interval : poison_insn.empty() ? 0 : ~0ull,
                    unsigned(plusarg_int("flip_double", 0)));
   bench.soak_only_copy(int(plusarg_int("flip_copy", ~0ull)));
+  bench.no_excused_bytes = plusarg_int("no_excused_bytes", 0) != 0;
   if (bad_beats && image.symbols.count("data_base"))
     bench.choose_bad_beats(bad_beats, image.symbols.at("data_base"), 0x20000);
   if (chain_gap_max || read_bursts_max || write_bursts_max) {
