@@ -62,7 +62,7 @@ taken in the slot from the queued status. Tests that do not run yet are listed i
      - Every ECC write-back is cancelled by any write or restore to that word
        in between.
      - vrf unit test ``tb_vrf`` (cancel race at delays 0 to 5); bit-flip
-       soak of the random suite (not yet run)
+       soak (``make test-soak``)
    * - 5
      - vfmv.f.s after a vfsqrt with a poisoned source committed at the head,
        so its hardware-error trap came after a younger store had left.

@@ -456,9 +456,11 @@ Before this round we cut the CPU time in these ways:
   coverage adds no build.
 - Random seeds whose kind and knobs another seed of the same list repeats
   are marked ``regress`` and run only in ``make regress``: seeds 3 to 6 of
-  the FP, multiply and permute campaigns, 16 of the 30 soak lines and the
-  second flipped masked-access seed. Directed cases, target measurements and
-  the seeds named in these notes stay in CI.
+  the FP, multiply and permute campaigns, 20 of the 39 soak lines and the
+  second flipped masked-access seed. Directed cases and target measurements
+  stay in CI. Of the seeds named in these notes, ``gen fpall 4``, ``gen
+  permall 3`` and the soak lines ``gen fred 2`` and ``gen mix 4`` with
+  ``+flip_copy=4`` run only in ``make regress``.
 - Unit testbenches are verilated from the root of the tree with relative
   paths, so the compiler cache serves a mutated copy every object file that
   its mutation leaves unchanged, and mutants start one testbench at a time

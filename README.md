@@ -136,7 +136,7 @@ and the end of the program. Other targets:
 | `make test-top` | the RTL against the reference model on the short list, with the target measurements |
 | `make test-directed` | directed top-level programs of the design review and the Murphi cases, fences and shootdowns with instructions in flight, part of `make test` |
 | `make test-top-e` | PV-E: the model against Spike at Zve32f and VLEN 256, then the RTL against the model with the TCM model, on random programs, reset tests and range faults at a chosen element, part of `make test` |
-| `make test-soak` | random programs with one register-file bit flipped every 2,000 cycles, part of `make test` |
+| `make test-soak` | random and directed programs under register-file bit flips and double-bit errors placed at chosen instructions, part of `make test` |
 | `make test-units` | the top-level lists of the multiply, FP and permute units, the IMDCT programs and the fault-only-first, mask, masked, segment and indexed access campaigns on the RTL, part of `make test` |
 | `make test-top-<list>` | one top-level list alone: `mul`, `fp`, `perm`, `imdct`, `mem_fof`, `mem_mask`, `mem_masked`, `mem_segment`, `mem_indexed`, and `e_short`, `e_directed`, `e_units`, `e_mem_fof`, `e_mem_mask`, `e_mem_masked`, `e_mem_segment`, `e_mem_indexed` on PV-E |
 | `make harness`, `make harness-e` | the Verilator harness of PV-A or PV-E, which every top-level list shares |
