@@ -547,6 +547,18 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
+   * - ``make test-directed`` and ``make test-top-e``, the three
+       ``known:fence_kill case fence_kill_accept`` lines of each build.
+     - The core raises a fence in the accept cycle of the vand.vv that it
+       names and kills the vand.vv, or the vor.vv accepted just before it,
+       in the same cycle. The unit acknowledges once the LMUL 8 divide and
+       the store of its result are done, without waiting for older
+       instructions that have not retired. On PV-A the ack comes 698 cycles
+       after the kill while the vmand.mm and vor.vv wait uncommitted in the
+       issue queue, and 703 cycles after it while the core holds back the
+       retirement response of the vse32.v. PV-E behaves the same. The lines
+       on which every older instruction commits at once and the core takes
+       every response pass.
 
 Weaknesses
 ----------
@@ -594,11 +606,6 @@ Weaknesses
        high. Only ``fence_ack_o`` and ``rsp_valid_o`` are gated and asserted
        (``a_reset_quiet``). Found by reading the RTL, not run.
      - Review of the fence's reset behaviour.
-   * - A fence whose named instruction is accepted and killed in the first
-       cycle of the request waits for every slot and queued memory id but
-       not for older retirement responses. A core raises such a fence only
-       on a path it squashes.
-     - Review of the fence on reused tags.
    * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
        parameter of ``pv_vpu_e``, while the testbench, the reference model
        and the test programs place memory at a fixed base, so the fence and

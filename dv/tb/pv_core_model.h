@@ -297,7 +297,7 @@ class CoreModel {
   uint64_t flags_excused = 0;  // flags updates that differ after a possibly poisoned operand
   uint64_t retired = 0, traps = 0, interrupts = 0, kills = 0, wrong_path = 0, probes = 0, fences = 0,
            shootdowns = 0, early = 0, tagged_fences = 0, speculative_loads = 0, remote_shootdowns = 0,
-           fence_loads = 0;
+           fence_loads = 0, named_holds = 0;
   uint64_t last_progress = 0;
   bool compare_pending = false;  // a probe retired: the register file is ready to compare
   bool trap_trace = false;       // print every trap response
@@ -354,6 +354,9 @@ class CoreModel {
     fence_tag_ = 0;
     fence_holds_kill_ = false;
     fence_forced_ = false;
+    fence_name_killed_ = false;
+    named_held_ = false;
+    forced_kill_ = false;
     sfence_state_ = 0;
     remote_sfence_ = false;
     remote_seen_ = false;
@@ -425,6 +428,8 @@ class CoreModel {
     fence_has_tag_ = true;
     fence_tag_ = tag;
     fence_forced_ = true;
+    fence_name_killed_ = false;
+    named_held_ = false;
     forced_retirement_ = 0;
     ++tagged_fences;
     top_.fence_req_i = 1;
@@ -454,6 +459,56 @@ class CoreModel {
   void hold_commit(unsigned tag, uint64_t until) {
     if (Entry *entry = live_entry(tag))
       if (!entry->commit_sent) entry->commit_at = std::max(entry->commit_at, until);
+  }
+
+  // FORCED KILL
+  // A kill of a program instruction that is held or being accepted, driven
+  // after the core model has driven the ports of the cycle. It must not meet
+  // another kill, nor a commit of the same or a younger instruction.
+  bool can_kill(unsigned tag) {
+    if (top_.kill_valid_i) return false;
+    size_t index = window_.size();
+    for (size_t i = 0; i < window_.size(); ++i) {
+      const Entry &entry = window_[i];
+      const bool offered = offering_ && i == offer_index_;
+      if (entry.tag != tag || !(entry.accepted || offered)) continue;
+      if (entry.probe || entry.log_csr || entry.wrong_path || entry.zombie || entry.commit_sent) return false;
+      index = i;
+    }
+    if (index == window_.size()) return false;
+    if (top_.commit_valid_i)
+      for (size_t i = index; i < window_.size(); ++i)
+        if (window_[i].tag == top_.commit_tag_i && window_[i].accepted) return false;
+    return true;
+  }
+
+  // Survivors not yet committed commit no earlier than hold_until.
+  void force_kill(unsigned tag, uint64_t hold_until) {
+    top_.kill_valid_i = 1;
+    top_.kill_tag_i = tag;
+    forced_kill_ = true;
+    kill_hold_until_ = hold_until;
+  }
+
+  // Holds rsp_ready_i low for the given cycles from the first cycle in which
+  // the retirement response of the instruction named by the forced fence is
+  // offered. Called after the ports of the cycle are driven and evaluated.
+  void hold_named_response(uint64_t cycles) {
+    if (!fence_ || !fence_forced_ || named_held_ || !top_.rsp_valid_o || top_.rsp_kind_o != 1 ||
+        top_.rsp_tag_o != fence_tag_)
+      return;
+    const Entry *oldest = nullptr;
+    for (const auto &entry : window_)
+      if (entry.accepted) {
+        oldest = &entry;
+        break;
+      }
+    if (!oldest || !oldest->fence_named) return;
+    named_held_ = true;
+    ++named_holds;
+    hold_responses(cycle_ + cycles);
+    std::printf("INFO cycle %llu: retirement response of the named tag %u held for %llu cycles\n",
+                (unsigned long long)cycle_, fence_tag_, (unsigned long long)cycles);
   }
 
   // Interrupted loads and stores other than whole-register ones must name an
@@ -527,6 +582,7 @@ class CoreModel {
       fence_ = false;
       if (!fence_forced_) fence_done_ = true;
       fence_forced_ = false;
+      fence_name_killed_ = false;
       fence_holds_kill_ = false;
       fence_acked_now = true;
       ++fences;
@@ -603,6 +659,11 @@ class CoreModel {
   unsigned fence_tag_ = 0;
   bool fence_holds_kill_ = false;  // the speculative group behind the fence stays until the ack
   bool fence_forced_ = false;
+  bool fence_name_killed_ = false;  // a forced kill took the named instruction
+  uint64_t killed_named_pc_ = 0;
+  bool named_held_ = false;  // the named response has been held once
+  bool forced_kill_ = false;
+  uint64_t kill_hold_until_ = 0;
   uint64_t forced_retirement_ = 0;  // retirement of the instruction that the forced fence names
   uint64_t fence_sequence_ = 0;     // sequence of the instruction that the fence names
   uint64_t issued_ = 0;             // program vector instructions issued
@@ -641,7 +702,8 @@ class CoreModel {
   unsigned allocate_tag() {
     for (unsigned attempt = 0; attempt < NUM_TAGS; ++attempt) {
       const unsigned tag = (next_tag_ + attempt) % NUM_TAGS;
-      bool used = false;
+      // A killed name stays unused while its fence waits
+      bool used = fence_ && fence_name_killed_ && tag == fence_tag_;
       for (const auto &entry : window_) used |= entry.tag == tag;
       if (!used) {
         next_tag_ = (tag + 1) % NUM_TAGS;
@@ -671,6 +733,10 @@ class CoreModel {
     for (size_t i = 0; i < window_.size(); ++i)
       if (window_[i].fence_named) named = i;
     if (named < window_.size()) window_[named].fence_named = false;
+    if (fence_name_killed_) {
+      check_killed_fence(named);
+      return;
+    }
     if (named < window_.size() && !window_[named].wrong_path && !window_[named].zombie) {
       const std::string name = "tag " + std::to_string(window_[named].tag) + " at " + hex(window_[named].pc);
       if (!window_[named].accepted) {
@@ -696,12 +762,29 @@ class CoreModel {
     take_fence_load();
   }
 
+  // After a kill of the named instruction the ack must follow the retirement
+  // of every instruction older than the kill, the youngest of which now
+  // carries the mark.
+  void check_killed_fence(size_t survivor) {
+    const std::string name = "the killed tag " + std::to_string(fence_tag_);
+    if (survivor < window_.size()) {
+      const Entry &oldest = window_.front();
+      std::string what = std::to_string(survivor + 1) + " older instruction" + (survivor ? "s" : "") +
+                         ", the oldest tag " + std::to_string(oldest.tag) + " at " + hex(oldest.pc) + " (" +
+                         hex(oldest.insn) + (oldest.commit_sent ? ", committed" : ", not committed") + ")";
+      if (top_.rsp_valid_o && !top_.rsp_ready_i && top_.rsp_kind_o == 1 && top_.rsp_tag_o == oldest.tag)
+        what += ", whose response is offered and held";
+      report_.error(cycle_, "fence ack on " + name + " before the retirement of " + what);
+    }
+    take_killed_fence_load();
+  }
+
   void check_forced_fence() {
     if (!forced_retirement_) return;
     const std::string owed = writes_.owed_up_to(forced_retirement_);
     if (!owed.empty())
       report_.error(cycle_, "fence ack before the stores up to tag " + std::to_string(fence_tag_) +
-                                " were written: " + owed);
+                                (fence_name_killed_ ? " (killed)" : "") + " were written: " + owed);
   }
 
   // LOAD BEHIND THE FENCE
@@ -728,8 +811,37 @@ class CoreModel {
     fence_load_.cycle = cycle_;
   }
 
+  // The load after a killed name is taken from the program, with the hart's
+  // base register, which the program leaves unchanged from before the killed
+  // instructions to the load.
+  void take_killed_fence_load() {
+    fence_load_.armed = false;
+    const uint64_t pc = killed_named_pc_ + 4;
+    if (!bus_byte || writes_.tolerant || !hart_.mem.contains(pc)) return;
+    uint32_t insn = 0;
+    std::memcpy(&insn, &hart_.mem.bytes[pc - RAM_BASE], 4);
+    if ((insn & 0x7f) != 0x03) return;
+    const unsigned size = 1u << ((insn >> 12) & 3);
+    const uint64_t va = hart_.x[(insn >> 15) & 31] + uint64_t(int64_t(int32_t(insn) >> 20));
+    uint64_t pa = 0;
+    if (hart_.mem.translate(va, false, pa) != CAUSE_NONE) return;
+    fence_load_.bytes.assign(size, 0);
+    for (unsigned b = 0; b < size; ++b)
+      if (!bus_byte(pa + b, fence_load_.bytes[b])) return;
+    fence_load_.armed = true;
+    fence_load_.pc = pc;
+    fence_load_.pa = pa;
+    fence_load_.cycle = cycle_;
+  }
+
   void check_fence_load(uint64_t pa) {
-    if (!fence_load_.armed || hart_.pc != fence_load_.pc || pa != fence_load_.pa) return;
+    if (!fence_load_.armed || hart_.pc != fence_load_.pc) return;
+    if (pa != fence_load_.pa) {
+      fence_load_.armed = false;
+      report_.error(cycle_, "scalar load at " + hex(fence_load_.pc) + " reads byte " + hex(pa) +
+                                ", not the byte " + hex(fence_load_.pa) + " taken at the fence ack");
+      return;
+    }
     fence_load_.armed = false;
     ++fence_loads;
     for (unsigned b = 0; b < fence_load_.bytes.size(); ++b) {
@@ -1106,6 +1218,10 @@ class CoreModel {
   }
 
   void on_kill_sent() {
+    if (forced_kill_) {
+      apply_forced_kill(top_.kill_tag_i);
+      return;
+    }
     kill_pending_ = false;
     ++kills;
     for (size_t i = 0; i < window_.size(); ++i) {
@@ -1115,6 +1231,57 @@ class CoreModel {
       if (offering_ && offer_index_ > i) --offer_index_;
       return;
     }
+  }
+
+  // The killed instruction and every younger entry leave the window, and the
+  // hart runs again from the oldest of them. An entry on offer cannot be
+  // withdrawn, so it stays as a zombie. A fence that named a killed
+  // instruction now waits for the youngest survivor older than the kill.
+  void apply_forced_kill(unsigned tag) {
+    forced_kill_ = false;
+    ++kills;
+    size_t first = window_.size();
+    for (size_t i = 0; i < window_.size() && first == window_.size(); ++i)
+      if (window_[i].tag == tag && window_[i].accepted && !window_[i].wrong_path && !window_[i].zombie) first = i;
+    if (first == window_.size()) {
+      report_.error(cycle_, "forced kill of tag " + std::to_string(tag) + ", which the unit does not hold");
+      return;
+    }
+    const Entry killed = window_[first];
+    bool named_killed = false;
+    for (size_t i = first; i < window_.size(); ++i)
+      if (window_[i].fence_named) {
+        named_killed = true;
+        killed_named_pc_ = window_[i].pc;
+      }
+
+    std::deque<Entry> kept(window_.begin(), window_.begin() + long(first));
+    if (offering_ && offer_index_ >= first) {
+      kept.push_back(window_[offer_index_]);
+      kept.back().zombie = true;
+      offer_index_ = kept.size() - 1;
+    }
+    window_.swap(kept);
+    const auto held = [this](unsigned held_tag) {
+      return std::any_of(window_.begin(), window_.end(), [&](const Entry &entry) { return entry.tag == held_tag; });
+    };
+    if (kill_pending_ && !held(kill_tag_)) kill_pending_ = false;
+    if (wait_active_ && !held(wait_tag_)) wait_active_ = false;
+
+    for (auto &entry : window_)
+      if (entry.accepted && !entry.commit_sent && !entry.wrong_path && !entry.zombie)
+        entry.commit_at = std::max(entry.commit_at, kill_hold_until_);
+
+    if (named_killed && fence_ && fence_has_tag_) {
+      fence_name_killed_ = true;
+      Entry *survivor = nullptr;
+      for (auto &entry : window_)
+        if (entry.accepted && !entry.wrong_path && !entry.zombie) survivor = &entry;
+      if (survivor) survivor->fence_named = true;
+      else if (fence_forced_) forced_retirement_ = retirements;
+    }
+    issued_ = killed.sequence - 1;
+    restore_hart(killed.snapshot);
   }
 
   void on_response() {

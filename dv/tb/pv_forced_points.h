@@ -23,8 +23,17 @@ namespace pv {
 // commit is then held to the cycle after the accept plus a delay that steps
 // from 0 to commit_span - 1, once every gap_span accepts. A response hold
 // keeps rsp_ready_i low for that many cycles from the fence request.
+//
+// With kill the core also kills, in the accept cycle, the named instruction
+// or the older one at kill_pc, whose commit is held from its own accept.
+// Older instructions still uncommitted then commit no earlier than
+// kill_commit_hold cycles after the kill. The killed instructions come again
+// on the right path, and their second accepts get no fence.
 class FencePoint {
  public:
+  // Cycles that the instruction at kill_pc stays uncommitted while it waits for the named one
+  static constexpr uint64_t KILL_WAIT = 2000;
+
   uint64_t pc = 0;
   int64_t first_gap = 0;
   int64_t gap_step = 0;
@@ -32,26 +41,52 @@ class FencePoint {
   bool from_accept = false;
   uint64_t commit_span = 1;
   uint64_t response_hold = 0;
+  bool kill = false;
+  uint64_t kill_pc = 0;
+  uint64_t kill_commit_hold = 0;
   std::function<bool(unsigned tag)> raise;
   std::function<bool(unsigned tag)> live;
   std::function<void(unsigned tag, uint64_t until)> hold_commit;
   std::function<void(uint64_t until)> hold_responses;
+  std::function<bool(unsigned tag)> can_kill;
+  std::function<void(unsigned tag, uint64_t hold_older_until)> kill_now;
 
-  uint64_t accepts = 0, raised = 0;
+  uint64_t accepts = 0, raised = 0, kills = 0;
 
   bool chosen() const { return pc != 0; }
 
   // Called with the instruction on offer, before the handshake of the cycle
   void on_offer(uint64_t cycle, unsigned tag, uint64_t offered_pc, bool ready) {
     if (!from_accept || waiting_ || offer_raised_ || offered_pc != pc || !ready || gap_of(accepts) != 0) return;
+    if (killed_) return;
+    const unsigned victim = kill_pc ? older_tag_ : tag;
+    if (kill && ((kill_pc && !older_held_) || !can_kill(victim))) return;
     if (!raise(tag)) return;
+    if (kill) {
+      kill_now(victim, kill_commit_hold ? cycle + kill_commit_hold : 0);
+      killed_ = true;
+      older_held_ = false;
+      ++kills;
+      std::printf("INFO cycle %llu: kill of tag %u in the accept cycle of tag %u\n", (unsigned long long)cycle,
+                  victim, tag);
+    }
     offer_raised_ = true;
     offer_tag_ = tag;
     offer_cycle_ = cycle;
   }
 
   void on_accept(unsigned tag, uint64_t accepted_pc, bool program, uint64_t cycle) {
-    if (!program || accepted_pc != pc) return;
+    if (!program) return;
+    if (kill && kill_pc && accepted_pc == kill_pc && !killed_) {
+      older_tag_ = tag;
+      older_held_ = true;
+      hold_commit(tag, cycle + KILL_WAIT);
+    }
+    if (accepted_pc != pc) return;
+    if (killed_ && !offer_raised_) {
+      killed_ = false;
+      return;
+    }
     if (waiting_) missed("the next accept came first");
     tag_ = tag;
     gap_ = gap_of(accepts);
@@ -106,8 +141,8 @@ class FencePoint {
 
   void finish(Report &report, uint64_t cycle) {
     if (waiting_) missed("the run ended first");
-    std::printf("INFO fences raised at the chosen instruction: %llu of %llu accepts\n", (unsigned long long)raised,
-                (unsigned long long)accepts);
+    std::printf("INFO fences raised at the chosen instruction: %llu of %llu accepts, %llu with a kill\n",
+                (unsigned long long)raised, (unsigned long long)accepts, (unsigned long long)kills);
     if (!accepts) report.error(cycle, "the instruction chosen for the fence was never accepted");
     if (!misses_.empty()) report.error(cycle, "no fence raised with gap " + misses_);
   }
@@ -120,6 +155,9 @@ class FencePoint {
   bool waiting_ = false;
   bool committed_ = false;
   bool offer_raised_ = false;
+  bool killed_ = false;      // the next accepts of kill_pc and pc are the re-issue
+  bool older_held_ = false;  // the instruction at kill_pc waits uncommitted
+  unsigned older_tag_ = 0;
   unsigned offer_tag_ = 0;
   uint64_t offer_cycle_ = 0;
   std::string misses_;

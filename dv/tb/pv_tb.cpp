@@ -256,6 +256,7 @@ class Testbench {
   unsigned poison_reg = 0, poison_word = 0;
   bool vector_on_reset = false;  // the hart leaves reset with FS and VS on
   FencePoint fence_point;
+  uint64_t named_response_hold = 0;  // cycles rsp_ready_i stays low from the offer of the named response
   IrqSweep irq_sweep;
   ReadyHold ready_hold;
 
@@ -875,6 +876,8 @@ class Testbench {
     fence_point.live = [this](unsigned tag) { return core_.live(tag); };
     fence_point.hold_commit = [this](unsigned tag, uint64_t until) { core_.hold_commit(tag, until); };
     fence_point.hold_responses = [this](uint64_t until) { core_.hold_responses(until); };
+    fence_point.can_kill = [this](unsigned tag) { return core_.can_kill(tag); };
+    fence_point.kill_now = [this](unsigned tag, uint64_t hold_until) { core_.force_kill(tag, hold_until); };
     irq_sweep.raise = [this]() { core_.force_irq(); };
     const auto accept = core_.on_accept;
     core_.on_accept = [this, accept](unsigned tag, uint32_t insn, uint64_t pc, bool program) {
@@ -894,6 +897,10 @@ class Testbench {
     }
     if (fence_point.chosen())
       fence_point.after_drive(cycle, top.commit_valid_i, top.commit_tag_i);
+    if (named_response_hold) {
+      top.eval();
+      core_.hold_named_response(named_response_hold);
+    }
     if (irq_sweep.chosen()) irq_sweep.tick(cycle);
   }
 
@@ -1011,6 +1018,11 @@ class Testbench {
     writes_.finish(report, cycle);
     events.finish();
     if (fence_point.chosen()) fence_point.finish(report, cycle);
+    if (named_response_hold) {
+      std::printf("INFO retirement responses of named instructions held: %llu\n",
+                  (unsigned long long)core_.named_holds);
+      if (!core_.named_holds) report.error(cycle, "no retirement response of a named instruction was held");
+    }
     if (irq_sweep.chosen()) irq_sweep.finish(report, cycle);
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
@@ -1160,7 +1172,13 @@ int main(int argc, char **argv) {
   // the gap counts from the accept, zero being the accept cycle itself, and
   // the commit comes 0 to +fence_commit_span - 1 cycles after the earliest
   // one, the next delay once per gap sweep. +fence_response_hold holds
-  // rsp_ready_i low for that many cycles from each such fence.
+  // rsp_ready_i low for that many cycles from each such fence, and
+  // +fence_named_hold for that many cycles from the first offer of the named
+  // instruction's retirement response. +fence_kill=1 also kills the named
+  // instruction in its accept cycle, or with +fence_kill_at (a label) the
+  // older instruction there, held uncommitted until then. The older
+  // instructions still uncommitted at the kill commit no earlier than
+  // +fence_kill_commit_hold cycles later.
   const std::string fence_insn = plusarg("fence_at_insn", "");
   if (!fence_insn.empty()) {
     if (image.symbols.count(fence_insn)) bench.fence_point.pc = image.symbols.at(fence_insn);
@@ -1171,6 +1189,17 @@ int main(int argc, char **argv) {
     bench.fence_point.from_accept = plusarg_int("fence_from_accept", 0) != 0;
     bench.fence_point.commit_span = plusarg_int("fence_commit_span", 1);
     bench.fence_point.response_hold = plusarg_int("fence_response_hold", 0);
+    bench.named_response_hold = plusarg_int("fence_named_hold", 0);
+    bench.fence_point.kill = plusarg_int("fence_kill", 0) != 0;
+    bench.fence_point.kill_commit_hold = plusarg_int("fence_kill_commit_hold", 0);
+    const std::string kill_insn = plusarg("fence_kill_at", "");
+    if (!kill_insn.empty()) {
+      if (image.symbols.count(kill_insn)) bench.fence_point.kill_pc = image.symbols.at(kill_insn);
+      else bench.report.error(0, "no label " + kill_insn + " in the program for +fence_kill_at");
+    }
+    if (bench.fence_point.kill && (!bench.fence_point.from_accept || bench.fence_point.first_gap != 0 ||
+                                   bench.fence_point.gap_step != 0))
+      bench.report.error(0, "+fence_kill takes +fence_from_accept=1 with a gap of zero");
     if (bench.fence_point.from_accept && bench.fence_point.first_gap < 0)
       bench.report.error(0, "+fence_from_accept takes no negative gap");
   }
