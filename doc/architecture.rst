@@ -573,7 +573,7 @@ side run ahead of the window instead of growing it.
   response has been transferred, not only until it commits. Its
   response-queue entry passes the wait on to the response register, where
   the wait ends when the core takes the response, so the ack never comes
-  ahead of a retirement response that the core is still owed.
+  ahead of the retirement response of a fenced instruction.
 - A named instruction that is held nowhere has already retired. Every
   retirement response still owed then belongs to a younger instruction, so
   the fence waits for none of them, and the core can hold those responses
@@ -1496,9 +1496,20 @@ address again (-539 ps, 31 endpoints). The AXI read valid input reaches the
 load buffer's read pointer (-219 ps) and the load write-back queue (-82 ps,
 900 endpoints), and the queued memory id the oldest uncommitted slot (-161
 ps). The fence tag input reached the fence ack through the fence's issue
-queue search (192 ps over the port-to-port budget). A tagged fence is no
-longer acknowledged in the second cycle of its request, in which it searches
-the issue queue again, so the tag input now ends at registers.
+queue search (192 ps over the port-to-port budget).
+
+A run on commit d24f784, with read errors taken in the slot and the fence
+that waits for retirement responses and acknowledges a tagged request no
+earlier than its third cycle, took 1 h 4 min on a shared machine and missed
+by 659 ps (-256 ns, 1,551,278 cells). No path runs from an input port to an
+output port.
+
+- The response-queue head reaches the index-stage address through the
+  commit scan and address generation (-659 ps, 29 endpoints).
+- The AXI read valid input reaches the load write-back queue (-296 ps, 912
+  endpoints) and the load buffer's read pointer (-294 ps, 20 endpoints).
+- The store queue's read pointer reaches the commit unit's end-event marks
+  (-43 ps, 10 endpoints).
 
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
@@ -2004,7 +2015,18 @@ port        port        -152        1          ``fence_tag_i`` to ``fence_ack_o`
 u_lsu       u_lsu       -142        9          read-group queue ``rd_ptr`` to its count
 ==========  ==========  ==========  =========  ================================================
 
-The fence path now ends at registers, as in PV-A.
+The fourth run, on commit d24f784, took 37 min on a shared machine and
+missed by 451 ps (-8.8 ns, 625,261 cells and 16 macros). The fence tag
+input ends at registers, and no path runs from an input port to an output
+port.
+
+==========  ==========  ==========  =========  ================================================
+start       end         slack (ps)  endpoints  worst path
+==========  ==========  ==========  =========  ================================================
+u_seq       u_lsu       -451        24         window ``tail_ptr`` to the index-stage ``va_o``
+u_commit    u_commit    -336        36         response-queue ``mid_o`` to ``uc_slot_o``
+u_commit    u_lsu       -83         9          ``slot_valid_o`` to the read-group count
+==========  ==========  ==========  =========  ================================================
 
 Clock
 -----

@@ -471,10 +471,10 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - medium
      - With the tag found nowhere, the fence waits for no response-queue
        entry, and in the response register only for the named tag. Slots and
-       queued ids are still all waited for. Waiting on the response register
-       alone was not enough, because a second younger response sits in the
-       queue behind the held one. A younger trap or interrupt still holds the
-       ack until its response is taken, which the interface now states.
+       queued ids are still all waited for. The response queue is left out as
+       well as the response register, because a second younger response can
+       wait behind the held one. A younger trap or interrupt holds the ack
+       until its response is taken (interface specification, Fence).
      - commit unit test ``fence_young_rsp`` (one and two younger responses
        held, named instruction gone or still in its slot)
    * - SR5
@@ -485,7 +485,8 @@ budget keeps its two cycles of slack on the commit-to-AW path.
      - The assertion follows the response register too, until the response
        is transferred.
      - ``fence_rsp_held`` with the response-register wait taken out of the
-       ack, which the assertion now reports
+       ack, which the assertion reports, and top-level ``fence_owed_response``
+       with ``+fence_named_hold``
    * - SR6
      - ``fence_ack_o`` and ``rsp_valid_o`` are decoded from registers with a
        synchronous reset, so they stay high in the first cycle of a reset
@@ -525,5 +526,6 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        named one and, if so, waits in the second cycle for the whole issue
        queue and every owed retirement response, slot and queued id.
      - commit unit test ``fence_kill_accept`` (the kill names the accepted
-       instruction or an older uncommitted one) and the checker assertion
-       ``a_fence_killed_older``
+       instruction or an older uncommitted one), the checker assertion
+       ``a_fence_killed_older``, and top-level ``fence_kill_accept`` in
+       ``make test-directed`` and ``make test-top-e``

@@ -550,18 +550,6 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
-   * - ``make test-directed`` and ``make test-top-e``, the three
-       ``known:fence_kill case fence_kill_accept`` lines of each build.
-     - The core raises a fence in the accept cycle of the vand.vv that it
-       names and kills the vand.vv, or the vor.vv accepted just before it,
-       in the same cycle. The unit acknowledges once the LMUL 8 divide and
-       the store of its result are done, without waiting for older
-       instructions that have not retired. On PV-A the ack comes 698 cycles
-       after the kill while the vmand.mm and vor.vv wait uncommitted in the
-       issue queue, and 703 cycles after it while the core holds back the
-       retirement response of the vse32.v. PV-E behaves the same. The lines
-       on which every older instruction commits at once and the core takes
-       every response pass.
 
 Weaknesses
 ----------
@@ -993,87 +981,34 @@ Weaknesses
        ``+trap_latency_max`` fails when no trap was timed. Access faults
        from the MMU are not timed.
      - Harness design.
-   * - The latest full ``make synth``, on the RTL of commit ebd2023, misses
-       2,500 ps by 349 ps, with a total negative slack of -446 ns. The
-       commit unit's squash register reaches the undo log's free count
-       349 ps late (17 endpoints), through the load-store unit's load write
-       request and the sequencer's write grant. In the load-store
-       unit the load queue's read pointer reaches the load write-back
-       queue 344 ps late (947 endpoints) and the load data buffer's write
-       pointer 96 ps late. The commit unit's window head pointer reaches the
-       load-store unit's read-group queue count 300 ps late, and through the
-       sequencer's read grant the permute unit (-150 ps), the FPU (-128 ps),
-       the ALU (-119 ps), the MUL (-106 ps) and the pending-read bits
-       (-88 ps). The path from the sequencer's dispatch-queue tail pointer
-       through the commit point, which set the worst slack before, had two
-       attempts: requests from registers in every unit, then the commit
-       point and the squash from registers. It went from -1,458 ps on commit
-       6c60154 and -1,104 ps on commit c07ddf6 to no failing endpoint. The
-       store progress loop through the load-store unit and the oldest
-       uncommitted slot into the sequencer's write check meet in the same
-       run. The RTL after that run shortens each of these paths. A full
-       run on commit a3e3302, which holds these changes and the stop of
-       queued accesses at a translation miss, no longer shows them but
-       misses by 757 ps (-56 ns over 1,223 endpoints). The commit unit's
-       response-queue head reaches the load-store unit's index-stage
-       address register 757 ps late (30 endpoints), the AXI read valid input
-       reaches the load buffer's read pointer 201 ps late and the load
-       write-back queue 44 ps late (888 endpoints), the queued memory id
-       reaches the oldest uncommitted slot 88 ps late, and the segment drain
-       reaches the MUL and ALU write-back queues 37 ps and 19 ps late. The
-       best full figure is -317 ps, from a run on commit ee863a8 (-158 ns),
-       whose paths are the AXI read valid input into the load buffer's read
-       pointer (-317 ps) and the load write-back queue (-156 ps, 903
-       endpoints), the queued memory id into the oldest uncommitted slot
-       (-190 ps), the commit scan's event index into the index-stage address
-       (-71 ps) and the segment drain into the MUL, load and ALU write-back
-       queues (-62 ps to -44 ps). The latest run, on commit db05130,
-       misses by 539 ps (-80 ns): the response-queue head reaches the
-       index-stage address again, 539 ps late (31 endpoints), the AXI read
-       valid input reaches the load buffer's read pointer 219 ps late and the
-       load write-back queue 82 ps late (900 endpoints), and the queued
-       memory id reaches the oldest uncommitted slot 161 ps late. The load queue keeps its first
-       two entries and their dead bits in registers of their own, and the
-       load write-back queue its head entry, which is the load write
-       request. The sequencer forms the undo reservation from the winning
-       positions of its write arbiter instead of the request grants, and
-       the undo log only selects its next free count by the number of
-       reservations. The commit unit sends the slot ages and the age order
-       from registers, so the sequencer's arbiters no longer decode the
-       head pointer. Timed alone with ``make synth-unit``, the load-store
-       unit went from -273 ps (914 endpoints, the load queue's read pointer
-       into the load write-back queue) to 138 ps of slack. Its worst path
-       now runs from the read-group queue's read pointer to that queue's
-       count, and the same head copy has not been given to that queue yet.
-       The load data ready (``mem_rdat_ready_o``) leaves 608 ps earlier. In
-       the sequencer's write stage the undo reservation leaves 271 ps
-       earlier. The load write request (``wb_ld_valid_o``) still leaves
-       about 970 ps after the clock. It passes the segment stage, which
-       decodes ``head_ptr`` into the write's memory id to tell segment
-       writes apart, so it is not yet a request from registers. Its path
-       has not been read from the report.
+   * - The latest full ``make synth``, on the RTL of commit d24f784, misses
+       2,500 ps by 659 ps, with a total negative slack of -256 ns. The
+       commit unit's response-queue head reaches the load-store unit's
+       index-stage address register through the commit scan and address
+       generation 659 ps late (29 endpoints). The AXI read valid input, with
+       its 1,000 ps input delay, reaches the load write-back queue 296 ps
+       late (912 endpoints) and the load buffer's read pointer 294 ps late
+       (20 endpoints), and the store queue's read pointer reaches the commit
+       unit's end-event marks 43 ps late (10 endpoints). The best full
+       figure is -317 ps, from a run on commit ee863a8 (-158 ns), and the
+       run on db05130, before read errors were taken in the slot, missed by
+       539 ps (-80 ns). Timed alone, the load-store unit's load write
+       request (``wb_ld_valid_o``) leaves about 970 ps after the clock. It
+       passes the segment stage, which decodes ``head_ptr`` into the
+       write's memory id to tell segment writes apart, so it is not a
+       request from registers. Its path has not been read from the report.
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
        ``pv_seq_wr``.
-   * - The latest ``make synth-e``, on the RTL of commit db05130, misses
-       2,500 ps by 180 ps, with a total negative slack of -3.3 ns. The
-       commit unit's queued memory id (``q_mid``) reaches its oldest
-       uncommitted slot 180 ps late (22 endpoints), through the load-store
-       unit's queued-access end. The load-store unit's read-group queue
-       pointer reaches its count 142 ps late (9 endpoints). The fence tag
-       input reached the fence ack output 152 ps over the port-to-port
-       budget. A tagged fence is no longer acknowledged in the second cycle
-       of its request, so that path now ends at registers (timed only with
-       ``make synth-unit`` of ``pv_commit_fence``). The run
-       on commit d229673 missed by 547 ps, worst the commit unit's
-       response-queue head through the commit scan and address generation
-       into the load-store unit's index-stage address register. The first run, on commit
-       13f8335, missed by 1,212 ps (-283 ns over 4,665 endpoints), mostly
-       through the TCM's read ready, which now comes from a skid entry of
-       the TCM's read check stage, as the range checker's request ready does
-       from a skid entry of its own. Whether PV-A has the first two paths is
-       not known, because its full run reports only the worst path of each
-       pair of units.
+   * - The latest ``make synth-e``, on the RTL of commit d24f784, misses
+       2,500 ps by 451 ps, with a total negative slack of -8.8 ns. The
+       sequencer's window tail pointer reaches the load-store unit's
+       index-stage address 451 ps late (24 endpoints), the commit unit's
+       response-queue memory id (``mid_o``) reaches its oldest uncommitted
+       slot 336 ps late (36 endpoints), and the commit unit's slot valid
+       bits reach the load-store unit's read-group count 83 ps late (9
+       endpoints). The run on db05130, before read errors were taken in the
+       slot, missed by 180 ps (-3.3 ns).
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - The window head pointer reaches the units' request stages through

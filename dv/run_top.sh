@@ -100,7 +100,6 @@ RESULTS="$RUNS/results.$$"
 declare -A error_classes=(
   [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
   [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
-  [fence_kill]='^fence ack on the killed tag [0-9]+ before the retirement of .*$'
 )
 
 # known_errors_only NAME LOG CLASSES: true when the harness ended its run with

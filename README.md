@@ -233,20 +233,20 @@ index reaches the load-store unit's index-stage address 71 ps late, and the
 segment drain reaches the MUL, load and ALU write-back queues 62 ps, 52 ps
 and 44 ps late. The total negative slack is -158 ns.
 
-The latest run, on commit db05130 with the traps taken in the slot and the
-fence on the issue queue, took 56 min at most 4.9 GB and missed by 539 ps
-(total negative slack -80 ns, 1,547,168 cells and 69 macros). The commit
-unit's response-queue head again reaches the load-store unit's index-stage
-address through the commit scan and address generation, 539 ps late (31
-endpoints). The AXI read valid input reaches the load buffer's read pointer
-219 ps late and the load write-back queue 82 ps late (900 endpoints), and
-the queued memory id reaches the oldest uncommitted slot 161 ps late. The
-fence tag input reached the fence ack output through the fence's issue
-queue search, 192 ps over the port-to-port budget. A tagged fence is no
-longer acknowledged in the second cycle of its request, in which it
-searches the issue queue again, so the tag input now ends at registers
-(`make synth-unit UNIT=pv_commit_fence`). The fence and read-error changes
-since that run have not had a full synthesis.
+The latest run, on commit d24f784 with read errors taken in the slot and
+the fence that waits for retirement responses, took 1 h 4 min of wall time
+on a shared machine and missed by 659 ps (total negative slack -256 ns,
+1,551,278 cells and 69 macros). The commit unit's response-queue head
+reaches the load-store unit's index-stage address through the commit scan
+and address generation 659 ps late (29 endpoints). The AXI read valid input
+reaches the load write-back queue 296 ps late (912 endpoints) and the load
+buffer's read pointer 294 ps late (20 endpoints), and the store queue's
+read pointer reaches the commit unit's end-event marks 43 ps late (10
+endpoints). No path runs from an input port to an output port. The run
+before, on commit db05130, missed by 539 ps (-80 ns). The fence change for
+a named instruction killed as it is accepted came after d24f784 and has
+been timed alone only (`make synth-unit UNIT=pv_commit_fence`, 1,551 ps of
+slack, no path from `fence_tag_i` to `fence_ack_o`).
 
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
@@ -269,7 +269,7 @@ counts and slacks:
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -317 ps on ee863a8, -349 ps on ebd2023, -539 ps on db05130, -757 ps on a3e3302, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -317 ps on ee863a8, -349 ps on ebd2023, -539 ps on db05130, -659 ps on d24f784, -757 ps on a3e3302, missed | `make synth` |
 
 The commit unit's squash register reaches the undo log's free count through
 the load-store unit's load write request and the sequencer's write grant
@@ -341,45 +341,37 @@ meet. Neither path has been timed whole, and both are listed in
 checks, from a config of its own (`syn/config_e.mk`) that shares every
 other setting with PV-A's (`syn/flow.mk`). Its 16 register-file arrays of
 64 words go to one `fakeregfile_64x64` macro each. The latest run, on the
-RTL of commit db05130, took 32 min of wall time with at most 2.0 GB in one
-process. It gave these cell counts and slow-corner slacks:
+RTL of commit d24f784, took 37 min of wall time on a shared machine. It
+gave these cell counts and slow-corner slacks:
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
 | `u_alu` | 17,362 | 2,191 | met |
-| `u_commit` | 69,332 | 8,219 | -180 |
+| `u_commit` | 69,646 | 8,267 | -336 |
 | `u_errlog` | 4,990 | 676 | met |
 | `u_fpu` | 58,282 | 7,591 | met |
 | `u_issue` | 8,784 | 1,113 | met |
-| `u_lsu` | 208,439 | 26,969 | -142 |
+| `u_lsu` | 209,637 | 27,077 | -451 |
 | `u_mul` | 41,106 | 5,124 | met |
 | `u_perm` | 38,147 | 4,959 | met |
 | `u_range` | 2,362 | 319 | met |
-| `u_seq` | 121,194 | 13,958 | met |
-| `u_tcm` | 21,761 | 2,961 | met |
+| `u_seq` | 121,183 | 13,934 | met |
+| `u_tcm` | 23,302 | 3,211 | met |
 | `u_vrf` | 30,460 | 7,591 | met |
-| total | 622,219 and 16 macros | | -180 |
+| total | 625,261 and 16 macros | | -451 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -180 ps on db05130, -547 ps on d229673, missed | `make synth-e` |
+| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -180 ps on db05130, -451 ps on d24f784, -547 ps on d229673, missed | `make synth-e` |
 
-On db05130 the total negative slack is -3.3 ns. The commit unit's queued
-memory id reaches its oldest uncommitted slot 180 ps late (22 endpoints),
-the load-store unit's read-group queue pointer reaches its count 142 ps
-late (9 endpoints), and the fence tag input reached the fence ack output
-152 ps over the port-to-port budget, as in PV-A.
-
-The first run, on commit 13f8335, missed by 1,212 ps with a total negative
-slack of -283 ns over 4,665 endpoints, most of them reached through the
-TCM's read ready. The TCM now gives its read ready from a skid entry of its
-read check stage and the range checker its request ready from a skid entry,
-and the load queue, the undo reservation and the sequencer's age order
-changed as in PV-A. The run on d229673 then failed on 38 endpoints
-(-7.8 ns), worst the commit unit's response-queue head through the commit
-scan and address generation into the load-store unit's index-stage address
-register (-547 ps), which the db05130 run no longer shows. The paths that
-still fail are listed in `doc/known_issues.rst`.
+On d24f784 the total negative slack is -8.8 ns. The sequencer's window tail
+pointer reaches the load-store unit's index-stage address 451 ps late (24
+endpoints), the commit unit's response-queue memory id reaches its oldest
+uncommitted slot 336 ps late (36 endpoints), and the commit unit's slot
+valid bits reach the load-store unit's read-group count 83 ps late (9
+endpoints). No path runs from an input port to an output port. The earlier
+runs are in `doc/architecture.rst` (Synthesis), and the paths that fail are
+listed in `doc/known_issues.rst`.
 
 ## Release history
 
