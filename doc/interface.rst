@@ -216,10 +216,11 @@ response has been transferred, so the ack comes no earlier than the cycle in
 which the last of those responses is taken. These instructions are waited for
 wherever they are when the request arrives, in the issue queue too, whether
 the core has committed them yet or not. The named instruction may be accepted
-on the issue port as late as the first cycle of the request. Younger
-instructions, which the core may have issued speculatively, are not waited
-for. The retirement responses of younger instructions are not waited for
-either, so the core may hold them back until the ack. The exception is a
+on the issue port as late as the first cycle of the request.
+
+Younger instructions, which the core may have issued speculatively, are not
+waited for. The retirement responses of younger instructions are not waited
+for either, so the core may hold them back until the ack. The exception is a
 younger instruction that traps or is interrupted, which holds the ack until
 its response, and every response ahead of it, has been transferred. The tag is
 looked up in the first two cycles of the request, so the core must not name a
@@ -227,13 +228,16 @@ tag that it has given, up to the first cycle of the request, to an instruction
 younger than the fence. Without a tag, the set waited for is taken when the
 fence arrives: every instruction then held outside the issue queue. A core
 that has an older vector instruction not yet retired must therefore name the
-youngest one with the tag. A fence that arrives while a trap is being taken is
-acknowledged after the trap response and once memory is idle. The core uses
+youngest one with the tag.
+
+A fence that arrives while a trap is being taken is acknowledged after the
+trap response and once every write has its response. The core uses
 the fence before a scalar access that may touch memory written by vector
 stores, and before it changes the translation context. A fence that names a
 tag made dead by a trap is acknowledged once the instructions older than the
-trap are done. A fence whose named instruction is killed while it waits is
-acknowledged once the instructions older than the killed one are done. Neither
+trap are done. A fence whose named instruction is killed, while it waits or
+in the cycle in which it is accepted, is acknowledged once the instructions
+older than the killed one are done. Neither
 the fence nor the shootdown ack waits for read data of squashed loads.
 
 Error interrupt

@@ -49,7 +49,7 @@ Targets
    * - Chained vle32, vfmacc.vv and vse32 within 20 cycles.
      - Met. ``chain_fp32`` in ``make test-top`` puts the last write beat of
        the vse32 19 cycles after the last read beat, at a fixed read and
-       write latency of 60 cycles with no backpressure. The plan's 18 cycles
+       write latency of 60 cycles with no backpressure. The cycle plan's 18 cycles
        assume that the first W beat is taken with its AW, and the
        testbench's AXI slave takes it one cycle later.
    * - Trap report within 40 cycles when earlier elements still wait for
