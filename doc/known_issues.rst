@@ -807,6 +807,14 @@ Weaknesses
        runs the handover and the case with a load.
      - Bit-flip soak, masked-store mismatches, ``gen mix 4`` with
        ``+flip_copy=4``.
+   * - The soak's write check can fail a correct run. When an older store
+       that may drop a byte has dropped it, a load of the byte between the
+       two stores has retired, and the younger store's write of the byte
+       reaches AXI before the younger store retires, the write is reported
+       as coming after a younger load that reads it. A store's write may
+       leave at its commit, so this order is legal. It was found by feeding
+       the write check alone, and no run of the RTL has shown it.
+     - Review of the soak's store checks.
    * - In the soak the model memory takes a byte of a vector store only when
        its write is seen on the bus, and keeps the old byte when the unit
        drops it, because any data word may be poisoned in the copy that the
