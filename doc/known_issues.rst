@@ -96,9 +96,9 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the eight-core ``.ci/run`` on commit 1ef2056 gave 98.33 % of lines and
-       98.40 % of branches over 343 PV-A runs, and 97.23 % and 96.16 % over
-       182 PV-E runs. PV-A hit 122 of 128 cover points and PV-E 107 of 120.
+       the eight-core ``.ci/run`` on commit fd8ee4a gave 98.39 % of lines and
+       98.46 % of branches over 387 PV-A runs, and 97.25 % and 96.18 % over
+       218 PV-E runs. PV-A hit 123 of 128 cover points and PV-E 107 of 120.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
        with the load buffer full, a trap without a slot and three

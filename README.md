@@ -100,8 +100,8 @@ make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. In a fresh clone with an empty `HOME` it passed in 15 min
-3 s with `make -j8` on commit 1ef2056, on eight cores that ran nothing
+second command. In a fresh clone with an empty `HOME` it passed in 18 min
+7 s with `make -j8` on commit fd8ee4a, on eight cores that ran nothing
 else, against an aim of 30 minutes. On commit 4db7c1f it had passed in 27
 min 33 s while two synthesis runs shared the eight cores. With `make -j2` on two cores reserved for it (`taskset -c
 0,1`) it passed in 90 min 13 s on commit 13f8335, against an aim of 100
@@ -186,7 +186,7 @@ and is not timed.
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
-| line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.33 % and 98.40 %, PV-E 97.23 % and 96.16 %; cover points 122 of 128 and 107 of 120 hit, the rest listed | `make coverage` |
+| line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.39 % and 98.46 %, PV-E 97.25 % and 96.18 %; cover points 123 of 128 and 107 of 120 hit, the rest listed | `make coverage` |
 | vfredusum at LMUL 8 and VLMAX, first source read to result write (PV-A) | at most 64 cycles at FP32 and FP64 | 56 (FP32), 51 (FP64) | `make test-perm` |
 | vfwredusum at LMUL 8 and VLMAX, the same (PV-A) | at most 80 cycles | 67 | `make test-perm` |
 | vfredosum at LMUL 8 and VLMAX, the same (PV-A) | one element per adder latency plus a few cycles, checked as 4 x vl + 12 | 518 for 128 FP32 elements, 262 for 64 FP64 elements | `make test-perm` |
