@@ -103,10 +103,11 @@ make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 second command. In a fresh clone with an empty `HOME` it passed in 18 min
 7 s with `make -j8` on commit fd8ee4a, on eight cores that ran nothing
 else, against an aim of 30 minutes. On commit 4db7c1f it had passed in 27
-min 33 s while two synthesis runs shared the eight cores. With `make -j2` on two cores reserved for it (`taskset -c
-0,1`) it passed in 90 min 13 s on commit 13f8335, against an aim of 100
-minutes, while other builds kept the other six cores busy. The current
-tree has not been run on two cores. Under
+min 33 s while two synthesis runs shared the eight cores. With `make -j2`
+on two cores reserved for it (`taskset -c 0,1`) it passed in 53 min 36 s on
+commit 7d2336d, against an aim of 100 minutes, while the other six cores
+were idle. On commit 13f8335 it had taken 90 min 13 s while other builds
+kept the other six cores busy. Under
 `make -jN` the unit tests,
 the top-level lists, the mutants and the proofs share N job slots through
 make's jobserver, and `JOBS` caps the runs of each list, mutant table or
