@@ -117,27 +117,24 @@ Targets
        the last read beat of its earlier elements. Both delays are bounded by the older committed work.
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
-     - Met on eight cores. Met on two cores on commit 13f8335, and not
-       measured on two cores since the 62 top-level runs that commit 4db7c1f
-       added. ``.ci/run`` in a fresh clone with an empty ``HOME`` passed in
-       15 min 3 s with ``make -j8`` on commit 1ef2056 on a machine that ran
-       nothing else, and in 27 min 33 s on commit 4db7c1f, while two
-       synthesis runs shared the eight cores. On commit f5bf91f, with 62
-       fewer top-level runs, it had passed in 13 min 15 s on a machine that
-       ran nothing else. With ``make -j2`` on two cores reserved for it
-       (``taskset -c 0,1``)
-       it passed in 90 min 13 s on commit 13f8335, whose design and lists
-       are those of f5bf91f, while other builds kept the other six cores
-       busy (load average 15 to 25). The earlier eight-core runs shared the
-       machine with other builds: 34 min 3 s and, after the scheduling
-       changes under CI time, 30 min 44 s. The two-core run before those
-       changes took 116 min 44 s.
+     - Met on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
+       passed in 18 min 7 s with ``make -j8`` on commit fd8ee4a, and in
+       53 min 36 s with ``make -j2`` on two cores reserved for it
+       (``taskset -c 0,1``) on commit 7d2336d, both on a machine that ran
+       nothing else. The two runs gave the same coverage figures. Runs that
+       shared the machine with other builds took 27 min 33 s on eight cores
+       (commit 4db7c1f, beside two synthesis runs) and 90 min 13 s on two
+       (commit 13f8335, load average 15 to 25).
 
 CI time
 -------
 
 Two-core run
 ~~~~~~~~~~~~
+
+On a machine whose other six cores were idle, ``.ci/run`` with ``make -j2``
+passed in 53 min 36 s on commit 7d2336d, with the coverage figures of the
+eight-core run on fd8ee4a.
 
 ``.ci/run`` with ``make -j2`` passed in 90 min 13 s on commit 13f8335 with
 the scheduling changes below, on two cores reserved for it while other
