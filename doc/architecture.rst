@@ -577,10 +577,25 @@ side run ahead of the window instead of growing it.
 - A named instruction that is held nowhere has already retired. Every
   retirement response still owed then belongs to a younger instruction, so
   the fence waits for none of them, and the core can hold those responses
-  back until the ack. A younger trap or interrupt is the exception, because
-  no ack is given during a trap sequence. The fence still waits for every
-  slot and every queued memory id, because older instructions may still be
-  running.
+  back until the ack. Older instructions may still run in their slots or
+  wait in the dispatch queue, and all of them have committed, so the fence
+  waits for every committed slot and queued memory id. An uncommitted one is
+  younger and is left out, because one that traps or stops settles only once
+  its response has been loaded behind the held ones.
+- The ack does not wait for the trap sequence. A trap or stop at the named
+  instruction or an older one holds it through the waits above, because the
+  trapping instruction's response-queue entry and then the response register
+  stay in the waits until the trap response has been transferred. The
+  sequence removes younger instructions without a response (the response
+  queue behind the trapping entry, the issue queue and whatever the issue
+  unit accepts and drops while it is flushed, which it reports like a kill
+  at acceptance). The fence keeps their tags until the trap response has
+  been transferred, and a fence that names one of them in that time waits
+  from its second cycle for every live response-queue entry, the response
+  register, every slot and every queued memory id. The tag compare is
+  registered, as for a killed named instruction. Window entry is still held
+  for the whole sequence, so a fence that waits for a queued instruction can
+  still wait for a younger trap (Known issues, Failing tests).
 - The core can give a tag again once its holder has retired, while that
   holder still runs in its slot or waits in the dispatch queue. The
   dispatch of the new holder marks every earlier holder of the tag, by slot

@@ -16,8 +16,9 @@ several elements a cycle. Rows SR3 to SR6 come from the review of the fence
 change that waits for a named instruction accepted with the request and for
 owed retirement responses, and row SR7 from the review of read errors
 taken in the slot from the queued status. Row SR8 comes from the review of
-the fence on reused tags. Tests that do not run yet are listed in
-``known_issues.rst``.
+the fence on reused tags, and row SR9 from a fence test with a core that
+holds younger responses back until the ack. Tests that do not run yet are
+listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -473,8 +474,7 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        entry, and in the response register only for the named tag. Slots and
        queued ids are still all waited for. The response queue is left out as
        well as the response register, because a second younger response can
-       wait behind the held one. A younger trap or interrupt holds the ack
-       until its response is taken (interface specification, Fence).
+       wait behind the held one.
      - commit unit test ``fence_young_rsp`` (one and two younger responses
        held, named instruction gone or still in its slot)
    * - SR5
@@ -529,3 +529,27 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        instruction or an older uncommitted one), the checker assertion
        ``a_fence_killed_older``, and top-level ``fence_kill_accept`` in
        ``make test-directed`` and ``make test-top-e``
+   * - SR9
+     - A vse32.v retires and the core raises a fence that names it. A younger
+       vadd.vv commits and a younger vle32.v takes a page fault, or a younger
+       instruction is interrupted, and the core holds the younger retirement
+       responses until the ack, as the interface allows. The ack waited for
+       the end of the trap sequence, which waits for the core to take the
+       trap response behind the held ones. With the trap taken before the
+       request and the store gone from its slot, the fence also waited for
+       the trapping slot, which settles only once its response is loaded.
+       Deadlock on both builds.
+     - high
+     - The ack no longer waits for the trap sequence. A trap at the named
+       instruction or an older one holds it through the response-queue and
+       response-register waits. A named instruction held nowhere makes the
+       fence wait only for committed slots and queued ids. The fence keeps
+       the tags that the sequence removes without a response, including
+       those the issue unit accepts and drops during its flush, which it now
+       reports, and a fence that names one of them waits for everything
+       dispatched. Window entry is still held during the sequence (known
+       issues).
+     - commit unit tests ``fence_young_trap`` and ``fence_young_irq`` (event
+       before and after the request, store in its slot or gone),
+       ``fence_older_trap`` and ``fence_young_queue``, which fails; the
+       checker assertion ``a_fence_dead_older``

@@ -220,9 +220,7 @@ on the issue port as late as the first cycle of the request.
 
 Younger instructions, which the core may have issued speculatively, are not
 waited for. The retirement responses of younger instructions are not waited
-for either, so the core may hold them back until the ack. The exception is a
-younger instruction that traps or is interrupted, which holds the ack until
-its response, and every response ahead of it, has been transferred. The tag is
+for either, so the core may hold them back until the ack. The tag is
 looked up in the first two cycles of the request, so the core must not name a
 tag that it has given, up to the first cycle of the request, to an instruction
 younger than the fence. Without a tag, the set waited for is taken when the
@@ -230,15 +228,20 @@ fence arrives: every instruction then held outside the issue queue. A core
 that has an older vector instruction not yet retired must therefore name the
 youngest one with the tag.
 
-A fence that arrives while a trap is being taken is acknowledged after the
-trap response and once every write has its response. The core uses
-the fence before a scalar access that may touch memory written by vector
-stores, and before it changes the translation context. A fence that names a
-tag made dead by a trap is acknowledged once the instructions older than the
-trap are done. A fence whose named instruction is killed, while it waits or
-in the cycle in which it is accepted, is acknowledged once the instructions
-older than the killed one are done. Neither
-the fence nor the shootdown ack waits for read data of squashed loads.
+A trap or interrupt holds the ack only when it is taken at an instruction
+that the fence waits for: the named instruction or an older one, or for a
+fence without a tag an instruction already held when the fence arrives. The
+ack then comes after the trap response and once every write has its
+response. A fence that names a tag made dead by a trap waits for that trap in
+the same way, because the trapping instruction is older than every dead one.
+A trap or interrupt of a younger instruction does not delay the ack, whether
+it is taken before or after the request, and the core may hold its response
+back like the other younger ones. The core uses the fence before a
+scalar access that may touch memory written by vector stores, and before it
+changes the translation context. A fence whose named instruction is killed,
+while it waits or in the cycle in which it is accepted, is acknowledged once
+the instructions older than the killed one are done. Neither the fence nor
+the shootdown ack waits for read data of squashed loads.
 
 Error interrupt
 ~~~~~~~~~~~~~~~
@@ -704,7 +707,10 @@ commit and kill in one cycle                      commit first, kill names a
 kill of the tag being issued in the same cycle    the new instruction is
                                                   removed too
 fence while a trap is being taken                 ack after the trap response
-                                                  and memory idle
+                                                  and memory idle if the fence
+                                                  waits for the trapping
+                                                  instruction, otherwise as if
+                                                  no trap were taken
 shootdown while a miss is outstanding             the response is used once,
                                                   not kept; ack after it
 load overlapping a pending store                  the read waits for the B

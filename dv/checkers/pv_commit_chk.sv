@@ -62,6 +62,7 @@ module pv_commit_chk
     input logic [          IQ_CNT_W-1:0]                       iq_count,
     input logic                                                accept_killed,
     input logic [             TAG_W-1:0]                       accept_killed_tag,
+    input logic                                                trap_flush,
     input logic [          RQ_DEPTH-1:0]                       rq_live,
     input logic [          RQ_DEPTH-1:0][           TAG_W-1:0] rq_tag,
     input logic [          RQ_DEPTH-1:0]                       commit_now,       // by age
@@ -253,6 +254,55 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       fence_ack_o && killed_check |-> queued_base == '0 && owed_base == '0)
   else $error("fence on a killed named instruction acknowledged before an older one retired");
+
+  // FENCE ON A NAMED INSTRUCTION MADE DEAD BY A TRAP
+  // A trap or stop sequence removes instructions from the issue queue and the
+  // response queue without a response, and drops those accepted while it
+  // lasts. The trapping instruction is older than all of them, so a fence
+  // that names one inside the sequence waits for every retirement response
+  // owed in its second cycle, the trap response included. The issue queue is
+  // left out, because the sequence flushes it.
+  logic [NUM_TAGS-1:0] held_last;
+  logic [NUM_TAGS-1:0] dead_tags;
+  logic                dead_first;
+  logic                dead_track;
+  logic [NUM_TAGS-1:0] dead_owed;
+  logic [NUM_TAGS-1:0] dead_base;
+  logic                dead_check;
+
+  always_comb begin
+    dead_base  = (dead_track ? dead_owed : owed_now) & ~retired_now;
+    dead_check = dead_track || (fence_second && dead_first);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      held_last  <= '0;
+      dead_tags  <= '0;
+      dead_first <= 1'b0;
+      dead_track <= 1'b0;
+      dead_owed  <= '0;
+    end else begin
+      held_last <= (iq_present | owed_now) & ~retired_now;
+      if (!trap_flush) begin
+        dead_tags <= '0;
+      end else begin
+        dead_tags <= dead_tags | (held_last & ~(iq_present | owed_now));
+        if (accept_killed) dead_tags[accept_killed_tag] <= 1'b1;
+      end
+      if (!fence_open) begin
+        dead_first <= fence_req_i && fence_has_tag_i && trap_flush && dead_tags[fence_tag_i];
+        dead_track <= 1'b0;
+      end else begin
+        dead_track <= dead_check && !fence_ack_o;
+        dead_owed  <= dead_base;
+      end
+    end
+  end
+
+  a_fence_dead_older :
+  assert property (@(posedge clk_i) disable iff (rst_i) fence_ack_o && dead_check |-> dead_base == '0)
+  else $error("fence on a dead named instruction acknowledged before an older one retired");
 
   // REUSED TAGS
   // The core gives a tag again only once its holder has retired, and the
@@ -701,6 +751,7 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .iq_count(ictl.queue_count),
     .accept_killed(ictl.accept_killed),
     .accept_killed_tag(ictl.accept_killed_tag),
+    .trap_flush(ictl.flush),
     .rq_live(entry_live),
     .rq_tag(rq_tag)
 );

@@ -837,6 +837,7 @@ module pv_commit
       .fence_tag_i    (fence_tag_i),
       .fence_ack_o    (fence_ack_o),
       .slot_valid_i   (slot_valid),
+      .slot_commit_i  (slot_committed),
       .slot_settled_i (slot_dead | (slot_committed & slot_completed)),
       .slot_in_rq_i   (~slot_responded & ~slot_dead),
       .slot_tag_i     (slot_tag),
@@ -864,11 +865,14 @@ module pv_commit
       .killed_i       (ictl.accept_killed),
       .killed_tag_i   (ictl.accept_killed_tag),
       .mid_queued_i   (mid_queued),
+      .mid_committed_i(mid_q_committed | mid_q_trimmed),
       .enter_valid_i  (enter.valid),
       .enter_mid_i    (enter.mid),
       .enter_slot_i   (enter.uop.slot),
       .squash_mids_i  (ctl.squash_mids),
       .trap_busy_i    (state != ST_RUN),
+      .squash_i       (state == ST_SQUASH),
+      .trap_index_i   (trap_index),
       .wr_idle_i      (mctl.wr_idle)
   );
 

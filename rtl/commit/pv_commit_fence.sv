@@ -15,6 +15,7 @@ module pv_commit_fence
 
     // WINDOW SLOTS
     input logic [SLOTS-1:0]             slot_valid_i,
+    input logic [SLOTS-1:0]             slot_commit_i,
     input logic [SLOTS-1:0]             slot_settled_i,  // committed and completed, or trapped
     input logic [SLOTS-1:0]             slot_in_rq_i,    // retirement response still queued
     input logic [SLOTS-1:0][ TAG_W-1:0] slot_tag_i,
@@ -49,20 +50,23 @@ module pv_commit_fence
     input logic [   TAG_W-1:0]            killed_tag_i,
 
     // DISPATCH QUEUE
-    input logic [  MIDS-1:0] mid_queued_i,   // dispatched, no slot yet
+    input logic [  MIDS-1:0] mid_queued_i,     // dispatched, no slot yet
+    input logic [  MIDS-1:0] mid_committed_i,  // committed or trimmed there
     input logic              enter_valid_i,
     input logic [ MID_W-1:0] enter_mid_i,
     input logic [SLOT_W-1:0] enter_slot_i,
     input logic [  MIDS-1:0] squash_mids_i,
 
     // TRAP FLOW AND MEMORY SIDE
-    input logic trap_busy_i,
-    input logic wr_idle_i
+    input logic            trap_busy_i,   // trap or stop sequence, issue queue flushed
+    input logic            squash_i,      // entries behind the trapping one leave the queue
+    input logic [RQ_W-1:0] trap_index_i,
+    input logic            wr_idle_i
 );
 
-  // A fence that meets a trap is acknowledged after the trap response and
-  // once the writes have drained. Read data of squashed loads is not waited
-  // for, and completed loads have all their data.
+  // A trap or stop holds the ack only through the waits below, that is only
+  // when it is at the named instruction or an older one. Read data of
+  // squashed loads is not waited for, and completed loads have all their data.
   logic                           armed;
   logic                           fresh;  // second cycle of a tagged request
   logic [   SLOTS-1:0]            slot_wait;
@@ -159,29 +163,74 @@ module pv_commit_fence
   // older. The tag compare is registered to keep fence_tag_i off the ack path.
   logic named_killed;
   logic late_kill;
+  logic late_dead;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) named_killed <= 1'b0;
     else named_killed <= killed_i && killed_tag_i == fence_tag_i;
   end
 
+  // DEAD TAGS
+  // A trap sequence removes instructions without a response: response-queue
+  // entries behind the trapping one, the issue queue and whatever is accepted
+  // while it is flushed. A fence that names one of them waits for the trap,
+  // which is older, but finds the tag nowhere and would take it as retired.
+  // The tags are therefore kept until the trap response has been transferred.
+  localparam int NUM_TAGS = 1 << TAG_W;
+
+  logic [NUM_TAGS-1:0] dead_tag;
+  logic [NUM_TAGS-1:0] dead_next;
+  logic                named_dead;
+
+  always_comb begin
+    logic [RQ_W-1:0] trap_age;
+    trap_age  = rq_age_i[trap_index_i];
+    dead_next = dead_tag;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (squash_i && rq_live_i[e] && rq_age_i[e] > trap_age) dead_next[rq_tag_i[e]] = 1'b1;
+    end
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      logic [IQ_PTR_W-1:0] age;
+      age = IQ_PTR_W'(i) - iq_head_i;
+      if (IQ_CNT_W'(age) < iq_count_i) dead_next[iq_tag_i[i]] = 1'b1;
+    end
+    if (killed_i) dead_next[killed_tag_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || !trap_busy_i) dead_tag <= '0;
+    else dead_tag <= dead_next;
+  end
+
+  // Taken only inside the sequence, because the second cycle then holds
+  // nothing dispatched after the first, and registered like the kill. The
+  // issue queue is flushed then, so its entries are dead and not waited for.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) named_dead <= 1'b0;
+    else named_dead <= fence_has_tag_i && trap_busy_i && dead_tag[fence_tag_i];
+  end
+
   assign late_kill = fresh && named_killed;
+  assign late_dead = fresh && named_dead;
 
   // SNAPSHOT OF WHAT THE FENCE WAITS FOR
   // Without a tag, or with a tag still in the issue queue, everything
   // dispatched is older than the fence. A tag found in the issue queue in the
-  // second cycle, or killed as it was accepted, adds everything dispatched
-  // then. A tag that is no longer held has retired, so every retirement
-  // response still owed is younger and is not waited for, because the core
-  // may hold it back until the ack. Slots and queued ids are all waited for,
-  // as older ones may still be running.
+  // second cycle, killed as it was accepted or made dead by the trap in
+  // progress adds everything dispatched then. A tag that is no longer held
+  // has retired, so every retirement response still owed is younger and is
+  // not waited for, because the core may hold it back until the ack. Older
+  // instructions may still run in their slots or wait in the dispatch queue,
+  // and all of them have committed. Uncommitted ones are younger and are left
+  // out, because one that traps or stops settles only once its response has
+  // left the response queue, which can wait behind the held ones.
   logic late_find;
   logic late_add;
   logic take_all;
 
   assign late_find = fresh && found_iq;
-  assign late_add  = late_find || late_kill;
-  assign take_all  = found_iq || late_kill;
+  assign late_add  = late_find || late_kill || late_dead;
+  assign take_all  = found_iq || late_kill || late_dead;
 
   logic [   SLOTS-1:0] slot_older;
   logic [RQ_DEPTH-1:0] rq_older;
@@ -202,6 +251,8 @@ module pv_commit_fence
             (!slot_in_rq_i[s] || rq_age_i[slot_rq_index_i[s]] <= tag_rq_age);
       end else if (found_slot) begin
         slot_older[s] = slot_valid_i[s] && slot_age_i[s] <= tag_slot_age;
+      end else if (fence_has_tag_i) begin
+        slot_older[s] = slot_valid_i[s] && slot_commit_i[s];
       end else begin
         slot_older[s] = slot_valid_i[s];
       end
@@ -234,6 +285,7 @@ module pv_commit_fence
       if (take_all) mid_older[m] = mid_queued_i[m];
       else if (found_rq) mid_older[m] = mid_queued_i[m] && (!in_rq || rq_before);
       else if (found_slot) mid_older[m] = 1'b0;
+      else if (fence_has_tag_i) mid_older[m] = mid_queued_i[m] && mid_committed_i[m];
       else mid_older[m] = mid_queued_i[m];
     end
   end
@@ -296,7 +348,7 @@ module pv_commit_fence
   logic ready_to_ack;
 
   assign ready_to_ack = armed && !fresh && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
-      (mid_wait == '0) && (iq_held == '0) && !trap_busy_i && wr_idle_i;
+      (mid_wait == '0) && (iq_held == '0) && wr_idle_i;
   assign fence_ack_o = ready_to_ack && !rst_i;
 
   always_ff @(posedge clk_i) begin

@@ -12,7 +12,7 @@ interface pv_issue_ctl_if;
   logic   [IQ_PTR_W-1:0]            queue_head;
   logic   [IQ_CNT_W-1:0]            queue_count;
 
-  // Instruction accepted this cycle and removed by a kill, from the issue port
+  // Instruction accepted this cycle and removed by a kill or a trap flush, from the issue port
   logic                             accept_killed;
   logic   [   TAG_W-1:0]            accept_killed_tag;
 

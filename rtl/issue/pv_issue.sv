@@ -242,8 +242,9 @@ module pv_issue
   assign ctl.queue_head = head_q;
   assign ctl.queue_count = count_q;
 
-  // A trap flush is left out, because the fence waits for the trap sequence anyway.
-  assign ctl.accept_killed = issue_valid_i && issue_ready_o && !ctl.flush && issue_killed;
+  // An instruction accepted during a trap flush is dropped as well, and the
+  // fence must learn that it is dead.
+  assign ctl.accept_killed = issue_valid_i && issue_ready_o && (ctl.flush || issue_killed);
   assign ctl.accept_killed_tag = issue_tag_i;
 
   assign head_ready  = !rst_i && check_valid_q && (committed_q != '0) && !ctl.hold &&

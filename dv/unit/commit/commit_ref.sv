@@ -121,6 +121,8 @@ module commit_ref
   int fence_limit;
   logic fence_tagged;
   logic fence_killed;  // named instruction accepted and killed in the first cycle
+  logic killed_seen[32];  // accepted and killed since the tag last dispatched
+  int killed_limit[32];  // youngest instruction held when it was killed
 
   // RESULTS
   int errors;
@@ -458,6 +460,7 @@ module commit_ref
       fence_open      = 1'b0;
       fence_second    = 1'b0;
       fence_first_ack = 1'b0;
+      killed_seen     = '{default: 1'b0};
       last_retire_seq = -1;
       last_trap_seq   = -1;
     end else begin
@@ -694,6 +697,8 @@ module commit_ref
         if (fence_has_tag) begin
           fence_limit = -1;
           foreach (db[s]) if (db[s].tag == fence_tag) fence_limit = s;
+          // a kill after the last dispatch of the tag names a younger holder
+          if (killed_seen[fence_tag]) fence_limit = killed_limit[fence_tag];
           // an issue queue entry is the youngest holder of its tag
           for (int i = 0; i < int'(ictl.queue_count); i++) begin
             if (ictl.queue_tag[IQ_PTR_W'(int'(ictl.queue_head)+i)] == fence_tag)
@@ -708,6 +713,11 @@ module commit_ref
               fence_tag,
               fence_limit
           );
+      end
+      // An instruction accepted and killed at once was the youngest held
+      if (ictl.accept_killed) begin
+        killed_seen[ictl.accept_killed_tag]  = 1'b1;
+        killed_limit[ictl.accept_killed_tag] = next_seq + int'(ictl.queue_count) - 1;
       end
       // a kill removes issue queue entries from the young end
       if (fence_open && fence_limit >= next_seq && fence_limit >= next_seq + int'(ictl.queue_count))
@@ -788,6 +798,7 @@ module commit_ref
               r.illegal
           );
         if (find_live_tag(r.tag) >= 0) fail($sformatf("tag %0d dispatched twice", r.tag));
+        killed_seen[r.tag] = 1'b0;
         db[r.seq] = r;
         order_q.push_back(r.seq);
         if (r.slotted) q_list.push_back(r.seq);

@@ -184,6 +184,8 @@ module tb_commit;
   int last_rsp_cycle;
   int rsp_hold_tag;  // the core holds responses back once this tag has retired
   int rsp_hold_until;
+  int fence_hold_tag;  // the core holds responses from this tag's retirement to the fence ack
+  logic fence_holding;
 
   // SLOTS AND UNITS
   item_t plan[SLOTS];
@@ -687,6 +689,8 @@ module tb_commit;
       last_rsp_cycle = 0;
       rsp_hold_tag   = -1;
       rsp_hold_until = 0;
+      fence_hold_tag = -1;
+      fence_holding  = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         live[s] = 1'b0;
         done[s] = 1'b1;
@@ -925,6 +929,7 @@ module tb_commit;
           int pos;
           retire_cycle[rsp_tag] = cycle;
           if (int'(rsp_tag) == rsp_hold_tag) rsp_hold_until = cycle + 40;
+          if (int'(rsp_tag) == fence_hold_tag) fence_holding = 1'b1;
           pos = -1;
           foreach (tb_order[i]) if (tb_order[i] == int'(rsp_tag)) pos = i;
           if (pos != 0) tb_fail($sformatf("core sees tag %0d retire out of order", rsp_tag));
@@ -981,7 +986,8 @@ module tb_commit;
           void'(end_seq.pop_front());
         end
       end
-      rsp_ready <= (rnd(0, 99) < p_ready) && cycle >= rsp_hold_until;
+      if (fence_ack) fence_holding = 1'b0;
+      rsp_ready <= (rnd(0, 99) < p_ready) && cycle >= rsp_hold_until && !fence_holding;
 
       // STORE RELEASE SEEN BY THE STORE BUFFER
       if (mctl.rel_valid) begin
@@ -1261,6 +1267,8 @@ module tb_commit;
       irq_cycle   = 0;
       fence_cycle = 0;
     end else begin
+      // the time limit runs from the request of every fence, directed ones too
+      if (!fence_req) fence_cycle = cycle;
       if (random_gen && !stop_generating) begin
         if (!irq_req && csr_phase == 0 && rnd(0, 999) < p_irq) begin
           irq_req <= 1'b1;
@@ -2335,6 +2343,284 @@ module tb_commit;
     if (u_ref.fence_count != 3) tb_fail($sformatf("expected 3 fences, saw %0d", u_ref.fence_count));
   endtask
 
+  // Wait until the unit is inside a trap or stop sequence, which flushes the
+  // issue queue from the event until the response has been transferred
+  task automatic wait_trap_sequence(string what, int limit);
+    int start;
+    start = cycle;
+    while (!ictl.flush && cycle - start < limit) @(posedge clk);
+    if (!ictl.flush) tb_fail($sformatf("%s: no trap sequence", what));
+  endtask
+
+  task automatic raise_fence(int tag);
+    fence_has_tag <= 1'b1;
+    fence_tag     <= TAG_W'(tag);
+    fence_req     <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // A fence names a store while the core takes no response from the store's
+  // retirement to the ack, so the responses of a younger add and of a younger
+  // event are held. The event is a load fault at element 3 (mode 0), a store
+  // fault at element 3 (mode 1), an add stopped before it starts (mode 2) or
+  // a long load stopped in its run (mode 3). With early 0 the fence comes
+  // right after the store's dispatch and the event later. Otherwise the event
+  // is taken first and the fence arrives inside its sequence, with the store
+  // still running in its slot (early 1) or gone (early 2).
+  task automatic fence_over_young_event(int mode, int early);
+    item_t store;
+    item_t event_item;
+    int    store_tag;
+    int    add_tag;
+    int    event_tag;
+    int    request;
+    int    start;
+    string what;
+    what            = $sformatf("mode %0d early %0d", mode, early);
+    allow_younger   = 1'b1;
+    store           = default_item(K_STORE);
+    store.vl        = 8;
+    store.rate      = 2;
+    store.latency   = (early == 1) ? 300 : 20;
+    event_item      = writer(K_LOAD, 30, 3, -1);
+    event_item.fate = F_TRAP;
+    event_item.k    = 3;
+    if (mode == 1) begin
+      event_item       = default_item(K_STORE);
+      event_item.vl    = 16;
+      event_item.rate  = 2;
+      event_item.fate  = F_TRAP;
+      event_item.k     = 3;
+      event_item.cause = CAUSE_ST_PAGE;
+    end else if (mode == 2) begin
+      event_item = writer(K_ALU, 2, 4, -1);
+    end else if (mode == 3) begin
+      event_item         = writer(K_LOAD, 400, 5, -1);
+      event_item.vl      = 64;
+      event_item.latency = 400;
+    end
+
+    issue_one(store, store_tag);
+    fence_hold_tag = store_tag;
+    request        = cycle + 1;
+    if (early == 0) begin
+      fence_has_tag <= 1'b1;
+      fence_tag     <= TAG_W'(store_tag);
+      fence_req     <= 1'b1;
+    end
+    issue_one(writer(K_ALU, 2, 2, -1), add_tag);
+    if (early == 2) begin
+      start = cycle;
+      while (cpl_cycle_of_tag[store_tag] == 0 && cycle - start < 500) @(posedge clk);
+      wait_cycles(5);
+    end
+    if (mode == 2) begin
+      start = cycle;
+      while (retire_cycle[store_tag] == 0 && cycle - start < 500) @(posedge clk);
+      irq_req <= 1'b1;
+      issue_one(event_item, event_tag);
+    end else begin
+      issue_one(event_item, event_tag);
+      if (mode == 3) begin
+        wait_cycles(30);
+        irq_req <= 1'b1;
+      end
+    end
+    if (early != 0) begin
+      wait_trap_sequence(what, 1000);
+      wait_cycles(5);
+      request = cycle + 1;
+      raise_fence(store_tag);
+    end
+
+    start = cycle;
+    while (fence_req && cycle - start < 1500) @(posedge clk);
+    if (!fence_req)
+      $display("%s: ack in cycle %0d of the request", what, fence_ack_cycle - request + 1);
+    if (fence_req) begin
+      tb_fail($sformatf("%s: fence not acknowledged while the core holds younger responses", what));
+      fence_hold_tag = -1;
+      fence_holding  = 1'b0;
+      while (fence_req && cycle - start < 5000) @(posedge clk);
+    end else begin
+      if (cpl_cycle_of_tag[store_tag] == 0 || fence_ack_cycle <= cpl_cycle_of_tag[store_tag])
+        tb_fail($sformatf("%s: fence ack in cycle %0d before the store completed", what,
+                          fence_ack_cycle));
+      if (retire_cycle[add_tag] != 0 || retire_cycle[event_tag] != 0)
+        tb_fail($sformatf("%s: a younger response was taken before the ack", what));
+    end
+    fence_hold_tag = -1;
+    wait_idle(5000);
+    if (mode < 2) begin
+      expect_trap(event_tag, RET_TRAP, (mode == 1) ? CAUSE_ST_PAGE : CAUSE_LD_PAGE, 3);
+    end else if (last_trap_tag != event_tag || last_trap_status != int'(RET_INTERRUPTED)) begin
+      tb_fail($sformatf("%s: last event at tag %0d status %0d, expected an interrupt at tag %0d",
+                        what, last_trap_tag, last_trap_status, event_tag));
+    end
+    cpl_cycle_of_tag[store_tag] = 0;
+    retire_cycle[store_tag]     = 0;
+    retire_cycle[add_tag]       = 0;
+    retire_cycle[event_tag]     = 0;
+  endtask
+
+  task automatic test_fence_young_trap();
+    for (int mode = 0; mode < 2; mode++)
+    for (int early = 0; early < 3; early++) fence_over_young_event(mode, early);
+    if (u_ref.fence_count != 6) tb_fail($sformatf("expected 6 fences, saw %0d", u_ref.fence_count));
+    if (u_ref.trap_count != 6) tb_fail($sformatf("expected 6 traps, saw %0d", u_ref.trap_count));
+  endtask
+
+  task automatic test_fence_young_irq();
+    for (int mode = 2; mode < 4; mode++)
+    for (int early = 0; early < 3; early++) fence_over_young_event(mode, early);
+    if (u_ref.fence_count != 6) tb_fail($sformatf("expected 6 fences, saw %0d", u_ref.fence_count));
+    if (u_ref.irq_count != 6)
+      tb_fail($sformatf("expected 6 interrupts, saw %0d", u_ref.irq_count));
+  endtask
+
+  // The same hold with a window full of committed 300-cycle instructions, so
+  // that the named store commits and retires in the dispatch queue and the
+  // younger load faults there. The store can take its slot only after the
+  // window has drained. The fence comes right after the store's dispatch
+  // (round 0) or inside the load's trap sequence (round 1).
+  task automatic test_fence_young_queue();
+    use_queue     = 1'b1;
+    allow_younger = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      item_t store;
+      item_t load;
+      int    store_tag;
+      int    add_tag;
+      int    load_tag;
+      int    start;
+      fill_window(300);
+      wait_cycles(12);
+      store         = default_item(K_STORE);
+      store.vl      = 8;
+      store.rate    = 2;
+      store.latency = 20;
+      load          = writer(K_LOAD, 30, 10, -1);
+      load.fate     = F_TRAP;
+      load.k        = 3;
+      issue_one(store, store_tag);
+      fence_hold_tag = store_tag;
+      if (round == 0) begin
+        fence_has_tag <= 1'b1;
+        fence_tag     <= TAG_W'(store_tag);
+        fence_req     <= 1'b1;
+      end
+      issue_one(writer(K_ALU, 2, 11, -1), add_tag);
+      issue_one(load, load_tag);
+      if (round == 1) begin
+        wait_trap_sequence($sformatf("round %0d", round), 1000);
+        wait_cycles(5);
+        raise_fence(store_tag);
+      end
+      start = cycle;
+      while (fence_req && cycle - start < 1500) @(posedge clk);
+      if (fence_req) begin
+        tb_fail($sformatf("round %0d: fence not acknowledged while the core holds younger responses",
+                          round));
+        fence_hold_tag = -1;
+        fence_holding  = 1'b0;
+        while (fence_req && cycle - start < 5000) @(posedge clk);
+      end else if (cpl_cycle_of_tag[store_tag] == 0 ||
+                   fence_ack_cycle <= cpl_cycle_of_tag[store_tag]) begin
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d before the store completed", round,
+                          fence_ack_cycle));
+      end
+      fence_hold_tag = -1;
+      wait_idle(5000);
+      if (!retired_queued(store_tag)) tb_fail($sformatf("round %0d: store not retired in the queue", round));
+      expect_trap(load_tag, RET_TRAP, CAUSE_LD_PAGE, 3);
+      cpl_cycle_of_tag[store_tag] = 0;
+      retire_cycle[store_tag]     = 0;
+      retire_cycle[add_tag]       = 0;
+      retire_cycle[load_tag]      = 0;
+      enter_cycle[store_tag]      = 0;
+    end
+  endtask
+
+  // The ack still waits for a trap at the named instruction or an older one.
+  // The core takes no response for 60 cycles of the trap sequence, and the
+  // ack must follow the trap response. The fence names the faulting load
+  // before its trap (round 0) or inside the sequence (round 1), or names a
+  // younger add that the trap makes dead, before the trap (round 2) or after
+  // its squash (round 3). In rounds 4 and 5 it names an instruction that the
+  // unit accepts and drops while it flushes its issue queue, in the first
+  // cycle of the request and three cycles before it. In round 6 it names a
+  // store that faults at element 5 and keeps its slot to write the elements
+  // before it.
+  task automatic test_fence_older_trap();
+    allow_younger = 1'b1;
+    for (int round = 0; round < 7; round++) begin
+      item_t trap_item;
+      int    trap_tag;
+      int    named_tag;
+      int    start;
+      string what;
+      what           = $sformatf("round %0d", round);
+      trap_item      = writer(K_LOAD, 40, 1, -1);
+      trap_item.fate = F_TRAP;
+      trap_item.k    = 3;
+      if (round == 6) begin
+        trap_item       = default_item(K_STORE);
+        trap_item.vl    = 16;
+        trap_item.rate  = 2;
+        trap_item.fate  = F_TRAP;
+        trap_item.k     = 5;
+        trap_item.cause = CAUSE_ST_PAGE;
+      end
+      p_ready = 0;
+      issue_one(trap_item, trap_tag);
+      named_tag = trap_tag;
+      if (round == 2 || round == 3) issue_one(writer(K_ALU, 2, 2, -1), named_tag);
+      if (round == 0 || round == 2 || round == 6) raise_fence(named_tag);
+      wait_trap_sequence(what, 1000);
+      if (round == 1 || round == 3) begin
+        wait_cycles(5);
+        raise_fence(named_tag);
+      end else if (round == 4 || round == 5) begin
+        wait_cycles(2);
+        // away from the clock edge, so that commit and the reference see the same cycle
+        @(negedge clk);
+        named_tag = int'(take_tag());
+        tag_busy[named_tag] = 1'b1;
+        accept_kill     = 1'b1;
+        accept_kill_tag = TAG_W'(named_tag);
+        if (round == 4) begin
+          fence_has_tag <= 1'b1;
+          fence_tag     <= TAG_W'(named_tag);
+          fence_req     <= 1'b1;
+        end
+        @(negedge clk);
+        accept_kill = 1'b0;
+        if (round == 5) begin
+          wait_cycles(3);
+          raise_fence(named_tag);
+        end
+      end
+      wait_cycles(60);
+      if (!fence_req)
+        tb_fail($sformatf("%s: fence ack in cycle %0d before the trap response", what,
+                          fence_ack_cycle));
+      p_ready = 100;
+      start   = cycle;
+      while (fence_req && cycle - start < 3000) @(posedge clk);
+      if (fence_req) tb_fail($sformatf("%s: fence not acknowledged", what));
+      else if (retire_cycle[trap_tag] == 0 || fence_ack_cycle < retire_cycle[trap_tag])
+        tb_fail($sformatf("%s: fence ack in cycle %0d before the trap response", what,
+                          fence_ack_cycle));
+      wait_idle(3000);
+      wait_ends(3000);
+      expect_trap(trap_tag, RET_TRAP, (round == 6) ? CAUSE_ST_PAGE : CAUSE_LD_PAGE,
+                  (round == 6) ? 5 : 3);
+      retire_cycle[trap_tag] = 0;
+      if (round >= 4) tag_busy[named_tag] = 1'b0;
+    end
+    if (u_ref.fence_count != 7) tb_fail($sformatf("expected 7 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // Reset raised in a cycle in which the fence would be acknowledged (round
   // 0) and in one in which a retirement response is offered (round 1). A
   // fence and instructions follow from the first cycle after each reset.
@@ -2520,6 +2806,10 @@ module tb_commit;
       "fence_rsp_held":                          test_fence_rsp_held();
       "fence_young_rsp":                         test_fence_young_rsp();
       "fence_tag_reuse":                         test_fence_tag_reuse();
+      "fence_young_trap":                        test_fence_young_trap();
+      "fence_young_irq":                         test_fence_young_irq();
+      "fence_young_queue":                       test_fence_young_queue();
+      "fence_older_trap":                        test_fence_older_trap();
       "reset_ack":                               test_reset_ack();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});

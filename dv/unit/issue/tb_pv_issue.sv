@@ -863,11 +863,11 @@ module tb_pv_issue
       end
     end
 
-    // accepted and killed at once, for the fence
-    if (ictl.accept_killed !== (accepted && dropped && !ictl.flush) ||
+    // accepted and dropped at once, by a kill or a flush, for the fence
+    if (ictl.accept_killed !== (accepted && dropped) ||
         (ictl.accept_killed && ictl.accept_killed_tag != issue_tag))
       fail($sformatf("accept_killed %b tag %0d, expected %b tag %0d", ictl.accept_killed,
-                     ictl.accept_killed_tag, accepted && dropped && !ictl.flush, issue_tag));
+                     ictl.accept_killed_tag, accepted && dropped, issue_tag));
 
     if (accepted) begin
       if (dropped) begin

@@ -244,10 +244,11 @@ reaches the load write-back queue 296 ps late (912 endpoints) and the load
 buffer's read pointer 294 ps late (20 endpoints), and the store queue's
 read pointer reaches the commit unit's end-event marks 43 ps late (10
 endpoints). No path runs from an input port to an output port. The run
-before, on commit db05130, missed by 539 ps (-80 ns). The fence change for
-a named instruction killed as it is accepted came after d24f784 and has
-been timed alone only (`make synth-unit UNIT=pv_commit_fence`, 1,551 ps of
-slack, no path from `fence_tag_i` to `fence_ack_o`).
+before, on commit db05130, missed by 539 ps (-80 ns). The fence changes
+for a named instruction killed as it is accepted and for traps of younger
+instructions came after d24f784 and have been timed alone only (`make
+synth-unit UNIT=pv_commit_fence`, 1,545 ps of slack, no path from
+`fence_tag_i` to `fence_ack_o`).
 
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
