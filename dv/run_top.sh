@@ -53,30 +53,51 @@ fi
 coverage_flags=()
 [ "$COVERAGE" = 1 ] && coverage_flags=(--coverage-line --coverage-user)
 
-# Two lists run at once share one harness build
-exec 9>"$WORK/build.lock"
-flock 9
-if [ ! -x "$OBJ/pv_tb" ] || [ "$(cat "$OBJ/pv_tb.flags" 2>/dev/null)" != "${coverage_flags[*]}" ] ||
-   [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$OBJ/pv_tb" 2>/dev/null)" ]; then
-  echo "run_top.sh: building harness in $OBJ"
-  rm -f "$OBJ/pv_tb.flags"
-  # The C++ compile runs JOBS jobs of its own rather than waiting for free
-  # job slots, because every list waits for the harness. Code that runs once
-  # at start-up is compiled without optimization. The design is compiled at
-  # -O1, because at -O2 it took 60 % longer to compile and ran slower.
-  (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style "${coverage_flags[@]}" --top-module "$TOP" -Mdir "$OBJ" -o pv_tb \
-      "${DEFINES[@]/#-D/+define+}" \
-      -f "$RTL_F" "${monitors[@]}" "${checkers[@]}" \
-      -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${DEFINES[*]}" \
-      "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
-      "$DV_DIR/refmodel/pv_hart.cpp" &&
-      make -C "$OBJ" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
-    > "$WORK/build.log" 2>&1 || { tail -30 "$WORK/build.log"; echo "run_top.sh: harness build failed" >&2; exit 2; }
-  echo "${coverage_flags[*]}" > "$OBJ/pv_tb.flags"
-fi
+# build_harness WORK [TCM_BASE] builds WORK/obj/pv_tb unless it is up to
+# date, and two lists run at once share one build. A PV-E harness with the
+# TCM window moved to TCM_BASE gets no coverage counters, because its runs
+# leave no coverage data.
+build_harness() {
+  local work="$1" base="${2:-}" lock
+  local obj="$work/obj" counters=("${coverage_flags[@]}") window=() cdefines=("${DEFINES[@]}")
+  if [ -n "$base" ]; then
+    counters=()
+    window=("-GTCM_BASE=32'h${base#0x}")
+    cdefines+=("-DPV_TCM_BASE=$base")
+  fi
+  local stamp="${counters[*]}"
+  [ -n "$base" ] && stamp="$stamp ${window[*]}"
+  mkdir -p "$work"
+  exec {lock}>"$work/build.lock"
+  flock "$lock"
+  if [ ! -x "$obj/pv_tb" ] || [ "$(cat "$obj/pv_tb.flags" 2>/dev/null)" != "$stamp" ] ||
+     [ -n "$(cd "$REPO" && find "${harness_sources[@]}" "${rtl_sources[@]}" "$RTL_F" -newer "$obj/pv_tb" 2>/dev/null)" ]; then
+    echo "run_top.sh: building harness in $obj"
+    rm -f "$obj/pv_tb.flags"
+    # The C++ compile runs JOBS jobs of its own rather than waiting for free
+    # job slots, because every list waits for the harness. Code that runs once
+    # at start-up is compiled without optimization. The design is compiled at
+    # -O1, because at -O2 it took 60 % longer to compile and ran slower.
+    if ! (cd "$REPO" && verilator --cc --exe --assert --x-assign unique --x-initial unique \
+        -Wno-fatal -Wno-lint -Wno-style "${counters[@]}" --top-module "$TOP" -Mdir "$obj" -o pv_tb \
+        "${DEFINES[@]/#-D/+define+}" "${window[@]}" \
+        -f "$RTL_F" "${monitors[@]}" "${checkers[@]}" \
+        -CFLAGS "-std=c++17 -frounding-math -I$DV_DIR/refmodel -I$DV_DIR/tb ${cdefines[*]}" \
+        "$DV_DIR/tb/pv_tb.cpp" "$DV_DIR/refmodel/pv_refmodel.cpp" "$DV_DIR/refmodel/pv_refmodel_fp.cpp" \
+        "$DV_DIR/refmodel/pv_hart.cpp" &&
+        make -C "$obj" -f "V$TOP.mk" -j "$JOBS" OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0 pv_tb) \
+        > "$work/build.log" 2>&1; then
+      tail -30 "$work/build.log"
+      echo "run_top.sh: harness build in $obj failed" >&2
+      exec {lock}>&-
+      return 1
+    fi
+    echo "$stamp" > "$obj/pv_tb.flags"
+  fi
+  exec {lock}>&-
+}
 
-flock -u 9
+build_harness "$WORK" || exit 2
 [ "$target" = build ] && exit 0
 source "$DV_DIR/tb/pv_jobs.sh"
 
@@ -100,6 +121,7 @@ RESULTS="$RUNS/results.$$"
 declare -A error_classes=(
   [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
   [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
+  [fence_deadline]='^fence (on tag [0-9]+|without a tag) not acknowledged within [0-9]+ cycles of its last waited response at cycle [0-9]+ \(raised at cycle [0-9]+, [0-9]+ younger (instruction owes its response|instructions owe their responses)\)$'
 )
 
 # known_errors_only NAME LOG CLASSES: true when the harness ended its run with
@@ -133,7 +155,8 @@ run_one() {
   local name="$1" source="$2"
   shift 2
   local base="$RUNS/$name"
-  if ! riscv64-unknown-elf-as -march=rv64gv -I "$DV_DIR/tests/env" -o "$base.o" "$source" > "$base.as.log" 2>&1 ||
+  if ! riscv64-unknown-elf-as -march=rv64gv "${asm_options[@]}" -I "$DV_DIR/tests/env" -o "$base.o" "$source" \
+       > "$base.as.log" 2>&1 ||
      ! riscv64-unknown-elf-ld -T "$DV_DIR/tests/env/link.ld" -o "$base.elf" "$base.o" >> "$base.as.log" 2>&1; then
     echo "FAIL $name" >> "$RESULTS"
     echo "FAIL $name: $(grep -m1 -i error "$base.as.log")"
@@ -145,7 +168,7 @@ run_one() {
   # A wall-clock limit of four times as long stops a run that waits.
   (
     ulimit -t "$TIMEOUT"
-    timeout $((4 * TIMEOUT)) "$OBJ/pv_tb" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
+    timeout $((4 * TIMEOUT)) "$harness" +elf="$base.elf" +name="$name" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$base.dat" "$@" "${extra[@]}"
     exit $?
   ) > "$base.log" 2>&1
@@ -189,7 +212,27 @@ run_one() {
 known_classes=""
 REGRESS="${REGRESS:-0}"
 
+# A PV-E line with +tcm_base=ADDRESS runs on a harness built with the TCM
+# window there, and its program is assembled with TCM_BASE set to it.
+harness="$OBJ/pv_tb"
+asm_options=()
+
 launch() {
+  local argument base=""
+  for argument in "${@:3}" "${extra[@]}"; do
+    [[ $argument == +tcm_base=* ]] && base="${argument#+tcm_base=}"
+  done
+  harness="$OBJ/pv_tb"
+  asm_options=()
+  if [ -n "$base" ] && [ "${PV_BUILD:-a}" = e ]; then
+    harness="$BUILD_DIR/top_e_tcm_${base#0x}/obj/pv_tb"
+    asm_options=(--defsym "TCM_BASE=$base")
+    if ! build_harness "$BUILD_DIR/top_e_tcm_${base#0x}" "$base"; then
+      echo "FAIL $1" >> "$RESULTS"
+      echo "FAIL $1: no harness with the TCM window at $base"
+      return
+    fi
+  fi
   pv_jobs_run run_one "$@"
 }
 

@@ -414,6 +414,7 @@ class CoreModel {
     fence_name_killed_ = false;
     named_held_ = false;
     forced_kill_ = false;
+    reset_fence_wait();
     sfence_state_ = 0;
     remote_sfence_ = false;
     remote_seen_ = false;
@@ -481,6 +482,7 @@ class CoreModel {
       named = &window_[offer_index_];
     if (!named) return false;
     name_for_fence(*named);
+    begin_fence_wait(named);
     fence_ = true;
     fence_has_tag_ = true;
     fence_tag_ = tag;
@@ -568,6 +570,71 @@ class CoreModel {
                 (unsigned long long)cycle_, fence_tag_, (unsigned long long)cycles);
   }
 
+  // FENCE HOLD
+  // With hold_younger the core takes retirement responses during a fence
+  // only up to the last one that the fence waits for, and then holds
+  // rsp_ready_i low until the ack while it goes on issuing and committing.
+  // Every instruction accepted up to the named one is waited for, or every
+  // accepted one when the fence has no tag. Flags updates still owed keep
+  // rsp_ready_i free, so that no older update waits behind the hold.
+  bool hold_younger = false;
+  uint64_t younger_holds = 0;  // cycles in which a younger response was offered and held
+  uint64_t held_fences = 0;    // fences that held a younger response back
+  uint64_t trap_holds = 0;     // trap responses of waited instructions held
+  std::function<void()> on_fenced_retired;  // the instruction named by a forced fence retired
+
+  struct FenceWait {
+    bool up = false;
+    bool tagged = false;
+    unsigned tag = 0;
+    uint64_t raised = 0;      // first cycle of the request
+    bool retired = false;     // no waited instruction is left in the window
+    uint64_t retirement = 0;  // retirements up to the last waited one
+    unsigned younger = 0;     // younger instructions that owe a retirement response
+  };
+
+  FenceWait fence_wait() const {
+    FenceWait wait;
+    wait.up = fence_;
+    wait.tagged = fence_has_tag_;
+    wait.tag = fence_tag_;
+    wait.raised = fence_raised_at_;
+    wait.retired = !waits_left();
+    wait.retirement = fence_retirement_;
+    for (const auto &entry : window_)
+      if (entry.accepted && !entry.fence_waited && !entry.wrong_path && !entry.zombie) ++wait.younger;
+    return wait;
+  }
+
+  // After a missed deadline the core takes responses again, so that the run
+  // can go on.
+  void release_fence_hold() { fence_hold_released_ = true; }
+
+  // Holds rsp_ready_i low for the given cycles from the first offer of a trap
+  // response of an instruction that the fence waits for. Called after the
+  // ports of the cycle are driven and evaluated.
+  void hold_waited_trap(uint64_t cycles) {
+    if (!fence_ || trap_held_ || !top_.rsp_valid_o || top_.rsp_kind_o != 1 || top_.rsp_status_o != 1) return;
+    const Entry *oldest = nullptr;
+    for (const auto &entry : window_)
+      if (entry.accepted) {
+        oldest = &entry;
+        break;
+      }
+    if (!oldest || !oldest->fence_waited || oldest->tag != top_.rsp_tag_o) return;
+    trap_held_ = true;
+    ++trap_holds;
+    hold_responses(cycle_ + cycles);
+    std::printf("INFO cycle %llu: trap response of the waited tag %u held for %llu cycles\n",
+                (unsigned long long)cycle_, oldest->tag, (unsigned long long)cycles);
+  }
+
+  // Sets the commit of an accepted instruction that is not yet committed
+  void release_commit(unsigned tag, uint64_t at) {
+    if (Entry *entry = live_entry(tag))
+      if (!entry->commit_sent) entry->commit_at = at;
+  }
+
   // Interrupted loads and stores other than whole-register ones must name an
   // element below vl, and an
   // interrupted store must have written nothing from its vstart on. Only for
@@ -594,7 +661,8 @@ class CoreModel {
     drive_issue();
     drive_commit_kill();
     const bool ready = random_.chance(knobs_.rsp_ready);
-    top_.rsp_ready_i = ready && cycle_ >= responses_held_until_;
+    fence_hold_now_ = holding_for_fence();
+    top_.rsp_ready_i = ready && cycle_ >= responses_held_until_ && !fence_hold_now_;
 
     // Interrupt request
     if (!irq_ && knobs_.irq > 0 && random_.chance(knobs_.irq)) {
@@ -646,6 +714,7 @@ class CoreModel {
     } else if (top_.fence_ack_o) {
       report_.error(cycle_, "fence ack without a request");
     }
+    sample_fence_wait();
 #ifndef PV_BUILD_E
     if (remote_sfence_ && top_.sfence_ack_o) {
       remote_sfence_ = false;
@@ -681,6 +750,7 @@ class CoreModel {
     bool early_seen = false;
     uint64_t early_vl = 0;
     bool fence_named = false;  // named by the fence that is up
+    bool fence_waited = false;  // the fence that is up waits for its retirement
     uint64_t sequence = 0;     // program vector instructions issued up to this one
     bool waited = false;  // the hart waits for its scalar
     unsigned log_csr = 0;  // an error log access of the harness, not of the program
@@ -726,6 +796,12 @@ class CoreModel {
   uint64_t fence_sequence_ = 0;     // sequence of the instruction that the fence names
   uint64_t issued_ = 0;             // program vector instructions issued
   uint64_t responses_held_until_ = 0;
+  uint64_t fence_raised_at_ = 0;
+  uint64_t fence_retirement_ = 0;     // retirements up to the last instruction the fence waits for
+  bool fence_hold_released_ = false;  // the deadline passed, responses are taken again
+  bool fence_held_ = false;           // this fence has held a younger response
+  bool trap_held_ = false;            // this fence has held a waited trap response
+  bool fence_hold_now_ = false;       // rsp_ready_i is held low for the fence in this cycle
   // A scalar load that a core could send at a fence ack, with the bytes it
   // would read from the memory behind the ports
   struct FenceLoad {
@@ -781,6 +857,53 @@ class CoreModel {
     for (auto &other : window_) other.fence_named = false;
     entry.fence_named = true;
     fence_sequence_ = entry.sequence;
+  }
+
+  // FENCE WAITS
+  // Marks the entries up to the named one, or every accepted entry when the
+  // fence has no tag, as waited for by the fence that rises now.
+  void begin_fence_wait(const Entry *named) {
+    bool younger = false;
+    for (size_t i = 0; i < window_.size(); ++i) {
+      Entry &entry = window_[i];
+      const bool offered = offering_ && i == offer_index_;
+      entry.fence_waited =
+          !younger && (entry.accepted || (offered && &entry == named)) && !entry.wrong_path && !entry.zombie;
+      younger = younger || &entry == named;
+    }
+    fence_raised_at_ = cycle_;
+    fence_retirement_ = retirements;
+    fence_hold_released_ = false;
+    fence_held_ = false;
+    trap_held_ = false;
+  }
+
+  bool waits_left() const {
+    return std::any_of(window_.begin(), window_.end(), [](const Entry &entry) { return entry.fence_waited; });
+  }
+
+  bool holding_for_fence() const {
+    return hold_younger && fence_ && !fence_hold_released_ && flags_expected_.empty() && !waits_left();
+  }
+
+  void sample_fence_wait() {
+    if (fence_hold_now_ && top_.rsp_valid_o && !top_.rsp_ready_i) {
+      ++younger_holds;
+      if (!fence_held_) ++held_fences;
+      fence_held_ = true;
+    }
+    if (fence_acked_now)
+      for (auto &entry : window_) entry.fence_waited = false;
+  }
+
+  void reset_fence_wait() {
+    for (auto &entry : window_) entry.fence_waited = false;
+    fence_raised_at_ = cycle_;
+    fence_retirement_ = retirements;
+    fence_hold_released_ = false;
+    fence_hold_now_ = false;
+    fence_held_ = false;
+    trap_held_ = false;
   }
 
   // FENCE ACK
@@ -917,6 +1040,7 @@ class CoreModel {
   bool quiet(bool memory) {
     if (!window_.empty()) return false;
     if (!memory || fence_done_) return true;
+    if (!fence_) begin_fence_wait(nullptr);
     fence_ = true;
     return false;
   }
@@ -934,6 +1058,7 @@ class CoreModel {
       youngest = i;
     }
     if (fence_done_) return youngest == window_.size();
+    begin_fence_wait(youngest < window_.size() ? &window_[youngest] : nullptr);
     fence_ = true;
     fence_has_tag_ = youngest < window_.size();
     fence_tag_ = fence_has_tag_ ? window_[youngest].tag : 0;
@@ -1318,6 +1443,7 @@ class CoreModel {
     if (offering_ && offer_index_ >= first) {
       kept.push_back(window_[offer_index_]);
       kept.back().zombie = true;
+      kept.back().fence_waited = false;
       offer_index_ = kept.size() - 1;
     }
     window_.swap(kept);
@@ -1409,6 +1535,8 @@ class CoreModel {
     writes_.accepted = entry.accept_cycle;
     writes_.committed = entry.commit_cycle;
     if (entry.fence_named && fence_forced_) forced_retirement_ = retirements;
+    if (entry.fence_waited) fence_retirement_ = retirements;
+    if (entry.fence_named && fence_forced_ && on_fenced_retired) on_fenced_retired();
     if (on_retirement)
       on_retirement(entry.insn, retirements, hex(entry.pc) + " " + hex(entry.insn) + " tag " + std::to_string(tag));
     retire(entry);
@@ -1868,6 +1996,7 @@ class CoreModel {
     if (offering_) {
       kept.push_back(window_[offer_index_]);
       kept.back().zombie = true;
+      kept.back().fence_waited = false;
       offer_index_ = 0;
     }
     window_.swap(kept);

@@ -22,7 +22,10 @@ namespace pv {
 // raises the request in the cycle in which the issue handshake completes. The
 // commit is then held to the cycle after the accept plus a delay that steps
 // from 0 to commit_span - 1, once every gap_span accepts. A response hold
-// keeps rsp_ready_i low for that many cycles from the fence request.
+// keeps rsp_ready_i low for that many cycles from the fence request, and
+// hold_before keeps it low from the cycle after the accept until the request,
+// so that younger instructions can trap before the fence rises while the
+// named response is still owed.
 //
 // With kill the core also kills, in the accept cycle, the named instruction
 // or the older one at kill_pc, whose commit is held from its own accept.
@@ -41,6 +44,7 @@ class FencePoint {
   bool from_accept = false;
   uint64_t commit_span = 1;
   uint64_t response_hold = 0;
+  bool hold_before = false;
   bool kill = false;
   uint64_t kill_pc = 0;
   uint64_t kill_commit_hold = 0;
@@ -108,6 +112,7 @@ class FencePoint {
       committed_ = true;
       raise_at_ = cycle + uint64_t(gap_);
       commit_delay_ = commit_delay;
+      held_before_ = hold_before;
       return;
     }
     waiting_ = true;
@@ -123,6 +128,10 @@ class FencePoint {
     if (offer_raised_ && cycle > offer_cycle_) {
       offer_raised_ = false;
       missed("not accepted in the cycle of the request");
+    }
+    if (held_before_) {
+      held_before_ = false;
+      hold_responses(raise_at_);
     }
     if (!waiting_) return;
     if (!committed_ && commit_valid && commit_tag == tag_) {
@@ -155,6 +164,7 @@ class FencePoint {
   bool waiting_ = false;
   bool committed_ = false;
   bool offer_raised_ = false;
+  bool held_before_ = false;  // rsp_ready_i is to be held until the request
   bool killed_ = false;      // the next accepts of kill_pc and pc are the re-issue
   bool older_held_ = false;  // the instruction at kill_pc waits uncommitted
   unsigned older_tag_ = 0;

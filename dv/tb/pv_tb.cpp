@@ -19,6 +19,7 @@ using Vtop = Vpv_vpu_a;
 #endif
 #include "pv_axi_slave.h"
 #include "pv_core_model.h"
+#include "pv_fence_hold.h"
 #include "pv_forced_points.h"
 #include "pv_hart.h"
 #include "pv_mmu_model.h"
@@ -184,7 +185,11 @@ class Testbench {
         random_(seed),
         image_(image),
         hart_(memory_),
+#ifdef PV_BUILD_E
+        model_(make_config(has_units, forms), memory_.vector),
+#else
         model_(make_config(has_units, forms), memory_),
+#endif
 #ifdef PV_BUILD_E
         tcm_(top, knobs_, random_, report, cycle),
 #else
@@ -238,6 +243,7 @@ class Testbench {
     };
     attach_trap_events();
     attach_forced_points();
+    attach_fence_hold();
   }
 
   ~Testbench() {
@@ -261,6 +267,11 @@ class Testbench {
   uint64_t named_response_hold = 0;  // cycles rsp_ready_i stays low from the offer of the named response
   IrqSweep irq_sweep;
   ReadyHold ready_hold;
+  FenceDeadline fence_deadline;
+  FenceYounger fence_younger;
+  uint64_t trap_hold = 0;  // cycles rsp_ready_i stays low from the offer of a waited trap response
+
+  void hold_younger_at_fences(bool on) { core_.hold_younger = on; }
 
   void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
@@ -331,6 +342,7 @@ class Testbench {
     soak_.reset();
     events.reset();
     trap_timer_.reset();
+    fence_deadline.reset();
     pv_vrf_mon_clear();
     top.rst_i = 1;
     quiet_inputs();
@@ -600,9 +612,11 @@ class Testbench {
       for (size_t b = 0; b < segment.second.size(); ++b) memory_.write(segment.first + b, segment.second[b]);
 #ifdef PV_BUILD_E
     std::fill(memory_.outer.begin(), memory_.outer.end(), 0);
+    std::fill(memory_.window.begin(), memory_.window.end(), 0);
     memory_.regions.reset();
     tcm_.memory = memory_.bytes;
     tcm_.outer = memory_.outer;
+    tcm_.window = memory_.window;
 #else
     axi_.memory = memory_.bytes;
 #endif
@@ -645,6 +659,7 @@ class Testbench {
 #ifdef PV_BUILD_E
       core_.drive();
       drive_forced_points();
+      drive_fence_hold();
       tcm_.drive();
       if (ready_hold.holding(cycle)) top.tcm_req_ready_i = 0;
       top.eval();
@@ -655,10 +670,12 @@ class Testbench {
       record_trap_traffic();
       measure_trap();
       force_interrupt();
+      check_fence_deadline();
       if (core_.fence_acked_now && !writes_idle) report.error(cycle, "fence ack while a TCM write awaits its response");
 #else
       core_.drive();
       drive_forced_points();
+      drive_fence_hold();
       axi_.drive();
       mmu_.drive();
       top.eval();
@@ -674,6 +691,7 @@ class Testbench {
       events.sample_write_channel(top.m_axi_awvalid_o && top.m_axi_awready_i, top.m_axi_wvalid_o,
                                   top.m_axi_wvalid_o && top.m_axi_wready_i, top.m_axi_wlast_o);
       check_fence_and_shootdown(write_bursts, mmu_requests);
+      check_fence_deadline();
 #endif
     }
     top.clk_i = 1;
@@ -715,8 +733,8 @@ class Testbench {
 #ifdef PV_BUILD_E
     // Only a TCM read error leaves a response to time from.
     uint64_t pa = 0;
-    if (cause != CAUSE_LD_ACCESS || memory_.translate(first_byte, false, pa) != CAUSE_NONE ||
-        memory_.translate(last_byte, false, pa) != CAUSE_NONE)
+    if (cause != CAUSE_LD_ACCESS || memory_.vector.translate(first_byte, false, pa) != CAUSE_NONE ||
+        memory_.vector.translate(last_byte, false, pa) != CAUSE_NONE)
       return;
     if (!first_error(first_byte, last_byte, ~0ull, trap.accept_cycle, start)) {
       unmatched_trap("no TCM read response with an error in the faulting element");
@@ -912,6 +930,62 @@ class Testbench {
     if (irq_sweep.chosen()) irq_sweep.tick(cycle);
   }
 
+  // FENCE HOLD AND DEADLINE
+  void attach_fence_hold() {
+    fence_younger.hold_commit = [this](unsigned tag, uint64_t until) { core_.hold_commit(tag, until); };
+    fence_younger.release_commit = [this](unsigned tag, uint64_t at) { core_.release_commit(tag, at); };
+    fence_younger.raise_irq = [this]() { core_.force_irq(); };
+    core_.on_fenced_retired = [this]() { fence_younger.on_fenced_retired(cycle); };
+    const auto accept = core_.on_accept;
+    core_.on_accept = [this, accept](unsigned tag, uint32_t insn, uint64_t pc, bool program) {
+      accept(tag, insn, pc, program);
+      if (!fence_younger.chosen()) return;
+      if (program && fence_point.chosen() && pc == fence_point.pc) fence_younger.on_fenced_accept();
+      else fence_younger.on_accept(tag, pc, program, cycle);
+    };
+  }
+
+  void drive_fence_hold() {
+    if (!trap_hold) return;
+    top.eval();
+    core_.hold_waited_trap(trap_hold);
+  }
+
+  void check_fence_deadline() {
+    if (!fence_deadline.enabled()) return;
+    FenceDeadline::Traffic traffic;
+#ifdef PV_BUILD_E
+    traffic.writes_sent = tcm_.requests;
+    traffic.writes_answered = tcm_.responses;
+#else
+    traffic.reads_sent = axi_.read_beats_requested;
+    traffic.reads_in = axi_.read_beats;
+    traffic.writes_sent = axi_.write_bursts;
+    traffic.writes_answered = axi_.write_responses;
+#endif
+    const auto written = [this](uint64_t retirement) { return writes_.owed_up_to(retirement).empty(); };
+    if (fence_deadline.sample(cycle, core_.fence_wait(), core_.fence_acked_now, written, traffic, report))
+      core_.release_fence_hold();
+  }
+
+  void finish_fence_hold() {
+    if (fence_deadline.enabled())
+      std::printf("INFO fence deadline: %llu fences settled, %llu acknowledged after it, %llu missed, longest "
+                  "%llu cycles from the last waited response to the ack\n",
+                  (unsigned long long)fence_deadline.settled, (unsigned long long)fence_deadline.acked,
+                  (unsigned long long)fence_deadline.misses, (unsigned long long)fence_deadline.longest);
+    if (core_.hold_younger) {
+      std::printf("INFO fences that held younger responses: %llu, for %llu cycles in all\n",
+                  (unsigned long long)core_.held_fences, (unsigned long long)core_.younger_holds);
+      if (!core_.held_fences && !trap_hold) report.error(cycle, "no younger response was held back at a fence");
+    }
+    if (trap_hold) {
+      std::printf("INFO waited trap responses held: %llu\n", (unsigned long long)core_.trap_holds);
+      if (!core_.trap_holds) report.error(cycle, "no trap response that a fence waits for was held");
+    }
+    if (fence_younger.chosen()) fence_younger.finish(report, cycle, core_.interrupts);
+  }
+
   // BIT-FLIP SOAK
   // The log is drained whenever a record needs service and, while a flip is
   // open, every half interval, so that corrected records never fill it.
@@ -1032,6 +1106,7 @@ class Testbench {
       if (!core_.named_holds) report.error(cycle, "no retirement response of a named instruction was held");
     }
     if (irq_sweep.chosen()) irq_sweep.finish(report, cycle);
+    finish_fence_hold();
     if (soak_.enabled())
       std::printf("INFO soak: %llu store bytes dropped for poisoned data and %llu v0 words of stores, %llu stores "
                   "with a v0 word that changed, %llu poisoned store data words that an older instruction still "
@@ -1052,6 +1127,10 @@ class Testbench {
       if (memory_.outer[b] != tcm_.outer[b] && shown++ < 4)
         report.error(cycle, "memory byte " + hex(OUTER_BASE + b) + " holds " + hex(tcm_.outer[b]) + ", model " +
                                 hex(memory_.outer[b]));
+    for (size_t b = 0, shown = 0; b < memory_.window.size(); ++b)
+      if (memory_.window[b] != tcm_.window[b] && shown++ < 4)
+        report.error(cycle, "memory byte " + hex(TCM_BASE + b) + " holds " + hex(tcm_.window[b]) + ", model " +
+                                hex(memory_.window[b]));
 #else
     if (!axi_.idle()) report.error(cycle, "AXI transactions outstanding at the end");
     if (!mmu_.idle()) report.error(cycle, "MMU requests outstanding at the end");
@@ -1217,6 +1296,48 @@ int main(int argc, char **argv) {
     if (bench.fence_point.from_accept && bench.fence_point.first_gap < 0)
       bench.report.error(0, "+fence_from_accept takes no negative gap");
   }
+  // +fence_hold_younger=1 makes the core take retirement responses during a
+  // fence only up to the last one that the fence waits for (the named
+  // instruction's, or those owed when an untagged fence rose) and then hold
+  // rsp_ready_i low until the ack, while it goes on issuing and committing.
+  // Every fence must then be acknowledged within +fence_ack_deadline cycles
+  // (1000 unless given, 0 for no limit) of the cycle in which its
+  // instructions have retired, their bytes have been written and every read
+  // and write sent by then has its response. The deadline can be given
+  // without the hold. With +fence_at_insn and +fence_from_accept=1,
+  // +fence_hold_before=1 holds rsp_ready_i low from each accept of the chosen
+  // instruction until its fence rises. +fence_trap_hold holds it low for that
+  // many cycles from the first offer of a trap response that a fence waits
+  // for. +fence_young_at (a label) keeps the first accept of that instruction
+  // after each fenced accept uncommitted until +fence_young_commit_gap cycles
+  // (2 unless given) after the fenced instruction retires, and
+  // +fence_irq_at_retire=1 raises the interrupt request at that retirement
+  // and holds it until an interrupted response.
+  const bool hold_younger = plusarg_int("fence_hold_younger", 0) != 0;
+  bench.hold_younger_at_fences(hold_younger);
+  bench.fence_deadline.limit = plusarg_int("fence_ack_deadline", hold_younger ? 1000 : 0);
+  bench.fence_point.hold_before = plusarg_int("fence_hold_before", 0) != 0;
+  if (bench.fence_point.hold_before && (fence_insn.empty() || !bench.fence_point.from_accept))
+    bench.report.error(0, "+fence_hold_before takes +fence_at_insn with +fence_from_accept=1");
+  bench.trap_hold = plusarg_int("fence_trap_hold", 0);
+  const std::string young_insn = plusarg("fence_young_at", "");
+  if (!young_insn.empty()) {
+    if (image.symbols.count(young_insn)) bench.fence_younger.pc = image.symbols.at(young_insn);
+    else bench.report.error(0, "no label " + young_insn + " in the program for +fence_young_at");
+  }
+  bench.fence_younger.commit_gap = plusarg_int("fence_young_commit_gap", bench.fence_younger.commit_gap);
+  bench.fence_younger.irq = plusarg_int("fence_irq_at_retire", 0) != 0;
+  if (bench.fence_younger.chosen() && fence_insn.empty())
+    bench.report.error(0, "+fence_young_at and +fence_irq_at_retire take +fence_at_insn");
+  // +tcm_base names the TCM window that the PV-E harness was built with
+  // (run_top.sh builds a harness for each window named in a list line).
+#ifdef PV_BUILD_E
+  if (plusarg_int("tcm_base", RAM_BASE) != TCM_BASE)
+    bench.report.error(0, "+tcm_base " + plusarg("tcm_base", hex(RAM_BASE)) +
+                              " on a harness built with its TCM window at " + hex(TCM_BASE));
+#else
+  if (!plusarg("tcm_base", "").empty()) bench.report.error(0, "+tcm_base moves the TCM window of PV-E only");
+#endif
   // +irq_sweep_insn (a label) raises the interrupt request +irq_sweep_delay
   // cycles after the first accept of that instruction, and +irq_sweep_step
   // cycles later at each further accept. Interrupted loads and stores must

@@ -18,15 +18,32 @@ constexpr unsigned TCM_MAX_PENDING = 8;
 constexpr unsigned RANGE_REGIONS = 4;
 constexpr uint32_t CSR_PVRGNB0 = 0x8D0;
 
+// TCM WINDOW
+// A harness built with PV_TCM_BASE has the TCM_BASE parameter of pv_vpu_e
+// moved there. The window then has bytes of its own, and the program's RAM
+// is reached through a range region only.
+#ifdef PV_TCM_BASE
+constexpr uint64_t TCM_BASE = PV_TCM_BASE;
+#else
+constexpr uint64_t TCM_BASE = RAM_BASE;
+#endif
+constexpr uint64_t TCM_BYTES = RAM_SIZE;
+constexpr bool TCM_MOVED = TCM_BASE != RAM_BASE;
+
 // Memory past the TCM window, reachable only through a range region. Programs
 // place it with the symbol outer_base.
 constexpr uint64_t OUTER_BASE = RAM_BASE + RAM_SIZE;
 constexpr uint64_t OUTER_SIZE = 0x40000;
+static_assert(TCM_BASE % 0x1000 == 0 && TCM_BASE + TCM_BYTES <= (1ull << 32), "TCM window past 4 GiB");
+static_assert(!TCM_MOVED || TCM_BASE >= OUTER_BASE + OUTER_SIZE || TCM_BASE + TCM_BYTES <= RAM_BASE,
+              "a moved TCM window overlaps the RAM or the outer area");
 
 // RANGE REGIONS
 struct RangeRegions {
   uint64_t base[RANGE_REGIONS] = {};
   uint64_t control[RANGE_REGIONS] = {};
+
+  static bool in_window(uint64_t pa) { return pa >= TCM_BASE && pa < TCM_BASE + TCM_BYTES; }
 
   static bool owns(unsigned csr) { return csr >= CSR_PVRGNB0 && csr < CSR_PVRGNB0 + 2 * RANGE_REGIONS; }
 
@@ -56,7 +73,7 @@ struct RangeRegions {
   // One check covers a whole 4 KiB granule.
   bool allows(uint64_t pa, bool store) const {
     if (pa >> 32) return false;
-    if (pa >= RAM_BASE && pa < RAM_BASE + RAM_SIZE) return true;
+    if (in_window(pa)) return true;
     const uint64_t permission = store ? 2 : 1;
     for (unsigned i = 0; i < RANGE_REGIONS; ++i) {
       if (!(control[i] & 4) || !(control[i] & permission)) continue;
@@ -68,33 +85,64 @@ struct RangeRegions {
 };
 
 // Reference memory of PV-E: physical addresses, the range check in place of
-// translation, the outer area and read errors by 8-byte beat.
+// translation, the outer area and read errors by 8-byte beat. The scalar
+// core reaches its own RAM wherever the window is, so the hart's view passes
+// RAM, while the unit's view (vector) applies the range check alone.
 class TcmMemory : public Memory {
  public:
-  TcmMemory() : outer(OUTER_SIZE, 0) {}
+  TcmMemory() : outer(OUTER_SIZE, 0), window(TCM_MOVED ? TCM_BYTES : 0, 0), vector(*this) {}
 
   RangeRegions regions;
   std::vector<uint8_t> outer;
+  std::vector<uint8_t> window;  // bytes of a moved window
   std::set<uint64_t> bad_beats;
 
   uint64_t translate(uint64_t va, bool store, uint64_t &pa) override {
     pa = va;
-    if (regions.allows(va, store)) return CAUSE_NONE;
+    if (contains(va) || regions.allows(va, store)) return CAUSE_NONE;
     return store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
   }
   bool read(uint64_t pa, uint8_t &value) override {
-    if (!in_outer(pa)) return Memory::read(pa, value);
-    value = outer[pa - OUTER_BASE];
-    return true;
+    if (uint8_t *source = own_byte(pa)) {
+      value = *source;
+      return true;
+    }
+    return Memory::read(pa, value);
   }
   bool write(uint64_t pa, uint8_t value) override {
-    if (!in_outer(pa)) return Memory::write(pa, value);
-    outer[pa - OUTER_BASE] = value;
-    return true;
+    if (uint8_t *target = own_byte(pa)) {
+      *target = value;
+      return true;
+    }
+    return Memory::write(pa, value);
   }
   bool read_error(uint64_t pa) override { return bad_beats.count(pa & ~uint64_t(TCM_BEAT_BYTES - 1)) != 0; }
 
   static bool in_outer(uint64_t pa) { return pa >= OUTER_BASE && pa < OUTER_BASE + OUTER_SIZE; }
+
+  class VectorView : public MemPort {
+   public:
+    explicit VectorView(TcmMemory &memory) : memory_(memory) {}
+    uint64_t translate(uint64_t va, bool store, uint64_t &pa) override {
+      pa = va;
+      if (memory_.regions.allows(va, store)) return CAUSE_NONE;
+      return store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+    }
+    bool read(uint64_t pa, uint8_t &value) override { return memory_.read(pa, value); }
+    bool write(uint64_t pa, uint8_t value) override { return memory_.write(pa, value); }
+    bool read_error(uint64_t pa) override { return memory_.read_error(pa); }
+
+   private:
+    TcmMemory &memory_;
+  };
+  VectorView vector;
+
+ private:
+  uint8_t *own_byte(uint64_t pa) {
+    if (in_outer(pa)) return &outer[pa - OUTER_BASE];
+    if (TCM_MOVED && RangeRegions::in_window(pa)) return &window[pa - TCM_BASE];
+    return nullptr;
+  }
 };
 
 // TCM behind the PV-E port: random ready, one response per request in
@@ -104,11 +152,12 @@ template <class Top>
 class TcmModel {
  public:
   TcmModel(Top &top, Knobs &knobs, Random &random, Report &report, const uint64_t &cycle)
-      : memory(RAM_SIZE, 0), outer(OUTER_SIZE, 0), top_(top), knobs_(knobs), random_(random), report_(report),
-        cycle_(cycle) {}
+      : memory(RAM_SIZE, 0), outer(OUTER_SIZE, 0), window(TCM_MOVED ? TCM_BYTES : 0, 0), top_(top), knobs_(knobs),
+        random_(random), report_(report), cycle_(cycle) {}
 
   std::vector<uint8_t> memory;
   std::vector<uint8_t> outer;
+  std::vector<uint8_t> window;  // bytes of a moved window
   std::set<uint64_t> bad_beats;  // beat addresses whose reads answer with an error
   std::function<void(uint64_t pa, uint8_t value)> on_write_byte;
   uint64_t read_beats = 0;
@@ -143,6 +192,7 @@ class TcmModel {
   uint8_t *byte(uint64_t pa) {
     if (pa >= RAM_BASE && pa < RAM_BASE + RAM_SIZE) return &memory[pa - RAM_BASE];
     if (TcmMemory::in_outer(pa)) return &outer[pa - OUTER_BASE];
+    if (TCM_MOVED && RangeRegions::in_window(pa)) return &window[pa - TCM_BASE];
     return nullptr;
   }
 

@@ -112,7 +112,9 @@ kept the other six cores busy. Under
 the top-level lists, the mutants and the proofs share N job slots through
 make's jobserver, and `JOBS` caps the runs of each list, mutant table or
 proof list (2 by default, the core count when `CI=true`). Each harness is
-built once per build folder and shared by every list. The two harnesses
+built once per build folder and shared by every list. PV-E lines that move
+the TCM window with `+tcm_base` run on a harness of their own, which is
+built without coverage counters when the first of them starts. The two harnesses
 start first and the PV-A lists, longest first, follow them: they wait for
 the harness at its build lock rather than in make, so make starts them ahead
 of the unit tests, mutants and proofs. A list whose own run has ended hands
