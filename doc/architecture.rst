@@ -191,9 +191,11 @@ Dispatch holds behind a fault-only-first load until its final vl is known.
 
 Dispatched instructions wait in program order in the dispatch queue. The
 queue head takes a window slot when one is free, one instruction per cycle.
-Entry is held while commit takes a trap, and in the cycle in which a trap is
-found at a queued instruction, so that the trapping instruction is still
-queued when the squash is applied.
+Entry is held in the cycle in which a trap is found at a queued instruction
+and in the squash cycle, so that the queue the squash cuts is the one it was
+worked out for. Later in the trap sequence the instructions still queued are
+older than the trap and committed, and they enter as usual (see Traps,
+interrupts and the undo log).
 
 Slots are allocated from a ring in program order, so an instruction's age is
 its distance from the ring head. Every queued or slotted instruction also has
@@ -455,6 +457,33 @@ left. A load or store kept in its slot after its trap counts as trimmed in
 the dispatch queue. Its end is marked when its response is transferred, so
 its slot is not released while the trap sequence runs.
 
+When a trap or stop is taken with every slot committed, the instructions
+queued ahead of it take their slots during the sequence, from the cycle
+after the squash. A fence can wait for one of them while the trap response
+waits behind younger responses that the core holds, so holding them back
+until the response could deadlock. A trap in the window squashes every
+queued instruction, so nothing is left to enter. Entry during the sequence
+is safe for these reasons:
+
+- The squash has been applied, so the queue holds only older committed
+  instructions and, at its young end, a kept trapping access.
+- No slot is uncommitted, so the restore has no entry to write back and an
+  entering instruction logs none of its writes.
+- Committed stores are released by the committed mask, which does not
+  depend on the trap state. The store release by translation progress
+  belongs to an uncommitted slot, and there is none.
+- A slot leaves the window once it has completed and answered, as in any
+  other cycle. An access trimmed earlier releases its end event in order,
+  ahead of the mark of the trap in progress, which is taken only when its
+  response is transferred.
+
+A kept trapping access waits at the queue head until the sequence has ended.
+It commits only with its trap response, and if it entered before that it
+would be taken for the oldest uncommitted slot and released by its
+translation progress. The commit unit's bound checker asserts that every
+instruction that enters during a trap sequence has committed or been
+trimmed in the dispatch queue and is not the trapping access.
+
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load or store stops issuing requests and waits for
 those already issued. Address generation ends at its next request, and the
@@ -593,9 +622,20 @@ side run ahead of the window instead of growing it.
   been transferred, and a fence that names one of them in that time waits
   from its second cycle for every live response-queue entry, the response
   register, every slot and every queued memory id. The tag compare is
-  registered, as for a killed named instruction. Window entry is still held
-  for the whole sequence, so a fence that waits for a queued instruction can
-  still wait for a younger trap (Known issues, Failing tests).
+  registered, as for a killed named instruction. A queued instruction that
+  the fence waits for takes its slot during a younger trap sequence, because
+  it is older than the trap and committed.
+- The fence waits for writes through the memory side's owed flag, which is
+  high while a live burst that has been released has not had its last
+  response. Every burst of a waited store has been released by the time the
+  store has completed, which the fence waits for, so the flag covers the
+  responses the ack must wait for. A burst that is not released yet is left
+  out, because it can belong to a younger store that waits for its slot or
+  its trap response, and both can wait behind the responses the core holds.
+  A released burst belongs to a store that holds its slot or has completed,
+  so it fills and leaves without a further commit or response. Bursts are
+  released in program order, so no released burst waits behind one that
+  cannot leave, and the flag always falls.
 - The core can give a tag again once its holder has retired, while that
   holder still runs in its slot or waits in the dispatch queue. The
   dispatch of the new holder marks every earlier holder of the tag, by slot

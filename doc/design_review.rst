@@ -538,6 +538,12 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        trap response behind the held ones. With the trap taken before the
        request and the store gone from its slot, the fence also waited for
        the trapping slot, which settles only once its response is loaded.
+       With the store retired in the dispatch queue behind a full window
+       and the load faulting there, the store could not take its slot,
+       because window entry was held for the whole trap sequence. A younger
+       store that faulted in the dispatch queue, or committed there behind
+       younger slots that the held responses keep, could not send its
+       writes, and the fence waited until no write was outstanding.
        Deadlock on both builds.
      - high
      - The ack no longer waits for the trap sequence. A trap at the named
@@ -547,9 +553,15 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        the tags that the sequence removes without a response, including
        those the issue unit accepts and drops during its flush, which it now
        reports, and a fence that names one of them waits for everything
-       dispatched. Window entry is still held during the sequence (known
-       issues).
+       dispatched. Committed queued instructions older than the trap take
+       their slots from the cycle after the squash, and a kept trapping
+       access waits for the end of the sequence. The fence waits only for
+       released write bursts, which covers every burst of a waited store
+       once it has completed.
      - commit unit tests ``fence_young_trap`` and ``fence_young_irq`` (event
        before and after the request, store in its slot or gone),
-       ``fence_older_trap`` and ``fence_young_queue``, which fails; the
-       checker assertion ``a_fence_dead_older``
+       ``fence_older_trap``, ``fence_young_queue`` and
+       ``fence_young_writes``; the checker assertions
+       ``a_fence_dead_older`` and ``a_enter_in_trap``; top-level
+       ``fence_queue_store`` and ``fence_younger_store`` in ``make
+       test-directed`` and ``make test-top-e``

@@ -220,20 +220,25 @@ on the issue port as late as the first cycle of the request.
 
 Younger instructions, which the core may have issued speculatively, are not
 waited for. The retirement responses of younger instructions are not waited
-for either, so the core may hold them back until the ack. The tag is
-looked up in the first two cycles of the request, so the core must not name a
-tag that it has given, up to the first cycle of the request, to an instruction
-younger than the fence. Without a tag, the set waited for is taken when the
-fence arrives: every instruction then held outside the issue queue. A core
-that has an older vector instruction not yet retired must therefore name the
-youngest one with the tag.
+for either, so the core may hold them back until the ack. While it does, a
+younger store may be unable to send its writes: one that waits for a window
+slot, or one that trapped before it held a slot and writes its elements 0 to
+vstart-1 after its response. The ack never waits for such writes. It may
+wait for younger writes that have already been released to memory.
+
+The tag is looked up in the first two cycles of the request, so the core
+must not name a tag that it has given, up to the first cycle of the request,
+to an instruction younger than the fence. Without a tag, the set waited for
+is taken when the fence arrives: every instruction then held outside the
+issue queue. A core that has an older vector instruction not yet retired
+must therefore name the youngest one with the tag.
 
 A trap or interrupt holds the ack only when it is taken at an instruction
 that the fence waits for: the named instruction or an older one, or for a
 fence without a tag an instruction already held when the fence arrives. The
-ack then comes after the trap response and once every write has its
-response. A fence that names a tag made dead by a trap waits for that trap in
-the same way, because the trapping instruction is older than every dead one.
+ack then comes after the trap response, once the conditions above hold. A
+fence that names a tag made dead by a trap waits for that trap in the same
+way, because the trapping instruction is older than every dead one.
 A trap or interrupt of a younger instruction does not delay the ack, whether
 it is taken before or after the request, and the core may hold its response
 back like the other younger ones. The core uses the fence before a
@@ -707,8 +712,8 @@ commit and kill in one cycle                      commit first, kill names a
 kill of the tag being issued in the same cycle    the new instruction is
                                                   removed too
 fence while a trap is being taken                 ack after the trap response
-                                                  and memory idle if the fence
-                                                  waits for the trapping
+                                                  and the waited writes if the
+                                                  fence waits for the trapping
                                                   instruction, otherwise as if
                                                   no trap were taken
 shootdown while a miss is outstanding             the response is used once,

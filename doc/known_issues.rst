@@ -491,22 +491,6 @@ passes is reported, so that its mark can be removed.
 
    * - test
      - reason
-   * - ``make test-commit``, ``fence_young_queue`` (a known failure in
-       ``dv/unit/commit/run.sh``).
-     - A fence names a store that commits and retires in the dispatch queue
-       behind a window of committed 300-cycle instructions, and a younger
-       load faults there. The core holds the younger responses until the
-       ack. The store can complete only in the window, but window entry is
-       held from the trap until its response has been transferred, so the
-       ack never comes. The same hold keeps a store that is younger than the
-       fence, committed or trapped in the dispatch queue, from sending its
-       translated elements, and the fence waits until no write is
-       outstanding. That case was found by reasoning, because the commit
-       unit testbench does not model the store-address queue. Letting
-       committed queued instructions enter once the undo restore is done
-       makes the test pass but fails the store release checks of every
-       ``random_queue`` seed, so the hold stays until the trap sequence is
-       reworked.
    * - ``make test-directed``, the ``known:irq_latency case
        ra_irq_window_latency`` line with a fixed read latency of 60 cycles.
      - The interrupt request is forced when the queued vadd is accepted, but

@@ -3,8 +3,9 @@
 lint_off -rule UNUSEDPARAM -file "*/pkg/pv_pkg.sv"
 // CSR write data carries reserved fields that each responder ignores.
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_csr_if.sv" -match "*'wdata'*"
-// The fence needs only the write status; the read status serves testbenches of the memory path.
+// The fence needs only the owed writes; the idle flags serve checkers and testbenches of the memory path.
 lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'rd_idle'*"
+lint_off -rule UNUSEDSIGNAL -file "*/if/pv_memctl_if.sv" -match "*'wr_idle'*"
 // The FPU package serves the unit, its lanes and the permute unit's adders.
 lint_off -rule UNUSEDPARAM -file "*/fpu/pv_fpu_pkg.sv"
 // PV-E reductions are 32 bits wide, so the upper half of an element word goes unused there.

@@ -101,6 +101,8 @@ module pv_commit_chk
     input logic             trap_keep,
     input logic [MID_W-1:0] trap_mid,
     input logic [MID_W-1:0] alloc_mid,
+    input logic [MID_W-1:0] enter_mid,
+    input logic [ MIDS-1:0] mid_done,   // committed or trimmed in the dispatch queue
 
     // EVENT AT A QUEUED INSTRUCTION
     input logic event_now,
@@ -454,6 +456,12 @@ module pv_commit_chk
   assert property (@(posedge clk_i) disable iff (rst_i) squash_valid == squash_now)
   else $error("squash broadcast %0d, trap sequence %0d", squash_valid, squash_now);
 
+  // Only committed instructions older than the trap take slots while it is taken
+  a_enter_in_trap :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      enter_valid && trap_flush |-> mid_done[enter_mid] && !(trap_queued && enter_mid == trap_mid))
+  else $error("memory id %0d entered uncommitted or as the trapping access during a trap", enter_mid);
+
   // PROGRAM ORDER AND ONE RESPONSE PER TAG
   // Retirement responses follow dispatch order. A trap or interrupt removes
   // every younger tag, which must not answer afterwards.
@@ -688,6 +696,8 @@ bind pv_commit pv_commit_chk u_commit_chk (
     .trap_keep(trap_keep),
     .trap_mid(trap_mid),
     .alloc_mid(disp.alloc_mid),
+    .enter_mid(enter.mid),
+    .mid_done(mid_q_committed | mid_q_trimmed),
     .event_now(event_now),
     .event_queued(event_queued),
     .event_in_queue(event_in_queue),

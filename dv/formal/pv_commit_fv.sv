@@ -171,6 +171,7 @@ module pv_commit_fv
   assign csr.hit = 1'b0;
   assign csr.rdata = '0;
   assign mctl.wr_idle = wr_idle_i;
+  assign mctl.wr_owed = !wr_idle_i;
   assign mctl.rd_idle = rd_idle_i;
 
   // SHADOW SLOT STATE

@@ -622,6 +622,17 @@ module pv_axi
   // ================================================================
 
   assign mctl.wr_idle = (aq_count == '0) && (db_count == '0);
+
+  // The fence waits only for released bursts. A burst that is not released
+  // yet can belong to a younger store that waits for its slot or its trap
+  // response, both of which can wait behind responses that the core holds.
+  always_comb begin
+    mctl.wr_owed = 1'b0;
+    for (int i = 0; i < BURSTS; i++) begin
+      if (aq_live[i] && !aq_dead[i] && aq_released[i]) mctl.wr_owed = 1'b1;
+    end
+  end
+
   assign unsent_count = aq_tail_ptr - aq_w_ptr;
   assign mctl.wr_unsent = WR_CNT_W'(unsent_count);
   assign mctl.wr_burst_out = w_done;

@@ -405,10 +405,7 @@ module pv_commit
 
   assign trap_vstart_final = trap_keep_vstart ? VL_W'(arch_vstart) : trap_vstart;
 
-  // Only a response that owes an end event waits for room. An interrupt or
-  // illegal instruction must not wait, because queued accesses cut earlier
-  // free their events only after they take their slots, which the trap
-  // sequence holds back.
+  // Only a response that owes an end event waits for room
   assign trap_marks = trap_queued ? trap_keep :
       trap_slotted && (slot_load[trap_slot] || slot_store[trap_slot]);
 
@@ -770,7 +767,17 @@ module pv_commit
   assign ctl.squash_queued = trap_queued;
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
   assign ctl.squash_mids = squash_sent ? squash_mids : '0;
-  assign ctl.enter_hold = (state != ST_RUN) || event_in_queue;
+  // Entry stops in the event cycle of a queued instruction and in the squash
+  // cycle. Later in the sequence the queue holds only older committed
+  // instructions, which must enter because a fence can wait for them while
+  // the trap response waits behind held ones. A kept trapping access enters
+  // only after its response.
+  logic trap_at_queue_head;
+
+  assign trap_at_queue_head = trap_queued && (ctl.tail_ptr == trap_mid);
+  assign ctl.enter_hold = event_in_queue || (state == ST_SQUASH) ||
+      ((state != ST_RUN) && trap_at_queue_head);
+
   // A load or store at the commit point that still waits in the dispatch
   // queue behind a window of committed instructions is stopped in its
   // run-ahead.
@@ -873,7 +880,7 @@ module pv_commit
       .trap_busy_i    (state != ST_RUN),
       .squash_i       (state == ST_SQUASH),
       .trap_index_i   (trap_index),
-      .wr_idle_i      (mctl.wr_idle)
+      .wr_owed_i      (mctl.wr_owed)
   );
 
 endmodule

@@ -61,7 +61,7 @@ module pv_commit_fence
     input logic            trap_busy_i,   // trap or stop sequence, issue queue flushed
     input logic            squash_i,      // entries behind the trapping one leave the queue
     input logic [RQ_W-1:0] trap_index_i,
-    input logic            wr_idle_i
+    input logic            wr_owed_i      // released writes await their responses
 );
 
   // A trap or stop holds the ack only through the waits below, that is only
@@ -348,7 +348,7 @@ module pv_commit_fence
   logic ready_to_ack;
 
   assign ready_to_ack = armed && !fresh && (slot_wait == '0) && (rq_wait == '0) && !rsp_wait &&
-      (mid_wait == '0) && (iq_held == '0) && wr_idle_i;
+      (mid_wait == '0) && (iq_held == '0) && !wr_owed_i;
   assign fence_ack_o = ready_to_ack && !rst_i;
 
   always_ff @(posedge clk_i) begin

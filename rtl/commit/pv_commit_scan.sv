@@ -124,8 +124,7 @@ module pv_commit_scan
 
   // A queued access that traps or stops keeps its entry and owes an end
   // event once its slot is released. Its event waits while the end events
-  // are full, because entry to the window is held during the trap sequence,
-  // and the older kept accesses could then never release their own events.
+  // are full, so that its trap response never waits for room.
   logic queue_cut;
   logic status_trap;
 

@@ -63,6 +63,7 @@ interface pv_memctl_if;
   // STATUS (memory path)
   logic                wr_idle;  // store buffer empty, no write burst awaiting B
   logic                rd_idle;  // no read burst awaiting data
+  logic                wr_owed;  // a released write burst awaits its response
 
   // WRITE PROGRESS (memory path)
   // A burst is out once its last beat has moved to the port register, or
@@ -100,6 +101,7 @@ interface pv_memctl_if;
       input rel_count,
       output wr_idle,
       output rd_idle,
+      output wr_owed,
       output wr_unsent,
       output wr_burst_out,
       output wr_beat_held,
@@ -122,6 +124,7 @@ interface pv_memctl_if;
       output rel_count,
       input wr_idle,
       input rd_idle,
+      input wr_owed,
       input wr_unsent,
       input wr_burst_out,
       input wr_beat_held,

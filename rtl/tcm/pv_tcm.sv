@@ -600,6 +600,7 @@ module pv_tcm
       .err_rec_o      (err.rec),
       .err_ready_i    (err.ready),
       .idle_o         (mctl.wr_idle),
+      .owed_o         (mctl.wr_owed),
       .unsent_o       (mctl.wr_unsent),
       .count_next_o   (st_count_next)
   );

@@ -70,6 +70,7 @@ module pv_tcm_st
 
     // STATUS
     output logic                idle_o,
+    output logic                owed_o,  // a released burst awaits its last response
     output logic [WR_CNT_W-1:0] unsent_o,
     output logic [   BURST_W:0] count_next_o
 );
@@ -267,6 +268,15 @@ module pv_tcm_st
 
   // STATUS
   assign idle_o   = (aq_count == '0) && (db_count == '0);
+
+  // Released bursts, for the fence
+  always_comb begin
+    owed_o = 1'b0;
+    for (int i = 0; i < BURSTS; i++) begin
+      if (live_o[i] && !dead_o[i] && aq_released[i]) owed_o = 1'b1;
+    end
+  end
+
   assign unsent_o = WR_CNT_W'(older_o);
 
 endmodule

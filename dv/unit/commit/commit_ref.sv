@@ -23,7 +23,7 @@ module commit_ref
     input logic             fence_has_tag,
     input logic [TAG_W-1:0] fence_tag,
     input logic             fence_ack,
-    input logic             wr_idle,
+    input logic             wr_owed,  // released writes await their responses
     input logic             rd_idle,
 
     input ra_t ra[MIDS],  // run-ahead status per memory id, from the memory model
@@ -428,7 +428,7 @@ module commit_ref
           fail($sformatf("fence acknowledged before seq %0d completed", s));
       end
     end
-    if (!wr_idle) fail("fence acknowledged with writes outstanding");
+    if (wr_owed) fail("fence acknowledged with released writes outstanding");
   endfunction
 
   // MAIN

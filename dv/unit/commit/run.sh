@@ -37,7 +37,7 @@ tests=(trap_restore irq_load irq_store early_vset fence_young multi_commit irq_i
   reset_mid csr_vxsat fence_settle queue_commit queue_trap queue_irq queue_two_trims queue_fence
   fence_issue_queue fence_kill fence_accept fence_kill_accept fence_rsp_ready fence_rsp_held
   fence_young_rsp fence_tag_reuse reset_ack slot_read_error fence_young_trap fence_young_irq
-  fence_young_queue fence_older_trap)
+  fence_young_queue fence_older_trap fence_young_writes)
 runs=()
 for t in "${tests[@]}"; do runs+=("+test=$t +seed=1"); done
 for s in 1 2 3 4 5 6 7 8; do runs+=("+test=random +seed=$s +cycles=50000"); done
@@ -46,7 +46,6 @@ for s in 1 2 3 4; do runs+=("+test=random_queue +seed=$s +cycles=50000"); done
 
 # Failing runs listed in the known issues: reported, not counted against the run
 known=(
-  "+test=fence_young_queue +seed=1"
 )
 
 is_known() {

@@ -106,7 +106,7 @@ module tb_commit;
       .fence_has_tag(fence_has_tag),
       .fence_tag    (fence_tag),
       .fence_ack    (fence_ack),
-      .wr_idle      (mctl.wr_idle),
+      .wr_owed      (mctl.wr_owed),
       .rd_idle      (mctl.rd_idle),
       .ra           (ra),
       .disp         (disp),
@@ -736,6 +736,7 @@ module tb_commit;
       mctl.ld_done_valid <= 1'b0;
       mctl.ld_done_slot  <= '0;
       mctl.wr_idle       <= 1'b1;
+      mctl.wr_owed       <= 1'b0;
       mctl.rd_idle       <= 1'b1;
       mctl.wr_unsent     <= '0;
       mctl.wr_burst_out  <= 1'b0;
@@ -1032,6 +1033,7 @@ module tb_commit;
       // MEMORY STATUS
       begin
         logic loads_busy;
+        logic stores_queued;
         loads_busy = 1'b0;
         for (int s = 0; s < SLOTS; s++)
         if (live[s] && !done[s] && (plan[s].kind == K_LOAD || plan[s].kind == K_FOF))
@@ -1039,8 +1041,17 @@ module tb_commit;
         for (int m = 0; m < MIDS; m++)
         if (ra_work[m].mem && ra_work[m].started && !ra_work[m].data_back && !ra_work[m].killed)
           loads_busy = 1'b1;
+        // A store that has started its run-ahead holds store address entries
+        // until it has its slot and has read its data, and only released
+        // writes are owed.
+        stores_queued = 1'b0;
+        for (int m = 0; m < MIDS; m++)
+        if (mid_item[m].kind == K_STORE && ra_work[m].started && !ra_work[m].entered &&
+            !ra_work[m].killed)
+          stores_queued = 1'b1;
         mctl.rd_idle <= !loads_busy && cycle >= rd_busy_until;
-        mctl.wr_idle <= cycle >= wr_busy_until;
+        mctl.wr_owed <= cycle < wr_busy_until;
+        mctl.wr_idle <= cycle >= wr_busy_until && !stores_queued;
       end
 
       // WATCHDOG
@@ -2541,6 +2552,93 @@ module tb_commit;
     end
   endtask
 
+  // Writes of a younger store that cannot leave. In round 0 the younger store
+  // faults at element 3 in the dispatch queue behind a full window and keeps
+  // its entry until its trap response, which waits behind the held add. In
+  // round 1 it commits in the dispatch queue behind a window of younger adds
+  // whose held responses keep their slots. Either way its store address
+  // entries keep wr_idle low until the ack, and only the writes the fence
+  // waits for are owed. Round 2 is round 1 with a 300-cycle named store and
+  // the fence raised once the store has retired, while it still runs in its
+  // slot and younger committed adds wait in the dispatch queue.
+  task automatic test_fence_young_writes();
+    use_queue     = 1'b1;
+    allow_younger = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      item_t store;
+      item_t young;
+      int    store_tag;
+      int    add_tag;
+      int    young_tag;
+      int    start;
+      if (round == 0) begin
+        fill_window(300);
+        wait_cycles(12);
+      end
+      store         = default_item(K_STORE);
+      store.vl      = 8;
+      store.rate    = 2;
+      store.latency = (round == 2) ? 300 : 20;
+      young         = default_item(K_STORE);
+      young.vl      = 16;
+      young.rate    = 2;
+      if (round == 0) begin
+        young.fate  = F_TRAP;
+        young.k     = 3;
+        young.cause = CAUSE_ST_PAGE;
+      end
+      issue_one(store, store_tag);
+      fence_hold_tag = store_tag;
+      if (round < 2) begin
+        fence_has_tag <= 1'b1;
+        fence_tag     <= TAG_W'(store_tag);
+        fence_req     <= 1'b1;
+      end
+      issue_one(writer(K_ALU, 2, 11, -1), add_tag);
+      if (round > 0) begin
+        int tag;
+        // Two adds more than the window holds, because the response
+        // register takes one held response and frees its slot, and one
+        // add must still wait in the dispatch queue.
+        for (int i = 0; i < SLOTS + 2; i++) issue_one(writer(K_ALU, 2, 12 + i % 4, -1), tag);
+      end
+      issue_one(young, young_tag);
+      if (round == 2) begin
+        start = cycle;
+        while (retire_cycle[store_tag] == 0 && cycle - start < 500) @(posedge clk);
+        wait_cycles(20);
+        if (cpl_cycle_of_tag[store_tag] != 0) tb_fail("round 2: store completed before the fence");
+        raise_fence(store_tag);
+      end
+
+      start = cycle;
+      while (fence_req && cycle - start < 1500) @(posedge clk);
+      if (fence_req) begin
+        tb_fail($sformatf("round %0d: fence not acknowledged while a younger store holds writes",
+                          round));
+        fence_hold_tag = -1;
+        fence_holding  = 1'b0;
+        while (fence_req && cycle - start < 5000) @(posedge clk);
+      end else if (cpl_cycle_of_tag[store_tag] == 0 ||
+                   fence_ack_cycle <= cpl_cycle_of_tag[store_tag]) begin
+        tb_fail($sformatf("round %0d: fence ack in cycle %0d before the store completed", round,
+                          fence_ack_cycle));
+      end else if (enter_cycle[young_tag] != 0 || retire_cycle[add_tag] != 0) begin
+        tb_fail($sformatf("round %0d: younger store entered or response taken before the ack",
+                          round));
+      end
+      fence_hold_tag = -1;
+      wait_idle(5000);
+      if (round == 0) expect_trap(young_tag, RET_TRAP, CAUSE_ST_PAGE, 3);
+      cpl_cycle_of_tag[store_tag] = 0;
+      retire_cycle[store_tag]     = 0;
+      retire_cycle[add_tag]       = 0;
+      retire_cycle[young_tag]     = 0;
+      enter_cycle[young_tag]      = 0;
+    end
+    if (u_ref.fence_count != 3) tb_fail($sformatf("expected 3 fences, saw %0d", u_ref.fence_count));
+  endtask
+
   // The ack still waits for a trap at the named instruction or an older one.
   // The core takes no response for 60 cycles of the trap sequence, and the
   // ack must follow the trap response. The fence names the faulting load
@@ -2810,6 +2908,7 @@ module tb_commit;
       "fence_young_irq":                         test_fence_young_irq();
       "fence_young_queue":                       test_fence_young_queue();
       "fence_older_trap":                        test_fence_older_trap();
+      "fence_young_writes":                      test_fence_young_writes();
       "reset_ack":                               test_reset_ack();
       "random", "random_stress", "random_queue": test_random();
       default:                                   tb_fail({"unknown test ", test_name});

@@ -247,10 +247,12 @@ buffer's read pointer 294 ps late (20 endpoints), and the store queue's
 read pointer reaches the commit unit's end-event marks 43 ps late (10
 endpoints). No path runs from an input port to an output port. The run
 before, on commit db05130, missed by 539 ps (-80 ns). The fence changes
-for a named instruction killed as it is accepted and for traps of younger
-instructions came after d24f784 and have been timed alone only (`make
-synth-unit UNIT=pv_commit_fence`, 1,545 ps of slack, no path from
-`fence_tag_i` to `fence_ack_o`).
+for a named instruction killed as it is accepted, for traps of younger
+instructions and for writes of younger stores came after d24f784. The
+fence block has been timed alone (`make synth-unit UNIT=pv_commit_fence`,
+1,545 ps of slack, no path from `fence_tag_i` to `fence_ack_o`). Window
+entry during a trap sequence and the memory side's owed-write flag have
+not been timed yet.
 
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
