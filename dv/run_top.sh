@@ -121,7 +121,7 @@ RESULTS="$RUNS/results.$$"
 declare -A error_classes=(
   [trap_latency]='^trap report latency [0-9]+ over [0-9]+ cycles$'
   [irq_latency]='^interrupted response [0-9]+ cycles after the request, over [0-9]+$'
-  [fence_deadline]='^fence (on tag [0-9]+|without a tag) not acknowledged within [0-9]+ cycles of its last waited response at cycle [0-9]+ \(raised at cycle [0-9]+, [0-9]+ younger (instruction owes its response|instructions owe their responses)\)$'
+  [fence_deadline]='^fence (on tag [0-9]+|without a tag) not acknowledged( and its stores not done)? within [0-9]+ cycles of its last waited (response|retirement) at cycle [0-9]+ \(raised at cycle [0-9]+, [0-9]+ younger (instruction owes its response|instructions owe their responses)\)$'
 )
 
 # known_errors_only NAME LOG CLASSES: true when the harness ended its run with

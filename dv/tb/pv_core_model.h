@@ -573,10 +573,10 @@ class CoreModel {
   // FENCE HOLD
   // With hold_younger the core takes retirement responses during a fence
   // only up to the last one that the fence waits for, and then holds
-  // rsp_ready_i low until the ack while it goes on issuing and committing.
-  // Every instruction accepted up to the named one is waited for, or every
-  // accepted one when the fence has no tag. Flags updates still owed keep
-  // rsp_ready_i free, so that no older update waits behind the hold.
+  // rsp_ready_i low under every retirement response until the ack, while it
+  // goes on issuing and committing. Early results and flags updates are still
+  // taken. Every instruction accepted up to the named one is waited for, or
+  // every accepted one when the fence has no tag.
   bool hold_younger = false;
   uint64_t younger_holds = 0;  // cycles in which a younger response was offered and held
   uint64_t held_fences = 0;    // fences that held a younger response back
@@ -609,6 +609,13 @@ class CoreModel {
   // After a missed deadline the core takes responses again, so that the run
   // can go on.
   void release_fence_hold() { fence_hold_released_ = true; }
+
+  // Called after the ports of the cycle are driven and evaluated
+  void hold_younger_response() {
+    fence_hold_now_ = hold_younger && fence_ && !fence_hold_released_ && top_.rsp_valid_o && top_.rsp_kind_o == 1 &&
+                      !waits_left();
+    if (fence_hold_now_) top_.rsp_ready_i = 0;
+  }
 
   // Holds rsp_ready_i low for the given cycles from the first offer of a trap
   // response of an instruction that the fence waits for. Called after the
@@ -661,8 +668,7 @@ class CoreModel {
     drive_issue();
     drive_commit_kill();
     const bool ready = random_.chance(knobs_.rsp_ready);
-    fence_hold_now_ = holding_for_fence();
-    top_.rsp_ready_i = ready && cycle_ >= responses_held_until_ && !fence_hold_now_;
+    top_.rsp_ready_i = ready && cycle_ >= responses_held_until_;
 
     // Interrupt request
     if (!irq_ && knobs_.irq > 0 && random_.chance(knobs_.irq)) {
@@ -880,10 +886,6 @@ class CoreModel {
 
   bool waits_left() const {
     return std::any_of(window_.begin(), window_.end(), [](const Entry &entry) { return entry.fence_waited; });
-  }
-
-  bool holding_for_fence() const {
-    return hold_younger && fence_ && !fence_hold_released_ && flags_expected_.empty() && !waits_left();
   }
 
   void sample_fence_wait() {

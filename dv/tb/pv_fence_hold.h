@@ -15,7 +15,11 @@ namespace pv {
 // window, the model's bytes of every store up to them have been written, and
 // every read and write sent by then has been answered. Responses come in
 // request order, so counts taken at that point tell when the last one is in.
-// The ack must follow within limit cycles of the settle.
+// The ack must follow within limit cycles of the settle. The settle must
+// come within four times that of the last retirement, so that a store that
+// never writes is reported as the fence's miss rather than by the watchdog.
+// The wider bound leaves room for a store whose data waits for a window of
+// long FP instructions.
 class FenceDeadline {
  public:
   struct Traffic {
@@ -23,9 +27,12 @@ class FenceDeadline {
     uint64_t writes_sent = 0, writes_answered = 0;
   };
 
+  static constexpr uint64_t SETTLE_FACTOR = 4;
+
   uint64_t limit = 0;
   uint64_t settled = 0, acked = 0, misses = 0;
-  uint64_t longest = 0;  // cycles from a settle to its ack
+  uint64_t longest = 0;         // cycles from a settle to its ack
+  uint64_t longest_settle = 0;  // cycles from the last waited retirement to the settle
 
   bool enabled() const { return limit != 0; }
 
@@ -41,8 +48,8 @@ class FenceDeadline {
         ++acked;
         longest = std::max(longest, cycle - settled_at_);
         if (phase_ == Phase::MISSED)
-          std::printf("INFO cycle %llu: fence ack %llu cycles after its last waited response\n",
-                      (unsigned long long)cycle, (unsigned long long)(cycle - settled_at_));
+          std::printf("INFO cycle %llu: late fence ack, %llu cycles after cycle %llu\n", (unsigned long long)cycle,
+                      (unsigned long long)(cycle - settled_at_), (unsigned long long)settled_at_);
       }
       phase_ = Phase::IDLE;
     }
@@ -50,6 +57,11 @@ class FenceDeadline {
     if (phase_ == Phase::IDLE || wait.raised != raised_) {
       phase_ = Phase::RETIRING;
       raised_ = wait.raised;
+      retired_ = false;
+    }
+    if (phase_ == Phase::RETIRING && wait.retired && !retired_) {
+      retired_ = true;
+      retired_at_ = cycle;
     }
 
     if (phase_ == Phase::RETIRING && wait.retired && written(wait.retirement)) {
@@ -61,15 +73,24 @@ class FenceDeadline {
       phase_ = Phase::SETTLED;
       settled_at_ = cycle;
       ++settled;
+      longest_settle = std::max(longest_settle, cycle - retired_at_);
     }
-    if (phase_ != Phase::SETTLED || cycle < settled_at_ + limit) return false;
+    const bool unsettled = (phase_ == Phase::RETIRING || phase_ == Phase::ANSWERING) && retired_ &&
+                           cycle >= retired_at_ + SETTLE_FACTOR * limit;
+    if (!unsettled && (phase_ != Phase::SETTLED || cycle < settled_at_ + limit)) return false;
 
-    phase_ = Phase::MISSED;
-    ++misses;
     const std::string name = wait.tagged ? "fence on tag " + std::to_string(wait.tag) : "fence without a tag";
-    report.error(cycle, name + " not acknowledged within " + std::to_string(limit) +
-                            " cycles of its last waited response at cycle " + std::to_string(settled_at_) +
-                            " (raised at cycle " + std::to_string(wait.raised) + ", " + std::to_string(wait.younger) +
+    const std::string since = unsettled ? " and its stores not done within " + std::to_string(SETTLE_FACTOR * limit) +
+                                              " cycles of its last waited retirement at cycle " +
+                                              std::to_string(retired_at_)
+                                        : " within " + std::to_string(limit) +
+                                              " cycles of its last waited response at cycle " +
+                                              std::to_string(settled_at_);
+    phase_ = Phase::MISSED;
+    settled_at_ = unsettled ? retired_at_ : settled_at_;
+    ++misses;
+    report.error(cycle, name + " not acknowledged" + since + " (raised at cycle " + std::to_string(wait.raised) + ", " +
+                            std::to_string(wait.younger) +
                             (wait.younger == 1 ? " younger instruction owes its response)"
                                                : " younger instructions owe their responses)"));
     return true;
@@ -79,6 +100,8 @@ class FenceDeadline {
   enum class Phase { IDLE, RETIRING, ANSWERING, SETTLED, MISSED };
   Phase phase_ = Phase::IDLE;
   uint64_t raised_ = 0;
+  bool retired_ = false;
+  uint64_t retired_at_ = 0;
   uint64_t settled_at_ = 0;
   Traffic snapshot_;
 };

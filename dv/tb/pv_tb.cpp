@@ -946,9 +946,10 @@ class Testbench {
   }
 
   void drive_fence_hold() {
-    if (!trap_hold) return;
+    if (!trap_hold && !core_.hold_younger) return;
     top.eval();
-    core_.hold_waited_trap(trap_hold);
+    if (trap_hold) core_.hold_waited_trap(trap_hold);
+    core_.hold_younger_response();
   }
 
   void check_fence_deadline() {
@@ -971,9 +972,11 @@ class Testbench {
   void finish_fence_hold() {
     if (fence_deadline.enabled())
       std::printf("INFO fence deadline: %llu fences settled, %llu acknowledged after it, %llu missed, longest "
-                  "%llu cycles from the last waited response to the ack\n",
+                  "%llu cycles from the last waited retirement to the last waited response and %llu from there to "
+                  "the ack\n",
                   (unsigned long long)fence_deadline.settled, (unsigned long long)fence_deadline.acked,
-                  (unsigned long long)fence_deadline.misses, (unsigned long long)fence_deadline.longest);
+                  (unsigned long long)fence_deadline.misses, (unsigned long long)fence_deadline.longest_settle,
+                  (unsigned long long)fence_deadline.longest);
     if (core_.hold_younger) {
       std::printf("INFO fences that held younger responses: %llu, for %llu cycles in all\n",
                   (unsigned long long)core_.held_fences, (unsigned long long)core_.younger_holds);
@@ -1303,7 +1306,8 @@ int main(int argc, char **argv) {
   // Every fence must then be acknowledged within +fence_ack_deadline cycles
   // (1000 unless given, 0 for no limit) of the cycle in which its
   // instructions have retired, their bytes have been written and every read
-  // and write sent by then has its response. The deadline can be given
+  // and write sent by then has its response, and that cycle must come within
+  // four times the deadline of their retirement. The deadline can be given
   // without the hold. With +fence_at_insn and +fence_from_accept=1,
   // +fence_hold_before=1 holds rsp_ready_i low from each accept of the chosen
   // instruction until its fence rises. +fence_trap_hold holds it low for that
