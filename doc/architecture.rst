@@ -474,6 +474,9 @@ and the segment accumulators clip what they still hold at the segment of
 that limit. Every issued field of the cut segment lies below the start of
 the request, inside that one segment, so a full group holding such a field is
 never the last of its segment group and is still held when the clip comes.
+A read error in one of those beats still makes the load trap at the cut
+segment, because the queue status takes a read error ahead of the stop, and
+the clip keeps every field of that segment out of the registers.
 That request and the ones
 behind it are dropped like those behind a fault, so a stop taken in the
 dispatch queue never waits for a TLB miss. An access that holds its slot

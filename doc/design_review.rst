@@ -406,10 +406,18 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        its cut. The documents leave open whether it traps with cause 5,
        is trimmed (fault-only-first) or retires as interrupted.
      - medium
-     - Not decided yet. The proposal is that the queue status ignores errors
-       at or above the recorded end and that the stopped load waits only for
-       reads below its cut.
-     - none yet, listed in the known issues
+     - Decided as the RTL does it for every segment load stopped in the
+       queue, unit-stride, strided and indexed alike. Reads sent before the
+       stop lie below the request that the stop falls before, so an error
+       can only lie in the segment of the cut. The queue status takes the
+       read error ahead of the stop, and the load traps at that segment
+       with cause 5 and the tval of the failing element. Load write-back
+       clips at the cut, so no field of that segment is written. RVV 1.0
+       leaves the partial writing of a faulting segment to the
+       implementation. The interface specification (Interrupt request,
+       Traps) now says so.
+     - documents only, read from the queue status and the load write-back
+       and segment clip logic
    * - QS6
      - The architecture note gave the queued commit and trap conditions at
        the end token, while the change records the end of a faulting or

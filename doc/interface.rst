@@ -172,7 +172,9 @@ issued, and the stop may fall before it. A store or a segment load that
 still waits in the dispatch queue then stops at the start of the element or
 segment that such a request starts in. The store sends the bytes it issued
 past that point with their strobes low, and the load writes no field of that
-segment. A load or store that has already issued all its requests, or that
+segment. If a read of that segment sent before the stop answers with an
+error, the load traps at that segment instead, with cause 5 and the tval of
+the failing element, and still writes none of its fields. A load or store that has already issued all its requests, or that
 reaches its end before it stops, is not stopped and retires as done, and the
 stop passes to the next instruction. An interrupted response therefore
 always names an element below vl. Younger instructions are dead as after a
@@ -545,8 +547,8 @@ A load or store can trap, or be stopped by the interrupt request, before it
 holds a window slot, once its fault or stop point was found ahead of the
 window and every earlier element is complete (loads: returned without error,
 stores: translated). Its elements 0 to vstart-1, and for a segment access
-the fields of segment vstart before the faulting field, are then written to
-registers or memory after the response. They are visible to everything
+the fields of segment vstart given below for segment accesses,
+are then written to registers or memory after the response. They are visible to everything
 ordered after the trap: later vector instructions, vector CSR accesses (which
 wait for them), scalar accesses behind a fence and the end event described
 under Verification monitor. Cause, tval and vstart are those of the same trap
@@ -571,8 +573,8 @@ equal to k, and no element from k on is written. This holds whatever vstart
 and the mask are.
 
 For segment accesses, the fields of the faulting segment before the faulting
-field are written and the rest of that segment is not, in registers for a
-load and in memory for a store. vstart is the segment index. For a
+field are written, except after a stop (see Interrupt request), and the rest
+of that segment is not, in registers for a load and in memory for a store. vstart is the segment index. For a
 fault-only-first segment load, k above counts segments: a fault in any field
 of segment 0 traps, and a fault in segment k > 0 trims vl to k and leaves
 every field of segment k unwritten.

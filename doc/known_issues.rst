@@ -599,16 +599,10 @@ Weaknesses
        and the test programs place memory at a fixed base, so the fence and
        read-error tests run with the default window only.
      - Fence and read-error tests.
-   * - The specification does not decide what a queued segment load that
-       has been stopped does with a read error in a beat past its cut
-       (review row QS5). Strided segment loads also take read errors
-       in the queue, so a vlsseg3 stopped at segment S that meets an error
-       on field 1 of S traps with vstart S and leaves field 0 of S
-       unwritten, which is none of the outcomes that row lists (found by
-       reading the RTL, not run). Nor does it
-       decide several ties that a verifier needs: a stop and
-       a translation fault found on the same request in one cycle, a store
-       or segment load cut in the cycle it takes its slot, and whether W
+   * - The specification does not decide several ties that a verifier
+       needs: a stop and a translation fault found on the same request in
+       one cycle, a store or segment load cut in the cycle it takes its
+       slot, and whether W
        beats or TCM writes with every strobe low are sent. No directed test
        covers them, and none checks that an error of a squashed read burst
        is never charged to the next owner of its memory id (review row QS2).
