@@ -16,8 +16,9 @@ several elements a cycle. Rows SR3 to SR6 come from the review of the fence
 change that waits for a named instruction accepted with the request and for
 owed retirement responses, and row SR7 from the review of read errors
 taken in the slot from the queued status. Row SR8 comes from the review of
-the fence on reused tags. Tests that do not run yet are listed in
-``known_issues.rst``.
+the fence on reused tags, and row SR9 from the review of the fence's reset
+behaviour, widened to every output port. Tests that do not run yet are
+listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -529,3 +530,22 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        instruction or an older uncommitted one), the checker assertion
        ``a_fence_killed_older``, and top-level ``fence_kill_accept`` in
        ``make test-directed`` and ``make test-top-e``
+   * - SR9
+     - A load whose AR is held by ARREADY low, a store whose AW or W is held,
+       a translation request held by the MMU or a shootdown in its ack cycle
+       meets a reset. ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
+       ``m_axi_wvalid_o``, ``mmu_req_valid_o`` and ``sfence_ack_o`` come
+       from registers with a synchronous reset, so they stay high in the
+       first cycle of the reset. ``err_irq_o`` does the same on both builds
+       while the error log holds a record that raises it.
+     - low
+     - Each of these outputs is gated with ``rst_i`` at the output of its
+       unit (``pv_axi``, ``pv_xlate``, ``pv_errlog``). Checkers bound to
+       ``pv_vpu_a`` and ``pv_vpu_e`` assert the rule on every valid, ready,
+       ack and request output of the build with no disable, and the unit
+       checkers assert it on their own outputs.
+     - top-level ``reset_outputs``, and the checker assertions
+       ``a_reset_quiet``, which fail without the gates in the mid-traffic
+       resets of ``reset_traffic`` (``make test-directed``), of the short
+       list (``make test-top``) and of the error-log unit test (``make
+       test-vrf``)

@@ -585,15 +585,6 @@ Weaknesses
        the hold that is now limited to the offered response is untested at
        the full queue.
      - Design review of traps taken in the slot.
-   * - Outside the commit unit, some valid and ack outputs are decoded
-       from registers with a synchronous reset, so they can stay high in the
-       first cycle of a reset raised while they are asserted:
-       ``m_axi_arvalid_o``, ``m_axi_awvalid_o`` and ``m_axi_wvalid_o`` of
-       ``pv_axi``, and ``mmu_req_valid_o`` and ``sfence_ack_o`` of
-       ``pv_xlate``. The interface requires them low while ``rst_i`` is
-       high. Only ``fence_ack_o`` and ``rsp_valid_o`` are gated and asserted
-       (``a_reset_quiet``). Found by reading the RTL, not run.
-     - Review of the fence's reset behaviour.
    * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
        parameter of ``pv_vpu_e``, while the testbench, the reference model
        and the test programs place memory at a fixed base, so the fence and

@@ -158,7 +158,8 @@ module pv_axi_chk
 
   reset_quiet :
   assert property (@(posedge clk_i)
-      rst_i |-> !m_axi_rready_o && !m_axi_bready_o && !rd_fire && !sa_fire && !sd_fire);
+      rst_i |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_rready_o &&
+      !m_axi_bready_o && !rd_fire && !sa_fire && !sd_fire);
 
   // STORE PATH
   logic [MIDS-1:0] mid_killed;

@@ -13,7 +13,8 @@ module pv_errlog_chk
     input logic [3:0] fifo_count,
     input logic [3:0] irq_count,
     input logic       drop,
-    input logic       uncorrectable
+    input logic       uncorrectable,
+    input logic       err_irq_o
 );
 
   localparam int DEPTH = 8;
@@ -52,6 +53,10 @@ module pv_errlog_chk
   a_no_stall :
   assert property (@(posedge clk_i) disable iff (rst_i) src_valid[0] && !fifo_pop |-> src_ready[0]);
 
+  // INTERRUPT IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk_i) rst_i |-> !err_irq_o);
+
 endmodule
 
 bind pv_errlog pv_errlog_chk u_errlog_chk (
@@ -66,5 +71,6 @@ bind pv_errlog pv_errlog_chk u_errlog_chk (
     .fifo_count   (u_fifo.count),
     .irq_count    (irq_count),
     .drop         (drop),
-    .uncorrectable(uncorrectable)
+    .uncorrectable(uncorrectable),
+    .err_irq_o    (err_irq_o)
 );

@@ -40,6 +40,9 @@ module pv_xlate_chk
   ack_asked :
   assert property (@(posedge clk_i) disable iff (rst_i) sfence_ack_o |-> sfence_req_i);
 
+  reset_quiet :
+  assert property (@(posedge clk_i) rst_i |-> !mmu_req_valid_o && !sfence_ack_o);
+
 endmodule
 
 bind pv_xlate pv_xlate_chk u_pv_xlate_chk (

@@ -234,7 +234,9 @@ module pv_axi
     end
   end
 
-  assign m_axi_arvalid_o = ar_valid;
+  // The channel valid registers clear only at the first edge of a reset, so
+  // each valid output is also gated with the reset itself.
+  assign m_axi_arvalid_o = ar_valid && !rst_i;
   assign m_axi_araddr_o  = ar_addr;
   assign m_axi_arlen_o   = 8'(ar_beats - 3'd1);
   assign m_axi_arid_o    = '0;
@@ -513,7 +515,7 @@ module pv_axi
     end
   end
 
-  assign m_axi_awvalid_o = aw_valid;
+  assign m_axi_awvalid_o = aw_valid && !rst_i;
   assign m_axi_awaddr_o = aw_addr;
   assign m_axi_awlen_o = 8'(aw_beats - 3'd1);
   assign m_axi_awid_o = '0;
@@ -563,7 +565,7 @@ module pv_axi
     end
   end
 
-  assign m_axi_wvalid_o = w_valid;
+  assign m_axi_wvalid_o = w_valid && !rst_i;
   assign m_axi_wdata_o  = w_data;
   assign m_axi_wstrb_o  = w_strb;
   assign m_axi_wlast_o  = w_last;

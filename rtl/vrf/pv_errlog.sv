@@ -128,7 +128,8 @@ module pv_errlog
     end
   end
 
-  assign err_irq_o = (irq_count != '0);
+  // The count clears only at the first edge of a reset.
+  assign err_irq_o = (irq_count != '0) && !rst_i;
 
   // CSRS
   // CSR_ERRINFO, read-only, describes the head record:

@@ -235,7 +235,9 @@ module pv_xlate
   // MMU REQUESTS AND RESPONSES
   // ================================================================
 
-  assign mmu_req_valid_o = mmu_q_valid;
+  // The request register clears only at the first edge of a reset, so the
+  // valid output is also gated with the reset itself.
+  assign mmu_req_valid_o = mmu_q_valid && !rst_i;
   assign mmu_req_vpn_o = mmu_q_vpn;
   assign mmu_req_store_o = mmu_q_store;
   assign mmu_fire = mmu_q_valid && mmu_req_ready_i;
@@ -441,7 +443,7 @@ module pv_xlate
   logic unused_asid;
   assign unused_asid  = ^{sfence_asid_i, mrb_full, xl.req_bytes, xl.req_slot};
   assign sdrain.req   = (sd_state == SD_PULSE);
-  assign sfence_ack_o = (sd_state == SD_ACK);
+  assign sfence_ack_o = (sd_state == SD_ACK) && !rst_i;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
