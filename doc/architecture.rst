@@ -1404,7 +1404,10 @@ unit, the FP32 FMA cores and the like are mapped once. OpenROAD links that
 netlist into every instance, so the timed netlist is still the whole of
 PV-A and every lane is timed and counted. Cells are counted per unit
 instance. Timing is read before placement, with ideal clocks and no wires,
-and paths from ``rst_i`` are left untimed until its tree is buffered.
+and paths from ``rst_i`` are left untimed until its tree is buffered. Among
+them are its paths to the valid, ready, ack and request outputs, which are
+gated with it (interface specification, Clock and reset), so every
+port-to-port figure leaves the reset out.
 
 The latest full run of ``make synth`` was made on the RTL of commit ebd2023,
 with the commit point and the squash sent from registers, and took 1 h 8 min
@@ -1501,8 +1504,8 @@ queue search (192 ps over the port-to-port budget).
 A run on commit d24f784, with read errors taken in the slot and the fence
 that waits for retirement responses and acknowledges a tagged request no
 earlier than its third cycle, took 1 h 4 min on a shared machine and missed
-by 659 ps (-256 ns, 1,551,278 cells). No path runs from an input port to an
-output port.
+by 659 ps (-256 ns, 1,551,278 cells). No timed path runs from an input port
+to an output port.
 
 - The response-queue head reaches the index-stage address through the
   commit scan and address generation (-659 ps, 29 endpoints).
@@ -1527,8 +1530,9 @@ module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
 the multiply and divide unit, the FPU, the permute unit, the sequencer, the
-register file, the commit unit, the issue unit, the translation unit and the
-load-store unit. Every module below meets 2,500 ps alone.
+register file, the commit unit, the issue unit, the translation unit, the
+load-store unit, the AXI memory interface and the error log. Every module
+below meets 2,500 ps alone.
 
 The blocks of ``syn/keep_units.tcl`` stay whole in ``make synth-unit`` as in
 ``make synth``, so the lanes of a unit are mapped once. Earlier runs
@@ -1551,11 +1555,13 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           63,838    1,305             288
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
+pv_axi_flat           63,075    578               601
 pv_commit_flat        71,764    862               990
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
 pv_div_lane           9,189     1,216             none
+pv_errlog_flat        4,864     1,717             391
 pv_fpu_flat           344,425   585               291
 pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
@@ -1578,10 +1584,10 @@ pv_seq_flat           123,909   182               2,041
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 pv_vrf_flat           76,829    1,174             340
-pv_xlate_flat         17,292    1,549             none
+pv_xlate_flat         17,064    1,552             none
 ====================  ========  ================  =====================
 
-The rows of the nine ``_flat`` wrappers were measured with
+The rows of the ``_flat`` wrappers not named below were measured with
 ``make synth-unit`` on the RTL of commit c07ddf6, with the blocks kept
 whole. The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
 ``pv_mul_lane`` and ``pv_perm_red`` were measured flattened on the RTL of
@@ -1621,6 +1627,16 @@ unit took 23 minutes alone, and 54 minutes on a more heavily loaded machine.
 The other rows of whole units were measured on the RTL of commit c07ddf6.
 The row of ``pv_commit_scan`` comes from earlier RTL, in which the scan still
 formed the oldest uncommitted slot.
+
+The rows of ``pv_axi_flat``, ``pv_errlog_flat`` and ``pv_xlate_flat`` were
+measured on the RTL of commit 75a5cd7. The AXI memory interface's worst path
+runs from the read tracker's memory ids into the load buffer's read pointer,
+and its longest port-to-port path from the window head pointer to the
+written-burst pulse of the commit status (601 ps). The error log's longest
+port-to-port path runs from the CSR address to a source's ready, because a
+pop frees a place in the same cycle. The valid, ack and interrupt outputs of
+the three units leave 127 ps to 178 ps after the clock. Their paths from
+``rst_i`` are not timed.
 
 In the whole multiply and divide unit the worst path is still the divider
 lane's negation of a negative remainder, from the partial remainder
@@ -2017,8 +2033,8 @@ u_lsu       u_lsu       -142        9          read-group queue ``rd_ptr`` to it
 
 The fourth run, on commit d24f784, took 37 min on a shared machine and
 missed by 451 ps (-8.8 ns, 625,261 cells and 16 macros). The fence tag
-input ends at registers, and no path runs from an input port to an output
-port.
+input ends at registers, and no timed path runs from an input port to an
+output port.
 
 ==========  ==========  ==========  =========  ================================================
 start       end         slack (ps)  endpoints  worst path

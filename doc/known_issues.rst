@@ -1055,8 +1055,8 @@ Weaknesses
        alone, because the front end does not take interface ports at the
        top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
        MUL, FPU, permute unit, sequencer, register file, commit, issue,
-       translation and load-store units have one. The AXI memory interface
-       has none.
+       translation, load-store and AXI memory interface units and the error
+       log have one.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.

@@ -17,5 +17,6 @@ set_load 2.0 [all_outputs]
 
 # RESET
 # The reset reaches every control flop before it is buffered, so its paths are
-# not timed until the reset tree exists after placement.
+# not timed until the reset tree exists after placement. This also leaves out
+# its paths through the gates of the valid, ready, ack and request outputs.
 set_false_path -from [get_ports rst_i]

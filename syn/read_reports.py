@@ -107,7 +107,7 @@ def main():
     print()
     print(f"worst setup slack at the slow corner: {worst:.1f} ps, total negative slack {tns:.1f} ps")
     if through[1] is None:
-        print("no path from an input port to an output port")
+        print("no timed path from an input port to an output port")
     else:
         print(f"longest port-to-port path: {float(through[1]):.1f} ps, {through[2]} -> {through[3]}")
     if ports:

@@ -243,7 +243,7 @@ and address generation 659 ps late (29 endpoints). The AXI read valid input
 reaches the load write-back queue 296 ps late (912 endpoints) and the load
 buffer's read pointer 294 ps late (20 endpoints), and the store queue's
 read pointer reaches the commit unit's end-event marks 43 ps late (10
-endpoints). No path runs from an input port to an output port. The run
+endpoints). No timed path runs from an input port to an output port. The run
 before, on commit db05130, missed by 539 ps (-80 ns). The fence change for
 a named instruction killed as it is accepted came after d24f784 and has
 been timed alone only (`make synth-unit UNIT=pv_commit_fence`, 1,551 ps of
@@ -317,8 +317,10 @@ ABC run, which the FPU never finished.
 | `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
 | `pv_commit_flat` | commit and trap | 325b968 | 71,764 | 862 |
 | `pv_issue_flat` | issue and decode | c07ddf6 | 8,554 | 1,420 |
-| `pv_xlate_flat` | translation | c07ddf6 | 17,292 | 1,549 |
+| `pv_xlate_flat` | translation | 75a5cd7 | 17,064 | 1,552 |
 | `pv_lsu_flat` | load-store | 325b968 | 289,037 | 62 |
+| `pv_axi_flat` | AXI memory interface | 75a5cd7 | 63,075 and 5 macros | 578 |
+| `pv_errlog_flat` | error log | 75a5cd7 | 4,864 | 1,717 |
 
 The ALU, MUL, FPU and permute unit take the sequencer's read grant with
 2,095 ps to 2,138 ps of slack and present their requests from registers
@@ -370,7 +372,7 @@ pointer reaches the load-store unit's index-stage address 451 ps late (24
 endpoints), the commit unit's response-queue memory id reaches its oldest
 uncommitted slot 336 ps late (36 endpoints), and the commit unit's slot
 valid bits reach the load-store unit's read-group count 83 ps late (9
-endpoints). No path runs from an input port to an output port. The earlier
+endpoints). No timed path runs from an input port to an output port. The earlier
 runs are in `doc/architecture.rst` (Synthesis), and the paths that fail are
 listed in `doc/known_issues.rst`.
 
