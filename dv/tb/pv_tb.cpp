@@ -23,6 +23,7 @@ using Vtop = Vpv_vpu_a;
 #include "pv_hart.h"
 #include "pv_mmu_model.h"
 #include "pv_refmodel.h"
+#include "pv_reset_trigger.h"
 #include "pv_retire_check.h"
 #include "pv_soak.h"
 #include "pv_tb_util.h"
@@ -261,6 +262,7 @@ class Testbench {
   uint64_t named_response_hold = 0;  // cycles rsp_ready_i stays low from the offer of the named response
   IrqSweep irq_sweep;
   ReadyHold ready_hold;
+  ResetTrigger<Vtop> reset_trigger{top};
 
   void soak_only_copy(int copy) { soak_.only_copy = copy < int(Soak::COPIES) ? copy : -1; }
 
@@ -334,10 +336,9 @@ class Testbench {
     pv_vrf_mon_clear();
     top.rst_i = 1;
     quiet_inputs();
-    for (unsigned i = 0; i < cycles; ++i) {
-      tick(true);
-      check_reset_outputs();
-    }
+    reset_start_ = cycle;
+    reset_cycles_ = cycles;
+    for (unsigned i = 0; i < cycles; ++i) tick(true);
     top.rst_i = 0;
     reset_end_ = cycle;
     ready_seen_ = false;
@@ -358,6 +359,13 @@ class Testbench {
       }
 
       tick(false);
+      if (reset_due_) {
+        reset_due_ = false;
+        reset(reset_cycles);
+        final_probe = false;
+        compare_at = 0;
+        continue;
+      }
       if (soak_.enabled()) soak_step(true);
 
       if (!ready_seen_) {
@@ -377,6 +385,7 @@ class Testbench {
         compare_at = 0;
         compare_registers(final_compare ? "end of program" : reset_only ? "reset" : "trap or interrupt");
         if (final_compare || reset_only) {
+          reset_trigger.close();
           if (reset_only) final_reset_checks();
           if (soak_.enabled() && !soak_tail_run()) return false;
           finish();
@@ -565,6 +574,9 @@ class Testbench {
   TrapTimer trap_timer_{BEAT_BYTES};
 #endif
   uint64_t reset_end_ = 0;
+  uint64_t reset_start_ = 0;
+  unsigned reset_cycles_ = 0;
+  bool reset_due_ = false;  // the reset trigger fired before this cycle's edge
   uint64_t traps_timed_ = 0;
   uint64_t traps_unmatched_ = 0;
   bool irq_forced_ = false;
@@ -641,13 +653,19 @@ class Testbench {
   void tick(bool in_reset) {
     top.clk_i = 0;
     top.eval();
-    if (!in_reset) {
+    if (in_reset) {
+      check_reset_outputs(top, report, cycle, cycle - reset_start_ + 1, reset_cycles_);
+    } else {
 #ifdef PV_BUILD_E
       core_.drive();
       drive_forced_points();
       tcm_.drive();
       if (ready_hold.holding(cycle)) top.tcm_req_ready_i = 0;
       top.eval();
+      if (reset_trigger.due(cycle)) {
+        reset_due_ = true;
+        return;
+      }
       const bool writes_idle = tcm_.writes_idle();
       core_.sample();
       tcm_.sample();
@@ -662,6 +680,10 @@ class Testbench {
       axi_.drive();
       mmu_.drive();
       top.eval();
+      if (reset_trigger.due(cycle)) {
+        reset_due_ = true;
+        return;
+      }
       const uint64_t write_bursts = axi_.write_bursts;
       const uint64_t mmu_requests = mmu_.requests;
       core_.sample();
@@ -981,18 +1003,6 @@ class Testbench {
   }
 #endif
 
-  void check_reset_outputs() {
-#ifdef PV_BUILD_E
-    if (top.issue_ready_o || top.rsp_valid_o || top.fence_ack_o || top.tcm_req_valid_o)
-      report.error(cycle, "a valid, ready or ack output is high during reset");
-#else
-    if (top.issue_ready_o || top.rsp_valid_o || top.fence_ack_o || top.mmu_req_valid_o || top.sfence_ack_o ||
-        top.m_axi_arvalid_o || top.m_axi_awvalid_o || top.m_axi_wvalid_o || top.m_axi_rready_o ||
-        top.m_axi_bready_o)
-      report.error(cycle, "a valid, ready or ack output is high during reset");
-#endif
-  }
-
   void compare_registers(const char *when) {
     write_check.settle(shadow, shadow_poison, cycle, report);
     unsigned shown = 0;
@@ -1243,6 +1253,16 @@ int main(int argc, char **argv) {
     bench.report.error(0, "+tcm_hold_insn holds the TCM port of PV-E only");
 #endif
   }
+  // +reset_on (an output port) raises rst_i for +reset_cycles cycles in the
+  // first cycle from +reset_on_after on in which that output is high. A valid
+  // output with a ready input first has its ready held low for +reset_on_hold
+  // cycles (3) in which it is high. The run then goes on as after +reset_at.
+  const std::string reset_port = plusarg("reset_on", "");
+  if (!reset_port.empty() && !bench.reset_trigger.choose(reset_port))
+    bench.report.error(0, "+reset_on names " + reset_port +
+                              ", which is no valid, ready, ack or request output of this build");
+  bench.reset_trigger.after = plusarg_int("reset_on_after", 0);
+  bench.reset_trigger.hold = unsigned(plusarg_int("reset_on_hold", 3));
 #ifdef PV_BUILD_E
   // +tcm_trace=1 prints every TCM request taken.
   bench.trace_tcm(plusarg_int("tcm_trace", 0) != 0);
@@ -1293,6 +1313,8 @@ int main(int argc, char **argv) {
   bench.reset(5);
   const bool passed = bench.run(max_cycles, watchdog, reset_at, reset_cycles, reset_only);
   if (bench.poison_missed()) bench.report.error(bench.cycle, "the double-bit error was never placed");
+  if (bench.reset_trigger.missed())
+    bench.report.error(bench.cycle, std::string("the reset at ") + bench.reset_trigger.name() + " was never raised");
   bench.check_targets(trap_latency_limit, read_use_min, chain_gap_max);
   bench.check_bursts(read_bursts_max, write_bursts_max);
   bench.summary();
