@@ -9,21 +9,23 @@
 
 namespace pv {
 
-// HANDSHAKE OUTPUTS
-// Every valid, ready, ack and request output of the build, with the ready
-// input that can hold a valid output high.
-struct HandshakePort {
+// OUTPUTS LOW IN RESET
+// Every valid, ready, ack and request output of the build, the error
+// interrupt request included, with the ready input that can hold a valid
+// output high.
+struct QuietPort {
   const char *name;
   const uint8_t *output;
   uint8_t *ready;  // null for outputs that no input holds
 };
 
 template <class Top>
-std::vector<HandshakePort> handshake_ports(Top &top) {
+std::vector<QuietPort> quiet_ports(Top &top) {
   return {
       {"issue_ready_o", &top.issue_ready_o, nullptr},
       {"rsp_valid_o", &top.rsp_valid_o, nullptr},
       {"fence_ack_o", &top.fence_ack_o, nullptr},
+      {"err_irq_o", &top.err_irq_o, nullptr},
 #ifdef PV_BUILD_E
       {"tcm_req_valid_o", &top.tcm_req_valid_o, &top.tcm_req_ready_i},
 #else
@@ -45,13 +47,13 @@ std::vector<HandshakePort> handshake_ports(Top &top) {
 // initial value.
 template <class Top>
 void check_reset_outputs(Top &top, Report &report, uint64_t cycle, uint64_t reset_cycle, uint64_t reset_cycles) {
-  for (const HandshakePort &port : handshake_ports(top))
+  for (const QuietPort &port : quiet_ports(top))
     if (*port.output)
       report.error(cycle, std::string(port.name) + " is high in cycle " + std::to_string(reset_cycle) + " of " +
                               std::to_string(reset_cycles) + " with rst_i high");
 }
 
-// RESET AT A HANDSHAKE OUTPUT
+// RESET AT A CHOSEN OUTPUT
 // The reset rises in the first cycle from `after` on in which the chosen
 // output is high. An output with a ready input first has that ready held low
 // for `hold` cycles in a row in which it is high, and the reset rises in the
@@ -66,7 +68,7 @@ class ResetTrigger {
 
   // False when the build has no such output
   bool choose(const std::string &name) {
-    for (const HandshakePort &candidate : handshake_ports(top_))
+    for (const QuietPort &candidate : quiet_ports(top_))
       if (name == candidate.name) {
         port_ = candidate;
         chosen_ = true;
@@ -105,7 +107,7 @@ class ResetTrigger {
 
  private:
   Top &top_;
-  HandshakePort port_{};
+  QuietPort port_{};
   bool chosen_ = false;
   bool fired_ = false;
   bool closed_ = false;
