@@ -1256,7 +1256,8 @@ int main(int argc, char **argv) {
   // +reset_on (an output port) raises rst_i for +reset_cycles cycles in the
   // first cycle from +reset_on_after on in which that output is high. A valid
   // output with a ready input first has its ready held low for +reset_on_hold
-  // cycles (3) in which it is high. The run then goes on as after +reset_at.
+  // cycles (3) in a row in which it is high. The run then goes on as after
+  // +reset_at.
   const std::string reset_port = plusarg("reset_on", "");
   if (!reset_port.empty() && !bench.reset_trigger.choose(reset_port))
     bench.report.error(0, "+reset_on names " + reset_port +
