@@ -771,18 +771,42 @@ module pv_commit
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
   assign ctl.squash_mids = squash_sent ? squash_mids : '0;
   assign ctl.enter_hold = (state != ST_RUN) || event_in_queue;
+
+  // INTERRUPT STOP
   // A load or store at the commit point that still waits in the dispatch
   // queue behind a window of committed instructions is stopped in its
   // run-ahead.
-  logic stop_queued;
+  logic              stop_queued;
+  logic              stop_now;
+  logic              stop_sent;
+  logic [ MID_W-1:0] stop_sent_mid;
+  logic [SLOT_W-1:0] stop_sent_slot;
 
   assign stop_queued = !uc_valid && uc_live && (rq_load[event_index] || rq_store[event_index]) &&
       rq_slotted[event_index] && !rq_windowed[event_index];
-  assign ctl.stop_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
-
-  assign ctl.stop_valid = irq_req_i && (state == ST_RUN) &&
+  assign stop_now = irq_req_i && (state == ST_RUN) && !event_now &&
       ((uc_valid && (slot_load[uc_slot] || slot_store[uc_slot])) || stop_queued);
-  assign ctl.stop_slot = uc_slot;
+
+  // The stop leaves registers, because address generation steps the index
+  // stage with it. It reaches the load-store unit a cycle after the commit
+  // point asks, which may let one more request of the access out before the
+  // unit picks and reports its stop point. An event at the commit point takes
+  // the same instruction, so it ends the stop in its own cycle.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      stop_sent      <= 1'b0;
+      stop_sent_mid  <= '0;
+      stop_sent_slot <= '0;
+    end else begin
+      stop_sent      <= stop_now;
+      stop_sent_mid  <= stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
+      stop_sent_slot <= uc_slot;
+    end
+  end
+
+  assign ctl.stop_valid = stop_sent;
+  assign ctl.stop_mid   = stop_sent_mid;
+  assign ctl.stop_slot  = stop_sent_slot;
 
 
   // The issue port only counts its own queue, so vsetvl and CSR instructions
