@@ -778,6 +778,7 @@ module pv_commit
   // run-ahead.
   logic              stop_queued;
   logic              stop_now;
+  logic [ MID_W-1:0] stop_now_mid;
   logic              stop_sent;
   logic [ MID_W-1:0] stop_sent_mid;
   logic [SLOT_W-1:0] stop_sent_slot;
@@ -786,12 +787,15 @@ module pv_commit
       rq_slotted[event_index] && !rq_windowed[event_index];
   assign stop_now = irq_req_i && (state == ST_RUN) && !event_now &&
       ((uc_valid && (slot_load[uc_slot] || slot_store[uc_slot])) || stop_queued);
+  assign stop_now_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
 
   // The stop leaves registers, because address generation steps the index
   // stage with it. It reaches the load-store unit a cycle after the commit
   // point asks, which may let one more request of the access out before the
   // unit picks and reports its stop point. An event at the commit point takes
-  // the same instruction, so it ends the stop in its own cycle.
+  // the same instruction, so it ends the stop in its own cycle. The slot is
+  // taken from the memory id, because a queued access may have entered the
+  // window by the time the stop is seen.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       stop_sent      <= 1'b0;
@@ -799,14 +803,14 @@ module pv_commit
       stop_sent_slot <= '0;
     end else begin
       stop_sent      <= stop_now;
-      stop_sent_mid  <= stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
-      stop_sent_slot <= uc_slot;
+      stop_sent_mid  <= stop_now_mid;
+      stop_sent_slot <= stop_now_mid[SLOT_W-1:0];
     end
   end
 
   assign ctl.stop_valid = stop_sent;
-  assign ctl.stop_mid   = stop_sent_mid;
-  assign ctl.stop_slot  = stop_sent_slot;
+  assign ctl.stop_mid = stop_sent_mid;
+  assign ctl.stop_slot = stop_sent_slot;
 
 
   // The issue port only counts its own queue, so vsetvl and CSR instructions

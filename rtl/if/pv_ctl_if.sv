@@ -28,8 +28,10 @@ interface pv_ctl_if;
 
   // INTERRUPT STOP
   // The unit running stop_slot stops at its next element-group boundary and
-  // completes with cpl.stopped set. With oldest_uc_valid low the stopped
-  // access waits in the dispatch queue, and only stop_mid names it.
+  // completes with cpl.stopped set. The stop comes from registers, a cycle
+  // after the commit point asks for it. stop_mid names the stopped access in
+  // the window or in the dispatch queue, and stop_slot is the slot that it
+  // holds or will take.
   logic                            stop_valid;
   logic [  SLOT_W-1:0]             stop_slot;
   logic [   MID_W-1:0]             stop_mid;  // memory id of the stopped instruction, queued or not
