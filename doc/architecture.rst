@@ -457,13 +457,22 @@ its slot is not released while the trap sequence runs.
 
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load or store stops issuing requests and waits for
-those already issued. Address generation ends at its next request, and the
-issue stage ends the access at the first request whose translation arrives
-while the stop is asked, or at a queue head that has waited a cycle for its
-translation, provided that request starts on an element boundary and the
-access is not a segment access. A store or segment load that holds no slot
-yet is ended there whatever the request starts on, at the start of the
-element or segment that the request starts in, because it has moved no data.
+those already issued. Commit sends the stop (``stop_valid``, ``stop_mid``
+and ``stop_slot``) from registers, so the load-store unit sees it one cycle
+after the commit point asks for it and may send one more request of the
+access first. The stop point is still the one that the load-store unit
+reaches and reports. The stop is not sent into the cycle after an event at
+the commit point, because the event takes the same instruction. A stop that
+names an instruction that committed in the cycle before finds none of its
+requests left. A stop that arrives after the request has fallen still ends
+the access, which was asked to stop while the request was high. Address
+generation ends at its next request, and the issue stage ends the access
+at the first request whose translation arrives while the stop is asked, or
+at a queue head that has waited a cycle for its translation, provided that
+request starts on an element boundary and the access is not a segment
+access. A store or segment load that holds no slot yet is ended there
+whatever the request starts on, at the start of the element or segment that
+the request starts in, because it has moved no data.
 The store packer clears the strobes of the bytes issued past that point,
 because it packs a piece only below the store's front, and the end record
 of the stop sets that front at the cut before any slot is taken. The
@@ -1772,6 +1781,21 @@ from the id in ``pv_lsu_status``. The progress therefore arrives at about
 about 300 ps before wiring. The sequencer's write check, which needs the
 slot by 1,038 ps, now has about 930 ps to spare.
 
+The interrupt stop leaves the commit unit from registers, ``stop_valid``
+and ``stop_mid`` 98 ps and 99 ps after the clock (``make synth-unit
+UNIT=pv_commit_flat`` on the RTL of commit 19e9c9a). Address generation
+compares ``stop_mid`` with the memory id of the access it walks and steps
+the element walker and the index stage with the result. That step enters
+the field increment of the index stage's address register at its low end
+and runs through its carry chain, because ABC maps the unit with its
+address generator's outputs taken as arriving at the clock edge. In the
+load-store unit alone (``make synth-unit UNIT=pv_lsu_flat`` on the RTL of
+commit 06f874f, which has the same load-store unit) ``stop_mid`` reaches
+that register with 581 ps of slack and ``stop_valid`` with 638 ps, so the
+path is expected to meet with about 480 ps before wiring. The squash pulse
+reaches the same register with 245 ps of slack, and the issue stage's
+fault record with 97 ps, which is the worst path of the unit alone.
+
 The read grant follows a request slot by 1,622 ps, so after a unit's own
 request it arrives about 1,753 ps after the clock. The units need it by
 2,095 ps (FPU) to 2,138 ps (MUL), which leaves them at least 342 ps. Behind
@@ -1861,8 +1885,15 @@ These changes were made for timing, and none of them changes a latency:
   the mask and index register for one cycle, and that register then holds
   a read of the same or a younger store, which the same squash removes.
 
-Four changes for timing add a cycle:
+Five changes for timing add a cycle:
 
+- The commit unit sends the interrupt stop from registers (see Traps,
+  interrupts and the undo log). The commit scan forms it from the
+  response-queue head and the sequencer's window tail about 1,270 ps after
+  the clock (``stop_valid`` as an output in ``make synth-unit
+  UNIT=pv_commit_flat`` on commit d556d60), which leaves too little of the
+  cycle for address generation and the index stage's address register
+  behind it. An interrupted response can come one cycle later.
 - The permute unit registers its operands before the network and the
   reductions, because the network alone takes 1,830 ps from its data inputs
   to the compress state and its output, which leaves too little of the

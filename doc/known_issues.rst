@@ -515,7 +515,7 @@ passes is reported, so that its mark can be removed.
        answers 319 and 244 cycles after the request against
        ``+irq_latency_max=40``. The unit-stride and strided stores of the same
        program, and the stores of ``cq_irq_queued_store``, are stopped in the
-       dispatch queue and answer within 13 cycles.
+       dispatch queue and answer within 14 cycles.
    * - ``make test-directed``, the three ``known:irq_latency case
        cq_irq_queued_seg_cut`` lines with ``+irq_latency_max=40``.
      - Each segment load is stopped in the dispatch queue at segment 5, the
@@ -935,7 +935,7 @@ Weaknesses
        waits for its translation answers only once its end token has passed
        the translations of the requests ahead of it, because its response
        comes from write-back or the store packer. The indexed store of
-       ``cq_irq_queued_store``, which starts only in its slot, answers 318
+       ``cq_irq_queued_store``, which starts only in its slot, answers 320
        cycles after the request on its ``make test-directed`` line with
        300-cycle translations. Loads and stores stopped in the dispatch
        queue answer from the end record of the issue stage and do not wait
@@ -1002,9 +1002,13 @@ Weaknesses
        passes the segment stage, which decodes ``head_ptr`` into the
        write's memory id to tell segment writes apart, so it is not a
        request from registers. Its path has not been read from the report.
+       The commit unit now sends the interrupt stop from registers, so the
+       index-stage path starts at a register, 98 ps after the clock, and
+       the load-store unit takes it on with 581 ps of slack when timed
+       alone. Neither build has been synthesized whole with this change.
      - ``make synth`` (the figures of each run are in the architecture
-       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
-       ``pv_seq_wr``.
+       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat``,
+       ``pv_commit_flat`` and ``pv_seq_wr``.
    * - The latest ``make synth-e``, on the RTL of commit d24f784, misses
        2,500 ps by 451 ps, with a total negative slack of -8.8 ns. The
        sequencer's window tail pointer reaches the load-store unit's
@@ -1013,7 +1017,9 @@ Weaknesses
        slot 336 ps late (36 endpoints), and the commit unit's slot valid
        bits reach the load-store unit's read-group count 83 ps late (9
        endpoints). The run on db05130, before read errors were taken in the
-       slot, missed by 180 ps (-3.3 ns).
+       slot, missed by 180 ps (-3.3 ns). The window tail pointer reached
+       the index stage through the commit unit's interrupt stop, which now
+       leaves a register. PV-E has not been synthesized whole since.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - The window head pointer reaches the units' request stages through

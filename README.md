@@ -249,6 +249,15 @@ a named instruction killed as it is accepted came after d24f784 and has
 been timed alone only (`make synth-unit UNIT=pv_commit_fence`, 1,551 ps of
 slack, no path from `fence_tag_i` to `fence_ack_o`).
 
+The commit unit sends the interrupt stop to the load-store unit from
+registers, so neither its response-queue head nor the sequencer's window
+tail pointer reaches the index-stage address through it, on either build.
+Timed alone, the stop leaves the commit unit 98 ps after the clock (`make
+synth-unit UNIT=pv_commit_flat` on commit 19e9c9a), and the load-store unit
+takes it to the index-stage address with 581 ps of slack (`make synth-unit
+UNIT=pv_lsu_flat`). Neither build has been synthesized whole with the stop
+from registers.
+
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
 
