@@ -356,6 +356,16 @@ commit, trap or store release waits a cycle for them. The load-store unit
 looks up the store progress by the registered slot, and the sequencer
 decides from it whether a write needs an undo entry.
 
+The queued status of a load or store at the commit point arrives late in
+the cycle, because it is looked up in the load-store unit by the memory id
+that the commit unit sends out (``q_mid``), and the open and failed reads
+are then selected by that id. The commit scan is therefore worked out for
+both values of the status. The status only selects between the two sets of
+commit pulses, commit point indexes and oldest uncommitted slots, so it
+passes a multiplexer on its way to those registers. The scan also keeps the
+age of the commit point from the response-queue head in a register beside
+its index, and tells from that age whether the entry is live.
+
 The memory ids that a squash removes are worked out at the commit point in
 every cycle while no trap is being taken, and frozen when the event is
 taken, so the squash sends them from a register as well, with a pulse

@@ -66,6 +66,9 @@ module pv_commit_chk
     input logic [          RQ_DEPTH-1:0][           TAG_W-1:0] rq_tag,
     input logic [          RQ_DEPTH-1:0]                       commit_now,       // by age
     input logic [          RQ_DEPTH-1:0][$clog2(RQ_DEPTH)-1:0] order_index,
+    input logic [  $clog2(RQ_DEPTH)-1:0]                       uc_index,
+    input logic [  $clog2(RQ_DEPTH)-1:0]                       uc_age,
+    input logic                                                uc_live,
     input logic [          RQ_DEPTH-1:0]                       rq_slotted,
     input logic [          RQ_DEPTH-1:0]                       rq_store,
     input logic [          RQ_DEPTH-1:0]                       rq_scalar_ret,
@@ -368,6 +371,14 @@ module pv_commit_chk
   else $error("commit point %0d/%0d, slot state gives %0d/%0d", uc_valid, uc_slot, uc_found,
               uc_oldest);
 
+  // COMMIT POINT AGE
+  // The scan keeps the age of the commit point in a register beside its
+  // queue index, and finds from the age alone whether the entry is live.
+  a_uc_age :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      order_index[uc_age] == uc_index && uc_live == rq_live[uc_index])
+  else $error("commit point %0d at age %0d, live %0d", uc_index, uc_age, uc_live);
+
   // REGISTERED SQUASHED IDS
   // The ids taken at the event are those of the squash cycle: behind the
   // trapping id up to the next id to dispatch, and for a window trap the
@@ -603,6 +614,9 @@ endmodule
 bind pv_commit pv_commit_chk u_commit_chk (
     .commit_now(commit_now),
     .order_index(order_index),
+    .uc_index(event_index),
+    .uc_age(u_scan.uc_age),
+    .uc_live(uc_live),
     .rq_slotted(rq_slotted),
     .rq_store(rq_store),
     .rq_scalar_ret(rq_scalar_ret),

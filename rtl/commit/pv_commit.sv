@@ -173,6 +173,9 @@ module pv_commit
   logic        [RQ_DEPTH-1:0]           entry_live;
   logic        [RQ_DEPTH-1:0][RQ_W-1:0] entry_age;
   logic        [RQ_DEPTH-1:0]           commit_now;  // by age
+  logic        [RQ_DEPTH-1:0]           commit_open;  // by age, if the queued access is not done
+  logic        [RQ_DEPTH-1:0]           commit_done;  // by age, if it is
+  logic                                 rq_pop;
   logic                                 uc_live;
   logic                                 uc_valid;
   logic        [  SLOT_W-1:0]           uc_slot;
@@ -200,6 +203,7 @@ module pv_commit
 
   // ACCESS AT THE COMMIT POINT
   logic q_ready;
+  logic q_done;
 
   assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
   assign mctl.q_mid  = rq_mid[event_index];
@@ -207,6 +211,7 @@ module pv_commit
   // the beats still open behind it are dropped when it holds its slot.
   assign q_ready     = mctl.q_end &&
       (mctl.q_err || (!mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid]));
+  assign q_done      = q_ready && (mctl.q_clean || mctl.q_trim);
 
   pv_commit_scan #(
       .RQ_DEPTH(RQ_DEPTH)
@@ -216,6 +221,7 @@ module pv_commit
       .run_i              (state == ST_RUN),
       .rq_head_i          (rq_head),
       .rq_count_i         (rq_count),
+      .rq_pop_i           (rq_pop),
       .rq_committed_i     (rq_committed),
       .rq_slotted_i       (rq_slotted),
       .rq_irq_i           (rq_irq),
@@ -229,7 +235,7 @@ module pv_commit
       .rq_insn_i          (rq_insn),
       .irq_i              (irq_req_i),
       .q_started_i        (mctl.q_started),
-      .q_done_i           (q_ready && (mctl.q_clean || mctl.q_trim)),
+      .q_done_i           (q_done),
       .q_trap_i           ((q_ready || mctl.q_err) && mctl.q_fault),
       .q_stop_i           (q_ready && mctl.q_stop),
       .q_cause_i          (mctl.q_cause),
@@ -261,6 +267,8 @@ module pv_commit
       .entry_live_o       (entry_live),
       .entry_age_o        (entry_age),
       .commit_now_o       (commit_now),
+      .commit_open_o      (commit_open),
+      .commit_done_o      (commit_done),
       .uc_live_o          (uc_live),
       .event_now_o        (event_now),
       .event_in_queue_o   (event_in_queue),
@@ -505,7 +513,9 @@ module pv_commit
       .st_prog_count_i   (mctl.st_prog_count),
       .ld_done_valid_i   (mctl.ld_done_valid),
       .ld_done_slot_i    (mctl.ld_done_slot),
-      .commit_now_i      (commit_now),
+      .commit_open_i     (commit_open),
+      .commit_done_i     (commit_done),
+      .q_done_i          (q_done),
       .order_index_i     (order_index),
       .rq_slotted_i      (rq_slotted),
       .rq_windowed_i     (rq_windowed),
@@ -601,8 +611,6 @@ module pv_commit
   );
 
   // RESPONSE QUEUE
-  logic rq_pop;
-
   assign rq_pop = retire_load || trap_load;
 
   pv_commit_rq #(

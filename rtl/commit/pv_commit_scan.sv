@@ -13,6 +13,7 @@ module pv_commit_scan
     // RESPONSE QUEUE
     input logic [    RQ_W-1:0]             rq_head_i,
     input logic [RQ_CNT_W-1:0]             rq_count_i,
+    input logic                            rq_pop_i,
     input logic [RQ_DEPTH-1:0]             rq_committed_i,
     input logic [RQ_DEPTH-1:0]             rq_slotted_i,
     input logic [RQ_DEPTH-1:0]             rq_irq_i,
@@ -66,6 +67,8 @@ module pv_commit_scan
 
     // COMMIT AND EVENT
     output logic        [RQ_DEPTH-1:0] commit_now_o,         // by age
+    output logic        [RQ_DEPTH-1:0] commit_open_o,        // the same if q_done_i is low
+    output logic        [RQ_DEPTH-1:0] commit_done_o,        // the same if q_done_i is high
     output logic                       uc_live_o,
     output logic                       event_now_o,
     output logic                       event_in_queue_o,     // event_now_o at a queued instruction
@@ -108,6 +111,8 @@ module pv_commit_scan
 
   logic [    RQ_W-1:0] uc_index;  // commit point, or the tail when all have committed
   logic [    RQ_W-1:0] uc_index_next;
+  logic [    RQ_W-1:0] uc_age;  // of the commit point, from the head
+  logic [    RQ_W-1:0] uc_age_next;
 
   // COMMIT CONDITIONS
   // Worked out per queue entry, so only single bits pass through the rotation
@@ -154,7 +159,7 @@ module pv_commit_scan
           entry_can[e]  = 1'b0;
           entry_trap[e] = 1'b1;
         end else if (rq_load_i[e] || rq_store_i[e]) begin
-          entry_can[e]  = RQ_W'(e) == uc_index && q_done_i;
+          entry_can[e]  = 1'b0;
           entry_trap[e] = RQ_W'(e) == uc_index && (queue_cut || (irq_i && !q_started_i));
         end else if (rq_scalar_ret_i[e]) begin
           entry_can[e]  = 1'b0;
@@ -196,31 +201,59 @@ module pv_commit_scan
   // Commit is a prefix of the queue in program order, so several instructions
   // can commit in one cycle. The first entry left uncommitted is registered
   // as the commit point, which is where traps and stops are taken.
+  // A queued load or store at the commit point commits on q_done_i, which
+  // comes back from the load-store unit late in the cycle. The scan is run
+  // for both of its values, and q_done_i only selects.
+  logic                     uc_held;
+  logic [1:0][RQ_DEPTH-1:0] commit_case;
+  logic [1:0][    RQ_W-1:0] uc_index_case;
+  logic [1:0][    RQ_W-1:0] uc_age_case;
+
+  assign uc_held = rq_slotted_i[uc_index] && !mid_entered[rq_mid_i[uc_index]] &&
+      !rq_illegal_i[uc_index] && (rq_load_i[uc_index] || rq_store_i[uc_index]);
 
   always_comb begin
-    logic prefix;
-    logic settled;
-    logic [RQ_W:0] first_open;
-    prefix     = 1'b1;
-    settled    = 1'b1;
-    first_open = (RQ_W + 1)'(RQ_DEPTH);
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      logic done;
-      done            = order_live_o[k] && age_committed[k];
-      prefix          = prefix && order_live_o[k] && (done || can_commit[k]);
-      commit_now_o[k] = run_i && prefix && !done;
-      settled         = settled && (done || commit_now_o[k]);
-      if (!settled && first_open == (RQ_W + 1)'(RQ_DEPTH)) first_open = (RQ_W + 1)'(k);
+    for (int c = 0; c < 2; c++) begin
+      logic prefix;
+      logic settled;
+      logic [RQ_W:0] first_open;
+      prefix     = 1'b1;
+      settled    = 1'b1;
+      first_open = (RQ_W + 1)'(RQ_DEPTH);
+      for (int k = 0; k < RQ_DEPTH; k++) begin
+        logic done;
+        done = order_live_o[k] && age_committed[k];
+        prefix = prefix && order_live_o[k] &&
+            (done || can_commit[k] || (c == 1 && uc_held && RQ_W'(k) == uc_age));
+        commit_case[c][k] = run_i && prefix && !done;
+        settled = settled && (done || commit_case[c][k]);
+        if (!settled && first_open == (RQ_W + 1)'(RQ_DEPTH)) first_open = (RQ_W + 1)'(k);
+      end
+      uc_index_case[c] = rq_wrap((RQ_W + 1)'(rq_head_i) + first_open);
+      // A pop moves the head one entry on, which is an age of RQ_DEPTH - 1 back
+      uc_age_case[c]   = rq_wrap(first_open + (RQ_W + 1)'(rq_pop_i ? RQ_DEPTH - 1 : 0));
     end
-    uc_index_next = rq_wrap((RQ_W + 1)'(rq_head_i) + first_open);
   end
 
+  assign commit_open_o = commit_case[0];
+  assign commit_done_o = commit_case[1];
+  assign commit_now_o  = commit_case[q_done_i];
+  assign uc_index_next = uc_index_case[q_done_i];
+  assign uc_age_next   = uc_age_case[q_done_i];
+
+  // The age is kept beside the index, so that no lookup by the index is
+  // needed to find whether the commit point is live.
   always_ff @(posedge clk_i) begin
-    if (rst_i) uc_index <= '0;
-    else uc_index <= uc_index_next;
+    if (rst_i) begin
+      uc_index <= '0;
+      uc_age   <= '0;
+    end else begin
+      uc_index <= uc_index_next;
+      uc_age   <= uc_age_next;
+    end
   end
 
-  assign uc_live_o   = entry_live_o[uc_index];
+  assign uc_live_o   = RQ_CNT_W'(uc_age) < rq_count_i;
   assign event_now_o = run_i && uc_live_o && entry_trap[uc_index];
 
   // The same event at a queued instruction, worked out without the window

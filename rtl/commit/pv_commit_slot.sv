@@ -30,7 +30,9 @@ module pv_commit_slot
     input logic [SLOT_W-1:0] ld_done_slot_i,
 
     // COMMIT AND RESPONSES
-    input logic [RQ_DEPTH-1:0]             commit_now_i,   // by age
+    input logic [RQ_DEPTH-1:0]             commit_open_i,  // by age, if q_done_i is low
+    input logic [RQ_DEPTH-1:0]             commit_done_i,  // by age, if q_done_i is high
+    input logic                            q_done_i,       // queued access at the commit point done
     input logic [RQ_DEPTH-1:0][  RQ_W-1:0] order_index_i,
     input logic [RQ_DEPTH-1:0]             rq_slotted_i,
     input logic [RQ_DEPTH-1:0]             rq_windowed_i,
@@ -105,6 +107,8 @@ module pv_commit_slot
   logic [MIDS-1:0] mid_retire_now;
   logic [SLOT_W:0] release_count;
   logic [SLOTS-1:0] commit_slot;  // commits in this cycle, by slot
+  logic [1:0][SLOTS-1:0] commit_slot_case;  // by the value of q_done_i
+  logic [1:0][MIDS-1:0] mid_commit_case;
 
   // SLOT RELEASE
   // The head slot leaves once it has committed, completed and answered, or
@@ -269,39 +273,57 @@ module pv_commit_slot
     end
   end
 
+  // COMMITS BY SLOT AND BY MEMORY ID
+  // Both values of the queued status are decoded, so that q_done_i, which
+  // arrives from the load-store unit late in the cycle, only selects.
+  always_comb begin
+    commit_slot_case = '0;
+    mid_commit_case  = '0;
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < RQ_DEPTH; k++) begin
+        logic [RQ_W-1:0] e;
+        logic            now;
+        e   = order_index_i[k];
+        now = (c == 1) ? commit_done_i[k] : commit_open_i[k];
+        if (now && rq_windowed_i[e]) commit_slot_case[c][rq_mid_i[e][SLOT_W-1:0]] = 1'b1;
+        if (now && rq_slotted_i[e] && !rq_windowed_i[e]) mid_commit_case[c][rq_mid_i[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign commit_slot    = commit_slot_case[q_done_i];
+  assign mid_commit_now = mid_commit_case[q_done_i];
+
   // OLDEST UNCOMMITTED SLOT
   // The commit point is sent out from registers, loaded with the oldest slot
   // left uncommitted by this cycle's commits, squash and trap response.
   // Uncommitted slots keep their order from the current head, because a
   // released slot has committed or is dead. A slot entering now is younger
   // than every other, so it is taken only when no older one is left.
-  logic [ SLOTS-1:0] uc_left;
-  logic              uc_valid_next;
-  logic [SLOT_W-1:0] uc_slot_next;
-  logic              enter_uc;
+  // The next commit point is found for both values of q_done_i.
+  logic [SLOTS-1:0]             uc_kept;  // left uncommitted by the squash and trap response
+  logic [      1:0]             uc_valid_case;
+  logic [      1:0][SLOT_W-1:0] uc_slot_case;
 
   always_comb begin
-    commit_slot = '0;
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      if (commit_now_i[k] && rq_windowed_i[order_index_i[k]])
-        commit_slot[rq_mid_i[order_index_i[k]][SLOT_W-1:0]] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    uc_left = slot_valid_o & ~slot_committed_o & ~slot_dead_o & ~commit_slot;
-    if (squash_now_i) uc_left = uc_left & ~(squash_mask_i & ~(SLOTS'(1) << trap_slot_i));
-    if (trap_sent_i && trap_slotted_i && !trap_queued_i) uc_left[trap_slot_i] = 1'b0;
-    enter_uc = enter.valid && !(mid_q_committed_o[enter.mid] || mid_commit_now[enter.mid] ||
-        mid_q_trimmed_o[enter.mid]);
-    uc_valid_next = enter_uc;
-    uc_slot_next = enter_uc ? enter.uop.slot : '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      logic [SLOT_W-1:0] s;
-      s = head_ptr_o[SLOT_W-1:0] + SLOT_W'(k);
-      if (uc_left[s]) begin
-        uc_valid_next = 1'b1;
-        uc_slot_next  = s;
+    uc_kept = slot_valid_o & ~slot_committed_o & ~slot_dead_o;
+    if (squash_now_i) uc_kept = uc_kept & ~(squash_mask_i & ~(SLOTS'(1) << trap_slot_i));
+    if (trap_sent_i && trap_slotted_i && !trap_queued_i) uc_kept[trap_slot_i] = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      logic [SLOTS-1:0] left;
+      logic             enter_uc;
+      left = uc_kept & ~commit_slot_case[c];
+      enter_uc = enter.valid && !(mid_q_committed_o[enter.mid] || mid_commit_case[c][enter.mid] ||
+          mid_q_trimmed_o[enter.mid]);
+      uc_valid_case[c] = enter_uc;
+      uc_slot_case[c]  = enter_uc ? enter.uop.slot : '0;
+      for (int k = SLOTS - 1; k >= 0; k--) begin
+        logic [SLOT_W-1:0] s;
+        s = head_ptr_o[SLOT_W-1:0] + SLOT_W'(k);
+        if (left[s]) begin
+          uc_valid_case[c] = 1'b1;
+          uc_slot_case[c]  = s;
+        end
       end
     end
   end
@@ -311,8 +333,8 @@ module pv_commit_slot
       uc_valid_o <= 1'b0;
       uc_slot_o  <= '0;
     end else begin
-      uc_valid_o <= uc_valid_next;
-      uc_slot_o  <= uc_slot_next;
+      uc_valid_o <= uc_valid_case[q_done_i];
+      uc_slot_o  <= uc_slot_case[q_done_i];
     end
   end
 
@@ -320,12 +342,7 @@ module pv_commit_slot
   // An instruction can commit and respond while it waits in the dispatch
   // queue. Its memory id carries that state to the slot it takes later.
   always_comb begin
-    mid_commit_now = '0;
     mid_retire_now = '0;
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      if (commit_now_i[k] && rq_slotted_i[order_index_i[k]] && !rq_windowed_i[order_index_i[k]])
-        mid_commit_now[rq_mid_i[order_index_i[k]]] = 1'b1;
-    end
     if (retire_i && rq_slotted_i[head_index_i] && !rq_windowed_i[head_index_i])
       mid_retire_now[rq_mid_i[head_index_i]] = 1'b1;
   end
