@@ -1561,7 +1561,7 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           63,838    1,305             288
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        71,764    862               990
+pv_commit_flat        82,096    486               1,003
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
@@ -1623,14 +1623,16 @@ after 834 ps, so the write path from the lanes has over 1,650 ps of slack.
 The register file's array and decode paths end in its read data outputs
 941 ps after the clock, and its mask responses leave last, at 1,326 ps.
 
-The rows of ``pv_commit_flat`` and ``pv_lsu_flat`` were measured on the
-RTL of commit 325b968, with the oldest uncommitted slot and the squash
-registered. The row of ``pv_lsu_status`` was measured on the load-store unit
-of commit c07ddf6, which is the same for that module. The whole load-store
-unit took 23 minutes alone, and 54 minutes on a more heavily loaded machine.
-The other rows of whole units were measured on the RTL of commit c07ddf6.
-The row of ``pv_commit_scan`` comes from earlier RTL, in which the scan still
-formed the oldest uncommitted slot.
+The row of ``pv_commit_flat`` was measured on the RTL of commit 421d53e, in
+which the queued status only selects the result of the commit scan. The row
+of ``pv_lsu_flat`` was measured on the RTL of commit 325b968, with the
+oldest uncommitted slot and the squash registered. The row of
+``pv_lsu_status`` was measured on the load-store unit of commit c07ddf6,
+which is the same for that module. The whole load-store unit took 23 minutes
+alone, and 54 minutes on a more heavily loaded machine. The other rows of
+whole units were measured on the RTL of commit c07ddf6. The row of
+``pv_commit_scan`` comes from earlier RTL, in which the scan still formed
+the oldest uncommitted slot.
 
 In the whole multiply and divide unit the worst path is still the divider
 lane's negation of a negative remainder, from the partial remainder
@@ -1644,17 +1646,22 @@ path runs from the window head pointer input through the read check and
 the read grant into the pending-read masks, and its longest port-to-port
 path from the window head pointer to the read grant (2,041 ps).
 
-The commit unit's worst path runs from the window head pointer through the
-commit scan into the registered oldest uncommitted slot (862 ps of slack),
-with the paths into the slots' commit bits and the scan's event index within
-3 ps of it. Its longest port-to-port path runs from the window tail pointer
-to ``stop_valid`` (990 ps). On commit c07ddf6 the worst slack was 959 ps and
-the longest port-to-port path ran from the window tail pointer to
-``enter_hold`` (933 ps). Between the two, commit 7809280 gave 925 ps and
-commit 840b900, with the change of the fence, 840 ps, so ABC's mapping of
-the scan varies by about 80 ps between runs of similar RTL. The load-store
-unit's worst path runs from the load queue's read pointer into the load
-write-back queue (62 ps of slack, 80 ps on commit c07ddf6), and its longest
+The commit unit's worst path runs from the response-queue head through the
+response select into the queue's count (486 ps of slack). The registered
+oldest uncommitted slot keeps 521 ps, on a path from the same head through
+the commit scan. The queued-access end (``q_end``) reaches the slot 426 ps
+after it arrives and the trap sequence's state 863 ps after it. The commit
+unit sends ``q_mid`` 592 ps after the clock, and ``pv_lsu_status`` timed
+alone on the same commit (``make synth-unit UNIT=pv_lsu_status``) sends
+``q_end`` at most 620 ps after ``q_mid``. The path through the load-store
+unit is therefore expected to reach the state register at about 2,080 ps and
+the slot at about 1,640 ps, before wiring. The longest port-to-port path
+runs from the window tail pointer to ``stop_valid`` (1,003 ps). Earlier runs
+of the commit unit alone gave 959 ps (commit c07ddf6), 925 ps (7809280) and
+840 ps (840b900) on paths through the scan, so ABC's mapping of the scan
+varies by about 80 ps between runs of similar RTL. The load-store unit's
+worst path runs from the load queue's read pointer into the load write-back
+queue (62 ps of slack, 80 ps on commit c07ddf6), and its longest
 port-to-port path from ``squash_valid`` to the store data on the memory port
 (1,361 ps). The undo log's free count leaves a register 98 ps after the
 clock, so the failing path of the latest full run from the FP divider into

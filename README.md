@@ -315,7 +315,7 @@ ABC run, which the FPU never finished.
 | `pv_perm_flat` | permute and reduce | c07ddf6 | 189,865 | 347 |
 | `pv_seq_flat` | sequencer | c07ddf6 | 123,909 | 182 |
 | `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
-| `pv_commit_flat` | commit and trap | 325b968 | 71,764 | 862 |
+| `pv_commit_flat` | commit and trap | 421d53e | 82,096 | 486 |
 | `pv_issue_flat` | issue and decode | c07ddf6 | 8,554 | 1,420 |
 | `pv_xlate_flat` | translation | c07ddf6 | 17,292 | 1,549 |
 | `pv_lsu_flat` | load-store | 325b968 | 289,037 | 62 |
