@@ -530,13 +530,13 @@ passes is reported, so that its mark can be removed.
        backpressure line.
    * - ``make test-top``, the ``known:trap_latency case trap_latency``
        line.
-     - The load that faults at element 0 reports 86 cycles after its
+     - The load that faults at element 0 reports 84 cycles after its
        faulting response. An older LMUL 8 vle32 is still waiting for its
        beats at a fixed read latency of 60, and it can trap until its last
-       beat returns, so the younger trap waits for it and leaves 15 cycles
-       after that beat. The architecture note leaves a trap behind an older
+       beat returns, so the younger trap waits for it and leaves after that
+       beat. The architecture note leaves a trap behind an older
        uncommitted instruction outside the limit. The second load of the
-       program, which faults at element 64, reports within 15 cycles.
+       program, which faults at element 64, reports within 11 cycles.
    * - ``make test-directed``, the ``known:trap_latency`` lines of
        ``cq_seg_store_page`` and ``cq_fof_queue_trim`` with a fixed read
        latency of 60.

@@ -172,9 +172,9 @@ and is not timed.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| trap report after a faulting translation response, first element, behind an older LMUL 8 load that still waits for its beats | at most 40 cycles | 86 cycles, missed | `make test-top` (trap_latency) |
-| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 16 cycles | `make test-top` (trap_latency_fdiv) |
-| trap report after the later of the faulting response and the last read beat of the load's earlier elements, fault at an element that straddles or follows a page boundary | at most 40 cycles | 19 cycles | `make test-directed` (trap_latency_page) |
+| trap report after a faulting translation response, first element, behind an older LMUL 8 load that still waits for its beats | at most 40 cycles | 84 cycles, missed | `make test-top` (trap_latency) |
+| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 11 cycles | `make test-top` (trap_latency_fdiv) |
+| trap report after the later of the faulting response and the last read beat of the load's earlier elements, fault at an element that straddles or follows a page boundary | at most 40 cycles | 15 cycles | `make test-directed` (trap_latency_page) |
 | the same, segment and strided accesses alone in their slot: segment stores and loads, a strided load whose next page translates in 120 cycles, dense strided loads | at most 40 cycles | 8 to 37 cycles | `make test-directed` (trap_latency_seg_store, trap_latency_seg_load, trap_latency_slow_page, trap_latency_dense) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
