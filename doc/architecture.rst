@@ -358,6 +358,16 @@ commit, trap or store release waits a cycle for them. The load-store unit
 looks up the store progress by the registered slot, and the sequencer
 decides from it whether a write needs an undo entry.
 
+The queued status of a load or store at the commit point arrives late in
+the cycle, because it is looked up in the load-store unit by the memory id
+that the commit unit sends out (``q_mid``), and the open and failed reads
+are then selected by that id. The commit scan is therefore worked out for
+both values of the status. The status only selects between the two sets of
+commit pulses, commit point indexes and oldest uncommitted slots, so it
+passes a multiplexer on its way to those registers. The scan also keeps the
+age of the commit point from the response-queue head in a register beside
+its index, and tells from that age whether the entry is live.
+
 The memory ids that a squash removes are worked out at the commit point in
 every cycle while no trap is being taken, and frozen when the event is
 taken, so the squash sends them from a register as well, with a pulse
@@ -486,13 +496,22 @@ trimmed in the dispatch queue and is not the trapping access.
 
 An interrupt request stops the oldest uncommitted load or store at its next
 element-group boundary. A load or store stops issuing requests and waits for
-those already issued. Address generation ends at its next request, and the
-issue stage ends the access at the first request whose translation arrives
-while the stop is asked, or at a queue head that has waited a cycle for its
-translation, provided that request starts on an element boundary and the
-access is not a segment access. A store or segment load that holds no slot
-yet is ended there whatever the request starts on, at the start of the
-element or segment that the request starts in, because it has moved no data.
+those already issued. Commit sends the stop (``stop_valid``, ``stop_mid``
+and ``stop_slot``) from registers, so the load-store unit sees it one cycle
+after the commit point asks for it and may send one more request of the
+access first. The stop point is still the one that the load-store unit
+reaches and reports. The stop is not sent into the cycle after an event at
+the commit point, because the event takes the same instruction. A stop that
+names an instruction that committed in the cycle before finds none of its
+requests left. A stop that arrives after the request has fallen still ends
+the access, which was asked to stop while the request was high. Address
+generation ends at its next request, and the issue stage ends the access
+at the first request whose translation arrives while the stop is asked, or
+at a queue head that has waited a cycle for its translation, provided that
+request starts on an element boundary and the access is not a segment
+access. A store or segment load that holds no slot yet is ended there
+whatever the request starts on, at the start of the element or segment that
+the request starts in, because it has moved no data.
 The store packer clears the strobes of the bytes issued past that point,
 because it packs a piece only below the store's front, and the end record
 of the stop sets that front at the cut before any slot is taken. The
@@ -503,6 +522,9 @@ and the segment accumulators clip what they still hold at the segment of
 that limit. Every issued field of the cut segment lies below the start of
 the request, inside that one segment, so a full group holding such a field is
 never the last of its segment group and is still held when the clip comes.
+A read error in one of those beats still makes the load trap at the cut
+segment, because the queue status takes a read error ahead of the stop, and
+the clip keeps every field of that segment out of the registers.
 That request and the ones
 behind it are dropped like those behind a fault, so a stop taken in the
 dispatch queue never waits for a TLB miss. An access that holds its slot
@@ -1459,7 +1481,10 @@ unit, the FP32 FMA cores and the like are mapped once. OpenROAD links that
 netlist into every instance, so the timed netlist is still the whole of
 PV-A and every lane is timed and counted. Cells are counted per unit
 instance. Timing is read before placement, with ideal clocks and no wires,
-and paths from ``rst_i`` are left untimed until its tree is buffered.
+and paths from ``rst_i`` are left untimed until its tree is buffered. Among
+them are its paths to the valid, ready, ack and request outputs, which are
+gated with it (interface specification, Clock and reset), so every
+port-to-port figure leaves the reset out.
 
 The latest full run of ``make synth`` was made on the RTL of commit ebd2023,
 with the commit point and the squash sent from registers, and took 1 h 8 min
@@ -1556,8 +1581,8 @@ queue search (192 ps over the port-to-port budget).
 A run on commit d24f784, with read errors taken in the slot and the fence
 that waits for retirement responses and acknowledges a tagged request no
 earlier than its third cycle, took 1 h 4 min on a shared machine and missed
-by 659 ps (-256 ns, 1,551,278 cells). No path runs from an input port to an
-output port.
+by 659 ps (-256 ns, 1,551,278 cells). No timed path runs from an input port
+to an output port.
 
 - The response-queue head reaches the index-stage address through the
   commit scan and address generation (-659 ps, 29 endpoints).
@@ -1582,8 +1607,9 @@ module's share of a path that crosses it. A path that crosses units is
 therefore only timed whole by ``make synth``. Modules whose name ends in
 ``_flat`` are whole units behind flat-port wrappers (``syn/wrap``): the ALU,
 the multiply and divide unit, the FPU, the permute unit, the sequencer, the
-register file, the commit unit, the issue unit, the translation unit and the
-load-store unit. Every module below meets 2,500 ps alone.
+register file, the commit unit, the issue unit, the translation unit, the
+load-store unit, the AXI memory interface and the error log. Every module
+below meets 2,500 ps alone.
 
 The blocks of ``syn/keep_units.tcl`` stay whole in ``make synth-unit`` as in
 ``make synth``, so the lanes of a unit are mapped once. Earlier runs
@@ -1606,11 +1632,13 @@ module                cells     worst slack (ps)  port to port (ps)
 pv_alu_flat           63,838    1,305             288
 pv_alu_lane           8,845     1,649             none
 pv_alu_spread         1,915     2,174             326
-pv_commit_flat        71,764    862               990
+pv_axi_flat           63,075    578               601
+pv_commit_flat        82,096    486               1,003
 pv_commit_rsp         9,732     1,669             690
 pv_commit_scan        7,982     1,100             969
 pv_common_secded_dec  516       1,903             597
 pv_div_lane           9,189     1,216             none
+pv_errlog_flat        4,864     1,717             391
 pv_fpu_flat           344,425   585               291
 pv_fpu_fma_core       30,736    593               none
 pv_fpu_iter           10,727    1,496             none
@@ -1633,10 +1661,10 @@ pv_seq_flat           123,909   182               2,041
 pv_seq_rd             68,420    646               1,838
 pv_seq_wr             13,303    1,184             1,289
 pv_vrf_flat           76,829    1,174             340
-pv_xlate_flat         17,292    1,549             none
+pv_xlate_flat         17,064    1,552             none
 ====================  ========  ================  =====================
 
-The rows of the nine ``_flat`` wrappers were measured with
+The rows of the ``_flat`` wrappers not named below were measured with
 ``make synth-unit`` on the RTL of commit c07ddf6, with the blocks kept
 whole. The rows of ``pv_fpu_iter``, ``pv_fpu_lane``, ``pv_fpu_result``,
 ``pv_mul_lane`` and ``pv_perm_red`` were measured flattened on the RTL of
@@ -1668,14 +1696,26 @@ after 834 ps, so the write path from the lanes has over 1,650 ps of slack.
 The register file's array and decode paths end in its read data outputs
 941 ps after the clock, and its mask responses leave last, at 1,326 ps.
 
-The rows of ``pv_commit_flat`` and ``pv_lsu_flat`` were measured on the
-RTL of commit 325b968, with the oldest uncommitted slot and the squash
-registered. The row of ``pv_lsu_status`` was measured on the load-store unit
-of commit c07ddf6, which is the same for that module. The whole load-store
-unit took 23 minutes alone, and 54 minutes on a more heavily loaded machine.
-The other rows of whole units were measured on the RTL of commit c07ddf6.
-The row of ``pv_commit_scan`` comes from earlier RTL, in which the scan still
-formed the oldest uncommitted slot.
+The row of ``pv_commit_flat`` was measured on the RTL of commit 421d53e, in
+which the queued status only selects the result of the commit scan. The row
+of ``pv_lsu_flat`` was measured on the RTL of commit 325b968, with the
+oldest uncommitted slot and the squash registered. The row of
+``pv_lsu_status`` was measured on the load-store unit of commit c07ddf6,
+which is the same for that module. The whole load-store unit took 23 minutes
+alone, and 54 minutes on a more heavily loaded machine. The other rows of
+whole units were measured on the RTL of commit c07ddf6. The row of
+``pv_commit_scan`` comes from earlier RTL, in which the scan still formed
+the oldest uncommitted slot.
+
+The rows of ``pv_axi_flat``, ``pv_errlog_flat`` and ``pv_xlate_flat`` were
+measured on the RTL of commit 75a5cd7. The AXI memory interface's worst path
+runs from the read tracker's memory ids into the load buffer's read pointer,
+and its longest port-to-port path from the window head pointer to the
+written-burst pulse of the commit status (601 ps). The error log's longest
+port-to-port path runs from the CSR address to a source's ready, because a
+pop frees a place in the same cycle. The valid, ack and interrupt outputs of
+the three units leave 127 ps to 178 ps after the clock. Their paths from
+``rst_i`` are not timed.
 
 In the whole multiply and divide unit the worst path is still the divider
 lane's negation of a negative remainder, from the partial remainder
@@ -1689,17 +1729,22 @@ path runs from the window head pointer input through the read check and
 the read grant into the pending-read masks, and its longest port-to-port
 path from the window head pointer to the read grant (2,041 ps).
 
-The commit unit's worst path runs from the window head pointer through the
-commit scan into the registered oldest uncommitted slot (862 ps of slack),
-with the paths into the slots' commit bits and the scan's event index within
-3 ps of it. Its longest port-to-port path runs from the window tail pointer
-to ``stop_valid`` (990 ps). On commit c07ddf6 the worst slack was 959 ps and
-the longest port-to-port path ran from the window tail pointer to
-``enter_hold`` (933 ps). Between the two, commit 7809280 gave 925 ps and
-commit 840b900, with the change of the fence, 840 ps, so ABC's mapping of
-the scan varies by about 80 ps between runs of similar RTL. The load-store
-unit's worst path runs from the load queue's read pointer into the load
-write-back queue (62 ps of slack, 80 ps on commit c07ddf6), and its longest
+The commit unit's worst path runs from the response-queue head through the
+response select into the queue's count (486 ps of slack). The registered
+oldest uncommitted slot keeps 521 ps, on a path from the same head through
+the commit scan. The queued-access end (``q_end``) reaches the slot 426 ps
+after it arrives and the trap sequence's state 863 ps after it. The commit
+unit sends ``q_mid`` 592 ps after the clock, and ``pv_lsu_status`` timed
+alone on the same commit (``make synth-unit UNIT=pv_lsu_status``) sends
+``q_end`` at most 620 ps after ``q_mid``. The path through the load-store
+unit is therefore expected to reach the state register at about 2,080 ps and
+the slot at about 1,640 ps, before wiring. The longest port-to-port path
+runs from the window tail pointer to ``stop_valid`` (1,003 ps). Earlier runs
+of the commit unit alone gave 959 ps (commit c07ddf6), 925 ps (7809280) and
+840 ps (840b900) on paths through the scan, so ABC's mapping of the scan
+varies by about 80 ps between runs of similar RTL. The load-store unit's
+worst path runs from the load queue's read pointer into the load write-back
+queue (62 ps of slack, 80 ps on commit c07ddf6), and its longest
 port-to-port path from ``squash_valid`` to the store data on the memory port
 (1,361 ps). The undo log's free count leaves a register 98 ps after the
 clock, so the failing path of the latest full run from the FP divider into
@@ -1827,6 +1872,21 @@ from the id in ``pv_lsu_status``. The progress therefore arrives at about
 about 300 ps before wiring. The sequencer's write check, which needs the
 slot by 1,038 ps, now has about 930 ps to spare.
 
+The interrupt stop leaves the commit unit from registers, ``stop_valid``
+and ``stop_mid`` 98 ps and 99 ps after the clock (``make synth-unit
+UNIT=pv_commit_flat`` on the RTL of commit 19e9c9a). Address generation
+compares ``stop_mid`` with the memory id of the access it walks and steps
+the element walker and the index stage with the result. That step enters
+the field increment of the index stage's address register at its low end
+and runs through its carry chain, because ABC maps the unit with its
+address generator's outputs taken as arriving at the clock edge. In the
+load-store unit alone (``make synth-unit UNIT=pv_lsu_flat`` on the RTL of
+commit 06f874f, which has the same load-store unit) ``stop_mid`` reaches
+that register with 581 ps of slack and ``stop_valid`` with 638 ps, so the
+path is expected to meet with about 480 ps before wiring. The squash pulse
+reaches the same register with 245 ps of slack, and the issue stage's
+fault record with 97 ps, which is the worst path of the unit alone.
+
 The read grant follows a request slot by 1,622 ps, so after a unit's own
 request it arrives about 1,753 ps after the clock. The units need it by
 2,095 ps (FPU) to 2,138 ps (MUL), which leaves them at least 342 ps. Behind
@@ -1916,8 +1976,15 @@ These changes were made for timing, and none of them changes a latency:
   the mask and index register for one cycle, and that register then holds
   a read of the same or a younger store, which the same squash removes.
 
-Four changes for timing add a cycle:
+Five changes for timing add a cycle:
 
+- The commit unit sends the interrupt stop from registers (see Traps,
+  interrupts and the undo log). The commit scan forms it from the
+  response-queue head and the sequencer's window tail about 1,270 ps after
+  the clock (``stop_valid`` as an output in ``make synth-unit
+  UNIT=pv_commit_flat`` on commit d556d60), which leaves too little of the
+  cycle for address generation and the index stage's address register
+  behind it. An interrupted response can come one cycle later.
 - The permute unit registers its operands before the network and the
   reductions, because the network alone takes 1,830 ps from its data inputs
   to the compress state and its output, which leaves too little of the
@@ -2072,8 +2139,8 @@ u_lsu       u_lsu       -142        9          read-group queue ``rd_ptr`` to it
 
 The fourth run, on commit d24f784, took 37 min on a shared machine and
 missed by 451 ps (-8.8 ns, 625,261 cells and 16 macros). The fence tag
-input ends at registers, and no path runs from an input port to an output
-port.
+input ends at registers, and no timed path runs from an input port to an
+output port.
 
 ==========  ==========  ==========  =========  ================================================
 start       end         slack (ps)  endpoints  worst path

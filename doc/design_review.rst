@@ -16,9 +16,10 @@ several elements a cycle. Rows SR3 to SR6 come from the review of the fence
 change that waits for a named instruction accepted with the request and for
 owed retirement responses, and row SR7 from the review of read errors
 taken in the slot from the queued status. Row SR8 comes from the review of
-the fence on reused tags, and row SR9 from a fence test with a core that
-holds younger responses back until the ack. Tests that do not run yet are
-listed in ``known_issues.rst``.
+the fence on reused tags, row SR9 from the review of the fence's reset
+behaviour, widened to every output port, and row SR10 from a fence test with
+a core that holds younger responses back until the ack. Tests that do not
+run yet are listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -407,10 +408,18 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        its cut. The documents leave open whether it traps with cause 5,
        is trimmed (fault-only-first) or retires as interrupted.
      - medium
-     - Not decided yet. The proposal is that the queue status ignores errors
-       at or above the recorded end and that the stopped load waits only for
-       reads below its cut.
-     - none yet, listed in the known issues
+     - Decided as the RTL does it for every segment load stopped in the
+       queue, unit-stride, strided and indexed alike. Reads sent before the
+       stop lie below the request that the stop falls before, so an error
+       can only lie in the segment of the cut. The queue status takes the
+       read error ahead of the stop, and the load traps at that segment
+       with cause 5 and the tval of the failing element. Load write-back
+       clips at the cut, so no field of that segment is written. RVV 1.0
+       leaves the partial writing of a faulting segment to the
+       implementation. The interface specification (Interrupt request,
+       Traps) now says so.
+     - documents only, read from the queue status and the load write-back
+       and segment clip logic
    * - QS6
      - The architecture note gave the queued commit and trap conditions at
        the end token, while the change records the end of a faulting or
@@ -530,6 +539,25 @@ budget keeps its two cycles of slack on the commit-to-AW path.
        ``a_fence_killed_older``, and top-level ``fence_kill_accept`` in
        ``make test-directed`` and ``make test-top-e``
    * - SR9
+     - A load whose AR is held by ARREADY low, a store whose AW or W is held,
+       a translation request held by the MMU or a shootdown in its ack cycle
+       meets a reset. ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
+       ``m_axi_wvalid_o``, ``mmu_req_valid_o`` and ``sfence_ack_o`` come
+       from registers with a synchronous reset, so they stay high in the
+       first cycle of the reset. ``err_irq_o`` does the same on both builds
+       while the error log holds a record that raises it.
+     - low
+     - Each of these outputs is gated with ``rst_i`` at the output of its
+       unit (``pv_axi``, ``pv_xlate``, ``pv_errlog``). Checkers bound to
+       ``pv_vpu_a`` and ``pv_vpu_e`` assert the rule on every valid, ready,
+       ack and request output of the build with no disable, and the unit
+       checkers assert it on their own outputs.
+     - top-level ``reset_outputs``, and the checker assertions
+       ``a_reset_quiet``, which fail without the gates in the mid-traffic
+       resets of ``reset_traffic`` (``make test-directed``), of the short
+       list (``make test-top``) and of the error-log unit test (``make
+       test-vrf``)
+   * - SR10
      - A vse32.v retires and the core raises a fence that names it. A younger
        vadd.vv commits and a younger vle32.v takes a page fault, or a younger
        instruction is interrupted, and the core holds the younger retirement

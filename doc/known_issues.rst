@@ -515,7 +515,7 @@ passes is reported, so that its mark can be removed.
        answers 319 and 244 cycles after the request against
        ``+irq_latency_max=40``. The unit-stride and strided stores of the same
        program, and the stores of ``cq_irq_queued_store``, are stopped in the
-       dispatch queue and answer within 13 cycles.
+       dispatch queue and answer within 14 cycles.
    * - ``make test-directed``, the three ``known:irq_latency case
        cq_irq_queued_seg_cut`` lines with ``+irq_latency_max=40``.
      - Each segment load is stopped in the dispatch queue at segment 5, the
@@ -530,13 +530,13 @@ passes is reported, so that its mark can be removed.
        backpressure line.
    * - ``make test-top``, the ``known:trap_latency case trap_latency``
        line.
-     - The load that faults at element 0 reports 86 cycles after its
+     - The load that faults at element 0 reports 84 cycles after its
        faulting response. An older LMUL 8 vle32 is still waiting for its
        beats at a fixed read latency of 60, and it can trap until its last
-       beat returns, so the younger trap waits for it and leaves 15 cycles
-       after that beat. The architecture note leaves a trap behind an older
+       beat returns, so the younger trap waits for it and leaves after that
+       beat. The architecture note leaves a trap behind an older
        uncommitted instruction outside the limit. The second load of the
-       program, which faults at element 64, reports within 15 cycles.
+       program, which faults at element 64, reports within 11 cycles.
    * - ``make test-directed``, the ``known:trap_latency`` lines of
        ``cq_seg_store_page`` and ``cq_fof_queue_trim`` with a fixed read
        latency of 60.
@@ -602,30 +602,15 @@ Weaknesses
        the hold that is now limited to the offered response is untested at
        the full queue.
      - Design review of traps taken in the slot.
-   * - Outside the commit unit, some valid and ack outputs are decoded
-       from registers with a synchronous reset, so they can stay high in the
-       first cycle of a reset raised while they are asserted:
-       ``m_axi_arvalid_o``, ``m_axi_awvalid_o`` and ``m_axi_wvalid_o`` of
-       ``pv_axi``, and ``mmu_req_valid_o`` and ``sfence_ack_o`` of
-       ``pv_xlate``. The interface requires them low while ``rst_i`` is
-       high. Only ``fence_ack_o`` and ``rsp_valid_o`` are gated and asserted
-       (``a_reset_quiet``). Found by reading the RTL, not run.
-     - Review of the fence's reset behaviour.
    * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
        parameter of ``pv_vpu_e``, while the testbench, the reference model
        and the test programs place memory at a fixed base, so the fence and
        read-error tests run with the default window only.
      - Fence and read-error tests.
-   * - The specification does not decide what a queued segment load that
-       has been stopped does with a read error in a beat past its cut
-       (review row QS5). Strided segment loads also take read errors
-       in the queue, so a vlsseg3 stopped at segment S that meets an error
-       on field 1 of S traps with vstart S and leaves field 0 of S
-       unwritten, which is none of the outcomes that row lists (found by
-       reading the RTL, not run). Nor does it
-       decide several ties that a verifier needs: a stop and
-       a translation fault found on the same request in one cycle, a store
-       or segment load cut in the cycle it takes its slot, and whether W
+   * - The specification does not decide several ties that a verifier
+       needs: a stop and a translation fault found on the same request in
+       one cycle, a store or segment load cut in the cycle it takes its
+       slot, and whether W
        beats or TCM writes with every strobe low are sent. No directed test
        covers them, and none checks that an error of a squashed read burst
        is never charged to the next owner of its memory id (review row QS2).
@@ -952,7 +937,7 @@ Weaknesses
        waits for its translation answers only once its end token has passed
        the translations of the requests ahead of it, because its response
        comes from write-back or the store packer. The indexed store of
-       ``cq_irq_queued_store``, which starts only in its slot, answers 318
+       ``cq_irq_queued_store``, which starts only in its slot, answers 320
        cycles after the request on its ``make test-directed`` line with
        300-cycle translations. Loads and stores stopped in the dispatch
        queue answer from the end record of the issue stage and do not wait
@@ -1019,9 +1004,13 @@ Weaknesses
        passes the segment stage, which decodes ``head_ptr`` into the
        write's memory id to tell segment writes apart, so it is not a
        request from registers. Its path has not been read from the report.
+       The commit unit now sends the interrupt stop from registers, so the
+       index-stage path starts at a register, 98 ps after the clock, and
+       the load-store unit takes it on with 581 ps of slack when timed
+       alone. Neither build has been synthesized whole with this change.
      - ``make synth`` (the figures of each run are in the architecture
-       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat`` and
-       ``pv_seq_wr``.
+       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat``,
+       ``pv_commit_flat`` and ``pv_seq_wr``.
    * - The latest ``make synth-e``, on the RTL of commit d24f784, misses
        2,500 ps by 451 ps, with a total negative slack of -8.8 ns. The
        sequencer's window tail pointer reaches the load-store unit's
@@ -1030,7 +1019,9 @@ Weaknesses
        slot 336 ps late (36 endpoints), and the commit unit's slot valid
        bits reach the load-store unit's read-group count 83 ps late (9
        endpoints). The run on db05130, before read errors were taken in the
-       slot, missed by 180 ps (-3.3 ns).
+       slot, missed by 180 ps (-3.3 ns). The window tail pointer reached
+       the index stage through the commit unit's interrupt stop, which now
+       leaves a register. PV-E has not been synthesized whole since.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - The window head pointer reaches the units' request stages through
@@ -1081,8 +1072,8 @@ Weaknesses
        alone, because the front end does not take interface ports at the
        top. Such a unit needs a flat-port wrapper in ``syn/wrap``. The ALU,
        MUL, FPU, permute unit, sequencer, register file, commit, issue,
-       translation and load-store units have one. The AXI memory interface
-       has none.
+       translation, load-store and AXI memory interface units and the error
+       log have one.
      - ``make synth-unit`` constraints.
    * - Timing is read before placement with ideal clocks and no wire load,
        and the reset input is not timed. Hold is not checked.

@@ -173,6 +173,9 @@ module pv_commit
   logic        [RQ_DEPTH-1:0]           entry_live;
   logic        [RQ_DEPTH-1:0][RQ_W-1:0] entry_age;
   logic        [RQ_DEPTH-1:0]           commit_now;  // by age
+  logic        [RQ_DEPTH-1:0]           commit_open;  // by age, if the queued access is not done
+  logic        [RQ_DEPTH-1:0]           commit_done;  // by age, if it is
+  logic                                 rq_pop;
   logic                                 uc_live;
   logic                                 uc_valid;
   logic        [  SLOT_W-1:0]           uc_slot;
@@ -200,6 +203,7 @@ module pv_commit
 
   // ACCESS AT THE COMMIT POINT
   logic q_ready;
+  logic q_done;
 
   assign mid_entered = mid_window(head_ptr, ctl.tail_ptr);
   assign mctl.q_mid  = rq_mid[event_index];
@@ -207,6 +211,7 @@ module pv_commit
   // the beats still open behind it are dropped when it holds its slot.
   assign q_ready     = mctl.q_end &&
       (mctl.q_err || (!mctl.rd_open[mctl.q_mid] && !mctl.rd_fail[mctl.q_mid]));
+  assign q_done      = q_ready && (mctl.q_clean || mctl.q_trim);
 
   pv_commit_scan #(
       .RQ_DEPTH(RQ_DEPTH)
@@ -216,6 +221,7 @@ module pv_commit
       .run_i              (state == ST_RUN),
       .rq_head_i          (rq_head),
       .rq_count_i         (rq_count),
+      .rq_pop_i           (rq_pop),
       .rq_committed_i     (rq_committed),
       .rq_slotted_i       (rq_slotted),
       .rq_irq_i           (rq_irq),
@@ -229,7 +235,7 @@ module pv_commit
       .rq_insn_i          (rq_insn),
       .irq_i              (irq_req_i),
       .q_started_i        (mctl.q_started),
-      .q_done_i           (q_ready && (mctl.q_clean || mctl.q_trim)),
+      .q_done_i           (q_done),
       .q_trap_i           ((q_ready || mctl.q_err) && mctl.q_fault),
       .q_stop_i           (q_ready && mctl.q_stop),
       .q_cause_i          (mctl.q_cause),
@@ -261,6 +267,8 @@ module pv_commit
       .entry_live_o       (entry_live),
       .entry_age_o        (entry_age),
       .commit_now_o       (commit_now),
+      .commit_open_o      (commit_open),
+      .commit_done_o      (commit_done),
       .uc_live_o          (uc_live),
       .event_now_o        (event_now),
       .event_in_queue_o   (event_in_queue),
@@ -502,7 +510,9 @@ module pv_commit
       .st_prog_count_i   (mctl.st_prog_count),
       .ld_done_valid_i   (mctl.ld_done_valid),
       .ld_done_slot_i    (mctl.ld_done_slot),
-      .commit_now_i      (commit_now),
+      .commit_open_i     (commit_open),
+      .commit_done_i     (commit_done),
+      .q_done_i          (q_done),
       .order_index_i     (order_index),
       .rq_slotted_i      (rq_slotted),
       .rq_windowed_i     (rq_windowed),
@@ -598,8 +608,6 @@ module pv_commit
   );
 
   // RESPONSE QUEUE
-  logic rq_pop;
-
   assign rq_pop = retire_load || trap_load;
 
   pv_commit_rq #(
@@ -767,6 +775,7 @@ module pv_commit
   assign ctl.squash_queued = trap_queued;
   assign ctl.squash_dq_keep = DQ_CNT_W'(MID_W'(trap_mid - ctl.tail_ptr)) + DQ_CNT_W'(trap_keep);
   assign ctl.squash_mids = squash_sent ? squash_mids : '0;
+
   // Entry stops in the event cycle of a queued instruction and in the squash
   // cycle. Later in the sequence the queue holds only older committed
   // instructions, which must enter because a fence can wait for them while
@@ -778,18 +787,45 @@ module pv_commit
   assign ctl.enter_hold = event_in_queue || (state == ST_SQUASH) ||
       ((state != ST_RUN) && trap_at_queue_head);
 
+  // INTERRUPT STOP
   // A load or store at the commit point that still waits in the dispatch
   // queue behind a window of committed instructions is stopped in its
   // run-ahead.
-  logic stop_queued;
+  logic              stop_queued;
+  logic              stop_now;
+  logic [ MID_W-1:0] stop_now_mid;
+  logic              stop_sent;
+  logic [ MID_W-1:0] stop_sent_mid;
+  logic [SLOT_W-1:0] stop_sent_slot;
 
   assign stop_queued = !uc_valid && uc_live && (rq_load[event_index] || rq_store[event_index]) &&
       rq_slotted[event_index] && !rq_windowed[event_index];
-  assign ctl.stop_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
-
-  assign ctl.stop_valid = irq_req_i && (state == ST_RUN) &&
+  assign stop_now = irq_req_i && (state == ST_RUN) && !event_now &&
       ((uc_valid && (slot_load[uc_slot] || slot_store[uc_slot])) || stop_queued);
-  assign ctl.stop_slot = uc_slot;
+  assign stop_now_mid = stop_queued ? rq_mid[event_index] : slot_mid(uc_slot, head_ptr);
+
+  // The stop leaves registers, because address generation steps the index
+  // stage with it. It reaches the load-store unit a cycle after the commit
+  // point asks, which may let one more request of the access out before the
+  // unit picks and reports its stop point. An event at the commit point takes
+  // the same instruction, so it ends the stop in its own cycle. The slot is
+  // taken from the memory id, because a queued access may have entered the
+  // window by the time the stop is seen.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      stop_sent      <= 1'b0;
+      stop_sent_mid  <= '0;
+      stop_sent_slot <= '0;
+    end else begin
+      stop_sent      <= stop_now;
+      stop_sent_mid  <= stop_now_mid;
+      stop_sent_slot <= stop_now_mid[SLOT_W-1:0];
+    end
+  end
+
+  assign ctl.stop_valid = stop_sent;
+  assign ctl.stop_mid = stop_sent_mid;
+  assign ctl.stop_slot = stop_sent_slot;
 
 
   // The issue port only counts its own queue, so vsetvl and CSR instructions

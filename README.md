@@ -174,9 +174,9 @@ and is not timed.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| trap report after a faulting translation response, first element, behind an older LMUL 8 load that still waits for its beats | at most 40 cycles | 86 cycles, missed | `make test-top` (trap_latency) |
-| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 16 cycles | `make test-top` (trap_latency_fdiv) |
-| trap report after the later of the faulting response and the last read beat of the load's earlier elements, fault at an element that straddles or follows a page boundary | at most 40 cycles | 19 cycles | `make test-directed` (trap_latency_page) |
+| trap report after a faulting translation response, first element, behind an older LMUL 8 load that still waits for its beats | at most 40 cycles | 84 cycles, missed | `make test-top` (trap_latency) |
+| the same with an older LMUL 8 FP64 vfdiv still running | at most 40 cycles | 11 cycles | `make test-top` (trap_latency_fdiv) |
+| trap report after the later of the faulting response and the last read beat of the load's earlier elements, fault at an element that straddles or follows a page boundary | at most 40 cycles | 15 cycles | `make test-directed` (trap_latency_page) |
 | the same, segment and strided accesses alone in their slot: segment stores and loads, a strided load whose next page translates in 120 cycles, dense strided loads | at most 40 cycles | 8 to 37 cycles | `make test-directed` (trap_latency_seg_store, trap_latency_seg_load, trap_latency_slow_page, trap_latency_dense) |
 | trap report after a fault found during run-ahead, window full of committed FP instructions that still run, from the later of the faulting response and the last earlier read beat | at most 40 cycles | 9 cycles | `make test-directed` (ra_window_latency) |
 | interrupted response after the request, window full of committed FP instructions that still run, arithmetic instruction queued | at most 40 cycles | 15 cycles | `make test-directed` (ra_irq_committed_window) |
@@ -245,7 +245,7 @@ and address generation 659 ps late (29 endpoints). The AXI read valid input
 reaches the load write-back queue 296 ps late (912 endpoints) and the load
 buffer's read pointer 294 ps late (20 endpoints), and the store queue's
 read pointer reaches the commit unit's end-event marks 43 ps late (10
-endpoints). No path runs from an input port to an output port. The run
+endpoints). No timed path runs from an input port to an output port. The run
 before, on commit db05130, missed by 539 ps (-80 ns). The fence changes
 for a named instruction killed as it is accepted, for traps of younger
 instructions and for writes of younger stores came after d24f784. The
@@ -253,6 +253,15 @@ fence block has been timed alone (`make synth-unit UNIT=pv_commit_fence`,
 1,545 ps of slack, no path from `fence_tag_i` to `fence_ack_o`). Window
 entry during a trap sequence and the memory side's owed-write flag have
 not been timed yet.
+
+The commit unit sends the interrupt stop to the load-store unit from
+registers, so neither its response-queue head nor the sequencer's window
+tail pointer reaches the index-stage address through it, on either build.
+Timed alone, the stop leaves the commit unit 98 ps after the clock (`make
+synth-unit UNIT=pv_commit_flat` on commit 19e9c9a), and the load-store unit
+takes it to the index-stage address with 581 ps of slack (`make synth-unit
+UNIT=pv_lsu_flat`). Neither build has been synthesized whole with the stop
+from registers.
 
 The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
 counts and slacks:
@@ -320,10 +329,12 @@ ABC run, which the FPU never finished.
 | `pv_perm_flat` | permute and reduce | c07ddf6 | 189,865 | 347 |
 | `pv_seq_flat` | sequencer | c07ddf6 | 123,909 | 182 |
 | `pv_vrf_flat` | register file | c07ddf6 | 76,829 and 64 macros | 1,174 |
-| `pv_commit_flat` | commit and trap | 325b968 | 71,764 | 862 |
+| `pv_commit_flat` | commit and trap | 421d53e | 82,096 | 486 |
 | `pv_issue_flat` | issue and decode | c07ddf6 | 8,554 | 1,420 |
-| `pv_xlate_flat` | translation | c07ddf6 | 17,292 | 1,549 |
+| `pv_xlate_flat` | translation | 75a5cd7 | 17,064 | 1,552 |
 | `pv_lsu_flat` | load-store | 325b968 | 289,037 | 62 |
+| `pv_axi_flat` | AXI memory interface | 75a5cd7 | 63,075 and 5 macros | 578 |
+| `pv_errlog_flat` | error log | 75a5cd7 | 4,864 | 1,717 |
 
 The ALU, MUL, FPU and permute unit take the sequencer's read grant with
 2,095 ps to 2,138 ps of slack and present their requests from registers
@@ -375,7 +386,7 @@ pointer reaches the load-store unit's index-stage address 451 ps late (24
 endpoints), the commit unit's response-queue memory id reaches its oldest
 uncommitted slot 336 ps late (36 endpoints), and the commit unit's slot
 valid bits reach the load-store unit's read-group count 83 ps late (9
-endpoints). No path runs from an input port to an output port. The earlier
+endpoints). No timed path runs from an input port to an output port. The earlier
 runs are in `doc/architecture.rst` (Synthesis), and the paths that fail are
 listed in `doc/known_issues.rst`.
 
