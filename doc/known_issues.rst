@@ -547,23 +547,6 @@ passes is reported, so that its mark can be removed.
        and each trap leaves at most 17 cycles after the last of those beats,
        once the loads can no longer trap. This is the older uncommitted
        instruction that the architecture note leaves outside the limit.
-   * - ``make test-directed`` and ``make test-top-e``, the
-       ``known:fence_deadline case fence_younger_queue`` lines, two on PV-A
-       and three on PV-E (one with the TCM window at the top of the 4 GiB
-       range).
-     - Eight long FP instructions fill the window, so the store that the
-       fence names, the add and the faulting load wait in the dispatch
-       queue. The store commits and retires there, the load traps there, and
-       the core holds the add's response and the trap response until the
-       ack (``+fence_hold_younger``). In every round the store's bytes are
-       not written, and the harness reports the miss 4,000 cycles after the
-       store's retirement. Once the core takes the held responses, the store
-       writes and the ack follows 236 to 276 cycles later, which is the
-       store's write response latency. The same program passes without the
-       hold, with the last store write answered at most 867 (PV-A) and
-       1,060 (PV-E) cycles after the retirement. The fault and interrupt
-       lines of ``fence_younger_fault`` and ``fence_younger_irq``, whose
-       store holds a window slot, pass.
 
 Weaknesses
 ----------
@@ -602,10 +585,11 @@ Weaknesses
        the hold that is now limited to the offered response is untested at
        the full queue.
      - Design review of traps taken in the slot.
-   * - No top-level test moves the PV-E TCM window. ``TCM_BASE`` is a
-       parameter of ``pv_vpu_e``, while the testbench, the reference model
-       and the test programs place memory at a fixed base, so the fence and
-       read-error tests run with the default window only.
+   * - Only the PV-E fence lines of ``fence_younger_fault``,
+       ``fence_younger_irq`` and ``fence_younger_queue`` move the TCM window
+       (``+tcm_base``, on a harness built with that ``TCM_BASE``). The
+       read-error tests and every other PV-E line run with the default
+       window only.
      - Fence and read-error tests.
    * - The specification does not decide several ties that a verifier
        needs: a stop and a translation fault found on the same request in
