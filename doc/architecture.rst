@@ -1591,6 +1591,26 @@ to an output port.
 - The store queue's read pointer reaches the commit unit's end-event marks
   (-43 ps, 10 endpoints).
 
+A run on commit d556d60 gave -587 ps (-207 ns, 1,546,838 cells) on the same
+paths: the response-queue head into the index-stage address through the
+interrupt stop (-587 ps, 26 endpoints), the AXI read valid input into the
+load buffer's read pointer (-298 ps) and the load write-back queue (-232 ps,
+903 endpoints), the queued memory id into the oldest uncommitted slot
+(-258 ps, 18 endpoints) and the store queue's read pointer into the end-event
+marks (-78 ps).
+
+A run on commit 2ae1dcf, with the interrupt stop sent from registers and
+the commit scan worked out for both values of the queued status, took 1 h
+5 min at most 4.9 GB and gives the best figure so far, -254 ps with a total
+negative slack of -157 ns over 1,548,253 cells. The commit unit meets
+everywhere, and three groups fail:
+
+- The AXI read valid input reaches the load buffer's read pointer (-254
+  ps, 18 endpoints) and the load write-back queue (-188 ps, 903 endpoints).
+- The commit unit's squash register reaches the index-stage address through
+  address generation and the index stage's carry chain (-21 ps, 4
+  endpoints).
+
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
 uncommitted slot, the load-store unit's requests and the sequencer's
@@ -1896,8 +1916,9 @@ That takes 350 ps to 400 ps with the buffering of the register enables.
 The window head pointer is slower. It leaves the commit
 unit's register 141 ps after the clock and reaches the read grant 2,041 ps
 later through the age order of the read arbiter, so the grant arrives at
-about 2,182 ps, 44 ps to 87 ps too late for the four units before wiring.
-This path is in the known issues. The write grant leaves the sequencer at
+about 2,182 ps, 44 ps to 87 ps too late for the four units by this sum.
+The full run on commit 2ae1dcf times the path whole, and it meets there,
+as do ALU stage 1 and the issue legality check below. The write grant leaves the sequencer at
 1,525 ps.
 
 The paths that cross modules were estimated from these figures, on the RTL
@@ -2148,6 +2169,18 @@ start       end         slack (ps)  endpoints  worst path
 u_seq       u_lsu       -451        24         window ``tail_ptr`` to the index-stage ``va_o``
 u_commit    u_commit    -336        36         response-queue ``mid_o`` to ``uc_slot_o``
 u_commit    u_lsu       -83         9          ``slot_valid_o`` to the read-group count
+==========  ==========  ==========  =========  ================================================
+
+The fifth run, on commit 2ae1dcf, took 43 min at most 2.0 GB and missed by
+74 ps (-0.44 ns, 624,153 cells and 16 macros). The sequencer's tail pointer
+and the response-queue memory id no longer reach the index stage or the
+oldest uncommitted slot.
+
+==========  ==========  ==========  =========  ================================================
+start       end         slack (ps)  endpoints  worst path
+==========  ==========  ==========  =========  ================================================
+u_commit    u_lsu       -74         4          ``squash_valid`` to the index-stage ``va_o``
+u_lsu       u_lsu       -67         7          store-data ``req_slot`` to the read-group count
 ==========  ==========  ==========  =========  ================================================
 
 Clock

@@ -972,79 +972,27 @@ Weaknesses
        ``+trap_latency_max`` fails when no trap was timed. Access faults
        from the MMU are not timed.
      - Harness design.
-   * - The latest full ``make synth``, on the RTL of commit d24f784, misses
-       2,500 ps by 659 ps, with a total negative slack of -256 ns. The
-       commit unit's response-queue head reaches the load-store unit's
-       index-stage address register through the commit scan and address
-       generation 659 ps late (29 endpoints). The AXI read valid input, with
-       its 1,000 ps input delay, reaches the load write-back queue 296 ps
-       late (912 endpoints) and the load buffer's read pointer 294 ps late
-       (20 endpoints), and the store queue's read pointer reaches the commit
-       unit's end-event marks 43 ps late (10 endpoints). The best full
-       figure is -317 ps, from a run on commit ee863a8 (-158 ns), and the
-       run on db05130, before read errors were taken in the slot, missed by
-       539 ps (-80 ns). Timed alone, the load-store unit's load write
-       request (``wb_ld_valid_o``) leaves about 970 ps after the clock. It
-       passes the segment stage, which decodes ``head_ptr`` into the
+   * - The latest full ``make synth``, on the RTL of commit 2ae1dcf, misses
+       2,500 ps by 254 ps, with a total negative slack of -157 ns. The AXI
+       read valid input, with its 1,000 ps input delay, reaches the load
+       buffer's read pointer 254 ps late (18 endpoints) and the load
+       write-back queue 188 ps late (903 endpoints). The commit unit's
+       squash register reaches the load-store unit's index-stage address 21
+       ps late (4 endpoints), through address generation and the carry chain
+       of the index stage's address. Timed alone, the load-store unit's load
+       write request (``wb_ld_valid_o``) leaves about 970 ps after the clock.
+       It passes the segment stage, which decodes ``head_ptr`` into the
        write's memory id to tell segment writes apart, so it is not a
-       request from registers. Its path has not been read from the report.
-       The commit unit now sends the interrupt stop from registers, so the
-       index-stage path starts at a register, 98 ps after the clock, and
-       the load-store unit takes it on with 581 ps of slack when timed
-       alone. Neither build has been synthesized whole with this change.
+       request from registers.
      - ``make synth`` (the figures of each run are in the architecture
-       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat``,
-       ``pv_commit_flat`` and ``pv_seq_wr``.
-   * - The latest ``make synth-e``, on the RTL of commit d24f784, misses
-       2,500 ps by 451 ps, with a total negative slack of -8.8 ns. The
-       sequencer's window tail pointer reaches the load-store unit's
-       index-stage address 451 ps late (24 endpoints), the commit unit's
-       response-queue memory id (``mid_o``) reaches its oldest uncommitted
-       slot 336 ps late (36 endpoints), and the commit unit's slot valid
-       bits reach the load-store unit's read-group count 83 ps late (9
-       endpoints). The run on db05130, before read errors were taken in the
-       slot, missed by 180 ps (-3.3 ns). The window tail pointer reached
-       the index stage through the commit unit's interrupt stop, which now
-       leaves a register. PV-E has not been synthesized whole since.
+       note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat``.
+   * - The latest ``make synth-e``, on the RTL of commit 2ae1dcf, misses
+       2,500 ps by 74 ps, with a total negative slack of -0.44 ns. The
+       commit unit's squash register reaches the load-store unit's
+       index-stage address 74 ps late (4 endpoints), and the store-data
+       request slot reaches the read-group count 67 ps late (7 endpoints).
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
-   * - The window head pointer reaches the units' request stages through
-       the sequencer's read grant too late. Timed alone on commit c07ddf6,
-       the commit unit drives ``head_ptr`` 141 ps after the clock and the
-       sequencer takes 2,041 ps from ``head_ptr`` to ``req_grant`` through
-       the age order of its read arbiter, so the grant was expected at about
-       2,182 ps, 44 to 87 ps late before wiring. The full run on commit
-       ebd2023 puts it at -88 ps to -150 ps (see the row above). Each unit's
-       part is its request stage, walker and write-back reservation reacting
-       to the grant, about 350 to 400 ps. The commit unit now keeps the age
-       of every slot and the age order (``head_age`` and ``older``) in
-       registers loaded with the head pointer, and the sequencer takes them
-       in place of its own decode of ``head_ptr``. Timed alone with ``make
-       synth-unit``, the sequencer's longest port-to-port path now runs
-       from ``older`` to ``req_grant`` in 1,646 ps, against 2,041 ps from
-       ``head_ptr`` on commit c07ddf6, and ``head_ptr`` keeps 1,882 ps of
-       slack. Only the next full run shows whether the grant now meets the
-       units' request stages. The
-       load-store unit still decodes ``head_ptr`` into its live ids in the
-       cycle of use.
-     - ``make synth``, and ``make synth-unit`` of ``pv_commit_flat``,
-       ``pv_seq_flat``, ``pv_fpu_flat``, ``pv_perm_flat``, ``pv_alu_flat``
-       and ``pv_mul_flat``.
-   * - ALU stage 1, the ALU's operand request and the issue legality check
-       have not been timed in a full run of the current RTL. Summed from
-       modules timed alone, ALU stage 1 takes about 2.0 ns before wiring:
-       the register-file macro's 218 ps clock to output, 558 ps through the
-       SECDED decoder and 1,088 ps from the ALU's operand input to its
-       stage 1 sum, with the read-port forwarding select and the sequencer's
-       response select in between. The ALU's request, the read grant and the
-       ALU's step update take about 2.26 ns (522 ps to ``req_valid``, 1,380 ps
-       to the grant, 341 ps to the step register), which leaves about 240 ps
-       for wiring. The legality check takes 863 ps from vtype to the check
-       result, between the queue entry select and the check register. All
-       three are estimates until a full run reports them.
-     - ``make synth-unit`` of ``pv_alu_flat``, ``pv_alu_lane``,
-       ``pv_alu_spread``, ``pv_common_secded_dec``, ``pv_seq_rd`` and
-       ``pv_issue_legal``, and the macro's liberty file.
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first
        coarse pass without ``SYNTH_ARGS``, so resource sharing runs and
        multipliers are not mapped to Booth trees. It is not used, and

@@ -208,111 +208,44 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with the same blocks kept whole and its
 ports taken as registered, and prints the same report.
 
-The full run on the RTL of commit ee863a8, the best so far, took 1 h 2
-min of wall time at most 4.6 GB, on a shared machine. It gave these cell
-counts and slow-corner slacks (worst slack of paths ending in each unit):
+The latest full run, on the RTL of commit 2ae1dcf, is the best so far. It
+took 1 h 5 min of wall time at most 4.9 GB, on a shared machine, and gave
+these cell counts and slow-corner slacks (worst slack of paths ending in
+each unit):
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 63,318 | 7,471 | -44 |
-| `u_axi` | 57,739 | 8,806 | -317 |
-| `u_commit` | 79,493 | 9,595 | -190 |
-| `u_errlog` | 5,229 | 697 | met |
-| `u_fpu` | 339,346 | 40,931 | met |
-| `u_issue` | 8,639 | 1,095 | met |
-| `u_lsu` | 341,264 | 43,556 | -156 |
-| `u_mul` | 217,122 | 26,325 | -62 |
-| `u_perm` | 192,342 | 23,569 | met |
-| `u_seq` | 128,559 | 14,404 | met |
-| `u_vrf` | 78,891 | 16,798 | met |
-| `u_xlate` | 16,927 | 2,472 | met |
-| total | 1,528,869 and 69 macros | | -317 |
-
-The AXI read valid input, with its 1,000 ps input delay, reaches the load
-buffer's read pointer 317 ps late (16 endpoints) and the load write-back
-queue 156 ps late (903 endpoints). The commit unit's queued memory id
-reaches its oldest uncommitted slot 190 ps late, the commit scan's event
-index reaches the load-store unit's index-stage address 71 ps late, and the
-segment drain reaches the MUL, load and ALU write-back queues 62 ps, 52 ps
-and 44 ps late. The total negative slack is -158 ns.
-
-The latest run, on commit d24f784 with read errors taken in the slot and
-the fence that waits for retirement responses, took 1 h 4 min of wall time
-on a shared machine and missed by 659 ps (total negative slack -256 ns,
-1,551,278 cells and 69 macros). The commit unit's response-queue head
-reaches the load-store unit's index-stage address through the commit scan
-and address generation 659 ps late (29 endpoints). The AXI read valid input
-reaches the load write-back queue 296 ps late (912 endpoints) and the load
-buffer's read pointer 294 ps late (20 endpoints), and the store queue's
-read pointer reaches the commit unit's end-event marks 43 ps late (10
-endpoints). No timed path runs from an input port to an output port. The run
-before, on commit db05130, missed by 539 ps (-80 ns). The fence changes
-for a named instruction killed as it is accepted, for traps of younger
-instructions and for writes of younger stores came after d24f784. The
-fence block has been timed alone (`make synth-unit UNIT=pv_commit_fence`,
-1,545 ps of slack, no path from `fence_tag_i` to `fence_ack_o`). Window
-entry during a trap sequence and the memory side's owed-write flag have
-not been timed yet.
-
-The commit unit sends the interrupt stop to the load-store unit from
-registers, so neither its response-queue head nor the sequencer's window
-tail pointer reaches the index-stage address through it, on either build.
-Timed alone, the stop leaves the commit unit 98 ps after the clock (`make
-synth-unit UNIT=pv_commit_flat` on commit 19e9c9a), and the load-store unit
-takes it to the index-stage address with 581 ps of slack (`make synth-unit
-UNIT=pv_lsu_flat`). Neither build has been synthesized whole with the stop
-from registers.
-
-The run on commit ebd2023 took 1 h 8 min at most 7 GB. It gave these cell
-counts and slacks:
-
-| unit | cells | area (um2) | worst slack (ps) |
-|---|---|---|---|
-| `u_alu` | 63,394 | 7,489 | -119 |
-| `u_axi` | 53,964 | 8,340 | -96 |
-| `u_commit` | 78,762 | 9,536 | -349 |
-| `u_errlog` | 5,229 | 697 | met |
-| `u_fpu` | 343,332 | 41,245 | -128 |
-| `u_issue` | 8,599 | 1,094 | met |
-| `u_lsu` | 320,147 | 40,982 | -344 |
-| `u_mul` | 220,700 | 26,533 | -106 |
-| `u_perm` | 189,425 | 23,308 | -150 |
-| `u_seq` | 121,549 | 13,962 | -88 |
-| `u_vrf` | 77,455 | 16,594 | met |
-| `u_xlate` | 16,722 | 2,445 | met |
-| total | 1,499,278 and 69 macros | | -349 |
+| `u_alu` | 62,912 | 7,422 | met |
+| `u_axi` | 62,392 | 9,554 | -254 |
+| `u_commit` | 82,231 | 9,895 | met |
+| `u_errlog` | 4,840 | 676 | met |
+| `u_fpu` | 343,235 | 41,258 | met |
+| `u_issue` | 8,615 | 1,093 | met |
+| `u_lsu` | 353,458 | 44,750 | -188 |
+| `u_mul` | 218,651 | 26,391 | met |
+| `u_perm` | 191,216 | 23,443 | met |
+| `u_seq` | 126,546 | 14,288 | met |
+| `u_vrf` | 76,610 | 16,506 | met |
+| `u_xlate` | 17,547 | 2,533 | met |
+| total | 1,548,253 and 69 macros | | -254 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -317 ps on ee863a8, -349 ps on ebd2023, -539 ps on db05130, -659 ps on d24f784, -757 ps on a3e3302, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -254 ps on 2ae1dcf, -317 ps on ee863a8, -587 ps on d556d60, -659 ps on d24f784, missed | `make synth` |
 
-The commit unit's squash register reaches the undo log's free count through
-the load-store unit's load write request and the sequencer's write grant
-(-349 ps). Inside the load-store unit the load queue's read pointer reaches
-the load write-back queue (-344 ps). The commit unit's window head pointer
-reaches the load-store unit's read-group queue count (-300 ps) and, through
-the sequencer's read grant, the permute unit, FPU, ALU and MUL and the
-pending-read bits (-150 ps to -88 ps). The total negative slack is -446 ns.
-The RTL has changed on all three paths since: the load queue and the load
-write-back queue keep their heads in registers, the undo reservation comes
-from the write arbiter's winning positions, and the commit unit sends the
-slot ages and age order from registers. A full run on commit a3e3302,
-which holds these changes and the stop of queued accesses at a translation
-miss, took 2 h 0 min on a loaded machine at most 7.2 GB. It missed by 757 ps
-with a total negative slack of -56 ns over 1,223 endpoints: the commit
-unit's response-queue head into the load-store unit's index-stage address
-register (-757 ps, 30 endpoints, the path that PV-E shows too), the AXI
-read valid input into the load buffer's read pointer (-201 ps) and the load
-write-back queue (-44 ps, 888 endpoints), the queued memory id into the
-oldest uncommitted slot (-88 ps), and the segment drain into the MUL and
-ALU write-back queues (-37 ps and -19 ps). The paths above are gone from
-it. These paths are listed in `doc/known_issues.rst`.
-The run before, on commit c07ddf6, missed by 1,104 ps, almost all of it on
-paths from the sequencer's dispatch-queue tail pointer through the commit
-point, which the registered commit point and squash removed. These paths
-are listed in `doc/known_issues.rst`, and the per-module figures of `make
-synth-unit` are in the architecture note (Synthesis). No layout has been run
-yet.
+Three path groups fail, and the total negative slack is -157 ns. The AXI
+read valid input, with its 1,000 ps input delay, reaches the load buffer's
+read pointer 254 ps late (18 endpoints) and the load write-back queue
+188 ps late (903 endpoints). The commit unit's squash register reaches the
+load-store unit's index-stage address 21 ps late (4 endpoints), through
+address generation and the carry chain of the index stage's address. The
+commit unit sends the interrupt stop to the load-store unit from registers,
+and its queued status only selects between two precomputed commit scans,
+so neither the response-queue head nor the queued memory id reaches the
+index stage or the oldest uncommitted slot any more. No timed path runs
+from an input port to an output port. The earlier runs are in the
+architecture note (Synthesis), and the failing paths are listed in
+`doc/known_issues.rst`. No layout has been run yet.
 
 Whole units behind the flat-port wrappers of `syn/wrap` were timed alone
 with `make synth-unit UNIT=<wrapper>`. Every port is taken as registered on
@@ -336,59 +269,48 @@ ABC run, which the FPU never finished.
 | `pv_axi_flat` | AXI memory interface | 75a5cd7 | 63,075 and 5 macros | 578 |
 | `pv_errlog_flat` | error log | 75a5cd7 | 4,864 | 1,717 |
 
-The ALU, MUL, FPU and permute unit take the sequencer's read grant with
-2,095 ps to 2,138 ps of slack and present their requests from registers
-within 324 ps of the clock. The sequencer answers a request with its grant
-1,622 ps after the request slot arrives, but 2,041 ps after the window head
-pointer, which the commit unit drives from a register at 141 ps. That path
-is expected to miss by 44 ps to 87 ps before wiring and is listed in
-`doc/known_issues.rst`.
-
 Blocks of the FPU and the permute unit were also timed alone (the FP lane
 717 ps, the FP reduction engine 734 ps), and `doc/architecture.rst` lists
 every module timed alone. The run also prints the worst slack of each port
 bus, which is the time left for another unit's logic on that side. The
-commit unit now sends the oldest uncommitted slot from a register, 105 ps
-after the clock instead of about 1,100 ps, so the load-store unit's store
-progress lookup behind it and the sequencer's write check are expected to
-meet. Neither path has been timed whole, and both are listed in
-`doc/known_issues.rst`.
+sequencer's read grant into the ALU, MUL, FPU and permute unit, and the
+commit unit's oldest uncommitted slot into the load-store unit's store
+progress lookup, meet in the full run on 2ae1dcf.
 
 `make synth-e` runs PV-E (`pv_vpu_e`) through the same flow, SDC and report
 checks, from a config of its own (`syn/config_e.mk`) that shares every
 other setting with PV-A's (`syn/flow.mk`). Its 16 register-file arrays of
 64 words go to one `fakeregfile_64x64` macro each. The latest run, on the
-RTL of commit d24f784, took 37 min of wall time on a shared machine. It
-gave these cell counts and slow-corner slacks:
+RTL of commit 2ae1dcf, took 43 min of wall time at most 2.0 GB on a shared
+machine. It gave these cell counts and slow-corner slacks:
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 17,362 | 2,191 | met |
-| `u_commit` | 69,646 | 8,267 | -336 |
-| `u_errlog` | 4,990 | 676 | met |
-| `u_fpu` | 58,282 | 7,591 | met |
-| `u_issue` | 8,784 | 1,113 | met |
-| `u_lsu` | 209,637 | 27,077 | -451 |
-| `u_mul` | 41,106 | 5,124 | met |
-| `u_perm` | 38,147 | 4,959 | met |
+| `u_alu` | 17,272 | 2,182 | met |
+| `u_commit` | 70,796 | 8,417 | met |
+| `u_errlog` | 4,959 | 675 | met |
+| `u_fpu` | 58,030 | 7,555 | met |
+| `u_issue` | 8,725 | 1,107 | met |
+| `u_lsu` | 209,508 | 27,042 | -74 |
+| `u_mul` | 40,230 | 5,067 | met |
+| `u_perm` | 38,146 | 4,978 | met |
 | `u_range` | 2,362 | 319 | met |
-| `u_seq` | 121,183 | 13,934 | met |
-| `u_tcm` | 23,302 | 3,211 | met |
-| `u_vrf` | 30,460 | 7,591 | met |
-| total | 625,261 and 16 macros | | -451 |
+| `u_seq` | 120,913 | 13,982 | met |
+| `u_tcm` | 23,328 | 3,224 | met |
+| `u_vrf` | 29,884 | 7,536 | met |
+| total | 624,153 and 16 macros | | -74 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -180 ps on db05130, -451 ps on d24f784, -547 ps on d229673, missed | `make synth-e` |
+| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -74 ps on 2ae1dcf, -180 ps on db05130, -451 ps on d24f784, missed | `make synth-e` |
 
-On d24f784 the total negative slack is -8.8 ns. The sequencer's window tail
-pointer reaches the load-store unit's index-stage address 451 ps late (24
-endpoints), the commit unit's response-queue memory id reaches its oldest
-uncommitted slot 336 ps late (36 endpoints), and the commit unit's slot
-valid bits reach the load-store unit's read-group count 83 ps late (9
-endpoints). No timed path runs from an input port to an output port. The earlier
-runs are in `doc/architecture.rst` (Synthesis), and the paths that fail are
-listed in `doc/known_issues.rst`.
+On 2ae1dcf the total negative slack is -0.44 ns. The commit unit's squash
+register reaches the load-store unit's index-stage address 74 ps late (4
+endpoints), and the store-data request slot reaches the read-group count
+67 ps late (7 endpoints), inside the load-store unit. No timed path runs
+from an input port to an output port. The earlier runs are in
+`doc/architecture.rst` (Synthesis), and the paths that fail are listed in
+`doc/known_issues.rst`.
 
 ## Release history
 
