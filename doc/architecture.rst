@@ -1611,6 +1611,12 @@ everywhere, and three groups fail:
   address generation and the index stage's carry chain (-21 ps, 4
   endpoints).
 
+A run on commit 10795a0, which adds the fence that waits only for released
+writes and window entry during a trap sequence, took 1 h 0 min and missed
+by 279 ps (-235 ns, 1,546,691 cells). Only the AXI read valid input fails,
+into the load write-back queue (-279 ps, 903 endpoints) and the load
+buffer's read pointer (-221 ps, 16 endpoints).
+
 On commit c07ddf6 every failing path but three started at the sequencer's
 dispatch-queue tail pointer and ran through the commit unit's oldest
 uncommitted slot, the load-store unit's requests and the sequencer's
@@ -2182,6 +2188,9 @@ start       end         slack (ps)  endpoints  worst path
 u_commit    u_lsu       -74         4          ``squash_valid`` to the index-stage ``va_o``
 u_lsu       u_lsu       -67         7          store-data ``req_slot`` to the read-group count
 ==========  ==========  ==========  =========  ================================================
+
+The sixth run, on commit 10795a0, took 30 min at most 2.1 GB and met
+2,500 ps with 4.8 ps to spare (626,603 cells and 16 macros).
 
 Clock
 -----

@@ -96,13 +96,12 @@ Targets
    * - Line and branch coverage of 90 % in each build, with every cover
        point of the bound checkers hit.
      - Lines and branches met, cover points not all hit. ``make coverage`` in
-       the eight-core ``.ci/run`` on commit fd8ee4a gave 98.39 % of lines and
-       98.46 % of branches over 387 PV-A runs, and 97.25 % and 96.18 % over
-       218 PV-E runs. PV-A hit 123 of 128 cover points and PV-E 107 of 120.
+       the eight-core ``.ci/run`` on commit 10795a0 gave 98.35 % of lines and
+       98.44 % of branches over 420 PV-A runs, and 97.26 % and 96.21 % over
+       240 PV-E runs. PV-A hit 125 of 128 cover points and PV-E 107 of 120.
        Every point not hit is listed with its reason in
        ``dv/coverage/known.tsv``: in PV-A a full response queue, a squash
-       with the load buffer full, a trap without a slot and three
-       register-file error kinds on single copies; in PV-E a full response
+       with the load buffer full and a trap without a slot; in PV-E a full response
        queue, a trap without a slot, the error kinds that its soak did not
        meet and the restore-blocks-write point. ``make coverage`` prints a
        note for each listed point that a run hits, so the list can shrink.
@@ -118,10 +117,13 @@ Targets
    * - CI time of half an hour on eight cores, and at most 100 minutes with
        ``make -j2`` on two.
      - Met on both. ``.ci/run`` in a fresh clone with an empty ``HOME``
-       passed in 18 min 7 s with ``make -j8`` on commit fd8ee4a, and in
-       53 min 36 s with ``make -j2`` on two cores reserved for it
-       (``taskset -c 0,1``) on commit 7d2336d, both on a machine that ran
-       nothing else. The two runs gave the same coverage figures. Runs that
+       passed in 14 min 49 s with ``make -j8`` on commit 10795a0 beside two
+       synthesis runs. On commit fd8ee4a it passed in 18 min 7 s with
+       ``make -j8``, and on commit 7d2336d in 53 min 36 s with ``make -j2``
+       on two cores reserved for it (``taskset -c 0,1``), both on a machine
+       that ran nothing else. The two-core run has not been repeated since
+       the fence and reset lines and the moved-window PV-E harness were
+       added. Runs that
        shared the machine with other builds took 27 min 33 s on eight cores
        (commit 4db7c1f, beside two synthesis runs) and 90 min 13 s on two
        (commit 13f8335, load average 15 to 25).
@@ -972,25 +974,28 @@ Weaknesses
        ``+trap_latency_max`` fails when no trap was timed. Access faults
        from the MMU are not timed.
      - Harness design.
-   * - The latest full ``make synth``, on the RTL of commit 2ae1dcf, misses
-       2,500 ps by 254 ps, with a total negative slack of -157 ns. The AXI
+   * - The latest full ``make synth``, on the RTL of commit 10795a0, misses
+       2,500 ps by 279 ps, with a total negative slack of -235 ns. The AXI
        read valid input, with its 1,000 ps input delay, reaches the load
-       buffer's read pointer 254 ps late (18 endpoints) and the load
-       write-back queue 188 ps late (903 endpoints). The commit unit's
-       squash register reaches the load-store unit's index-stage address 21
-       ps late (4 endpoints), through address generation and the carry chain
-       of the index stage's address. Timed alone, the load-store unit's load
+       write-back queue 279 ps late (903 endpoints) and the load buffer's
+       read pointer 221 ps late (16 endpoints). The best full figure is
+       -254 ps (-157 ns) on commit 2ae1dcf, where the commit unit's squash
+       register also reached the load-store unit's index-stage address 21 ps
+       late, through address generation and the carry chain of the index
+       stage's address. Timed alone, the load-store unit's load
        write request (``wb_ld_valid_o``) leaves about 970 ps after the clock.
        It passes the segment stage, which decodes ``head_ptr`` into the
        write's memory id to tell segment writes apart, so it is not a
        request from registers.
      - ``make synth`` (the figures of each run are in the architecture
        note, Synthesis), and ``make synth-unit`` of ``pv_lsu_flat``.
-   * - The latest ``make synth-e``, on the RTL of commit 2ae1dcf, misses
-       2,500 ps by 74 ps, with a total negative slack of -0.44 ns. The
-       commit unit's squash register reaches the load-store unit's
-       index-stage address 74 ps late (4 endpoints), and the store-data
-       request slot reaches the read-group count 67 ps late (7 endpoints).
+   * - ``make synth-e`` on the RTL of commit 10795a0 meets 2,500 ps before
+       placement with 4.8 ps to spare. The run before, on commit 2ae1dcf,
+       missed by 74 ps (-0.44 ns) on the commit unit's squash register into
+       the load-store unit's index-stage address and on the store-data
+       request slot into the read-group count. The margin lies within the
+       run-to-run variation of the mapping, and no layout has been run, so
+       PV-E is not known to close at 400 MHz.
      - ``make synth-e`` (the path groups are in the architecture note,
        Synthesis).
    * - The flow's hierarchical mode (``SYNTH_HIERARCHICAL``) runs its first

@@ -100,10 +100,10 @@ make -j"$(nproc)" lint test elab formal mutants coverage    # what CI runs
 ```
 
 `.ci/run` installs what these targets need, sets `CI=true` and runs the
-second command. In a fresh clone with an empty `HOME` it passed in 18 min
-7 s with `make -j8` on commit fd8ee4a, on eight cores that ran nothing
-else, against an aim of 30 minutes. On commit 4db7c1f it had passed in 27
-min 33 s while two synthesis runs shared the eight cores. With `make -j2`
+second command. In a fresh clone with an empty `HOME` it passed in 14 min
+49 s with `make -j8` on commit 10795a0, against an aim of 30 minutes, while
+two synthesis runs shared the eight cores. On commit fd8ee4a it had passed
+in 18 min 7 s on eight cores that ran nothing else. With `make -j2`
 on two cores reserved for it (`taskset -c 0,1`) it passed in 53 min 36 s on
 commit 7d2336d, against an aim of 100 minutes, while the other six cores
 were idle. On commit 13f8335 it had taken 90 min 13 s while other builds
@@ -189,7 +189,7 @@ and is not timed.
 | chained vle32, vfmacc.vv, vse32 at LMUL 8 | last W within 20 cycles of last R | 19 cycles | `make test-top` (chain_fp32) |
 | FP32 AXPY read channel use, latency 40 to 60 | at least 85 % | 94.7 % | `make test-top` (axpy_fp32) |
 | IMDCT RMS error, FP32 and Q31 programs | at most 8.810e-06 | 2.29e-08 (FP32), 1.02e-08 (Q31) on Spike and the reference model; the RTL matches the model on both | `make test-imdct`, `make test-units` (top_imdct) |
-| line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.39 % and 98.46 %, PV-E 97.25 % and 96.18 %; cover points 123 of 128 and 107 of 120 hit, the rest listed | `make coverage` |
+| line and branch coverage of the RTL over the CI lists, each build | at least 90 % each | PV-A 98.35 % and 98.44 %, PV-E 97.26 % and 96.21 %; cover points 125 of 128 and 107 of 120 hit, the rest listed | `make coverage` |
 | vfredusum at LMUL 8 and VLMAX, first source read to result write (PV-A) | at most 64 cycles at FP32 and FP64 | 56 (FP32), 51 (FP64) | `make test-perm` |
 | vfwredusum at LMUL 8 and VLMAX, the same (PV-A) | at most 80 cycles | 67 | `make test-perm` |
 | vfredosum at LMUL 8 and VLMAX, the same (PV-A) | one element per adder latency plus a few cycles, checked as 4 x vl + 12 | 518 for 128 FP32 elements, 262 for 64 FP64 elements | `make test-perm` |
@@ -208,42 +208,42 @@ before timing. `make synth-unit UNIT=<module>` runs one module with flat
 ports through the same flow alone, with the same blocks kept whole and its
 ports taken as registered, and prints the same report.
 
-The latest full run, on the RTL of commit 2ae1dcf, is the best so far. It
-took 1 h 5 min of wall time at most 4.9 GB, on a shared machine, and gave
-these cell counts and slow-corner slacks (worst slack of paths ending in
-each unit):
+The latest full run, on the RTL of commit 10795a0, took 1 h 0 min of wall
+time on a shared machine. It gave these cell counts and slow-corner slacks
+(worst slack of paths ending in each unit):
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 62,912 | 7,422 | met |
-| `u_axi` | 62,392 | 9,554 | -254 |
-| `u_commit` | 82,231 | 9,895 | met |
+| `u_alu` | 62,467 | 7,363 | met |
+| `u_axi` | 62,109 | 9,497 | -221 |
+| `u_commit` | 83,163 | 9,987 | met |
 | `u_errlog` | 4,840 | 676 | met |
-| `u_fpu` | 343,235 | 41,258 | met |
-| `u_issue` | 8,615 | 1,093 | met |
-| `u_lsu` | 353,458 | 44,750 | -188 |
+| `u_fpu` | 341,711 | 41,237 | met |
+| `u_issue` | 8,786 | 1,106 | met |
+| `u_lsu` | 352,203 | 44,559 | -279 |
 | `u_mul` | 218,651 | 26,391 | met |
-| `u_perm` | 191,216 | 23,443 | met |
-| `u_seq` | 126,546 | 14,288 | met |
+| `u_perm` | 191,258 | 23,408 | met |
+| `u_seq` | 127,442 | 14,373 | met |
 | `u_vrf` | 76,610 | 16,506 | met |
-| `u_xlate` | 17,547 | 2,533 | met |
-| total | 1,548,253 and 69 macros | | -254 |
+| `u_xlate` | 17,451 | 2,525 | met |
+| total | 1,546,691 and 69 macros | | -279 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -254 ps on 2ae1dcf, -317 ps on ee863a8, -587 ps on d556d60, -659 ps on d24f784, missed | `make synth` |
+| worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -279 ps on 10795a0, -254 ps on 2ae1dcf, -317 ps on ee863a8, -587 ps on d556d60, missed | `make synth` |
 
-Three path groups fail, and the total negative slack is -157 ns. The AXI
-read valid input, with its 1,000 ps input delay, reaches the load buffer's
-read pointer 254 ps late (18 endpoints) and the load write-back queue
-188 ps late (903 endpoints). The commit unit's squash register reaches the
-load-store unit's index-stage address 21 ps late (4 endpoints), through
-address generation and the carry chain of the index stage's address. The
-commit unit sends the interrupt stop to the load-store unit from registers,
-and its queued status only selects between two precomputed commit scans,
-so neither the response-queue head nor the queued memory id reaches the
-index stage or the oldest uncommitted slot any more. No timed path runs
-from an input port to an output port. The earlier runs are in the
+Only paths from the AXI read valid input fail, with its 1,000 ps input
+delay, and the total negative slack is -235 ns. The input reaches the load
+write-back queue 279 ps late (903 endpoints) and the load buffer's read
+pointer 221 ps late (16 endpoints). The run on commit 2ae1dcf, before the
+fence waited only for released writes, gave the best figure so far, -254
+ps (-157 ns), on the same two paths and on the commit unit's squash
+register into the load-store unit's index-stage address (-21 ps). The
+commit unit sends the interrupt stop to the load-store unit from
+registers, and its queued status only selects between two precomputed
+commit scans, so neither the response-queue head nor the queued memory id
+reaches the index stage or the oldest uncommitted slot any more. No
+timed path runs from an input port to an output port. The earlier runs are in the
 architecture note (Synthesis), and the failing paths are listed in
 `doc/known_issues.rst`. No layout has been run yet.
 
@@ -275,42 +275,44 @@ every module timed alone. The run also prints the worst slack of each port
 bus, which is the time left for another unit's logic on that side. The
 sequencer's read grant into the ALU, MUL, FPU and permute unit, and the
 commit unit's oldest uncommitted slot into the load-store unit's store
-progress lookup, meet in the full run on 2ae1dcf.
+progress lookup, meet in the full runs on 2ae1dcf and 10795a0.
 
 `make synth-e` runs PV-E (`pv_vpu_e`) through the same flow, SDC and report
 checks, from a config of its own (`syn/config_e.mk`) that shares every
 other setting with PV-A's (`syn/flow.mk`). Its 16 register-file arrays of
 64 words go to one `fakeregfile_64x64` macro each. The latest run, on the
-RTL of commit 2ae1dcf, took 43 min of wall time at most 2.0 GB on a shared
-machine. It gave these cell counts and slow-corner slacks:
+RTL of commit 10795a0, took 30 min of wall time at most 2.1 GB on a shared
+machine and meets 2,500 ps before placement with 4.8 ps to spare. It gave
+these cell counts and slow-corner slacks:
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `u_alu` | 17,272 | 2,182 | met |
-| `u_commit` | 70,796 | 8,417 | met |
+| `u_alu` | 17,270 | 2,188 | met |
+| `u_commit` | 72,252 | 8,547 | met |
 | `u_errlog` | 4,959 | 675 | met |
-| `u_fpu` | 58,030 | 7,555 | met |
-| `u_issue` | 8,725 | 1,107 | met |
-| `u_lsu` | 209,508 | 27,042 | -74 |
-| `u_mul` | 40,230 | 5,067 | met |
-| `u_perm` | 38,146 | 4,978 | met |
+| `u_fpu` | 58,095 | 7,558 | met |
+| `u_issue` | 8,631 | 1,092 | met |
+| `u_lsu` | 209,810 | 27,088 | met |
+| `u_mul` | 40,659 | 5,066 | met |
+| `u_perm` | 38,355 | 4,991 | met |
 | `u_range` | 2,362 | 319 | met |
-| `u_seq` | 120,913 | 13,982 | met |
-| `u_tcm` | 23,328 | 3,224 | met |
-| `u_vrf` | 29,884 | 7,536 | met |
-| total | 624,153 and 16 macros | | -74 |
+| `u_seq` | 120,698 | 14,039 | met |
+| `u_tcm` | 23,294 | 3,220 | met |
+| `u_vrf` | 30,218 | 7,570 | met |
+| total | 626,603 and 16 macros | | 4.8 |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | -74 ps on 2ae1dcf, -180 ps on db05130, -451 ps on d24f784, missed | `make synth-e` |
+| PV-E worst setup slack at 2,500 ps, slow corner, before placement | at least 0 ps | 4.8 ps on 10795a0, met before placement; -74 ps on 2ae1dcf, -451 ps on d24f784 | `make synth-e` |
 
-On 2ae1dcf the total negative slack is -0.44 ns. The commit unit's squash
-register reaches the load-store unit's index-stage address 74 ps late (4
-endpoints), and the store-data request slot reaches the read-group count
-67 ps late (7 endpoints), inside the load-store unit. No timed path runs
-from an input port to an output port. The earlier runs are in
-`doc/architecture.rst` (Synthesis), and the paths that fail are listed in
-`doc/known_issues.rst`.
+The run before, on commit 2ae1dcf, missed by 74 ps (-0.44 ns): the commit
+unit's squash register reached the load-store unit's index-stage address
+74 ps late (4 endpoints) and the store-data request slot the read-group
+count 67 ps late (7 endpoints). The two runs differ only in the fence,
+window entry during a trap and the owed-write flag, so the margin of either run is within the run-to-run
+variation of the mapping. No timed path runs from an input port to an
+output port. No layout has been run, so wiring is not yet counted. The
+earlier runs are in `doc/architecture.rst` (Synthesis).
 
 ## Release history
 
